@@ -1,0 +1,6 @@
+`verilator_config
+
+// The package holds both build structs and widths that not every build reads
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/mxl_pkg.sv"
+// Address-map helpers take the whole line address and read a field of it
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/mxl_pkg.sv" -match "*function variable*"

@@ -1,0 +1,178 @@
+#!/usr/bin/env python3
+"""Draw and run the mutant table (deliberate one-line test bugs)."""
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+HEADER = ("# Deliberate test bugs. Each row is a one-line fault that is applied to a\n"
+          "# copy of the RTL, never to the product, and run against the named test,\n"
+          "# which must fail. Rows are only ever added; a row leaves the table only if\n"
+          "# it does not build or its line is gone.\n"
+          "id\tunit\tkind\tfile\tline\told\tnew\ttest\n")
+
+# Fixed operator list, tried in this order on a drawn line
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"(?<![<>=!])<(?![<=])", "<="),
+    (r"(?<![<>=!-])>(?![>=])", ">="),
+    (r"\+ 1\b", "+ 2"),
+    (r"- 1\b", "- 2"),
+    (r"(?<![&|~^])\|(?![|=])", "&"),
+    (r"(?<![&|~^])&(?![&=])", "|"),
+    (r"!(?!=)", ""),
+    (r"'1\b", "'0"),
+    (r"'0\b", "'1"),
+]
+
+CONTROL = re.compile(r"valid|ready|state|count|credit|grant|pop|push|full|empty|if \(|case")
+SKIP = re.compile(r"^\s*(//|assert|assume|cover|`|localparam|parameter|import|module|input|output|typedef|\$)")
+
+
+def candidate_lines(files):
+    """Lines of logic outside the assertion section, with one operator at least."""
+    rows = []
+    for path in files:
+        in_sva = False
+        with open(os.path.join(ROOT, path)) as handle:
+            for number, text in enumerate(handle, 1):
+                if re.match(r"^\s*`ifndef SYNTHESIS", text):
+                    in_sva = True
+                if in_sva:
+                    if re.match(r"^\s*`endif", text):
+                        in_sva = False
+                    continue
+                if SKIP.match(text) or "<=" not in text and "=" not in text and "if" not in text:
+                    continue
+                if any(re.search(pattern, text.split("//")[0]) for pattern, _ in OPERATORS):
+                    rows.append((path, number, text.rstrip("\n")))
+    return rows
+
+
+def mutate(text):
+    code = text.split("//")[0]
+    for pattern, replacement in OPERATORS:
+        match = re.search(pattern, code)
+        if match:
+            return code[:match.start()] + replacement + code[match.end():] + text[len(code):]
+    return None
+
+
+def read_table():
+    rows = []
+    if os.path.exists(TABLE):
+        with open(TABLE) as handle:
+            for line in handle:
+                if line.startswith("#") or line.startswith("id\t") or not line.strip():
+                    continue
+                rows.append(line.rstrip("\n").split("\t"))
+    return rows
+
+
+def draw(args):
+    rows = read_table()
+    files = sorted(args.files)
+    lines = candidate_lines(files)
+    control = [row for row in lines if CONTROL.search(row[2])]
+    data = [row for row in lines if not CONTROL.search(row[2])]
+    taken = {(row[3], row[4]) for row in rows}
+    picked = []
+    for kind, pool, count in (("control", control, (args.count + 1) // 2),
+                              ("data", data, args.count // 2)):
+        order = subprocess.run(["shuf", "-i", f"0-{len(pool) - 1}"], check=True,
+                               capture_output=True, text=True).stdout.split() if pool else []
+        for index in order:
+            path, number, text = pool[int(index)]
+            new = mutate(text)
+            if new is None or (path, str(number)) in taken:
+                continue
+            picked.append((kind, path, number, text.strip(), new.strip()))
+            taken.add((path, str(number)))
+            if sum(1 for row in picked if row[0] == kind) == count:
+                break
+    next_id = 1 + max([int(row[0][1:]) for row in rows] or [0])
+    new_file = not os.path.exists(TABLE)
+    with open(TABLE, "a") as handle:
+        if new_file:
+            handle.write(HEADER)
+        for kind, path, number, old, new in picked:
+            handle.write(f"M{next_id:02d}\t{args.unit}\t{kind}\t{path}\t{number}\t{old}\t{new}\t{args.test}\n")
+            next_id += 1
+    print(f"drew {len(picked)} rows for {args.unit}")
+
+
+def run_one(row, build):
+    ident, unit, _kind, path, number, old, new, test = row
+    work = os.path.join(build, ident)
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", ".git"))
+    target = os.path.join(work, path)
+    with open(target) as handle:
+        lines = handle.readlines()
+    line_index = int(number) - 1
+    if line_index >= len(lines) or lines[line_index].strip() != old:
+        return ident, "line gone"
+    indent = lines[line_index][:len(lines[line_index]) - len(lines[line_index].lstrip())]
+    lines[line_index] = indent + new + "\n"
+    with open(target, "w") as handle:
+        handle.writelines(lines)
+    lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                           "--top-module", "mxl_top", "-f", "rtl/mxl_full.f"],
+                          cwd=work, capture_output=True, text=True)
+    if lint.returncode != 0:
+        return ident, "does not build"
+    try:
+        result = subprocess.run(["make", f"test-{test}", "BUILD=build"], cwd=work,
+                                capture_output=True, text=True, timeout=1800)
+    except subprocess.TimeoutExpired:
+        return ident, "wall-clock time-out"
+    return ident, "killed" if result.returncode != 0 else "survived"
+
+
+def run(args):
+    rows = read_table()
+    if not rows:
+        print("mutants: the table has no rows")
+        return 1
+    from concurrent.futures import ThreadPoolExecutor
+    os.makedirs(args.build, exist_ok=True)
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda row: run_one(row, os.path.abspath(args.build)), rows))
+    failed = 0
+    for (ident, verdict), row in zip(results, rows):
+        print(f"{ident}\t{row[1]}\t{row[7]}\t{verdict}")
+        if verdict != "killed":
+            failed += 1
+    print(f"mutants: {len(rows) - failed} of {len(rows)} killed")
+    return 1 if failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--unit", required=True)
+    draw_parser.add_argument("--test", required=True)
+    draw_parser.add_argument("--count", type=int, required=True)
+    draw_parser.add_argument("files", nargs="+")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--build", default="build/mutants")
+    run_parser.add_argument("--jobs", type=int, default=4)
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
