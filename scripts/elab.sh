@@ -6,7 +6,7 @@ top=$2
 out=$3
 mkdir -p "$(dirname "$out")"
 export TMPDIR=/tmp
-models=$(ls dv/models/*.v dv/models/*.sv 2>/dev/null || true)
+models=$(ls dv/models/*.v dv/models/*.sv 2>/dev/null | tr "\n" " " || true)
 [ -n "$models" ] || { echo "elab: no macro models in dv/models"; exit 1; }
 yosys -q -l "$out.log" -p "
   read_verilog -sv -lib $models;
