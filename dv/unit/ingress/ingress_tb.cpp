@@ -1,0 +1,769 @@
+#include <array>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vtb_ingress.h"
+#include "axi_split_model.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr unsigned kPort = 2;
+constexpr unsigned kSlices = 8;
+constexpr unsigned kSliceBits = 3;
+constexpr unsigned kLineBits = 34;
+constexpr unsigned kIds = 16;
+constexpr unsigned kReqDepth = 8;
+constexpr unsigned kWdataDepth = 16;
+constexpr unsigned kMaxTxns = 64;
+constexpr unsigned kBursts = 6000;
+constexpr uint64_t kMaxCycles = 600000;
+constexpr uint64_t kStallLimit = 4000;
+
+using Word8 = std::array<uint32_t, 8>;
+
+struct Ax {
+  axi::Burst4 burst;
+  unsigned id = 0;
+  bool lock = false;
+  unsigned cache = 0;
+  unsigned user = 0;
+};
+
+struct WBeat {
+  Word8 data;
+  uint32_t strb;
+  bool last;
+};
+
+struct ExpectReq {
+  bool write;
+  uint64_t line;
+  bool crit;
+  uint64_t mask;
+  unsigned part;
+  bool alloc;
+  bool excl;
+  unsigned id;
+  unsigned burst;  // write burst number, for the tracker check
+  bool burst_last;  // last piece of its write burst that reaches a slice
+  unsigned flits;  // write flits that must precede the request
+  std::vector<unsigned> halves;  // read: half of every beat
+  std::vector<bool> beat_last;
+};
+
+struct ExpectFlit {
+  unsigned slice;
+  unsigned half;
+  bool last;
+  uint32_t strb;
+  Word8 data;
+};
+
+struct ExpectBeat {
+  Word8 data;
+  unsigned resp;
+  bool last;
+  bool piece_end;
+};
+
+struct WriteBurst {
+  unsigned id;
+  unsigned resp = axi::kOkay;
+  unsigned pieces_left = 0;  // sent pieces not yet acknowledged
+  bool all_sent = false;     // every piece has reached the request output
+  bool done = false;         // B seen
+  int track = -1;
+};
+
+struct Rsp {
+  bool write;
+  unsigned tag;
+  unsigned half;
+  bool last;
+  unsigned resp;
+  Word8 data;
+  uint64_t ready_cycle;
+  unsigned order;  // for a read, 0 for the critical half and 1 for the other
+  unsigned group;  // request number, to keep a line's halves in order
+};
+
+class IngressBench {
+ public:
+  IngressBench(VerilatedContext* context, uint32_t seed, bool hash_plain)
+      : dut_(std::make_unique<Vtb_ingress>(context)), rng_(seed), hash_plain_(hash_plain) {}
+  int run();
+
+ private:
+  double coin() { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_); }
+  void error(const std::string& what);
+  Word8 random_word();
+  Ax random_ax();
+  void generate(unsigned count);
+  void step();
+  void tick();
+  void on_request();
+  void on_flit();
+  void on_r();
+  void on_b();
+  void drive_rsp();
+  bool idle() const;
+  void phase_latency();
+  void phase_stream();
+  void reset_mid_traffic();
+
+  std::unique_ptr<Vtb_ingress> dut_;
+  std::mt19937 rng_;
+  bool hash_plain_;
+  uint64_t cycle_ = 0;
+  uint64_t last_progress_ = 0;
+  unsigned errors_ = 0;
+
+  // Stimulus
+  bool enable_ = false;
+  uint64_t enable_toggle_ = 60;
+  std::deque<Ax> ar_q_;
+  std::deque<Ax> aw_q_;
+  std::deque<WBeat> w_q_;
+  std::deque<std::vector<WBeat>> w_data_;  // per write burst, in AW order
+  bool ar_shown_ = false;
+  bool aw_shown_ = false;
+  bool w_shown_ = false;
+  double r_ready_rate_ = 0.8;
+  double b_ready_rate_ = 0.8;
+  double credit_rate_ = 0.5;
+
+  // Expected line requests, flits and responses
+  std::deque<ExpectReq> exp_rd_;
+  std::deque<ExpectReq> exp_wr_;
+  std::deque<ExpectFlit> exp_flit_;
+  std::array<std::deque<ExpectBeat>, kIds> exp_r_;
+  std::array<std::deque<unsigned>, kIds> exp_b_;  // write burst numbers
+  std::vector<WriteBurst> wbursts_;
+  unsigned next_wburst_ = 0;
+  unsigned flits_seen_ = 0;
+  unsigned flits_needed_ = 0;
+  int interleave_id_ = -1;
+
+  // Slice side
+  std::array<std::deque<unsigned>, kSlices> req_fifo_;
+  std::array<unsigned, kSlices> wdata_fifo_{};
+  std::array<unsigned, kSlices> req_credit_due_{};
+  std::array<unsigned, kSlices> wdata_credit_due_{};
+  std::vector<Rsp> rsps_;
+  std::map<unsigned, unsigned> slot_pending_;  // read slot to undelivered beats
+  unsigned groups_ = 0;
+
+  // Counts
+  uint64_t ar_count_ = 0;
+  uint64_t aw_count_ = 0;
+  uint64_t reqs_ = 0;
+  uint64_t flits_ = 0;
+  uint64_t r_beats_ = 0;
+  uint64_t b_count_ = 0;
+  uint64_t null_pieces_ = 0;
+  unsigned resets_ = 0;
+  unsigned outstanding_ = 0;
+  unsigned generated_ = 0;
+};
+
+void IngressBench::error(const std::string& what) {
+  if (errors_ < 20) std::printf("ERROR cycle %llu: %s\n", (unsigned long long)cycle_, what.c_str());
+  errors_++;
+}
+
+Word8 IngressBench::random_word() {
+  Word8 w;
+  for (auto& x : w) x = rng_();
+  return w;
+}
+
+Ax IngressBench::random_ax() {
+  Ax ax;
+  axi::Burst4& b = ax.burst;
+  do {
+    const unsigned kind = rng_() % 8;
+    b.burst = kind < 5 ? axi::kIncr : kind < 7 ? axi::kWrap : axi::kFixed;
+    b.size = rng_() % 4 ? 5 - rng_() % 2 : rng_() % 6;
+    if (b.burst == axi::kWrap) {
+      b.len = (2u << (rng_() % 4)) - 1;
+    } else {
+      const unsigned draw = rng_() % 16;
+      b.len = draw == 0 ? 255 : draw < 4 ? rng_() % 64 : rng_() % 8;
+    }
+    // A few hot pages so that lines and slices repeat
+    const uint64_t page = rng_() % 3 ? (rng_() % 64) : (uint64_t{rng_()} << 6 | (rng_() & 63));
+    b.addr = ((page << 12) | (rng_() & 0xfff)) & 0xffffffffffull;
+    if (b.burst == axi::kWrap) b.addr &= ~uint64_t{(1u << b.size) - 1};
+  } while (!axi::legal(b));
+  ax.id = rng_() % 4 ? rng_() % 4 : rng_() % kIds;
+  ax.lock = rng_() % 12 == 0;
+  ax.cache = rng_() % 16;
+  ax.user = rng_() % 16;
+  return ax;
+}
+
+// Builds bursts with their W beats. Some write pieces carry no strobe at all.
+void IngressBench::generate(unsigned count) {
+  for (unsigned n = 0; n < count; n++) {
+    generated_++;
+    if (rng_() % 2) {
+      ar_q_.push_back(random_ax());
+      continue;
+    }
+    Ax ax = random_ax();
+    const std::vector<axi::Beat> beats = axi::beats_of(ax.burst);
+    const unsigned strobe_mode = rng_() % 10;
+    std::vector<WBeat> data;
+    for (unsigned k = 0; k < beats.size(); k++) {
+      const uint32_t lanes = axi::lanes_of(beats[k]);
+      uint32_t strb = lanes;
+      if (strobe_mode == 0) strb = 0;
+      if (strobe_mode == 1) strb = lanes & rng_();
+      if (strobe_mode == 2 && rng_() % 3 == 0) strb = 0;
+      // Strobes outside the beat's lanes break the AXI rules and must be ignored
+      if (strobe_mode == 3) strb = rng_();
+      data.push_back({random_word(), strb, k + 1 == beats.size()});
+    }
+    for (const WBeat& beat : data) w_q_.push_back(beat);
+    aw_q_.push_back(ax);
+    w_data_.push_back(data);
+  }
+}
+
+void IngressBench::tick() {
+  dut_->clk_i = 1;
+  dut_->eval();
+  dut_->clk_i = 0;
+  dut_->eval();
+  cycle_++;
+}
+
+void IngressBench::drive_rsp() {
+  dut_->rsp_valid_i = 0;
+  if (rsps_.empty() || coin() > 0.85) return;
+  std::vector<unsigned> ready;
+  for (unsigned n = 0; n < rsps_.size(); n++) {
+    const Rsp& r = rsps_[n];
+    if (r.ready_cycle > cycle_) continue;
+    bool blocked = false;
+    if (!r.write && r.order == 1) {
+      for (const Rsp& other : rsps_) blocked |= other.group == r.group && other.order == 0;
+    }
+    if (!blocked) ready.push_back(n);
+  }
+  if (ready.empty()) return;
+  const unsigned n = ready[rng_() % ready.size()];
+  const Rsp r = rsps_[n];
+  rsps_.erase(rsps_.begin() + n);
+  dut_->rsp_valid_i = 1;
+  dut_->rsp_write_i = r.write;
+  dut_->rsp_tag_i = r.tag;
+  dut_->rsp_half_i = r.half;
+  dut_->rsp_last_i = r.last;
+  dut_->rsp_resp_i = r.resp;
+  for (unsigned w = 0; w < 8; w++) dut_->rsp_data_i[w] = r.data[w];
+  if (r.write) {
+    WriteBurst& wb = wbursts_[r.group];
+    wb.pieces_left--;
+  } else {
+    slot_pending_[r.tag]--;
+  }
+}
+
+void IngressBench::on_request() {
+  reqs_++;
+  last_progress_ = cycle_;
+  const unsigned slice = dut_->req_slice_o;
+  if (req_fifo_[slice].size() >= kReqDepth) error("request beyond the credits of a slice");
+  req_fifo_[slice].push_back(0);
+  if (dut_->req_port_o != kPort) error("request port field");
+  const bool write = dut_->req_op_o == 1;
+  if (dut_->req_op_o > 1) error("request opcode");
+  std::deque<ExpectReq>& q = write ? exp_wr_ : exp_rd_;
+  if (q.empty()) {
+    error(std::string("unexpected ") + (write ? "write" : "read") + " request");
+    return;
+  }
+  const ExpectReq e = q.front();
+  q.pop_front();
+  const std::string kind = write ? "write " : "read ";
+  if (dut_->req_line_o != e.line) error(kind + "line");
+  if (slice != axi::slice_of(e.line, hash_plain_, kSliceBits, kLineBits)) error(kind + "slice hash");
+  if (dut_->req_crit_o != e.crit) error(kind + "critical half");
+  if (dut_->req_mask_o != e.mask) error(kind + "byte mask");
+  if (dut_->req_part_o != e.part) error(kind + "partition");
+  if (dut_->req_alloc_o != e.alloc) error(kind + "allocate hint");
+  if (dut_->req_excl_o != e.excl) error(kind + "exclusive flag");
+  if (dut_->req_axi_id_o != e.id) error(kind + "AXI ID");
+  const unsigned tag = dut_->req_tag_o;
+  const unsigned draw = rng_() % 20;
+
+  if (write) {
+    if (flits_seen_ < e.flits) error("write request ahead of its data");
+    WriteBurst& wb = wbursts_[e.burst];
+    if (wb.track < 0) {
+      for (const WriteBurst& other : wbursts_) {
+        if (&other != &wb && other.track == static_cast<int>(tag) && !other.done) {
+          error("tracker shared by two write bursts");
+        }
+      }
+      wb.track = tag;
+    } else if (wb.track != static_cast<int>(tag)) {
+      error("pieces of one write burst carry different trackers");
+    }
+    unsigned resp = draw == 0 ? axi::kSlverr : draw == 1 ? axi::kDecerr : axi::kOkay;
+    if (e.excl && draw > 10) resp = axi::kExokay;
+    wb.resp = axi::worse(wb.resp, resp);
+    wb.pieces_left++;
+    if (e.burst_last) wb.all_sent = true;
+    rsps_.push_back({true, tag, 0, true, resp, {}, cycle_ + 4 + rng_() % 40, 0, e.burst});
+    return;
+  }
+
+  if (slot_pending_[tag] != 0) error("read slot reused while its responses are pending");
+  unsigned resp = draw == 0 ? axi::kSlverr : draw == 1 ? axi::kDecerr : axi::kOkay;
+  if (e.excl) resp = draw < 2 ? resp : axi::kExokay;
+  Word8 data[2] = {random_word(), random_word()};
+  bool need[2] = {false, false};
+  for (unsigned h : e.halves) need[h] = true;
+  const unsigned crit = e.halves[0];
+  if (((e.mask >> (32 * crit)) & 0xffffffffull) == 0 || !need[crit]) error("read mask misses its critical half");
+  const unsigned group = groups_++;
+  const uint64_t ready = cycle_ + 4 + (rng_() % 4 ? rng_() % 8 : rng_() % 60);
+  slot_pending_[tag] = need[0] + need[1];
+  rsps_.push_back({false, tag, crit, !need[crit ^ 1], resp, data[crit], ready, 0, group});
+  if (need[crit ^ 1]) {
+    rsps_.push_back({false, tag, crit ^ 1, true, resp, data[crit ^ 1], ready + rng_() % 3, 1, group});
+  }
+  for (unsigned k = 0; k < e.halves.size(); k++) {
+    exp_r_[e.id].push_back({data[e.halves[k]], resp, static_cast<bool>(e.beat_last[k]),
+                            k + 1 == e.halves.size()});
+  }
+}
+
+void IngressBench::on_flit() {
+  flits_++;
+  last_progress_ = cycle_;
+  const unsigned slice = dut_->wdata_slice_o;
+  if (wdata_fifo_[slice] >= kWdataDepth) error("write flit beyond the credits of a slice");
+  wdata_fifo_[slice]++;
+  if (dut_->wdata_port_o != kPort) error("flit port field");
+  if (exp_flit_.empty()) {
+    error("unexpected write flit");
+    return;
+  }
+  const ExpectFlit e = exp_flit_.front();
+  exp_flit_.pop_front();
+  flits_seen_++;
+  if (slice != e.slice) error("flit slice");
+  if (dut_->wdata_half_o != e.half) error("flit half");
+  if (dut_->wdata_last_o != e.last) error("flit last");
+  if (dut_->wdata_strb_o != e.strb) error("flit strobes");
+  for (unsigned byte = 0; byte < 32; byte++) {
+    if (!((e.strb >> byte) & 1)) continue;
+    const unsigned got = (dut_->wdata_data_o[byte / 4] >> (8 * (byte % 4))) & 0xff;
+    const unsigned want = (e.data[byte / 4] >> (8 * (byte % 4))) & 0xff;
+    if (got != want) {
+      error("flit data byte " + std::to_string(byte));
+      break;
+    }
+  }
+}
+
+void IngressBench::on_r() {
+  r_beats_++;
+  last_progress_ = cycle_;
+  const unsigned id = dut_->r_id_o;
+  if (interleave_id_ >= 0 && static_cast<unsigned>(interleave_id_) != id) {
+    error("R of ID " + std::to_string(id) + " inside a line piece of ID " +
+          std::to_string(interleave_id_));
+  }
+  if (exp_r_[id].empty()) {
+    error("unexpected R beat on ID " + std::to_string(id));
+    return;
+  }
+  const ExpectBeat e = exp_r_[id].front();
+  exp_r_[id].pop_front();
+  for (unsigned w = 0; w < 8; w++) {
+    if (dut_->r_data_o[w] != e.data[w]) {
+      error("R data on ID " + std::to_string(id));
+      break;
+    }
+  }
+  if (dut_->r_resp_o != e.resp) error("RRESP on ID " + std::to_string(id));
+  if (dut_->r_last_o != e.last) error("RLAST on ID " + std::to_string(id));
+  interleave_id_ = e.piece_end ? -1 : static_cast<int>(id);
+  if (e.last) outstanding_--;
+}
+
+void IngressBench::on_b() {
+  b_count_++;
+  last_progress_ = cycle_;
+  const unsigned id = dut_->b_id_o;
+  if (exp_b_[id].empty()) {
+    error("unexpected B on ID " + std::to_string(id));
+    return;
+  }
+  WriteBurst& wb = wbursts_[exp_b_[id].front()];
+  wb.done = true;
+  exp_b_[id].pop_front();
+  if (!wb.all_sent || wb.pieces_left != 0) error("B ahead of its pieces' acknowledgements");
+  if (dut_->b_resp_o != wb.resp) {
+    error("BRESP " + std::to_string(dut_->b_resp_o) + " want " + std::to_string(wb.resp));
+  }
+  outstanding_--;
+}
+
+// Inputs for one cycle are chosen from the state after the last edge, then the
+// handshakes of the cycle are recorded and the clock ticks.
+void IngressBench::step() {
+  // Enable drops now and then; no handshake may happen while it is low.
+  if (cycle_ >= enable_toggle_) {
+    enable_ = !enable_;
+    enable_toggle_ = cycle_ + (enable_ ? 2000 + rng_() % 6000 : 10 + rng_() % 80);
+  }
+  dut_->enable_i = enable_;
+
+  if (!ar_shown_ && !ar_q_.empty() && coin() < 0.6) ar_shown_ = true;
+  if (!aw_shown_ && !aw_q_.empty() && coin() < 0.6) aw_shown_ = true;
+  if (!w_shown_ && !w_q_.empty() && coin() < 0.8) w_shown_ = true;
+  dut_->ar_valid_i = ar_shown_;
+  if (ar_shown_) {
+    const Ax& a = ar_q_.front();
+    dut_->ar_id_i = a.id;
+    dut_->ar_addr_i = a.burst.addr;
+    dut_->ar_len_i = a.burst.len;
+    dut_->ar_size_i = a.burst.size;
+    dut_->ar_burst_i = a.burst.burst;
+    dut_->ar_lock_i = a.lock;
+    dut_->ar_cache_i = a.cache;
+    dut_->ar_user_i = a.user;
+  }
+  dut_->aw_valid_i = aw_shown_;
+  if (aw_shown_) {
+    const Ax& a = aw_q_.front();
+    dut_->aw_id_i = a.id;
+    dut_->aw_addr_i = a.burst.addr;
+    dut_->aw_len_i = a.burst.len;
+    dut_->aw_size_i = a.burst.size;
+    dut_->aw_burst_i = a.burst.burst;
+    dut_->aw_lock_i = a.lock;
+    dut_->aw_cache_i = a.cache;
+    dut_->aw_user_i = a.user;
+  }
+  dut_->w_valid_i = w_shown_;
+  if (w_shown_) {
+    const WBeat& w = w_q_.front();
+    for (unsigned k = 0; k < 8; k++) dut_->w_data_i[k] = w.data[k];
+    dut_->w_strb_i = w.strb;
+    dut_->w_last_i = w.last;
+  }
+  dut_->r_ready_i = coin() < r_ready_rate_;
+  dut_->b_ready_i = coin() < b_ready_rate_;
+
+  // Slices drain their input queues and return credits a cycle later
+  uint32_t req_credit = 0;
+  uint32_t wdata_credit = 0;
+  for (unsigned s = 0; s < kSlices; s++) {
+    if (req_credit_due_[s]) {
+      req_credit |= 1u << s;
+      req_credit_due_[s] = 0;
+    }
+    if (wdata_credit_due_[s]) {
+      wdata_credit |= 1u << s;
+      wdata_credit_due_[s] = 0;
+    }
+    if (!req_fifo_[s].empty() && coin() < credit_rate_) {
+      req_fifo_[s].pop_front();
+      req_credit_due_[s] = 1;
+    }
+    if (wdata_fifo_[s] != 0 && coin() < credit_rate_) {
+      wdata_fifo_[s]--;
+      wdata_credit_due_[s] = 1;
+    }
+  }
+  dut_->req_credit_i = req_credit;
+  dut_->wdata_credit_i = wdata_credit;
+  drive_rsp();
+  dut_->eval();
+
+  // Handshakes of this cycle
+  if (!enable_ && (dut_->ar_ready_o || dut_->aw_ready_o || dut_->w_ready_o)) {
+    error("ready while enable_i is low");
+  }
+  if (dut_->ar_valid_i && dut_->ar_ready_o) {
+    const Ax a = ar_q_.front();
+    ar_q_.pop_front();
+    ar_shown_ = false;
+    ar_count_++;
+    outstanding_++;
+    const std::vector<axi::Beat> beats = axi::beats_of(a.burst);
+    const std::vector<axi::Piece> pieces = axi::pieces_of(a.burst);
+    for (const axi::Piece& p : pieces) {
+      ExpectReq e{false, p.line, p.crit_half, p.mask, a.user, axi::alloc_of(a.cache),
+                  a.lock && pieces.size() == 1, a.id, 0, false, 0, {}, {}};
+      for (unsigned k = 0; k < p.beats.size(); k++) {
+        e.halves.push_back((beats[p.beats[k]].addr / 32) & 1);
+        e.beat_last.push_back(p.last && k + 1 == p.beats.size());
+      }
+      exp_rd_.push_back(e);
+    }
+  }
+  if (dut_->aw_valid_i && dut_->aw_ready_o) {
+    const Ax a = aw_q_.front();
+    aw_q_.pop_front();
+    aw_shown_ = false;
+    aw_count_++;
+    outstanding_++;
+    const unsigned number = next_wburst_++;
+    WriteBurst wb;
+    wb.id = a.id;
+    wbursts_.push_back(wb);
+    exp_b_[a.id].push_back(number);
+    const std::vector<axi::Beat> beats = axi::beats_of(a.burst);
+    const std::vector<axi::Piece> pieces = axi::pieces_of(a.burst);
+    const std::vector<WBeat> data = w_data_.front();
+    w_data_.pop_front();
+    unsigned sent = 0;
+    for (const axi::Piece& p : pieces) {
+      uint64_t strb = 0;
+      Word8 half_data[2] = {};
+      for (unsigned k : p.beats) {
+        const unsigned h = (beats[k].addr / 32) & 1;
+        const uint32_t beat_strb = data[k].strb & axi::lanes_of(beats[k]);
+        strb |= uint64_t{beat_strb} << (32 * h);
+        for (unsigned byte = 0; byte < 32; byte++) {
+          if (!((beat_strb >> byte) & 1)) continue;
+          const uint32_t mask = 0xffu << (8 * (byte % 4));
+          half_data[h][byte / 4] = (half_data[h][byte / 4] & ~mask) | (data[k].data[byte / 4] & mask);
+        }
+      }
+      if (strb == 0) {
+        null_pieces_++;
+        continue;
+      }
+      const unsigned slice = axi::slice_of(p.line, hash_plain_, kSliceBits, kLineBits);
+      const uint32_t low = strb & 0xffffffffu;
+      const uint32_t high = strb >> 32;
+      if (low) exp_flit_.push_back({slice, 0, high == 0, low, half_data[0]});
+      if (high) exp_flit_.push_back({slice, 1, true, high, half_data[1]});
+      flits_needed_ += (low != 0) + (high != 0);
+      exp_wr_.push_back({true, p.line, p.crit_half, strb, a.user, axi::alloc_of(a.cache),
+                         a.lock && pieces.size() == 1, a.id, number, false, flits_needed_, {}, {}});
+      sent++;
+    }
+    wbursts_[number].pieces_left = 0;
+    wbursts_[number].all_sent = sent == 0;
+    if (sent != 0) exp_wr_.back().burst_last = true;
+  }
+  if (dut_->w_valid_i && dut_->w_ready_o) {
+    w_q_.pop_front();
+    w_shown_ = false;
+  }
+  if (dut_->req_valid_o) on_request();
+  if (dut_->wdata_valid_o) on_flit();
+  if (dut_->r_valid_o && dut_->r_ready_i) on_r();
+  if (dut_->b_valid_o && dut_->b_ready_i) on_b();
+
+  if (outstanding_ > kMaxTxns) error("more than 64 bursts accepted");
+  tick();
+  if (cycle_ - last_progress_ > kStallLimit && !idle()) {
+    error("no progress for " + std::to_string(kStallLimit) + " cycles");
+    last_progress_ = cycle_;
+  }
+}
+
+bool IngressBench::idle() const {
+  if (!ar_q_.empty() || !aw_q_.empty() || !w_q_.empty() || !exp_rd_.empty() ||
+      !exp_wr_.empty() || !exp_flit_.empty() || !rsps_.empty()) {
+    return false;
+  }
+  for (const auto& q : exp_r_) {
+    if (!q.empty()) return false;
+  }
+  for (const auto& q : exp_b_) {
+    if (!q.empty()) return false;
+  }
+  return true;
+}
+
+// One read on an idle port: its line request must be valid in the second
+// cycle after the AR handshake.
+void IngressBench::phase_latency() {
+  enable_ = true;
+  enable_toggle_ = ~uint64_t{0};
+  Ax a;
+  a.burst = {0x12340, 1, 5, axi::kIncr};
+  a.id = 3;
+  ar_q_.push_back(a);
+  uint64_t handshake = 0;
+  uint64_t request = 0;
+  const uint64_t limit = cycle_ + 200;
+  while (request == 0 && cycle_ < limit) {
+    const uint64_t ar_before = ar_count_;
+    const uint64_t req_before = reqs_;
+    step();
+    if (ar_count_ != ar_before) handshake = cycle_ - 1;
+    if (reqs_ != req_before) request = cycle_ - 1;
+  }
+  std::printf("latency: AR handshake in cycle %llu, line request valid in cycle %llu\n",
+              (unsigned long long)handshake, (unsigned long long)request);
+  if (request != handshake + 2) error("idle read request not valid two cycles after AR");
+  while (!idle() && cycle_ < limit + 2000) step();
+  enable_toggle_ = cycle_ + 3000;
+}
+
+// A 64-beat full-width read burst leaves as one line request per cycle.
+void IngressBench::phase_stream() {
+  r_ready_rate_ = b_ready_rate_ = credit_rate_ = 1.0;
+  Ax a;
+  a.burst = {0x40000, 63, 5, axi::kIncr};
+  a.id = 7;
+  ar_q_.push_back(a);
+  uint64_t first = 0;
+  uint64_t last = 0;
+  const uint64_t limit = cycle_ + 400;
+  while (reqs_ == 0 || !exp_rd_.empty() || !ar_q_.empty()) {
+    if (cycle_ >= limit) break;
+    const uint64_t before = reqs_;
+    step();
+    if (reqs_ != before) {
+      if (first == 0) first = cycle_;
+      last = cycle_;
+    }
+  }
+  std::printf("stream: 32 line requests in %llu cycles\n", (unsigned long long)(last - first + 1));
+  if (last - first + 1 != 32) error("line requests of one burst not issued one per cycle");
+  while (!idle() && cycle_ < limit + 2000) step();
+}
+
+// Reset in the middle of traffic: every transfer in flight is dropped on both
+// sides, and a new burst waits at the port from the first cycle after reset.
+void IngressBench::reset_mid_traffic() {
+  dut_->rst_ni = 0;
+  dut_->eval();
+  for (unsigned n = 0; n < 3; n++) {
+    if (dut_->ar_ready_o || dut_->aw_ready_o || dut_->w_ready_o) error("ready during reset");
+    tick();
+  }
+  ar_q_.clear();
+  aw_q_.clear();
+  w_q_.clear();
+  w_data_.clear();
+  ar_shown_ = aw_shown_ = w_shown_ = false;
+  exp_rd_.clear();
+  exp_wr_.clear();
+  exp_flit_.clear();
+  for (auto& q : exp_r_) q.clear();
+  for (auto& q : exp_b_) q.clear();
+  for (auto& q : req_fifo_) q.clear();
+  wdata_fifo_.fill(0);
+  req_credit_due_.fill(0);
+  wdata_credit_due_.fill(0);
+  rsps_.clear();
+  slot_pending_.clear();
+  for (WriteBurst& wb : wbursts_) wb.done = true;
+  flits_seen_ = flits_needed_ = 0;
+  interleave_id_ = -1;
+  outstanding_ = 0;
+  enable_ = true;
+  enable_toggle_ = cycle_ + 3000;
+  dut_->rst_ni = 1;
+  dut_->eval();
+  resets_++;
+  generate(8);
+  ar_shown_ = !ar_q_.empty();
+  aw_shown_ = !aw_q_.empty();
+  w_shown_ = !w_q_.empty();
+}
+
+int IngressBench::run() {
+  dut_->clk_i = 0;
+  dut_->rst_ni = 0;
+  dut_->enable_i = 0;
+  dut_->hash_plain_i = hash_plain_;
+  dut_->eval();
+  // Requests are shown during reset; none may be taken.
+  ar_q_.push_back(random_ax());
+  for (unsigned n = 0; n < 5; n++) {
+    dut_->ar_valid_i = 1;
+    dut_->eval();
+    if (dut_->ar_ready_o || dut_->aw_ready_o || dut_->w_ready_o) error("ready during reset");
+    tick();
+  }
+  ar_q_.clear();
+  dut_->ar_valid_i = 0;
+  dut_->rst_ni = 1;
+  dut_->eval();
+
+  // Enable low first with traffic waiting
+  generate(20);
+  enable_ = false;
+  enable_toggle_ = 50;
+  for (unsigned n = 0; n < 40; n++) step();
+  if (ar_count_ + aw_count_ != 0) error("burst taken while enable_i was low");
+  while (!idle() && cycle_ < 20000) step();
+  phase_latency();
+  phase_stream();
+
+  struct Mode {
+    double r_ready, b_ready, credit;
+  };
+  const Mode modes[] = {{0.9, 0.9, 0.7}, {0.3, 0.4, 0.5}, {1.0, 1.0, 1.0}, {0.8, 0.8, 0.1}};
+  const unsigned per_mode = kBursts / 4;
+  for (const Mode& m : modes) {
+    r_ready_rate_ = m.r_ready;
+    b_ready_rate_ = m.b_ready;
+    credit_rate_ = m.credit;
+    unsigned made = 0;
+    bool mode_reset = false;
+    while (made < per_mode && cycle_ < kMaxCycles && errors_ == 0) {
+      if (ar_q_.size() + aw_q_.size() < 8) {
+        generate(4);
+        made += 4;
+      }
+      step();
+      if (!mode_reset && made >= per_mode / 2 && rsps_.size() > 4) {
+        reset_mid_traffic();
+        mode_reset = true;
+      }
+    }
+  }
+  r_ready_rate_ = b_ready_rate_ = credit_rate_ = 1.0;
+  const uint64_t limit = cycle_ + 100000;
+  while (!idle() && cycle_ < limit && errors_ == 0) step();
+  if (!idle()) error("traffic did not drain");
+
+  std::printf("ingress (%s hash): %llu cycles, %llu AR, %llu AW, %llu requests, %llu flits, "
+              "%llu null pieces, %llu R, %llu B, %u resets, %u errors\n",
+              hash_plain_ ? "plain" : "folded", (unsigned long long)cycle_,
+              (unsigned long long)ar_count_, (unsigned long long)aw_count_,
+              (unsigned long long)reqs_, (unsigned long long)flits_,
+              (unsigned long long)null_pieces_, (unsigned long long)r_beats_,
+              (unsigned long long)b_count_, resets_, errors_);
+  if (cycle_ >= kMaxCycles) error("cycle watchdog expired");
+  if (errors_ != 0 || ar_count_ == 0 || aw_count_ == 0 || null_pieces_ == 0 || resets_ == 0) {
+    std::printf("FAIL\n");
+    return 1;
+  }
+  std::printf("PASS\n");
+  return 0;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  const char* plain = context->commandArgsPlusMatch("hash_plain");
+  IngressBench bench(context.get(), static_cast<uint32_t>(context->randSeed()),
+                     plain != nullptr && *plain != '\0');
+  return bench.run();
+}
