@@ -5,4 +5,4 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/mxl_pkg.sv"
 // Address-map helpers take the whole line address and read a field of it
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/mxl_pkg.sv" -match "*function variable*"
 // Assertions disable on the asynchronous reset, which Verilator counts as a synchronous use
-lint_off -rule SYNCASYNCNET -match "*rst_ni*"
+lint_off -rule SYNCASYNCNET -file "*" -match "*rst_ni*"
