@@ -115,7 +115,9 @@ package mxl_pkg;
   localparam int unsigned RspTagW = (RobSlotW > TxnW) ? RobSlotW : TxnW;
   localparam int unsigned MshrW = $clog2(MxlCfg.NumMshrs);
   localparam int unsigned WbbW = $clog2(MxlCfg.NumWbb);
-  localparam int unsigned MemIdxW = (MshrW > WbbW) ? MshrW : WbbW;
+  localparam int unsigned WptW = $clog2(MxlCfg.NumWpt);
+  // A write-back is named by its write-pending entry, which outlives the WBB entry
+  localparam int unsigned MemIdxW = (MshrW > WptW) ? MshrW : WptW;
   localparam int unsigned SlicesPerMemPort = MxlCfg.NumSlices / MxlCfg.NumMemPorts;
   localparam int unsigned MemSliceW = (SlicesPerMemPort > 1) ? $clog2(SlicesPerMemPort) : 1;
   localparam int unsigned MemIdW = MemSliceW + 1 + MemIdxW;
@@ -363,7 +365,7 @@ package mxl_pkg;
   // MEMORY REQUEST AND RETURN, SLICE TO MEMORY PORT
   typedef enum logic {
     MemSrcMshr = 1'b0,
-    MemSrcWbb  = 1'b1
+    MemSrcWbb  = 1'b1   // write-back, named by its write-pending entry
   } mem_src_e;
 
   // A read is a two-beat WRAP burst from the critical half; a write is a

@@ -1,0 +1,635 @@
+// Data-store scheduler: books half-line accesses in order and runs them through D0 to D2.
+module mxl_data_sched #(
+    parameter mxl_pkg::mxl_cfg_t Cfg = mxl_pkg::MxlCfg,
+    parameter type line_req_t = mxl_pkg::line_req_t,
+    parameter type xbar_rsp_t = mxl_pkg::xbar_rsp_t,
+    parameter type err_t = mxl_pkg::err_t,
+    parameter type op_t = mxl_slice_pkg::op_t,
+    parameter type micro_t = mxl_slice_pkg::micro_t,
+    localparam int unsigned DataW = Cfg.DataWidth,
+    localparam int unsigned StrbW = Cfg.DataWidth / 8,
+    localparam int unsigned EccW = mxl_pkg::EccW,
+    localparam int unsigned SetW = $clog2(Cfg.NumSets),
+    localparam int unsigned WayW = $clog2(Cfg.NumWays),
+    localparam int unsigned DsAddrW = WayW + SetW,
+    localparam int unsigned MshrIdxW = $clog2(Cfg.NumMshrs),
+    localparam int unsigned WbbIdxW = $clog2(Cfg.NumWbb),
+    localparam int unsigned SlotW = $clog2(Cfg.WdataLines),
+    localparam int unsigned QueueDepth = mxl_slice_pkg::OpQueueDepth,
+    localparam int unsigned RoomW = $clog2(QueueDepth + 1)
+) (
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    // BOOKING FROM S3
+    input  logic                                   op_valid_i,
+    input  op_t                                    op_i,
+    output logic      [       RoomW-1:0]           op_room_o,
+    // READS STILL TO BE CHECKED, PER SET
+    input  logic      [             1:0][SetW-1:0] query_set_i,
+    output logic      [             1:0]           query_hit_o,
+    // FILL WORK, AHEAD OF BOOKED WORK
+    input  logic                                   fill_valid_i,
+    input  micro_t                                 fill_micro_i,
+    output logic                                   fill_ready_o,
+    // RESPONSE CREDITS AND ERROR-RETRY ROOM
+    input  logic      [Cfg.NumPorts-1:0]           rsp_credit_i,
+    input  logic      [             2:0]           ecc_room_i,
+    // READS FROM D0
+    output logic                                   ds_rd_o,
+    output logic                                   ds_rd_half_o,
+    output logic      [     DsAddrW-1:0]           ds_rd_addr_o,
+    output logic                                   wbuf_rd_o,
+    output logic      [       SlotW-1:0]           wbuf_rd_slot_o,
+    output logic                                   wbuf_rd_half_o,
+    output logic                                   fill_rd_o,
+    output logic                                   mb_rd_o,
+    output logic      [    MshrIdxW-1:0]           mshr_rd_idx_o,
+    output logic                                   mshr_rd_half_o,
+    output logic                                   wbb_rd_o,
+    output logic      [     WbbIdxW-1:0]           wbb_rd_idx_o,
+    output logic                                   wbb_rd_half_o,
+    output logic                                   wbb_rd_done_o,
+    input  logic      [             1:0]           wbb_rd_poison_i,
+    // DATA IN D2
+    input  logic      [       DataW-1:0]           ds_data_i,
+    input  logic      [        EccW-1:0]           ds_syndrome_i,
+    input  logic                                   ds_corr_i,
+    input  logic                                   ds_uncorr_i,
+    input  logic      [       DataW-1:0]           wbuf_data_i,
+    input  logic      [       StrbW-1:0]           wbuf_strb_i,
+    input  logic      [       DataW-1:0]           fill_data_i,
+    input  logic      [       DataW-1:0]           mb_data_i,
+    input  logic      [       StrbW-1:0]           mb_mask_i,
+    input  logic      [       DataW-1:0]           wbb_data_i,
+    // WRITE REGISTER
+    output logic                                   ds_wr_o,
+    output logic                                   ds_wr_half_o,
+    output logic      [     DsAddrW-1:0]           ds_wr_addr_o,
+    output logic      [       DataW-1:0]           wr_data_o,
+    output logic                                   wbb_wr_o,
+    output logic      [     WbbIdxW-1:0]           wbb_wr_idx_o,
+    output logic                                   wbb_wr_half_o,
+    output logic                                   wbb_wr_poison_o,
+    output logic                                   mb_wr_o,
+    output logic      [    MshrIdxW-1:0]           mb_wr_idx_o,
+    output logic                                   mb_wr_half_o,
+    output logic      [       StrbW-1:0]           mb_wr_mask_o,
+    output logic                                   mb_wr_last_o,
+    // RESULTS
+    output logic                                   rsp_valid_o,
+    output xbar_rsp_t                              rsp_o,
+    output logic                                   wslot_free_o,
+    output logic      [       SlotW-1:0]           wslot_free_idx_o,
+    output logic                                   ecc_retry_o,
+    output line_req_t                              ecc_retry_req_o,
+    output logic      [        WayW-1:0]           ecc_retry_way_o,
+    output logic                                   err_valid_o,
+    output err_t                                   err_o
+);
+
+  import mxl_pkg::*;
+  import mxl_slice_pkg::*;
+
+  localparam int unsigned PtrW = $clog2(QueueDepth);
+
+  typedef struct packed {
+    op_t              op;
+    logic [OpIdW-1:0] id;
+  } entry_t;
+
+  // OP QUEUE
+  entry_t                  queue_q                                           [QueueDepth];
+  logic   [QueueDepth-1:0] queue_valid_q;
+  logic   [      PtrW-1:0] rd_ptr_q;
+  logic   [      PtrW-1:0] wr_ptr_q;
+  logic   [     RoomW-1:0] count_q;
+  logic   [     OpIdW-1:0] next_id_q;
+  logic   [           3:0] done_steps_q;  // steps of the head already issued
+
+  logic                    queue_empty;
+  logic                    head_valid;
+  entry_t                  head;
+  logic                    bypass;
+  logic                    push;
+  logic                    pop;
+
+  assign queue_empty = (count_q == '0);
+  assign bypass      = queue_empty && op_valid_i;
+  assign head_valid  = !queue_empty || op_valid_i;
+  assign head        = queue_empty ? entry_t'{op: op_i, id: next_id_q} : queue_q[rd_ptr_q];
+  assign op_room_o   = RoomW'(QueueDepth) - count_q;
+
+  // STEPS OF THE HEAD OP
+  // Steps 0 and 1 move a victim to the WBB, steps 2 and 3 are the op's own
+  // halves, first half first.
+  logic   [3:0] head_steps;
+  logic   [3:0] head_left;
+  logic   [3:0] step_onehot;
+  logic   [1:0] step_idx;
+  micro_t       head_micro;
+  logic         head_last_step;
+
+  always_comb begin
+    head_steps    = '0;
+    head_steps[0] = head.op.victim;
+    head_steps[1] = head.op.victim;
+    unique case (head.op.kind)
+      OpAck: head_steps[2] = 1'b1;
+      OpVictim: ;
+      default: begin
+        head_steps[2] = |head.op.halves;
+        head_steps[3] = &head.op.halves;
+      end
+    endcase
+  end
+
+  assign head_left = head_steps & ~(bypass ? 4'b0 : done_steps_q);
+
+  always_comb begin
+    step_onehot = '0;
+    step_idx    = '0;
+    for (int step = 3; step >= 0; step--) begin
+      if (head_left[step]) begin
+        step_onehot       = '0;
+        step_onehot[step] = 1'b1;
+        step_idx          = 2'(step);
+      end
+    end
+  end
+
+  assign head_last_step = (head_left & ~step_onehot) == '0;
+
+  always_comb begin
+    logic main_half;
+    logic only_half;
+    only_half = head.op.halves[1];
+    main_half = (&head.op.halves) ? (step_idx[0] ? !head.op.first : head.op.first) : only_half;
+    head_micro = '0;
+    head_micro.op = head.op;
+    head_micro.op_id = head.id;
+    head_micro.other_sent = step_idx == 2'd3;
+    if (step_idx < 2'd2) begin
+      head_micro.kind = MicroVictim;
+      head_micro.half = step_idx[0];
+    end else begin
+      head_micro.half = main_half;
+      unique case (head.op.kind)
+        OpRead: begin
+          head_micro.kind     = MicroDsRead;
+          head_micro.rsp      = 1'b1;
+          head_micro.rsp_last = head_last_step;
+        end
+        OpWrite: begin
+          head_micro.kind       = head.op.full[main_half] ? MicroDsWrite : MicroDsRmw;
+          head_micro.rsp        = head_last_step && head.op.ack;
+          head_micro.rsp_last   = 1'b1;
+          head_micro.free_wslot = head_last_step;
+        end
+        OpWbbRead: begin
+          head_micro.kind     = MicroWbbRead;
+          head_micro.rsp      = 1'b1;
+          head_micro.rsp_last = head_last_step;
+        end
+        OpMerge: begin
+          head_micro.kind       = MicroMerge;
+          head_micro.free_wslot = head_last_step;
+          head_micro.rsp_last   = head_last_step;
+        end
+        default: begin
+          head_micro.kind       = MicroAck;
+          head_micro.rsp        = 1'b1;
+          head_micro.rsp_last   = 1'b1;
+          head_micro.free_wslot = head.op.free_wslot;
+        end
+      endcase
+    end
+  end
+
+  // PIPELINE REGISTERS
+  logic   [        2:0] stage_valid_q;  // D0, D1, D2
+  micro_t               stage_q                      [           3];
+  logic   [        2:0] stage_killed_q;
+  logic   [        1:0] wbb_poison_q                 [           2];  // D1, D2
+
+  // CREDITS
+  logic   [CreditW-1:0] credit_q                     [Cfg.NumPorts];
+
+  // HAZARDS
+  // A read waits while a write to the same place is in D0 to D2, and a data
+  // store read may not meet the write register on the same half.
+  loc_t                 stage_wr                     [           3];
+  always_comb begin
+    for (int unsigned stage = 0; stage < 3; stage++) begin
+      stage_wr[stage] = micro_wr_loc(stage_q[stage]);
+    end
+  end
+
+  function automatic logic blocked(micro_t micro);
+    loc_t rd;
+    logic hit;
+    rd  = micro_rd_loc(micro);
+    hit = 1'b0;
+    for (int unsigned stage = 0; stage < 3; stage++) begin
+      if (stage_valid_q[stage] && rd.space != LocNone && stage_wr[stage] == rd) begin
+        hit = 1'b1;
+      end
+    end
+    if (rd.space == LocDs && stage_valid_q[2] && stage_wr[2].space == LocDs &&
+        stage_wr[2].half == rd.half) begin
+      hit = 1'b1;
+    end
+    if (micro.rsp && credit_q[micro.op.port] == '0) begin
+      hit = 1'b1;
+    end
+    return hit;
+  endfunction
+
+  // Every data-store read in flight may need a retry slot.
+  logic [2:0] reads_in_flight;
+  always_comb begin
+    reads_in_flight = '0;
+    for (int unsigned stage = 0; stage < 3; stage++) begin
+      if (stage_valid_q[stage] && stage_q[stage].kind == MicroDsRead) begin
+        reads_in_flight = reads_in_flight + 1'b1;
+      end
+    end
+  end
+
+  // A fill must not pass older booked work on its way and set.
+  logic fill_conflict;
+  always_comb begin
+    fill_conflict = 1'b0;
+    for (int unsigned slot = 0; slot < QueueDepth; slot++) begin
+      if (queue_valid_q[slot] && queue_q[slot].op.set == fill_micro_i.op.set &&
+          queue_q[slot].op.way == fill_micro_i.op.way &&
+          (queue_q[slot].op.victim || queue_q[slot].op.kind == OpRead ||
+           queue_q[slot].op.kind == OpWrite)) begin
+        fill_conflict = 1'b1;
+      end
+    end
+    if (fill_micro_i.kind != MicroFill) begin
+      fill_conflict = 1'b0;
+    end
+  end
+
+  // ISSUE
+  logic kill;
+  logic [OpIdW-1:0] kill_id;
+  logic head_killed;
+  logic fill_go;
+  logic head_go;
+  logic issue;
+  micro_t issue_micro;
+
+  assign head_killed = kill && head_valid && head.id == kill_id && head.op.kind == OpRead;
+  assign fill_go = fill_valid_i && !fill_conflict && !blocked(fill_micro_i);
+  assign head_go = head_valid && !fill_go && !head_killed && !blocked(
+      head_micro
+  ) && !(head_micro.kind == MicroDsRead && ecc_room_i <= reads_in_flight);
+  assign fill_ready_o = fill_go;
+  assign issue = fill_go || head_go;
+  assign issue_micro = fill_go ? fill_micro_i : head_micro;
+
+  // QUEUE UPDATE
+  assign pop = head_valid && !bypass && (head_killed || (head_go && head_last_step));
+  assign push = op_valid_i && !(bypass && (head_killed || (head_go && head_last_step)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_valid_q <= '0;
+      rd_ptr_q      <= '0;
+      wr_ptr_q      <= '0;
+      count_q       <= '0;
+      next_id_q     <= '0;
+      done_steps_q  <= '0;
+    end else begin
+      if (op_valid_i) begin
+        next_id_q <= next_id_q + 1'b1;
+      end
+      if (push) begin
+        queue_valid_q[wr_ptr_q] <= 1'b1;
+        wr_ptr_q                <= (wr_ptr_q == PtrW'(QueueDepth - 1)) ? '0 : wr_ptr_q + 1'b1;
+      end
+      if (pop) begin
+        queue_valid_q[rd_ptr_q] <= 1'b0;
+        rd_ptr_q                <= (rd_ptr_q == PtrW'(QueueDepth - 1)) ? '0 : rd_ptr_q + 1'b1;
+      end
+      count_q <= count_q + RoomW'(push) - RoomW'(pop);
+
+      if (pop || (bypass && !push)) begin
+        done_steps_q <= '0;
+      end else if (bypass) begin
+        done_steps_q <= head_go ? step_onehot : '0;
+      end else if (head_go) begin
+        done_steps_q <= done_steps_q | step_onehot;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push) begin
+      queue_q[wr_ptr_q] <= entry_t'{op: op_i, id: next_id_q};
+    end
+  end
+
+  // QUERY
+  // A younger write to a set waits while a read of that set has not left D2.
+  always_comb begin
+    for (int unsigned port = 0; port < 2; port++) begin
+      query_hit_o[port] = 1'b0;
+      for (int unsigned slot = 0; slot < QueueDepth; slot++) begin
+        if (queue_valid_q[slot] && queue_q[slot].op.kind == OpRead &&
+            queue_q[slot].op.set == query_set_i[port]) begin
+          query_hit_o[port] = 1'b1;
+        end
+      end
+      for (int unsigned stage = 0; stage < 3; stage++) begin
+        if (stage_valid_q[stage] && stage_q[stage].kind == MicroDsRead &&
+            stage_q[stage].op.set == query_set_i[port]) begin
+          query_hit_o[port] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // D0 READS
+  // D0 drives only the RAM addresses.
+  /* verilator lint_off UNUSEDSIGNAL */
+  micro_t d0;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign d0 = stage_q[0];
+
+  assign ds_rd_o        = stage_valid_q[0] &&
+      (d0.kind == MicroDsRead || d0.kind == MicroDsRmw || d0.kind == MicroVictim);
+  assign ds_rd_half_o = d0.half;
+  assign ds_rd_addr_o = {d0.op.way, d0.op.set};
+  assign wbuf_rd_o      = stage_valid_q[0] &&
+      (d0.kind == MicroDsWrite || d0.kind == MicroDsRmw || d0.kind == MicroMerge);
+  assign wbuf_rd_slot_o = d0.op.wslot;
+  assign wbuf_rd_half_o = d0.half;
+  assign fill_rd_o = stage_valid_q[0] && (d0.kind == MicroFill || d0.kind == MicroFwd);
+  assign mb_rd_o = stage_valid_q[0] && d0.kind == MicroFill && d0.merged;
+  assign mshr_rd_idx_o = d0.op.mshr_idx;
+  assign mshr_rd_half_o = d0.half;
+  assign wbb_rd_o = stage_valid_q[0] && d0.kind == MicroWbbRead;
+  assign wbb_rd_idx_o = d0.op.wbb_idx;
+  assign wbb_rd_half_o = d0.half;
+  assign wbb_rd_done_o = wbb_rd_o && d0.rsp_last;
+
+  // D2
+  micro_t                d2;
+  logic                  d2_valid;
+  logic                  d2_killed;
+  logic      [DataW-1:0] merged;
+  logic                  uncorr;
+  logic                  clean_retry;
+  logic                  wr_err_q;
+  axi_resp_e             beat_resp;
+  logic                  rsp_fire;
+
+  assign d2 = stage_q[2];
+  assign d2_valid = stage_valid_q[2];
+  assign d2_killed = stage_killed_q[2];
+  assign uncorr    = ds_uncorr_i &&
+      (d2.kind == MicroDsRead || d2.kind == MicroDsRmw || d2.kind == MicroVictim);
+
+  // An uncorrectable half of a clean line is dropped, the line invalidated by
+  // a pass of its own and the read sent again for the halves not yet answered.
+  assign clean_retry = d2_valid && !d2_killed && d2.kind == MicroDsRead && uncorr && !d2.op.dirty;
+  assign kill = clean_retry;
+  assign kill_id = d2.op_id;
+
+  always_comb begin
+    merged = '0;
+    unique case (d2.kind)
+      MicroDsRmw: begin
+        for (int unsigned byte_idx = 0; byte_idx < StrbW; byte_idx++) begin
+          merged[8*byte_idx+:8] = wbuf_strb_i[byte_idx] ? wbuf_data_i[8*byte_idx+:8] :
+              ds_data_i[8*byte_idx+:8];
+        end
+      end
+      MicroDsWrite, MicroMerge: merged = wbuf_data_i;
+      MicroFill: begin
+        for (int unsigned byte_idx = 0; byte_idx < StrbW; byte_idx++) begin
+          merged[8*byte_idx+:8] = (d2.merged && mb_mask_i[byte_idx]) ?
+              mb_data_i[8*byte_idx+:8] : fill_data_i[8*byte_idx+:8];
+        end
+      end
+      default: merged = ds_data_i;
+    endcase
+  end
+
+  always_comb begin
+    beat_resp = d2.op.resp;
+    unique case (d2.kind)
+      MicroDsRead: if (uncorr) beat_resp = RespSlverr;
+      MicroWbbRead: if (wbb_poison_q[1][d2.half]) beat_resp = RespSlverr;
+      MicroDsWrite, MicroDsRmw: begin
+        if (wr_err_q || (d2.kind == MicroDsRmw && uncorr)) beat_resp = RespSlverr;
+      end
+      default: ;
+    endcase
+  end
+
+  assign rsp_fire = d2_valid && d2.rsp && !d2_killed && !clean_retry;
+
+  always_comb begin
+    rsp_o             = '0;
+    rsp_o.port        = d2.op.port;
+    rsp_o.rsp.rsp_tag = d2.op.rsp_tag;
+    rsp_o.rsp.half    = d2.half;
+    rsp_o.rsp.last    = d2.rsp_last;
+    rsp_o.rsp.resp    = beat_resp;
+    unique case (d2.kind)
+      MicroDsRead: begin
+        rsp_o.rsp.kind = RspRead;
+        rsp_o.rsp.data = ds_data_i;
+      end
+      MicroWbbRead: begin
+        rsp_o.rsp.kind = RspRead;
+        rsp_o.rsp.data = wbb_data_i;
+      end
+      MicroFwd: begin
+        rsp_o.rsp.kind = RspRead;
+        rsp_o.rsp.data = fill_data_i;
+      end
+      default: rsp_o.rsp.kind = RspWrite;
+    endcase
+  end
+
+  assign rsp_valid_o      = rsp_fire;
+
+  assign wslot_free_o     = d2_valid && d2.free_wslot;
+  assign wslot_free_idx_o = d2.op.wslot;
+
+  // Retry of the halves not yet answered.
+  always_comb begin
+    logic [1:0] halves;
+    halves                    = d2.other_sent ? (2'b01 << d2.half) : d2.op.halves;
+    ecc_retry_req_o           = '0;
+    ecc_retry_req_o.op        = ReqRead;
+    ecc_retry_req_o.line      = d2.op.line;
+    ecc_retry_req_o.port      = d2.op.port;
+    ecc_retry_req_o.rsp_tag   = d2.op.rsp_tag;
+    ecc_retry_req_o.crit_half = d2.other_sent ? d2.half : d2.op.first;
+    ecc_retry_req_o.mask      = {{HalfBytes{halves[1]}}, {HalfBytes{halves[0]}}};
+    ecc_retry_req_o.part      = d2.op.part;
+    ecc_retry_req_o.alloc     = d2.op.alloc;
+    ecc_retry_req_o.excl      = d2.op.excl;
+    ecc_retry_req_o.axi_id    = d2.op.axi_id;
+  end
+
+  assign ecc_retry_o     = clean_retry;
+  assign ecc_retry_way_o = d2.op.way;
+
+  // ERROR LOG
+  always_comb begin
+    err_o          = '0;
+    err_o.line     = d2.op.line;
+    err_o.set      = d2.op.set;
+    err_o.way      = d2.op.way;
+    err_o.half     = d2.half;
+    err_o.syndrome = ds_syndrome_i;
+    err_o.resp     = RespOkay;
+    err_valid_o    = 1'b0;
+    if (d2_valid && !d2_killed &&
+        (d2.kind == MicroDsRead || d2.kind == MicroDsRmw || d2.kind == MicroVictim)) begin
+      if (ds_uncorr_i) begin
+        err_valid_o = 1'b1;
+        err_o.kind  = (d2.op.dirty || d2.kind == MicroVictim) ? ErrEccDirtyUncorr :
+            ErrEccCleanUncorr;
+        err_o.resp = (d2.op.dirty || d2.kind != MicroDsRead) ? RespSlverr : RespOkay;
+      end else if (ds_corr_i) begin
+        err_valid_o = 1'b1;
+        err_o.kind  = ErrEccCorrected;
+      end
+    end else if (d2_valid && d2.kind == MicroWbbRead && wbb_poison_q[1][d2.half]) begin
+      err_valid_o = 1'b1;
+      err_o.kind  = ErrPoisonRead;
+      err_o.resp  = RespSlverr;
+    end
+  end
+
+  // WRITE REGISTER
+  // Partial writes over an uncorrectable half are dropped; the victim of
+  // such a half goes to memory with no strobes for it.
+  logic               w_ds_q;
+  logic               w_wbb_q;
+  logic               w_mb_q;
+  logic               w_half_q;
+  logic [DsAddrW-1:0] w_addr_q;
+  logic [  DataW-1:0] w_data_q;
+  logic [  StrbW-1:0] w_mask_q;
+  logic               w_poison_q;
+  logic               w_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_ds_q   <= 1'b0;
+      w_wbb_q  <= 1'b0;
+      w_mb_q   <= 1'b0;
+      wr_err_q <= 1'b0;
+    end else begin
+      w_ds_q  <= d2_valid && (d2.kind == MicroDsWrite || d2.kind == MicroFill ||
+                              (d2.kind == MicroDsRmw && !ds_uncorr_i));
+      w_wbb_q <= d2_valid && d2.kind == MicroVictim;
+      w_mb_q <= d2_valid && d2.kind == MicroMerge;
+      if (d2_valid && (d2.kind == MicroDsWrite || d2.kind == MicroDsRmw)) begin
+        wr_err_q <= !d2.free_wslot && (wr_err_q || (d2.kind == MicroDsRmw && ds_uncorr_i));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    w_half_q <= d2.half;
+    w_addr_q   <= (d2.kind == MicroVictim) ? DsAddrW'(d2.op.wbb_idx) :
+        (d2.kind == MicroMerge) ? DsAddrW'(d2.op.mshr_idx) : {d2.op.way, d2.op.set};
+    w_data_q <= merged;
+    w_mask_q <= wbuf_strb_i;
+    w_poison_q <= ds_uncorr_i;
+    w_last_q <= d2.rsp_last;
+  end
+
+  assign ds_wr_o         = w_ds_q;
+  assign ds_wr_half_o    = w_half_q;
+  assign ds_wr_addr_o    = w_addr_q;
+  assign wr_data_o       = w_data_q;
+  assign wbb_wr_o        = w_wbb_q;
+  assign wbb_wr_idx_o    = WbbIdxW'(w_addr_q);
+  assign wbb_wr_half_o   = w_half_q;
+  assign wbb_wr_poison_o = w_poison_q;
+  assign mb_wr_o         = w_mb_q;
+  assign mb_wr_idx_o     = MshrIdxW'(w_addr_q);
+  assign mb_wr_half_o    = w_half_q;
+  assign mb_wr_mask_o    = w_mask_q;
+  assign mb_wr_last_o    = w_last_q;
+
+  // STAGES
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q  <= '0;
+      stage_killed_q <= '0;
+    end else begin
+      stage_valid_q <= {stage_valid_q[1:0], issue};
+      stage_killed_q[0] <= 1'b0;
+      stage_killed_q[1] <= stage_killed_q[0] ||
+          (kill && stage_q[0].op_id == kill_id && stage_q[0].kind == MicroDsRead);
+      stage_killed_q[2] <= stage_killed_q[1] ||
+          (kill && stage_q[1].op_id == kill_id && stage_q[1].kind == MicroDsRead);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    stage_q[0]      <= issue_micro;
+    stage_q[1]      <= stage_q[0];
+    stage_q[2]      <= stage_q[1];
+    wbb_poison_q[0] <= wbb_rd_poison_i;
+    wbb_poison_q[1] <= wbb_poison_q[0];
+  end
+
+  // CREDIT COUNTERS
+  // A response beat takes its credit when its access is issued, so the
+  // response output never waits. A beat dropped in D2 returns it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned port = 0; port < Cfg.NumPorts; port++) begin
+        credit_q[port] <= CreditW'(Cfg.XbarRspDepth);
+      end
+    end else begin
+      for (int unsigned port = 0; port < Cfg.NumPorts; port++) begin
+        logic take;
+        logic give;
+        take = issue && issue_micro.rsp && 32'(issue_micro.op.port) == port;
+        give = rsp_credit_i[port] || (d2_valid && d2.rsp && !rsp_fire && 32'(d2.op.port) == port);
+        credit_q[port] <= credit_q[port] + CreditW'(give) - CreditW'(take);
+      end
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking @(posedge clk_i);
+  endclocking
+  // verilog_format: off
+  default disable iff (!rst_ni);
+  // verilog_format: on
+
+  a_queue_room :
+  assert property (push |-> count_q < RoomW'(QueueDepth) || pop);
+  a_credit_used :
+  assert property (issue && issue_micro.rsp |-> credit_q[issue_micro.op.port] != '0);
+  a_ds_port :
+  assert property (!(ds_rd_o && ds_wr_o && ds_rd_half_o == ds_wr_half_o));
+  a_fill_hazard_free :
+  assert property (fill_ready_o |-> fill_valid_i);
+
+  for (genvar port = 0; port < Cfg.NumPorts; port++) begin : g_credit
+    a_credit_in_range :
+    assert property (credit_q[port] <= CreditW'(Cfg.XbarRspDepth));
+    a_no_credit_overflow :
+    assert property (rsp_credit_i[port] |-> credit_q[port] < CreditW'(Cfg.XbarRspDepth) ||
+                     (issue && issue_micro.rsp && 32'(issue_micro.op.port) == port));
+  end
+`endif
+
+endmodule

@@ -1,0 +1,619 @@
+// MSHR file: outstanding misses, their read targets, merge buffers and the fill path.
+module mxl_mshr_file #(
+    parameter mxl_pkg::mxl_cfg_t Cfg = mxl_pkg::MxlCfg,
+    parameter type mem_rsp_t = mxl_pkg::mem_rsp_t,
+    parameter type target_t = mxl_slice_pkg::target_t,
+    parameter type micro_t = mxl_slice_pkg::micro_t,
+    localparam int unsigned NumMshrs = Cfg.NumMshrs,
+    localparam int unsigned IdxW = $clog2(Cfg.NumMshrs),
+    localparam int unsigned LineW = Cfg.AddrWidth - $clog2(Cfg.LineBytes),
+    localparam int unsigned SetW = $clog2(Cfg.NumSets),
+    localparam int unsigned WayW = $clog2(Cfg.NumWays),
+    localparam int unsigned CountW = $clog2(Cfg.NumMshrs + 1),
+    localparam int unsigned DataW = Cfg.DataWidth,
+    localparam int unsigned StrbW = Cfg.DataWidth / 8
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    // LOOKUP IN S0
+    input logic [LineW-1:0] cam_line_i,
+    output logic cam_hit_o,
+    output logic [IdxW-1:0] cam_idx_o,
+    input logic [SetW-1:0] cam_set_i,
+    output logic [Cfg.NumWays-1:0] reserved_ways_o,
+    output logic [NumMshrs-1:0] busy_o,
+    output logic [CountW-1:0] busy_count_o,
+    // ENTRY VIEW FOR S0 AND S3
+    input logic [IdxW-1:0] done_view_idx_i,
+    output logic [LineW-1:0] done_view_line_o,
+    input logic [IdxW-1:0] view_idx_i,
+    output mxl_slice_pkg::mshr_kind_e view_kind_o,
+    output logic view_closed_o,
+    output logic view_wmerged_o,
+    output logic view_targets_full_o,
+    output logic view_has_way_o,
+    output logic [WayW-1:0] view_way_o,
+    output logic view_fill_err_o,
+    output target_t view_wtarget_o,
+    // UPDATES FROM S3
+    input logic alloc_i,
+    input logic [IdxW-1:0] alloc_idx_i,
+    input logic [LineW-1:0] alloc_line_i,
+    input mxl_slice_pkg::mshr_kind_e alloc_kind_i,
+    input logic alloc_has_way_i,
+    input logic [WayW-1:0] alloc_way_i,
+    input logic alloc_crit_i,
+    input logic target_i,  // add a read target
+    input logic [IdxW-1:0] target_idx_i,
+    input target_t target_read_i,
+    input logic wmerge_i,  // a write merges or writes through
+    input logic [IdxW-1:0] wmerge_idx_i,
+    input target_t wmerge_target_i,
+    input logic [1:0] wmerge_halves_i,
+    input logic pass_i,  // tag pass of a finished MSHR
+    input logic [IdxW-1:0] pass_idx_i,
+    input logic s3_match_i,  // S3 holds a request matching
+    input logic [IdxW-1:0] s3_match_idx_i,
+    input logic [NumMshrs-1:0] pin_i,
+    // TAG PASSES WAITING FOR S0
+    output logic done_valid_o,
+    output logic [IdxW-1:0] done_idx_o,
+    input logic done_take_i,
+    // MERGE-BUFFER WRITE FROM THE DATA PIPELINE
+    input logic mb_wr_i,
+    input logic [IdxW-1:0] mb_wr_idx_i,
+    input logic mb_wr_half_i,
+    input logic [DataW-1:0] mb_wr_data_i,
+    input logic [StrbW-1:0] mb_wr_mask_i,
+    input logic mb_wr_last_i,
+    // READS FROM THE DATA PIPELINE (D0) AND THE WRITE-BEAT ENGINE
+    input logic fill_rd_i,
+    input logic [IdxW-1:0] fill_rd_idx_i,
+    input logic fill_rd_half_i,
+    output logic [DataW-1:0] fill_rd_data_o,
+    input logic mb_rd_i,
+    input logic [IdxW-1:0] mb_rd_idx_i,
+    input logic mb_rd_half_i,
+    input logic beat_rd_i,
+    input logic [IdxW-1:0] beat_rd_idx_i,
+    input logic beat_rd_half_i,
+    output logic beat_rd_gnt_o,
+    output logic [DataW-1:0] mb_rd_data_o,
+    output logic [StrbW-1:0] mb_rd_mask_o,
+    output logic [1:0] beat_halves_o,  // halves holding write data
+    // FILL WORK TO THE DATA PIPELINE
+    output logic fill_valid_o,
+    output micro_t fill_micro_o,
+    input logic fill_ready_i,
+    // MEMORY REQUESTS
+    output logic [NumMshrs-1:0] fetch_pending_o,
+    output logic [NumMshrs-1:0] wthru_pending_o,
+    input logic fetch_issued_i,
+    input logic wthru_issued_i,
+    input logic [IdxW-1:0] issued_idx_i,
+    input logic [IdxW-1:0] mem_view_idx_i,
+    output logic [LineW-1:0] mem_view_line_o,
+    output logic mem_view_crit_o,
+    // MEMORY RETURNS
+    input logic mem_rsp_valid_i,
+    input mem_rsp_t mem_rsp_i,
+    // FREED ENTRIES AND ERRORS
+    output logic [NumMshrs-1:0] free_o,
+    output logic err_valid_o,
+    output mxl_pkg::err_kind_e err_kind_o,
+    output logic [LineW-1:0] err_line_o,
+    output mxl_pkg::axi_resp_e err_resp_o
+);
+
+  import mxl_pkg::*;
+  import mxl_slice_pkg::*;
+
+  localparam int unsigned Steps = 1 + 2 * NumReadTargets;
+  localparam int unsigned NumSliceBits = $clog2(Cfg.NumSlices);
+
+  typedef struct packed {
+    logic [IdxW-1:0] idx;
+    logic            half;
+    logic            bresp;  // write-through B rather than an R beat
+  } fill_event_t;
+
+  // ENTRY STATE
+  logic       [      NumMshrs-1:0] valid_q;
+  logic       [         LineW-1:0] line_q                                      [NumMshrs];
+  mshr_kind_e                      kind_q                                      [NumMshrs];
+  logic       [      NumMshrs-1:0] has_way_q;
+  logic       [          WayW-1:0] way_q                                       [NumMshrs];
+  logic       [      NumMshrs-1:0] crit_q;
+  logic       [      NumMshrs-1:0] closed_q;  // fill work began
+  logic       [      NumMshrs-1:0] wmerged_q;
+  logic       [      NumMshrs-1:0] mb_pending_q;  // merge data not yet written
+  logic       [               1:0] mb_halves_q                                 [NumMshrs];
+  logic       [      NumMshrs-1:0] fetch_done_q;
+  logic       [      NumMshrs-1:0] wthru_done_q;
+  logic       [               1:0] half_done_q                                 [NumMshrs];
+  axi_resp_e  [               1:0] half_resp_q                                 [NumMshrs];
+  axi_resp_e                       b_resp_q                                    [NumMshrs];
+  logic       [      NumMshrs-1:0] free_pend_q;
+  logic       [NumReadTargets-1:0] tvalid_q                                    [NumMshrs];
+  target_t    [NumReadTargets-1:0] targets_q                                   [NumMshrs];
+  target_t                         wtarget_q                                   [NumMshrs];
+
+  // LOOKUP
+  always_comb begin
+    cam_hit_o       = 1'b0;
+    cam_idx_o       = '0;
+    reserved_ways_o = '0;
+    for (int unsigned idx = 0; idx < NumMshrs; idx++) begin
+      if (valid_q[idx] && line_q[idx] == cam_line_i) begin
+        cam_hit_o = 1'b1;
+        cam_idx_o = IdxW'(idx);
+      end
+      if (valid_q[idx] && has_way_q[idx] && line_q[idx][NumSliceBits+:SetW] == cam_set_i) begin
+        reserved_ways_o[way_q[idx]] = 1'b1;
+      end
+    end
+  end
+
+  assign busy_o = valid_q;
+  assign busy_count_o = CountW'($countones(valid_q));
+
+  // VIEWS
+  assign done_view_line_o = line_q[done_view_idx_i];
+  assign view_kind_o = kind_q[view_idx_i];
+  assign view_closed_o = closed_q[view_idx_i];
+  assign view_wmerged_o = wmerged_q[view_idx_i];
+  assign view_targets_full_o = &tvalid_q[view_idx_i];
+  assign view_has_way_o = has_way_q[view_idx_i];
+  assign view_way_o = way_q[view_idx_i];
+  assign view_fill_err_o = (half_resp_q[view_idx_i][0] != RespOkay) ||
+      (half_resp_q[view_idx_i][1] != RespOkay);
+  assign view_wtarget_o = wtarget_q[view_idx_i];
+  assign mem_view_line_o = line_q[mem_view_idx_i];
+  assign mem_view_crit_o = crit_q[mem_view_idx_i];
+
+  assign fetch_pending_o = valid_q & ~fetch_done_q;
+  always_comb begin
+    for (int unsigned idx = 0; idx < NumMshrs; idx++) begin
+      wthru_pending_o[idx] = valid_q[idx] && kind_q[idx] == MshrWriteThru &&
+          !mb_pending_q[idx] && !wthru_done_q[idx];
+    end
+  end
+
+  // MEMORY RETURNS
+  logic        rsp_mine;
+  logic        rbeat;
+  logic        bbeat;
+  logic        rbeat_half;
+  fill_event_t event_in;
+  logic        event_in_ready;
+
+  assign rsp_mine       = mem_rsp_valid_i && mem_rsp_i.src == MemSrcMshr;
+  assign rbeat          = rsp_mine && !mem_rsp_i.write;
+  assign bbeat          = rsp_mine && mem_rsp_i.write;
+  // The critical half returns first.
+  assign rbeat_half     = crit_q[IdxW'(mem_rsp_i.idx)] ^ mem_rsp_i.last;
+
+  assign event_in.idx   = IdxW'(mem_rsp_i.idx);
+  assign event_in.half  = rbeat_half;
+  assign event_in.bresp = bbeat;
+
+  mxl_ram_1r1w #(
+      .Depth(2 * NumMshrs),
+      .Width(DataW)
+  ) u_fill_ram (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .rd_req_i (fill_rd_i),
+      .rd_addr_i({fill_rd_idx_i, fill_rd_half_i}),
+      .rd_data_o(fill_rd_data_o),
+      .wr_req_i (rbeat),
+      .wr_addr_i({IdxW'(mem_rsp_i.idx), rbeat_half}),
+      .wr_data_i(mem_rsp_i.data)
+  );
+
+  // MERGE BUFFER
+  logic [DataW+StrbW-1:0] mb_rd_word;
+  logic                   mb_port_rd;
+  logic [       IdxW-1:0] mb_port_idx;
+  logic                   mb_port_half;
+
+  assign beat_rd_gnt_o = beat_rd_i && !mb_rd_i;
+  assign mb_port_rd    = mb_rd_i || beat_rd_i;
+  assign mb_port_idx   = mb_rd_i ? mb_rd_idx_i : beat_rd_idx_i;
+  assign mb_port_half  = mb_rd_i ? mb_rd_half_i : beat_rd_half_i;
+  assign beat_halves_o = mb_halves_q[beat_rd_idx_i];
+
+  mxl_ram_1r1w #(
+      .Depth(2 * NumMshrs),
+      .Width(DataW + StrbW)
+  ) u_merge_ram (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .rd_req_i (mb_port_rd),
+      .rd_addr_i({mb_port_idx, mb_port_half}),
+      .rd_data_o(mb_rd_word),
+      .wr_req_i (mb_wr_i),
+      .wr_addr_i({mb_wr_idx_i, mb_wr_half_i}),
+      .wr_data_i({mb_wr_mask_i, mb_wr_data_i})
+  );
+
+  assign {mb_rd_mask_o, mb_rd_data_o} = mb_rd_word;
+
+  // FILL EVENTS
+  fill_event_t                            event_head;
+  logic                                   event_valid;
+  logic                                   event_pop;
+
+  // Queue occupancies are bounded by the MSHR count and not needed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [$clog2(2*NumMshrs+1)-1:0] event_count;
+  logic        [  $clog2(NumMshrs+1)-1:0] done_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mxl_fifo #(
+      .T    (fill_event_t),
+      .Depth(2 * NumMshrs)
+  ) u_events (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (rbeat || bbeat),
+      .in_ready_o (event_in_ready),
+      .in_data_i  (event_in),
+      .out_valid_o(event_valid),
+      .out_ready_i(event_pop),
+      .out_data_o (event_head),
+      .count_o    (event_count)
+  );
+
+  // FILL ENGINE
+  // An event starts only when no request for its MSHR is deciding in S3 and
+  // merged write data has landed; starting closes the MSHR to merging.
+  logic                    cur_valid_q;
+  fill_event_t             cur_q;
+  logic                    cur_other_done_q;
+  logic        [Steps-1:0] todo_q;
+  logic        [Steps-1:0] todo_start;
+  logic                    start;
+  logic        [Steps-1:0] step_onehot;
+  logic                    cur_finish;
+
+  function automatic logic [Steps-1:0] steps_of(logic [IdxW-1:0] idx, logic half, logic bresp,
+                                                logic other_done);
+    logic [Steps-1:0] todo;
+    todo = '0;
+    if (bresp) begin
+      todo[0] = 1'b1;
+    end else begin
+      todo[0] = has_way_q[idx] && half_resp_q[idx][half] == RespOkay;
+      for (int unsigned t = 0; t < NumReadTargets; t++) begin
+        logic [1:0] halves;
+        logic       crit;
+        logic       both;
+        logic       first;
+        halves = targets_q[idx][t].halves;
+        crit   = targets_q[idx][t].crit;
+        both   = &halves;
+        first  = halves[crit] ? crit : !crit;
+        if (tvalid_q[idx][t] && halves[half]) begin
+          todo[1+2*t] = (first == half) || other_done;
+          todo[2+2*t] = (first == half) && both && other_done;
+        end
+      end
+    end
+    return todo;
+  endfunction
+
+  assign start = event_valid && (!cur_valid_q || cur_finish) &&
+      !(s3_match_i && s3_match_idx_i == event_head.idx) && !mb_pending_q[event_head.idx];
+  // The other half may be finishing in this very cycle.
+  logic other_done;
+  assign other_done = half_done_q[event_head.idx][!event_head.half] ||
+      (cur_finish && !cur_q.bresp && cur_q.idx == event_head.idx && cur_q.half != event_head.half);
+
+  assign event_pop = start;
+  assign todo_start = steps_of(event_head.idx, event_head.half, event_head.bresp, other_done);
+
+  always_comb begin
+    step_onehot = '0;
+    for (int step = Steps - 1; step >= 0; step--) begin
+      if (todo_q[step]) begin
+        step_onehot = '0;
+        step_onehot[step] = 1'b1;
+      end
+    end
+  end
+
+  assign cur_finish = cur_valid_q && ((todo_q == '0) || (fill_ready_i && todo_q == step_onehot));
+
+  // Micro-operation of the lowest pending step.
+  always_comb begin
+    target_t                 target;
+    logic                    half;
+    logic                    last;
+    logic                    both;
+    logic                    first;
+    axi_resp_e               resp;
+    int unsigned             tidx;
+    logic        [LineW-1:0] line;
+    fill_micro_o = '0;
+    resp = RespOkay;
+    both = 1'b0;
+    first = 1'b0;
+    tidx = 0;
+    half = cur_q.half;
+    last = 1'b1;
+    line = line_q[cur_q.idx];
+    for (int unsigned t = 0; t < NumReadTargets; t++) begin
+      if (step_onehot[1+2*t] || step_onehot[2+2*t]) begin
+        tidx = t;
+      end
+    end
+    target                   = targets_q[cur_q.idx][tidx];
+    fill_micro_o.op.set      = line[NumSliceBits+:SetW];
+    fill_micro_o.op.line     = line;
+    fill_micro_o.op.way      = way_q[cur_q.idx];
+    fill_micro_o.op.mshr_idx = MshrW'(cur_q.idx);
+    if (step_onehot[0] && cur_q.bresp) begin
+      resp = b_resp_q[cur_q.idx];
+      if (resp == RespOkay && wtarget_q[cur_q.idx].excl) begin
+        resp = RespExokay;
+      end
+      fill_micro_o.kind       = MicroAck;
+      fill_micro_o.rsp        = 1'b1;
+      fill_micro_o.rsp_last   = 1'b1;
+      fill_micro_o.op.kind    = OpAck;
+      fill_micro_o.op.port    = wtarget_q[cur_q.idx].port;
+      fill_micro_o.op.rsp_tag = wtarget_q[cur_q.idx].rsp_tag;
+      fill_micro_o.op.resp    = resp;
+    end else if (step_onehot[0]) begin
+      fill_micro_o.kind   = MicroFill;
+      fill_micro_o.half   = half;
+      fill_micro_o.merged = mb_halves_q[cur_q.idx][half];
+    end else begin
+      both  = &target.halves;
+      first = target.halves[target.crit] ? target.crit : !target.crit;
+      if (step_onehot[2+2*tidx]) begin
+        half = !cur_q.half;
+      end
+      last = !both || (half != first);
+      resp = half_resp_q[cur_q.idx][half];
+      if (resp == RespOkay && target.excl) begin
+        resp = RespExokay;
+      end
+      fill_micro_o.kind       = MicroFwd;
+      fill_micro_o.half       = half;
+      fill_micro_o.rsp        = 1'b1;
+      fill_micro_o.rsp_last   = last;
+      fill_micro_o.op.kind    = OpRead;
+      fill_micro_o.op.port    = target.port;
+      fill_micro_o.op.rsp_tag = target.rsp_tag;
+      fill_micro_o.op.resp    = resp;
+    end
+  end
+
+  assign fill_valid_o = cur_valid_q && (todo_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_valid_q      <= 1'b0;
+      cur_q            <= '0;
+      cur_other_done_q <= 1'b0;
+      todo_q           <= '0;
+    end else begin
+      if (start) begin
+        cur_valid_q      <= 1'b1;
+        cur_q            <= event_head;
+        cur_other_done_q <= other_done;
+        todo_q           <= todo_start;
+      end else if (cur_finish) begin
+        cur_valid_q <= 1'b0;
+        todo_q      <= '0;
+      end else if (fill_valid_o && fill_ready_i) begin
+        todo_q <= todo_q & ~step_onehot;
+      end
+    end
+  end
+
+  // COMPLETION
+  // After the second half, an MSHR whose line must change state takes a tag
+  // pass; every other one is freed once no request in S0 to S3 holds it.
+  logic            finish_fill;
+  logic            finish_b;
+  logic            need_pass;
+  logic            done_in_ready;
+  logic [IdxW-1:0] cur_idx;
+
+  assign cur_idx = cur_q.idx;
+  assign finish_fill = cur_finish && !cur_q.bresp && cur_other_done_q;
+  assign finish_b = cur_finish && cur_q.bresp;
+  assign need_pass   = has_way_q[cur_idx] &&
+      (wmerged_q[cur_idx] || half_resp_q[cur_idx][0] != RespOkay ||
+       half_resp_q[cur_idx][1] != RespOkay);
+
+  mxl_fifo #(
+      .T    (logic [IdxW-1:0]),
+      .Depth(NumMshrs)
+  ) u_done (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (finish_fill && need_pass),
+      .in_ready_o (done_in_ready),
+      .in_data_i  (cur_idx),
+      .out_valid_o(done_valid_o),
+      .out_ready_i(done_take_i),
+      .out_data_o (done_idx_o),
+      .count_o    (done_count)
+  );
+
+  // A pass converts a failed fill with merged write data into a write-through.
+  logic pass_to_wthru;
+  assign pass_to_wthru = pass_i && wmerged_q[pass_idx_i] &&
+      (half_resp_q[pass_idx_i][0] != RespOkay || half_resp_q[pass_idx_i][1] != RespOkay);
+
+  assign free_o = free_pend_q & ~pin_i;
+
+  // Slot of a new read target; an entry allocated in the same cycle starts at zero.
+  logic [$clog2(NumReadTargets)-1:0] target_slot;
+  always_comb begin
+    target_slot = '0;
+    if (!(alloc_i && alloc_idx_i == target_idx_i)) begin
+      for (int t = NumReadTargets - 1; t >= 0; t--) begin
+        if (!tvalid_q[target_idx_i][t]) begin
+          target_slot = ($clog2(NumReadTargets))'(t);
+        end
+      end
+    end
+  end
+
+  // ENTRY UPDATES
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q      <= '0;
+      has_way_q    <= '0;
+      crit_q       <= '0;
+      closed_q     <= '0;
+      wmerged_q    <= '0;
+      mb_pending_q <= '0;
+      fetch_done_q <= '0;
+      wthru_done_q <= '0;
+      free_pend_q  <= '0;
+      for (int unsigned idx = 0; idx < NumMshrs; idx++) begin
+        kind_q[idx]      <= MshrRead;
+        mb_halves_q[idx] <= '0;
+        half_done_q[idx] <= '0;
+        half_resp_q[idx] <= {RespOkay, RespOkay};
+        b_resp_q[idx]    <= RespOkay;
+        tvalid_q[idx]    <= '0;
+      end
+    end else begin
+      valid_q     <= valid_q & ~free_o;
+      free_pend_q <= free_pend_q & ~free_o;
+
+      if (alloc_i) begin
+        valid_q[alloc_idx_i]      <= 1'b1;
+        kind_q[alloc_idx_i]       <= alloc_kind_i;
+        has_way_q[alloc_idx_i]    <= alloc_has_way_i;
+        crit_q[alloc_idx_i]       <= alloc_crit_i;
+        closed_q[alloc_idx_i]     <= 1'b0;
+        wmerged_q[alloc_idx_i]    <= 1'b0;
+        mb_pending_q[alloc_idx_i] <= 1'b0;
+        mb_halves_q[alloc_idx_i]  <= '0;
+        fetch_done_q[alloc_idx_i] <= (alloc_kind_i == MshrWriteThru);
+        wthru_done_q[alloc_idx_i] <= 1'b0;
+        half_done_q[alloc_idx_i]  <= '0;
+        half_resp_q[alloc_idx_i]  <= {RespOkay, RespOkay};
+        b_resp_q[alloc_idx_i]     <= RespOkay;
+        tvalid_q[alloc_idx_i]     <= '0;
+      end
+
+      if (target_i) begin
+        if (alloc_i && alloc_idx_i == target_idx_i) begin
+          tvalid_q[target_idx_i] <= NumReadTargets'(1);
+        end else begin
+          tvalid_q[target_idx_i][target_slot] <= 1'b1;
+        end
+      end
+
+      if (wmerge_i) begin
+        wmerged_q[wmerge_idx_i]    <= 1'b1;
+        mb_pending_q[wmerge_idx_i] <= 1'b1;
+        mb_halves_q[wmerge_idx_i]  <= wmerge_halves_i;
+      end
+
+      if (mb_wr_i && mb_wr_last_i) begin
+        mb_pending_q[mb_wr_idx_i] <= 1'b0;
+      end
+
+      if (fetch_issued_i) begin
+        fetch_done_q[issued_idx_i] <= 1'b1;
+      end
+      if (wthru_issued_i) begin
+        wthru_done_q[issued_idx_i] <= 1'b1;
+      end
+
+      if (rbeat && mem_rsp_i.resp != RespOkay) begin
+        half_resp_q[IdxW'(mem_rsp_i.idx)][rbeat_half] <= mem_rsp_i.resp;
+      end
+      if (bbeat) begin
+        b_resp_q[IdxW'(mem_rsp_i.idx)] <= mem_rsp_i.resp;
+      end
+
+      if (start) begin
+        closed_q[event_head.idx] <= 1'b1;
+      end
+      if (cur_finish && !cur_q.bresp) begin
+        half_done_q[cur_idx][cur_q.half] <= 1'b1;
+      end
+
+      if ((finish_fill && !need_pass) || finish_b) begin
+        free_pend_q[cur_idx] <= 1'b1;
+      end
+      if (pass_i) begin
+        if (pass_to_wthru) begin
+          kind_q[pass_idx_i] <= MshrWriteThru;
+        end else begin
+          free_pend_q[pass_idx_i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_i) begin
+      line_q[alloc_idx_i] <= alloc_line_i;
+      way_q[alloc_idx_i]  <= alloc_way_i;
+    end
+    if (target_i) begin
+      targets_q[target_idx_i][target_slot] <= target_read_i;
+    end
+    if (wmerge_i) begin
+      wtarget_q[wmerge_idx_i] <= wmerge_target_i;
+    end
+  end
+
+  // ERRORS
+  assign err_valid_o = (rbeat || bbeat) && mem_rsp_i.resp != RespOkay;
+  assign err_kind_o  = bbeat ? ErrWriteThruResp : ErrFillResp;
+  assign err_line_o  = line_q[IdxW'(mem_rsp_i.idx)];
+  assign err_resp_o  = mem_rsp_i.resp;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking @(posedge clk_i);
+  endclocking
+  // verilog_format: off
+  default disable iff (!rst_ni);
+  // verilog_format: on
+
+  a_events_room :
+  assert property ((rbeat || bbeat) |-> event_in_ready);
+  a_done_room :
+  assert property (finish_fill && need_pass |-> done_in_ready);
+  a_alloc_free :
+  assert property (alloc_i |-> !valid_q[alloc_idx_i]);
+  a_rsp_owner :
+  assert property (rsp_mine |-> valid_q[IdxW'(mem_rsp_i.idx)]);
+  a_merge_open :
+  assert property (wmerge_i && !alloc_i |-> valid_q[wmerge_idx_i] && !closed_q[wmerge_idx_i]);
+  a_target_open :
+  assert property (target_i && !alloc_i |-> valid_q[target_idx_i] && !closed_q[target_idx_i] &&
+                   !(&tvalid_q[target_idx_i]));
+  a_pinned_not_freed :
+  assert property ((free_o & pin_i) == '0);
+
+  // One owner per line and per reserved way.
+  for (genvar i = 0; i < NumMshrs; i++) begin : g_unique
+    for (genvar j = i + 1; j < NumMshrs; j++) begin : g_pair
+      a_line_once :
+      assert property (!(valid_q[i] && valid_q[j] && line_q[i] == line_q[j]));
+      a_way_once :
+      assert property (!(valid_q[i] && valid_q[j] && has_way_q[i] && has_way_q[j] &&
+                         line_q[i][NumSliceBits+:SetW] == line_q[j][NumSliceBits+:SetW] &&
+                         way_q[i] == way_q[j]));
+    end
+  end
+`endif
+
+endmodule

@@ -1,0 +1,185 @@
+// Replay queue: blocked requests wait for their event and leave in arrival order per line.
+module mxl_replay_queue #(
+    parameter mxl_pkg::mxl_cfg_t Cfg = mxl_pkg::MxlCfg,
+    parameter type sreq_t = mxl_slice_pkg::sreq_t,
+    parameter type wait_t = mxl_slice_pkg::wait_t,
+    localparam int unsigned Depth = Cfg.ReplayDepth,
+    localparam int unsigned SlotW = $clog2(Depth),
+    localparam int unsigned CountW = $clog2(Depth + 1),
+    localparam int unsigned LineW = Cfg.AddrWidth - $clog2(Cfg.LineBytes)
+) (
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    // CAM
+    input  logic  [                     LineW-1:0] cam_line_i,
+    output logic  [                     Depth-1:0] cam_match_o,
+    output logic  [                    CountW-1:0] free_count_o,
+    // INSERT FROM S3
+    input  logic                                   ins_valid_i,
+    input  logic                                   ins_requeue_i,    // same slot, new wait
+    input  logic  [                     SlotW-1:0] ins_slot_i,
+    input  sreq_t                                  ins_sreq_i,
+    input  wait_t                                  ins_wait_i,
+    input  logic                                   ins_ready_now_i,
+    input  logic  [                     Depth-1:0] ins_older_i,
+    input  logic                                   retire_valid_i,
+    input  logic  [                     SlotW-1:0] retire_slot_i,
+    // ISSUE TO S0
+    output logic                                   out_valid_o,
+    output logic  [                     SlotW-1:0] out_slot_o,
+    output sreq_t                                  out_sreq_o,
+    input  logic                                   out_take_i,
+    // EVENTS
+    input  logic  [              Cfg.NumMshrs-1:0] mshr_free_i,
+    input  logic  [                Cfg.NumWbb-1:0] wbb_free_i,
+    input  logic  [                Cfg.NumWpt-1:0] wpt_free_i,
+    input  logic                                   any_mshr_free_i,
+    input  logic                                   any_wbb_free_i,
+    input  logic  [mxl_slice_pkg::NumVerdicts-1:0] verdict_valid_i
+);
+
+  import mxl_slice_pkg::*;
+
+  logic  [Depth-1:0]            valid_q;
+  logic  [Depth-1:0]            flight_q;  // issued and not yet back from S3
+  logic  [Depth-1:0]            fired_q;
+  wait_t                        wait_q                                       [Depth];
+  sreq_t                        sreq_q                                       [Depth];
+  logic  [Depth-1:0][Depth-1:0] older_q;  // older entries of the same line
+  logic  [SlotW-1:0]            rr_q;
+  logic  [Depth-1:0]            event_ok;
+  logic  [Depth-1:0]            eligible;
+  logic  [SlotW-1:0]            new_slot;
+  logic                         have_free;
+  logic  [Depth-1:0]            fire_now;
+
+  // CAM AND COUNT
+  always_comb begin
+    for (int unsigned slot = 0; slot < Depth; slot++) begin
+      cam_match_o[slot] = valid_q[slot] && (sreq_q[slot].req.line == cam_line_i);
+    end
+  end
+
+  assign free_count_o = CountW'(Depth - $countones(valid_q));
+
+  always_comb begin
+    new_slot  = '0;
+    have_free = 1'b0;
+    for (int slot = Depth - 1; slot >= 0; slot--) begin
+      if (!valid_q[slot]) begin
+        new_slot  = SlotW'(slot);
+        have_free = 1'b1;
+      end
+    end
+  end
+
+  // EVENTS
+  always_comb begin
+    for (int unsigned slot = 0; slot < Depth; slot++) begin
+      unique case (wait_q[slot].kind)
+        WaitMshr:     fire_now[slot] = mshr_free_i[mxl_pkg::MshrW'(wait_q[slot].idx)];
+        WaitWbb:      fire_now[slot] = wbb_free_i[mxl_pkg::WbbW'(wait_q[slot].idx)];
+        WaitWpt:      fire_now[slot] = wpt_free_i[WptW'(wait_q[slot].idx)];
+        WaitFreeMshr: fire_now[slot] = any_mshr_free_i;
+        WaitFreeWbb:  fire_now[slot] = any_wbb_free_i;
+        default:      fire_now[slot] = 1'b0;
+      endcase
+      unique case (wait_q[slot].kind)
+        WaitNone:    event_ok[slot] = 1'b1;
+        WaitVerdict: event_ok[slot] = verdict_valid_i[VerdictW'(wait_q[slot].idx)];
+        default:     event_ok[slot] = fired_q[slot];
+      endcase
+      eligible[slot] = valid_q[slot] && !flight_q[slot] && event_ok[slot] &&
+          !(|(older_q[slot] & valid_q));
+    end
+  end
+
+  // ISSUE
+  // Rotating priority from the slot after the last one issued.
+  always_comb begin
+    out_valid_o = 1'b0;
+    out_slot_o  = '0;
+    for (int offset = Depth - 1; offset >= 0; offset--) begin
+      logic [  SlotW:0] sum;
+      logic [SlotW-1:0] slot;
+      sum  = {1'b0, rr_q} + (SlotW + 1)'(offset) + 1'b1;
+      slot = (sum >= (SlotW + 1)'(Depth)) ? SlotW'(sum - (SlotW + 1)'(Depth)) : SlotW'(sum);
+      if (eligible[slot]) begin
+        out_valid_o = 1'b1;
+        out_slot_o  = slot;
+      end
+    end
+  end
+
+  assign out_sreq_o = sreq_q[out_slot_o];
+
+  // STATE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q  <= '0;
+      flight_q <= '0;
+      fired_q  <= '0;
+      older_q  <= '0;
+      rr_q     <= '0;
+      for (int unsigned slot = 0; slot < Depth; slot++) begin
+        wait_q[slot] <= '0;
+      end
+    end else begin
+      fired_q <= fired_q | fire_now;
+
+      if (out_valid_o && out_take_i) begin
+        flight_q[out_slot_o] <= 1'b1;
+        rr_q                 <= out_slot_o;
+      end
+
+      if (retire_valid_i) begin
+        valid_q[retire_slot_i]  <= 1'b0;
+        flight_q[retire_slot_i] <= 1'b0;
+      end
+
+      if (ins_valid_i) begin
+        logic [SlotW-1:0] slot;
+        slot = ins_requeue_i ? ins_slot_i : new_slot;
+        valid_q[slot]  <= 1'b1;
+        flight_q[slot] <= 1'b0;
+        fired_q[slot]  <= ins_ready_now_i;
+        wait_q[slot]   <= ins_wait_i;
+        if (!ins_requeue_i) begin
+          older_q[slot] <= ins_older_i & valid_q;
+          for (int unsigned other = 0; other < Depth; other++) begin
+            older_q[other][slot] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ins_valid_i) begin
+      sreq_q[ins_requeue_i?ins_slot_i : new_slot] <= ins_sreq_i;
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking @(posedge clk_i);
+  endclocking
+  // verilog_format: off
+  default disable iff (!rst_ni);
+  // verilog_format: on
+
+  a_room_for_insert :
+  assert property (ins_valid_i && !ins_requeue_i |-> have_free);
+  a_requeue_in_flight :
+  assert property (ins_valid_i && ins_requeue_i |-> valid_q[ins_slot_i] && flight_q[ins_slot_i]);
+  a_retire_in_flight :
+  assert property (retire_valid_i |-> valid_q[retire_slot_i] && flight_q[retire_slot_i]);
+  a_not_both :
+  assert property (!(retire_valid_i && ins_valid_i && ins_requeue_i));
+  a_take_valid :
+  assert property (out_take_i |-> out_valid_o);
+  a_flight_subset :
+  assert property ((flight_q & ~valid_q) == '0);
+`endif
+
+endmodule

@@ -1,0 +1,744 @@
+// One slice of the cache: tag pipeline, data store, MSHRs, write-back buffer and memory side.
+module mxl_slice #(
+    parameter mxl_pkg::mxl_cfg_t Cfg = mxl_pkg::MxlCfg,
+    parameter int unsigned SliceIdx = 0,
+    parameter type line_req_t = mxl_pkg::line_req_t,
+    parameter type wdata_t = mxl_pkg::wdata_t,
+    parameter type rsp_t = mxl_pkg::rsp_t,
+    parameter type xbar_rsp_t = mxl_pkg::xbar_rsp_t,
+    parameter type mem_req_t = mxl_pkg::mem_req_t,
+    parameter type mem_wbeat_t = mxl_pkg::mem_wbeat_t,
+    parameter type mem_rsp_t = mxl_pkg::mem_rsp_t,
+    parameter type excl_verdict_t = mxl_pkg::excl_verdict_t,
+    parameter type maint_cmd_t = mxl_pkg::maint_cmd_t,
+    parameter type cfg_bcast_t = mxl_pkg::cfg_bcast_t,
+    parameter type event_t = mxl_pkg::event_t,
+    parameter type err_t = mxl_pkg::err_t
+) (
+    input  logic                             clk_i,
+    // Assertions disable on the reset that also clears the flops
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                             rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  cfg_bcast_t                       cfg_i,
+    output logic                             init_done_o,
+    // REQUESTS AND WRITE DATA
+    input  logic                             req_valid_i,
+    input  line_req_t                        req_i,
+    output logic                             req_ready_o,
+    input  logic                             wdata_valid_i,
+    input  wdata_t                           wdata_i,
+    output logic                             wdata_ready_o,
+    // RESPONSES
+    output logic                             rsp_valid_o,
+    output xbar_rsp_t                        rsp_o,
+    input  logic          [Cfg.NumPorts-1:0] rsp_credit_i,
+    // EXCLUSIVE VERDICTS
+    input  logic                             excl_verdict_valid_i,
+    input  excl_verdict_t                    excl_verdict_i,
+    // MEMORY
+    output logic                             mem_req_valid_o,
+    output mem_req_t                         mem_req_o,
+    input  logic                             mem_req_ready_i,
+    input  logic                             mem_wpull_i,
+    output logic                             mem_wbeat_valid_o,
+    output mem_wbeat_t                       mem_wbeat_o,
+    input  logic                             mem_wbeat_ready_i,
+    input  logic                             mem_rsp_valid_i,
+    input  mem_rsp_t                         mem_rsp_i,
+    // MAINTENANCE
+    input  logic                             maint_valid_i,
+    input  maint_cmd_t                       maint_i,
+    output logic                             maint_ready_o,
+    output logic                             maint_done_o,
+    // EVENTS AND ERRORS
+    output event_t                           event_o,
+    output logic                             err_valid_o,
+    output err_t                             err_o
+);
+
+  import mxl_pkg::*;
+  import mxl_slice_pkg::*;
+
+  localparam int unsigned NumMshrs = Cfg.NumMshrs;
+  localparam int unsigned NumWbb = Cfg.NumWbb;
+  localparam int unsigned NumWpt = Cfg.NumWpt;
+  localparam int unsigned SlotW = $clog2(Cfg.WdataLines);
+  localparam int unsigned RoomW = $clog2(OpQueueDepth + 1);
+  localparam int unsigned NumErrSources = 4;
+  localparam int unsigned ErrDepth = 4;
+
+  // The slice's internal structs are sized by the package build.
+  if (Cfg.NumSets != MxlCfg.NumSets || Cfg.NumWays != MxlCfg.NumWays ||
+      Cfg.NumMshrs != MxlCfg.NumMshrs || Cfg.NumWbb != MxlCfg.NumWbb ||
+      Cfg.NumWpt != MxlCfg.NumWpt || Cfg.ReplayDepth != MxlCfg.ReplayDepth ||
+      Cfg.WdataLines != MxlCfg.WdataLines || Cfg.NumPorts != MxlCfg.NumPorts) begin : g_cfg_check
+    $error("mxl_slice: Cfg must match the package build");
+  end
+  if (WptW > MemIdxW) begin : g_idx_check
+    $error("mxl_slice: write-pending index does not fit the memory index");
+  end
+
+  // MAINTENANCE
+  // The maintenance engine is not connected to the slice yet, so no command
+  // is ever accepted.
+  assign maint_ready_o = 1'b0;
+  assign maint_done_o  = 1'b0;
+
+  logic maint_unused;
+  assign maint_unused = maint_valid_i ^ (^maint_i);
+
+  // WIRES
+  logic       [Cfg.NumPorts-1:0]            line_ready;
+  logic       [Cfg.NumPorts-1:0][SlotW-1:0] line_slot;
+  logic       [Cfg.NumPorts-1:0]            line_take;
+
+  line_addr_t                               mshr_cam_line;
+  logic                                     mshr_cam_hit;
+  logic       [       MshrW-1:0]            mshr_cam_idx;
+  set_t                                     mshr_cam_set;
+  logic       [ Cfg.NumWays-1:0]            mshr_reserved;
+  logic       [    NumMshrs-1:0]            mshr_busy;
+  logic       [    MshrCntW-1:0]            mshr_busy_count;
+  logic                                     done_valid;
+  logic       [       MshrW-1:0]            done_idx;
+  logic                                     done_take;
+  line_addr_t                               done_line;
+  logic       [       MshrW-1:0]            view_idx;
+  mshr_kind_e                               view_kind;
+  logic                                     view_closed;
+  logic                                     view_wmerged;
+  logic                                     view_targets_full;
+  logic                                     view_has_way;
+  way_t                                     view_way;
+  logic                                     view_fill_err;
+  target_t                                  view_wtarget;
+  logic                                     mshr_alloc;
+  logic       [       MshrW-1:0]            mshr_alloc_idx;
+  line_addr_t                               mshr_alloc_line;
+  mshr_kind_e                               mshr_alloc_kind;
+  logic                                     mshr_alloc_has_way;
+  way_t                                     mshr_alloc_way;
+  logic                                     mshr_alloc_crit;
+  logic                                     mshr_target;
+  logic       [       MshrW-1:0]            mshr_target_idx;
+  target_t                                  mshr_target_read;
+  logic                                     mshr_wmerge;
+  logic       [       MshrW-1:0]            mshr_wmerge_idx;
+  logic       [             1:0]            mshr_wmerge_halves;
+  logic                                     mshr_pass;
+  logic       [       MshrW-1:0]            mshr_pass_idx;
+  logic                                     s3_match;
+  logic       [       MshrW-1:0]            s3_match_idx;
+  logic       [    NumMshrs-1:0]            mshr_pin;
+  logic       [    NumMshrs-1:0]            mshr_free;
+
+  line_addr_t                               cam_line;
+  logic                                     wbb_cam_hit;
+  logic       [        WbbW-1:0]            wbb_cam_idx;
+  logic       [      NumWbb-1:0]            wbb_busy;
+  logic                                     wbb_alloc;
+  logic       [        WbbW-1:0]            wbb_alloc_idx;
+  line_addr_t                               wbb_alloc_line;
+  logic                                     wbb_book;
+  logic       [        WbbW-1:0]            wbb_book_idx;
+  logic       [      NumWbb-1:0]            wbb_pin;
+  logic       [      NumWbb-1:0]            wbb_free;
+  logic                                     wpt_cam_hit;
+  logic       [        WptW-1:0]            wpt_cam_idx;
+  logic       [      NumWpt-1:0]            wpt_pin;
+  logic       [      NumWpt-1:0]            wpt_free;
+
+  logic                                     op_valid;
+  op_t                                      op;
+  logic       [       RoomW-1:0]            op_room;
+  logic       [             1:0][ SetW-1:0] query_set;
+  logic       [             1:0]            query_hit;
+  logic                                     ecc_retry;
+  line_req_t                                ecc_retry_req;
+  way_t                                     ecc_retry_way;
+  logic       [             2:0]            ecc_room;
+
+  event_t                                   pipe_event;
+  logic                                     pipe_err_valid;
+  err_t                                     pipe_err;
+
+  // WRITE DATA
+  logic                                     wdata_ready_raw;
+  logic                                     wbuf_rd;
+  logic       [       SlotW-1:0]            wbuf_rd_slot;
+  logic                                     wbuf_rd_half;
+  logic       [       DataW-1:0]            wbuf_data;
+  logic       [       StrbW-1:0]            wbuf_strb;
+  logic                                     wslot_free;
+  logic       [       SlotW-1:0]            wslot_free_idx;
+
+  mxl_wdata_buf #(
+      .Cfg    (Cfg),
+      .wdata_t(wdata_t)
+  ) u_wdata_buf (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .wdata_valid_i(wdata_valid_i && init_done_o),
+      .wdata_i      (wdata_i),
+      .wdata_ready_o(wdata_ready_raw),
+      .line_ready_o (line_ready),
+      .line_slot_o  (line_slot),
+      .line_take_i  (line_take),
+      .rd_req_i     (wbuf_rd),
+      .rd_slot_i    (wbuf_rd_slot),
+      .rd_half_i    (wbuf_rd_half),
+      .rd_data_o    (wbuf_data),
+      .rd_strb_o    (wbuf_strb),
+      .free_valid_i (wslot_free),
+      .free_slot_i  (wslot_free_idx)
+  );
+
+  // No transfer is taken while the tag arrays initialize.
+  assign wdata_ready_o = wdata_ready_raw && init_done_o;
+
+  // TAG PIPELINE
+  mxl_slice_pipe #(
+      .Cfg           (Cfg),
+      .SliceIdx      (SliceIdx),
+      .line_req_t    (line_req_t),
+      .excl_verdict_t(excl_verdict_t),
+      .cfg_bcast_t   (cfg_bcast_t),
+      .event_t       (event_t),
+      .err_t         (err_t),
+      .op_t          (op_t),
+      .target_t      (target_t)
+  ) u_pipe (
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .cfg_i                   (cfg_i),
+      .init_done_o             (init_done_o),
+      .req_valid_i             (req_valid_i),
+      .req_i                   (req_i),
+      .req_ready_o             (req_ready_o),
+      .wdata_line_ready_i      (line_ready),
+      .wdata_line_slot_i       (line_slot),
+      .wdata_line_take_o       (line_take),
+      .excl_verdict_valid_i    (excl_verdict_valid_i),
+      .excl_verdict_i          (excl_verdict_i),
+      .mshr_cam_line_o         (mshr_cam_line),
+      .mshr_cam_hit_i          (mshr_cam_hit),
+      .mshr_cam_idx_i          (mshr_cam_idx),
+      .mshr_cam_set_o          (mshr_cam_set),
+      .mshr_reserved_i         (mshr_reserved),
+      .mshr_busy_i             (mshr_busy),
+      .mshr_busy_count_i       (mshr_busy_count),
+      .mshr_done_valid_i       (done_valid),
+      .mshr_done_idx_i         (done_idx),
+      .mshr_done_take_o        (done_take),
+      .mshr_done_line_i        (done_line),
+      .mshr_view_idx_o         (view_idx),
+      .mshr_view_kind_i        (view_kind),
+      .mshr_view_closed_i      (view_closed),
+      .mshr_view_wmerged_i     (view_wmerged),
+      .mshr_view_targets_full_i(view_targets_full),
+      .mshr_view_has_way_i     (view_has_way),
+      .mshr_view_way_i         (view_way),
+      .mshr_view_fill_err_i    (view_fill_err),
+      .mshr_view_wtarget_i     (view_wtarget),
+      .mshr_alloc_o            (mshr_alloc),
+      .mshr_alloc_idx_o        (mshr_alloc_idx),
+      .mshr_alloc_line_o       (mshr_alloc_line),
+      .mshr_alloc_kind_o       (mshr_alloc_kind),
+      .mshr_alloc_has_way_o    (mshr_alloc_has_way),
+      .mshr_alloc_way_o        (mshr_alloc_way),
+      .mshr_alloc_crit_o       (mshr_alloc_crit),
+      .mshr_target_o           (mshr_target),
+      .mshr_target_idx_o       (mshr_target_idx),
+      .mshr_target_read_o      (mshr_target_read),
+      .mshr_wmerge_o           (mshr_wmerge),
+      .mshr_wmerge_idx_o       (mshr_wmerge_idx),
+      .mshr_wmerge_halves_o    (mshr_wmerge_halves),
+      .mshr_pass_o             (mshr_pass),
+      .mshr_pass_idx_o         (mshr_pass_idx),
+      .mshr_s3_match_o         (s3_match),
+      .mshr_s3_match_idx_o     (s3_match_idx),
+      .mshr_pin_o              (mshr_pin),
+      .mshr_free_i             (mshr_free),
+      .cam_line_o              (cam_line),
+      .wbb_cam_hit_i           (wbb_cam_hit),
+      .wbb_cam_idx_i           (wbb_cam_idx),
+      .wbb_busy_i              (wbb_busy),
+      .wbb_alloc_o             (wbb_alloc),
+      .wbb_alloc_idx_o         (wbb_alloc_idx),
+      .wbb_alloc_line_o        (wbb_alloc_line),
+      .wbb_book_o              (wbb_book),
+      .wbb_book_idx_o          (wbb_book_idx),
+      .wbb_pin_o               (wbb_pin),
+      .wbb_free_i              (wbb_free),
+      .wpt_cam_hit_i           (wpt_cam_hit),
+      .wpt_cam_idx_i           (wpt_cam_idx),
+      .wpt_pin_o               (wpt_pin),
+      .wpt_free_i              (wpt_free),
+      .op_valid_o              (op_valid),
+      .op_o                    (op),
+      .op_room_i               (op_room),
+      .query_set_o             (query_set),
+      .query_hit_i             (query_hit),
+      .ecc_retry_i             (ecc_retry),
+      .ecc_retry_req_i         (ecc_retry_req),
+      .ecc_retry_way_i         (ecc_retry_way),
+      .ecc_room_o              (ecc_room),
+      .event_o                 (pipe_event),
+      .err_valid_o             (pipe_err_valid),
+      .err_o                   (pipe_err)
+  );
+
+  assign event_o = pipe_event;
+
+  // MSHR FILE
+  logic                      fill_rd;
+  logic                      mb_rd;
+  logic       [   MshrW-1:0] mshr_rd_idx;
+  logic                      mshr_rd_half;
+  logic       [   DataW-1:0] fill_data;
+  logic       [   DataW-1:0] mb_data;
+  logic       [   StrbW-1:0] mb_mask;
+  logic                      beat_mb_rd;
+  logic       [   MshrW-1:0] beat_mb_idx;
+  logic                      beat_mb_half;
+  logic                      beat_mb_gnt;
+  logic       [         1:0] beat_mb_halves;
+  logic                      fill_valid;
+  micro_t                    fill_micro;
+  logic                      fill_ready;
+  logic       [NumMshrs-1:0] fetch_pending;
+  logic       [NumMshrs-1:0] wthru_pending;
+  logic                      fetch_issued;
+  logic                      wthru_issued;
+  logic       [   MshrW-1:0] mem_mshr_idx;
+  line_addr_t                mem_mshr_line;
+  logic                      mem_mshr_crit;
+  logic                      mb_wr;
+  logic       [   MshrW-1:0] mb_wr_idx;
+  logic                      mb_wr_half;
+  logic       [   StrbW-1:0] mb_wr_mask;
+  logic                      mb_wr_last;
+  logic       [   DataW-1:0] wr_data;
+  logic                      mshr_err_valid;
+  err_kind_e                 mshr_err_kind;
+  line_addr_t                mshr_err_line;
+  axi_resp_e                 mshr_err_resp;
+
+  mxl_mshr_file #(
+      .Cfg      (Cfg),
+      .mem_rsp_t(mem_rsp_t),
+      .target_t (target_t),
+      .micro_t  (micro_t)
+  ) u_mshrs (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .cam_line_i         (mshr_cam_line),
+      .cam_hit_o          (mshr_cam_hit),
+      .cam_idx_o          (mshr_cam_idx),
+      .cam_set_i          (mshr_cam_set),
+      .reserved_ways_o    (mshr_reserved),
+      .busy_o             (mshr_busy),
+      .busy_count_o       (mshr_busy_count),
+      .done_view_idx_i    (done_idx),
+      .done_view_line_o   (done_line),
+      .view_idx_i         (view_idx),
+      .view_kind_o        (view_kind),
+      .view_closed_o      (view_closed),
+      .view_wmerged_o     (view_wmerged),
+      .view_targets_full_o(view_targets_full),
+      .view_has_way_o     (view_has_way),
+      .view_way_o         (view_way),
+      .view_fill_err_o    (view_fill_err),
+      .view_wtarget_o     (view_wtarget),
+      .alloc_i            (mshr_alloc),
+      .alloc_idx_i        (mshr_alloc_idx),
+      .alloc_line_i       (mshr_alloc_line),
+      .alloc_kind_i       (mshr_alloc_kind),
+      .alloc_has_way_i    (mshr_alloc_has_way),
+      .alloc_way_i        (mshr_alloc_way),
+      .alloc_crit_i       (mshr_alloc_crit),
+      .target_i           (mshr_target),
+      .target_idx_i       (mshr_target_idx),
+      .target_read_i      (mshr_target_read),
+      .wmerge_i           (mshr_wmerge),
+      .wmerge_idx_i       (mshr_wmerge_idx),
+      .wmerge_target_i    (mshr_target_read),
+      .wmerge_halves_i    (mshr_wmerge_halves),
+      .pass_i             (mshr_pass),
+      .pass_idx_i         (mshr_pass_idx),
+      .s3_match_i         (s3_match),
+      .s3_match_idx_i     (s3_match_idx),
+      .pin_i              (mshr_pin),
+      .done_valid_o       (done_valid),
+      .done_idx_o         (done_idx),
+      .done_take_i        (done_take),
+      .mb_wr_i            (mb_wr),
+      .mb_wr_idx_i        (mb_wr_idx),
+      .mb_wr_half_i       (mb_wr_half),
+      .mb_wr_data_i       (wr_data),
+      .mb_wr_mask_i       (mb_wr_mask),
+      .mb_wr_last_i       (mb_wr_last),
+      .fill_rd_i          (fill_rd),
+      .fill_rd_idx_i      (mshr_rd_idx),
+      .fill_rd_half_i     (mshr_rd_half),
+      .fill_rd_data_o     (fill_data),
+      .mb_rd_i            (mb_rd),
+      .mb_rd_idx_i        (mshr_rd_idx),
+      .mb_rd_half_i       (mshr_rd_half),
+      .beat_rd_i          (beat_mb_rd),
+      .beat_rd_idx_i      (beat_mb_idx),
+      .beat_rd_half_i     (beat_mb_half),
+      .beat_rd_gnt_o      (beat_mb_gnt),
+      .mb_rd_data_o       (mb_data),
+      .mb_rd_mask_o       (mb_mask),
+      .beat_halves_o      (beat_mb_halves),
+      .fill_valid_o       (fill_valid),
+      .fill_micro_o       (fill_micro),
+      .fill_ready_i       (fill_ready),
+      .fetch_pending_o    (fetch_pending),
+      .wthru_pending_o    (wthru_pending),
+      .fetch_issued_i     (fetch_issued),
+      .wthru_issued_i     (wthru_issued),
+      .issued_idx_i       (mem_mshr_idx),
+      .mem_view_idx_i     (mem_mshr_idx),
+      .mem_view_line_o    (mem_mshr_line),
+      .mem_view_crit_o    (mem_mshr_crit),
+      .mem_rsp_valid_i    (mem_rsp_valid_i),
+      .mem_rsp_i          (mem_rsp_i),
+      .free_o             (mshr_free),
+      .err_valid_o        (mshr_err_valid),
+      .err_kind_o         (mshr_err_kind),
+      .err_line_o         (mshr_err_line),
+      .err_resp_o         (mshr_err_resp)
+  );
+
+  // WRITE-BACK BUFFER
+  logic                    wbb_vic_wr;
+  logic       [  WbbW-1:0] wbb_vic_idx;
+  logic                    wbb_vic_half;
+  logic                    wbb_vic_poison;
+  logic                    wbb_rd;
+  logic       [  WbbW-1:0] wbb_rd_idx;
+  logic                    wbb_rd_half;
+  logic                    wbb_rd_done;
+  logic       [ DataW-1:0] wbb_data;
+  logic       [       1:0] wbb_rd_poison;
+  logic       [NumWbb-1:0] wbb_ready;
+  logic                    wbb_sent;
+  logic       [  WbbW-1:0] wbb_mem_idx;
+  line_addr_t              wbb_mem_line;
+  logic                    beat_wbb_rd;
+  logic       [  WbbW-1:0] beat_wbb_idx;
+  logic                    beat_wbb_half;
+  logic                    beat_wbb_gnt;
+  logic       [       1:0] beat_wbb_poison;
+  logic                    wbb_wdone;
+  logic       [  WbbW-1:0] wbb_wdone_idx;
+
+  mxl_wbb #(
+      .Cfg(Cfg)
+  ) u_wbb (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cam_line_i     (cam_line),
+      .cam_hit_o      (wbb_cam_hit),
+      .cam_idx_o      (wbb_cam_idx),
+      .busy_o         (wbb_busy),
+      .alloc_i        (wbb_alloc),
+      .alloc_idx_i    (wbb_alloc_idx),
+      .alloc_line_i   (wbb_alloc_line),
+      .read_book_i    (wbb_book),
+      .read_book_idx_i(wbb_book_idx),
+      .pin_i          (wbb_pin),
+      .vic_wr_i       (wbb_vic_wr),
+      .vic_idx_i      (wbb_vic_idx),
+      .vic_half_i     (wbb_vic_half),
+      .vic_data_i     (wr_data),
+      .vic_poison_i   (wbb_vic_poison),
+      .rd_i           (wbb_rd),
+      .rd_idx_i       (wbb_rd_idx),
+      .rd_half_i      (wbb_rd_half),
+      .rd_done_i      (wbb_rd_done),
+      .rd_data_o      (wbb_data),
+      .rd_poison_o    (wbb_rd_poison),
+      .ready_o        (wbb_ready),
+      .sent_i         (wbb_sent),
+      .sent_idx_i     (wbb_mem_idx),
+      .view_idx_i     (wbb_mem_idx),
+      .view_line_o    (wbb_mem_line),
+      .beat_rd_i      (beat_wbb_rd),
+      .beat_rd_idx_i  (beat_wbb_idx),
+      .beat_rd_half_i (beat_wbb_half),
+      .beat_rd_gnt_o  (beat_wbb_gnt),
+      .beat_poison_o  (beat_wbb_poison),
+      .wdone_i        (wbb_wdone),
+      .wdone_idx_i    (wbb_wdone_idx),
+      .free_o         (wbb_free)
+  );
+
+  // WRITE-PENDING TABLE
+  logic                  wpt_have_free;
+  logic       [WptW-1:0] wpt_free_idx;
+  logic                  wpt_reserve;
+  logic                  wpt_activate;
+  logic       [WptW-1:0] wpt_activate_idx;
+  logic                  wpt_b;
+  line_addr_t            wpt_b_line;
+
+  assign wpt_b = mem_rsp_valid_i && mem_rsp_i.write && mem_rsp_i.src == MemSrcWbb;
+
+  mxl_wpt #(
+      .Cfg(Cfg)
+  ) u_wpt (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cam_line_i    (cam_line),
+      .cam_hit_o     (wpt_cam_hit),
+      .cam_idx_o     (wpt_cam_idx),
+      .have_free_o   (wpt_have_free),
+      .free_idx_o    (wpt_free_idx),
+      .reserve_i     (wpt_reserve),
+      .reserve_line_i(wbb_mem_line),
+      .activate_i    (wpt_activate),
+      .activate_idx_i(wpt_activate_idx),
+      .b_i           (wpt_b),
+      .b_idx_i       (WptW'(mem_rsp_i.idx)),
+      .b_line_o      (wpt_b_line),
+      .pin_i         (wpt_pin),
+      .free_o        (wpt_free)
+  );
+
+  // DATA STORE
+  logic               ds_rd;
+  logic               ds_rd_half;
+  logic [DsAddrW-1:0] ds_rd_addr;
+  logic [  DataW-1:0] ds_data;
+  logic [   EccW-1:0] ds_syndrome;
+  logic               ds_corr;
+  logic               ds_uncorr;
+  logic               ds_wr;
+  logic               ds_wr_half;
+  logic [DsAddrW-1:0] ds_wr_addr;
+
+  mxl_data_store #(
+      .Cfg(Cfg)
+  ) u_data (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .rd_i         (ds_rd),
+      .rd_half_i    (ds_rd_half),
+      .rd_addr_i    (ds_rd_addr),
+      .rd_data_o    (ds_data),
+      .rd_syndrome_o(ds_syndrome),
+      .rd_corr_o    (ds_corr),
+      .rd_uncorr_o  (ds_uncorr),
+      .wr_i         (ds_wr),
+      .wr_half_i    (ds_wr_half),
+      .wr_addr_i    (ds_wr_addr),
+      .wr_data_i    (wr_data)
+  );
+
+  logic sched_err_valid;
+  err_t sched_err;
+
+  mxl_data_sched #(
+      .Cfg       (Cfg),
+      .line_req_t(line_req_t),
+      .xbar_rsp_t(xbar_rsp_t),
+      .err_t     (err_t),
+      .op_t      (op_t),
+      .micro_t   (micro_t)
+  ) u_sched (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .op_valid_i      (op_valid),
+      .op_i            (op),
+      .op_room_o       (op_room),
+      .query_set_i     (query_set),
+      .query_hit_o     (query_hit),
+      .fill_valid_i    (fill_valid),
+      .fill_micro_i    (fill_micro),
+      .fill_ready_o    (fill_ready),
+      .rsp_credit_i    (rsp_credit_i),
+      .ecc_room_i      (ecc_room),
+      .ds_rd_o         (ds_rd),
+      .ds_rd_half_o    (ds_rd_half),
+      .ds_rd_addr_o    (ds_rd_addr),
+      .wbuf_rd_o       (wbuf_rd),
+      .wbuf_rd_slot_o  (wbuf_rd_slot),
+      .wbuf_rd_half_o  (wbuf_rd_half),
+      .fill_rd_o       (fill_rd),
+      .mb_rd_o         (mb_rd),
+      .mshr_rd_idx_o   (mshr_rd_idx),
+      .mshr_rd_half_o  (mshr_rd_half),
+      .wbb_rd_o        (wbb_rd),
+      .wbb_rd_idx_o    (wbb_rd_idx),
+      .wbb_rd_half_o   (wbb_rd_half),
+      .wbb_rd_done_o   (wbb_rd_done),
+      .wbb_rd_poison_i (wbb_rd_poison),
+      .ds_data_i       (ds_data),
+      .ds_syndrome_i   (ds_syndrome),
+      .ds_corr_i       (ds_corr),
+      .ds_uncorr_i     (ds_uncorr),
+      .wbuf_data_i     (wbuf_data),
+      .wbuf_strb_i     (wbuf_strb),
+      .fill_data_i     (fill_data),
+      .mb_data_i       (mb_data),
+      .mb_mask_i       (mb_mask),
+      .wbb_data_i      (wbb_data),
+      .ds_wr_o         (ds_wr),
+      .ds_wr_half_o    (ds_wr_half),
+      .ds_wr_addr_o    (ds_wr_addr),
+      .wr_data_o       (wr_data),
+      .wbb_wr_o        (wbb_vic_wr),
+      .wbb_wr_idx_o    (wbb_vic_idx),
+      .wbb_wr_half_o   (wbb_vic_half),
+      .wbb_wr_poison_o (wbb_vic_poison),
+      .mb_wr_o         (mb_wr),
+      .mb_wr_idx_o     (mb_wr_idx),
+      .mb_wr_half_o    (mb_wr_half),
+      .mb_wr_mask_o    (mb_wr_mask),
+      .mb_wr_last_o    (mb_wr_last),
+      .rsp_valid_o     (rsp_valid_o),
+      .rsp_o           (rsp_o),
+      .wslot_free_o    (wslot_free),
+      .wslot_free_idx_o(wslot_free_idx),
+      .ecc_retry_o     (ecc_retry),
+      .ecc_retry_req_o (ecc_retry_req),
+      .ecc_retry_way_o (ecc_retry_way),
+      .err_valid_o     (sched_err_valid),
+      .err_o           (sched_err)
+  );
+
+  // MEMORY SIDE
+  mxl_slice_mem #(
+      .Cfg        (Cfg),
+      .mem_req_t  (mem_req_t),
+      .mem_wbeat_t(mem_wbeat_t)
+  ) u_mem (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .fetch_pending_i   (fetch_pending),
+      .wthru_pending_i   (wthru_pending),
+      .fetch_issued_o    (fetch_issued),
+      .wthru_issued_o    (wthru_issued),
+      .mshr_idx_o        (mem_mshr_idx),
+      .mshr_line_i       (mem_mshr_line),
+      .mshr_crit_i       (mem_mshr_crit),
+      .wbb_ready_i       (wbb_ready),
+      .wbb_sent_o        (wbb_sent),
+      .wbb_idx_o         (wbb_mem_idx),
+      .wbb_line_i        (wbb_mem_line),
+      .wpt_have_free_i   (wpt_have_free),
+      .wpt_free_idx_i    (wpt_free_idx),
+      .wpt_reserve_o     (wpt_reserve),
+      .mem_req_valid_o   (mem_req_valid_o),
+      .mem_req_o         (mem_req_o),
+      .mem_req_ready_i   (mem_req_ready_i),
+      .mem_wpull_i       (mem_wpull_i),
+      .mem_wbeat_valid_o (mem_wbeat_valid_o),
+      .mem_wbeat_o       (mem_wbeat_o),
+      .mem_wbeat_ready_i (mem_wbeat_ready_i),
+      .mb_rd_o           (beat_mb_rd),
+      .mb_rd_idx_o       (beat_mb_idx),
+      .mb_rd_half_o      (beat_mb_half),
+      .mb_rd_gnt_i       (beat_mb_gnt),
+      .mb_halves_i       (beat_mb_halves),
+      .mb_rd_data_i      (mb_data),
+      .mb_rd_mask_i      (mb_mask),
+      .wbb_rd_o          (beat_wbb_rd),
+      .wbb_rd_idx_o      (beat_wbb_idx),
+      .wbb_rd_half_o     (beat_wbb_half),
+      .wbb_rd_gnt_i      (beat_wbb_gnt),
+      .wbb_poison_i      (beat_wbb_poison),
+      .wbb_rd_data_i     (wbb_data),
+      .wbb_wdone_o       (wbb_wdone),
+      .wbb_wdone_idx_o   (wbb_wdone_idx),
+      .wpt_activate_o    (wpt_activate),
+      .wpt_activate_idx_o(wpt_activate_idx)
+  );
+
+  // ERROR LOG
+  // Each source has a short queue and the oldest source with a record goes
+  // first; a record that finds its queue full is lost.
+  err_t [     NumErrSources-1:0] err_in;
+  logic [     NumErrSources-1:0] err_push;
+  logic [     NumErrSources-1:0] err_have;
+  logic [     NumErrSources-1:0] err_pop;
+  err_t                          err_head [NumErrSources];
+  logic [     NumErrSources-1:0] err_room;
+  // Queue occupancy is not needed beyond its ready.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(ErrDepth+1)-1:0] err_count[NumErrSources];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    err_in = '0;
+    err_push = {
+      wpt_b && mem_rsp_i.resp != RespOkay, mshr_err_valid, sched_err_valid, pipe_err_valid
+    };
+    err_in[0] = pipe_err;
+    err_in[1] = sched_err;
+    err_in[2].kind = mshr_err_kind;
+    err_in[2].line = mshr_err_line;
+    err_in[2].resp = mshr_err_resp;
+    err_in[3].kind = ErrWriteBackResp;
+    err_in[3].line = wpt_b_line;
+    err_in[3].resp = mem_rsp_i.resp;
+  end
+
+  for (genvar source = 0; source < NumErrSources; source++) begin : g_err
+    mxl_fifo #(
+        .T    (err_t),
+        .Depth(ErrDepth)
+    ) u_queue (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .in_valid_i (err_push[source]),
+        .in_ready_o (err_room[source]),
+        .in_data_i  (err_in[source]),
+        .out_valid_o(err_have[source]),
+        .out_ready_i(err_pop[source]),
+        .out_data_o (err_head[source]),
+        .count_o    (err_count[source])
+    );
+  end
+
+  always_comb begin
+    err_pop     = '0;
+    err_valid_o = 1'b0;
+    err_o       = '0;
+    for (int source = NumErrSources - 1; source >= 0; source--) begin
+      if (err_have[source]) begin
+        err_pop         = '0;
+        err_pop[source] = 1'b1;
+        err_valid_o     = 1'b1;
+        err_o           = err_head[source];
+      end
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking @(posedge clk_i);
+  endclocking
+  // verilog_format: off
+  default disable iff (!rst_ni);
+  // verilog_format: on
+
+  a_no_req_in_init :
+  assert property (!init_done_o |-> !req_ready_o && !wdata_ready_o);
+  a_mem_req_after_init :
+  assert property (!init_done_o |-> !mem_req_valid_o);
+
+  // At most one memory transaction per line: MSHR, WBB and write-pending
+  // lines are disjoint, checked on the line every lookup searches.
+  a_one_owner :
+  assert property ($onehot0({mshr_cam_hit, wbb_cam_hit, wpt_cam_hit}));
+  a_error_kept :
+  assert property ((err_push & ~err_room) == '0);
+`endif
+
+endmodule

@@ -1,0 +1,370 @@
+// Memory-side requests of a slice and the write beats the memory port pulls.
+module mxl_slice_mem #(
+    parameter mxl_pkg::mxl_cfg_t Cfg = mxl_pkg::MxlCfg,
+    parameter type mem_req_t = mxl_pkg::mem_req_t,
+    parameter type mem_wbeat_t = mxl_pkg::mem_wbeat_t,
+    localparam int unsigned NumMshrs = Cfg.NumMshrs,
+    localparam int unsigned NumWbb = Cfg.NumWbb,
+    localparam int unsigned MshrIdxW = $clog2(Cfg.NumMshrs),
+    localparam int unsigned WbbIdxW = $clog2(Cfg.NumWbb),
+    localparam int unsigned WptIdxW = $clog2(Cfg.NumWpt),
+    localparam int unsigned LineW = Cfg.AddrWidth - $clog2(Cfg.LineBytes),
+    localparam int unsigned DataW = Cfg.DataWidth,
+    localparam int unsigned StrbW = Cfg.DataWidth / 8
+) (
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    // REQUEST SOURCES
+    input  logic       [NumMshrs-1:0] fetch_pending_i,
+    input  logic       [NumMshrs-1:0] wthru_pending_i,
+    output logic                      fetch_issued_o,
+    output logic                      wthru_issued_o,
+    output logic       [MshrIdxW-1:0] mshr_idx_o,
+    input  logic       [   LineW-1:0] mshr_line_i,
+    input  logic                      mshr_crit_i,
+    input  logic       [  NumWbb-1:0] wbb_ready_i,
+    output logic                      wbb_sent_o,
+    output logic       [ WbbIdxW-1:0] wbb_idx_o,
+    input  logic       [   LineW-1:0] wbb_line_i,
+    input  logic                      wpt_have_free_i,
+    input  logic       [ WptIdxW-1:0] wpt_free_idx_i,
+    output logic                      wpt_reserve_o,
+    // MEMORY REQUEST
+    output logic                      mem_req_valid_o,
+    output mem_req_t                  mem_req_o,
+    input  logic                      mem_req_ready_i,
+    // WRITE BEATS
+    input  logic                      mem_wpull_i,
+    output logic                      mem_wbeat_valid_o,
+    output mem_wbeat_t                mem_wbeat_o,
+    input  logic                      mem_wbeat_ready_i,
+    output logic                      mb_rd_o,
+    output logic       [MshrIdxW-1:0] mb_rd_idx_o,
+    output logic                      mb_rd_half_o,
+    input  logic                      mb_rd_gnt_i,
+    input  logic       [         1:0] mb_halves_i,
+    input  logic       [   DataW-1:0] mb_rd_data_i,
+    input  logic       [   StrbW-1:0] mb_rd_mask_i,
+    output logic                      wbb_rd_o,
+    output logic       [ WbbIdxW-1:0] wbb_rd_idx_o,
+    output logic                      wbb_rd_half_o,
+    input  logic                      wbb_rd_gnt_i,
+    input  logic       [         1:0] wbb_poison_i,
+    input  logic       [   DataW-1:0] wbb_rd_data_i,
+    output logic                      wbb_wdone_o,
+    output logic       [ WbbIdxW-1:0] wbb_wdone_idx_o,
+    output logic                      wpt_activate_o,
+    output logic       [ WptIdxW-1:0] wpt_activate_idx_o
+);
+
+  import mxl_pkg::*;
+
+  localparam int unsigned PullW = $clog2(Cfg.MemWrDepth + 1);
+  localparam int unsigned BeatDepth = 4;
+  localparam int unsigned BeatCountW = $clog2(BeatDepth + 1);
+
+  typedef enum logic [1:0] {
+    ClassFetch = 2'd0,
+    ClassWthru = 2'd1,
+    ClassWbb   = 2'd2
+  } class_e;
+
+  typedef struct packed {
+    mem_src_e            src;
+    logic [MshrIdxW-1:0] mshr_idx;
+    logic [WbbIdxW-1:0]  wbb_idx;
+    logic [WptIdxW-1:0]  wpt_idx;
+  } pull_t;
+
+  typedef struct packed {
+    pull_t            pull;
+    logic             half;
+    logic [StrbW-1:0] strb;      // used when no RAM read is needed
+    logic             from_ram;
+  } beat_rd_t;
+
+  typedef struct packed {
+    pull_t      pull;
+    mem_wbeat_t beat;
+  } beat_t;
+
+  // ROTATING PICKS
+  function automatic logic [MshrIdxW-1:0] pick_mshr(logic [NumMshrs-1:0] vec,
+                                                    logic [MshrIdxW-1:0] after);
+    logic [MshrIdxW-1:0] pick;
+    pick = '0;
+    for (int offset = NumMshrs; offset >= 1; offset--) begin
+      logic [MshrIdxW:0] sum;
+      sum = {1'b0, after} + (MshrIdxW + 1)'(offset);
+      if (sum >= (MshrIdxW + 1)'(NumMshrs)) begin
+        sum = sum - (MshrIdxW + 1)'(NumMshrs);
+      end
+      if (vec[MshrIdxW'(sum)]) begin
+        pick = MshrIdxW'(sum);
+      end
+    end
+    return pick;
+  endfunction
+
+  function automatic logic [WbbIdxW-1:0] pick_wbb(logic [NumWbb-1:0] vec,
+                                                  logic [WbbIdxW-1:0] after);
+    logic [WbbIdxW-1:0] pick;
+    pick = '0;
+    for (int offset = NumWbb; offset >= 1; offset--) begin
+      logic [WbbIdxW:0] sum;
+      sum = {1'b0, after} + (WbbIdxW + 1)'(offset);
+      if (sum >= (WbbIdxW + 1)'(NumWbb)) begin
+        sum = sum - (WbbIdxW + 1)'(NumWbb);
+      end
+      if (vec[WbbIdxW'(sum)]) begin
+        pick = WbbIdxW'(sum);
+      end
+    end
+    return pick;
+  endfunction
+
+  logic                    fetch_any;
+  logic                    wthru_any;
+  logic                    wbb_any;
+  logic     [MshrIdxW-1:0] fetch_pick;
+  logic     [MshrIdxW-1:0] wthru_pick;
+  logic     [ WbbIdxW-1:0] wbb_pick;
+  logic     [MshrIdxW-1:0] fetch_last_q;
+  logic     [MshrIdxW-1:0] wthru_last_q;
+  logic     [ WbbIdxW-1:0] wbb_last_q;
+  class_e                  class_last_q;
+  logic                    load;
+  logic                    pick_valid;
+  class_e                  pick_class;
+  logic                    out_valid_q;
+  mem_req_t                out_q;
+  logic                    pull_in_ready;
+
+  assign fetch_any  = |fetch_pending_i;
+  assign wthru_any  = |wthru_pending_i;
+  assign wbb_any    = (|wbb_ready_i) && wpt_have_free_i;
+  assign fetch_pick = pick_mshr(fetch_pending_i, fetch_last_q);
+  assign wthru_pick = pick_mshr(wthru_pending_i, wthru_last_q);
+  assign wbb_pick   = pick_wbb(wbb_ready_i, wbb_last_q);
+
+  // Classes take turns after the one served last.
+  always_comb begin
+    logic [2:0] any;
+    any        = {wbb_any, wthru_any, fetch_any};
+    pick_valid = |any;
+    pick_class = ClassFetch;
+    for (int offset = 3; offset >= 1; offset--) begin
+      logic [2:0] cls;
+      cls = {1'b0, class_last_q} + 3'(offset);
+      if (cls >= 3'd3) begin
+        cls = cls - 3'd3;
+      end
+      if (any[cls[1:0]]) begin
+        pick_class = class_e'(cls[1:0]);
+      end
+    end
+  end
+
+  // The output register loads only when the pull order has room for a write.
+  assign load = pick_valid && (!out_valid_q || mem_req_ready_i) &&
+      (pick_class == ClassFetch || pull_in_ready);
+
+  assign mshr_idx_o = (pick_class == ClassFetch) ? fetch_pick : wthru_pick;
+  assign wbb_idx_o = wbb_pick;
+  assign fetch_issued_o = load && pick_class == ClassFetch;
+  assign wthru_issued_o = load && pick_class == ClassWthru;
+  assign wbb_sent_o = load && pick_class == ClassWbb;
+  assign wpt_reserve_o = wbb_sent_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q  <= 1'b0;
+      out_q        <= '0;
+      fetch_last_q <= '0;
+      wthru_last_q <= '0;
+      wbb_last_q   <= '0;
+      class_last_q <= ClassWbb;
+    end else begin
+      if (load) begin
+        out_valid_q  <= 1'b1;
+        class_last_q <= pick_class;
+        unique case (pick_class)
+          ClassFetch: begin
+            out_q.write     <= 1'b0;
+            out_q.line      <= mshr_line_i;
+            out_q.crit_half <= mshr_crit_i;
+            out_q.src       <= MemSrcMshr;
+            out_q.idx       <= MemIdxW'(fetch_pick);
+            fetch_last_q    <= fetch_pick;
+          end
+          ClassWthru: begin
+            out_q.write     <= 1'b1;
+            out_q.line      <= mshr_line_i;
+            out_q.crit_half <= 1'b0;
+            out_q.src       <= MemSrcMshr;
+            out_q.idx       <= MemIdxW'(wthru_pick);
+            wthru_last_q    <= wthru_pick;
+          end
+          default: begin
+            // A write-back is named by its write-pending entry, which lives until the B.
+            out_q.write     <= 1'b1;
+            out_q.line      <= wbb_line_i;
+            out_q.crit_half <= 1'b0;
+            out_q.src       <= MemSrcWbb;
+            out_q.idx       <= MemIdxW'(wpt_free_idx_i);
+            wbb_last_q      <= wbb_pick;
+          end
+        endcase
+      end else if (mem_req_ready_i) begin
+        out_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign mem_req_valid_o = out_valid_q;
+  assign mem_req_o       = out_q;
+
+  // PULL ORDER
+  // Pull-order occupancy is not needed beyond its ready.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic  [$clog2(Cfg.MemWrDepth+1)-1:0] pull_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  pull_t                                pull_in;
+  pull_t                                pull_head;
+  logic                                 pull_valid;
+  logic                                 pull_pop;
+
+  assign pull_in.src      = (pick_class == ClassWbb) ? MemSrcWbb : MemSrcMshr;
+  assign pull_in.mshr_idx = wthru_pick;
+  assign pull_in.wbb_idx  = wbb_pick;
+  assign pull_in.wpt_idx  = wpt_free_idx_i;
+
+  mxl_fifo #(
+      .T    (pull_t),
+      .Depth(Cfg.MemWrDepth)
+  ) u_pull_order (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (load && pick_class != ClassFetch),
+      .in_ready_o (pull_in_ready),
+      .in_data_i  (pull_in),
+      .out_valid_o(pull_valid),
+      .out_ready_i(pull_pop),
+      .out_data_o (pull_head),
+      .count_o    (pull_count)
+  );
+
+  // BEAT READS
+  // Pulls are counted; the head write reads half 0 then half 1 from its RAM,
+  // and a half without merged bytes goes out with no strobes and no read.
+  logic     [     PullW-1:0] pulls_q;
+  logic                      half_q;
+  logic                      rd_try;
+  logic                      rd_needs_ram;
+  logic                      rd_go;
+  beat_rd_t                  rd_pipe_q       [2];
+  logic     [           1:0] rd_pipe_valid_q;
+  logic     [BeatCountW-1:0] beat_count;
+  logic     [BeatCountW-1:0] inflight;
+  beat_t                     beat_in;
+  logic                      beat_in_ready;
+  beat_t                     beat_head;
+  logic                      beat_valid;
+
+  assign inflight = BeatCountW'(rd_pipe_valid_q[0]) + BeatCountW'(rd_pipe_valid_q[1]);
+  assign rd_try = pull_valid && pulls_q != '0 && (beat_count + inflight < BeatCountW'(BeatDepth));
+  assign rd_needs_ram = (pull_head.src == MemSrcWbb) || mb_halves_i[half_q];
+
+  assign mb_rd_o = rd_try && pull_head.src == MemSrcMshr && mb_halves_i[half_q];
+  assign mb_rd_idx_o = pull_head.mshr_idx;
+  assign mb_rd_half_o = half_q;
+  assign wbb_rd_o = rd_try && pull_head.src == MemSrcWbb;
+  assign wbb_rd_idx_o = pull_head.wbb_idx;
+  assign wbb_rd_half_o = half_q;
+
+  assign rd_go = rd_try && (!rd_needs_ram || (pull_head.src == MemSrcWbb ? wbb_rd_gnt_i : mb_rd_gnt_i));
+  assign pull_pop = rd_go && half_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pulls_q         <= '0;
+      half_q          <= 1'b0;
+      rd_pipe_valid_q <= '0;
+    end else begin
+      pulls_q <= pulls_q + PullW'(mem_wpull_i) - PullW'(pull_pop);
+      if (rd_go) begin
+        half_q <= !half_q;
+      end
+      rd_pipe_valid_q <= {rd_pipe_valid_q[0], rd_go};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    rd_pipe_q[0].pull     <= pull_head;
+    rd_pipe_q[0].half     <= half_q;
+    rd_pipe_q[0].from_ram <= rd_needs_ram;
+    rd_pipe_q[0].strb     <= (pull_head.src == MemSrcWbb && !wbb_poison_i[half_q]) ? '1 : '0;
+    rd_pipe_q[1]          <= rd_pipe_q[0];
+  end
+
+  always_comb begin
+    beat_in.pull      = rd_pipe_q[1].pull;
+    beat_in.beat.last = rd_pipe_q[1].half;
+    if (!rd_pipe_q[1].from_ram) begin
+      beat_in.beat.data = '0;
+      beat_in.beat.strb = '0;
+    end else if (rd_pipe_q[1].pull.src == MemSrcWbb) begin
+      beat_in.beat.data = wbb_rd_data_i;
+      beat_in.beat.strb = rd_pipe_q[1].strb;
+    end else begin
+      beat_in.beat.data = mb_rd_data_i;
+      beat_in.beat.strb = mb_rd_mask_i;
+    end
+  end
+
+  mxl_fifo #(
+      .T    (beat_t),
+      .Depth(BeatDepth)
+  ) u_beats (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (rd_pipe_valid_q[1]),
+      .in_ready_o (beat_in_ready),
+      .in_data_i  (beat_in),
+      .out_valid_o(beat_valid),
+      .out_ready_i(mem_wbeat_ready_i),
+      .out_data_o (beat_head),
+      .count_o    (beat_count)
+  );
+
+  assign mem_wbeat_valid_o = beat_valid;
+  assign mem_wbeat_o = beat_head.beat;
+
+  // A write-back leaves the buffer once its second beat is accepted.
+  assign wbb_wdone_o        = beat_valid && mem_wbeat_ready_i && beat_head.beat.last &&
+      beat_head.pull.src == MemSrcWbb;
+  assign wbb_wdone_idx_o = beat_head.pull.wbb_idx;
+  assign wpt_activate_o = wbb_wdone_o;
+  assign wpt_activate_idx_o = beat_head.pull.wpt_idx;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking @(posedge clk_i);
+  endclocking
+  // verilog_format: off
+  default disable iff (!rst_ni);
+  // verilog_format: on
+
+  a_req_held :
+  assert property (mem_req_valid_o && !mem_req_ready_i |=> mem_req_valid_o && $stable(mem_req_o));
+  a_beat_room :
+  assert property (rd_pipe_valid_q[1] |-> beat_in_ready);
+  a_pull_known :
+  assert property (mem_wpull_i |-> pulls_q < PullW'(Cfg.MemWrDepth));
+  a_pulls_match :
+  assert property (pulls_q != '0 |-> pull_valid);
+`endif
+
+endmodule

@@ -1,0 +1,668 @@
+// Tag pipeline of a slice: source choice and hazards in S0, lookup in S1 and S2, decision in S3.
+module mxl_slice_pipe #(
+    parameter mxl_pkg::mxl_cfg_t Cfg = mxl_pkg::MxlCfg,
+    parameter int unsigned SliceIdx = 0,
+    parameter type line_req_t = mxl_pkg::line_req_t,
+    parameter type excl_verdict_t = mxl_pkg::excl_verdict_t,
+    parameter type cfg_bcast_t = mxl_pkg::cfg_bcast_t,
+    parameter type event_t = mxl_pkg::event_t,
+    parameter type err_t = mxl_pkg::err_t,
+    parameter type op_t = mxl_slice_pkg::op_t,
+    parameter type target_t = mxl_slice_pkg::target_t,
+    localparam int unsigned NumMshrs = Cfg.NumMshrs,
+    localparam int unsigned NumWbb = Cfg.NumWbb,
+    localparam int unsigned NumWpt = Cfg.NumWpt,
+    localparam int unsigned MshrIdxW = $clog2(Cfg.NumMshrs),
+    localparam int unsigned WbbIdxW = $clog2(Cfg.NumWbb),
+    localparam int unsigned WptIdxW = $clog2(Cfg.NumWpt),
+    localparam int unsigned LineW = Cfg.AddrWidth - $clog2(Cfg.LineBytes),
+    localparam int unsigned SetW = $clog2(Cfg.NumSets),
+    localparam int unsigned WayW = $clog2(Cfg.NumWays),
+    localparam int unsigned SlotW = $clog2(Cfg.WdataLines),
+    localparam int unsigned MshrCountW = $clog2(Cfg.NumMshrs + 1),
+    localparam int unsigned RoomW = $clog2(mxl_slice_pkg::OpQueueDepth + 1)
+) (
+    input  logic                                                    clk_i,
+    input  logic                                                    rst_ni,
+    input  cfg_bcast_t                                              cfg_i,
+    output logic                                                    init_done_o,
+    // NEW REQUESTS
+    input  logic                                                    req_valid_i,
+    input  line_req_t                                               req_i,
+    output logic                                                    req_ready_o,
+    input  logic                      [Cfg.NumPorts-1:0]            wdata_line_ready_i,
+    input  logic                      [Cfg.NumPorts-1:0][SlotW-1:0] wdata_line_slot_i,
+    output logic                      [Cfg.NumPorts-1:0]            wdata_line_take_o,
+    input  logic                                                    excl_verdict_valid_i,
+    input  excl_verdict_t                                           excl_verdict_i,
+    // MSHR FILE
+    output logic                      [       LineW-1:0]            mshr_cam_line_o,
+    input  logic                                                    mshr_cam_hit_i,
+    input  logic                      [    MshrIdxW-1:0]            mshr_cam_idx_i,
+    output logic                      [        SetW-1:0]            mshr_cam_set_o,
+    input  logic                      [ Cfg.NumWays-1:0]            mshr_reserved_i,
+    input  logic                      [    NumMshrs-1:0]            mshr_busy_i,
+    input  logic                      [  MshrCountW-1:0]            mshr_busy_count_i,
+    input  logic                                                    mshr_done_valid_i,
+    input  logic                      [    MshrIdxW-1:0]            mshr_done_idx_i,
+    output logic                                                    mshr_done_take_o,
+    input  logic                      [       LineW-1:0]            mshr_done_line_i,
+    output logic                      [    MshrIdxW-1:0]            mshr_view_idx_o,
+    input  mxl_slice_pkg::mshr_kind_e                               mshr_view_kind_i,
+    input  logic                                                    mshr_view_closed_i,
+    input  logic                                                    mshr_view_wmerged_i,
+    input  logic                                                    mshr_view_targets_full_i,
+    input  logic                                                    mshr_view_has_way_i,
+    input  logic                      [        WayW-1:0]            mshr_view_way_i,
+    input  logic                                                    mshr_view_fill_err_i,
+    input  target_t                                                 mshr_view_wtarget_i,
+    output logic                                                    mshr_alloc_o,
+    output logic                      [    MshrIdxW-1:0]            mshr_alloc_idx_o,
+    output logic                      [       LineW-1:0]            mshr_alloc_line_o,
+    output mxl_slice_pkg::mshr_kind_e                               mshr_alloc_kind_o,
+    output logic                                                    mshr_alloc_has_way_o,
+    output logic                      [        WayW-1:0]            mshr_alloc_way_o,
+    output logic                                                    mshr_alloc_crit_o,
+    output logic                                                    mshr_target_o,
+    output logic                      [    MshrIdxW-1:0]            mshr_target_idx_o,
+    output target_t                                                 mshr_target_read_o,
+    output logic                                                    mshr_wmerge_o,
+    output logic                      [    MshrIdxW-1:0]            mshr_wmerge_idx_o,
+    output logic                      [             1:0]            mshr_wmerge_halves_o,
+    output logic                                                    mshr_pass_o,
+    output logic                      [    MshrIdxW-1:0]            mshr_pass_idx_o,
+    output logic                                                    mshr_s3_match_o,
+    output logic                      [    MshrIdxW-1:0]            mshr_s3_match_idx_o,
+    output logic                      [    NumMshrs-1:0]            mshr_pin_o,
+    input  logic                      [    NumMshrs-1:0]            mshr_free_i,
+    // WRITE-BACK BUFFER AND WRITE-PENDING TABLE
+    output logic                      [       LineW-1:0]            cam_line_o,
+    input  logic                                                    wbb_cam_hit_i,
+    input  logic                      [     WbbIdxW-1:0]            wbb_cam_idx_i,
+    input  logic                      [      NumWbb-1:0]            wbb_busy_i,
+    output logic                                                    wbb_alloc_o,
+    output logic                      [     WbbIdxW-1:0]            wbb_alloc_idx_o,
+    output logic                      [       LineW-1:0]            wbb_alloc_line_o,
+    output logic                                                    wbb_book_o,
+    output logic                      [     WbbIdxW-1:0]            wbb_book_idx_o,
+    output logic                      [      NumWbb-1:0]            wbb_pin_o,
+    input  logic                      [      NumWbb-1:0]            wbb_free_i,
+    input  logic                                                    wpt_cam_hit_i,
+    input  logic                      [     WptIdxW-1:0]            wpt_cam_idx_i,
+    output logic                      [      NumWpt-1:0]            wpt_pin_o,
+    input  logic                      [      NumWpt-1:0]            wpt_free_i,
+    // DATA-STORE BOOKING
+    output logic                                                    op_valid_o,
+    output op_t                                                     op_o,
+    input  logic                      [       RoomW-1:0]            op_room_i,
+    output logic                      [             1:0][ SetW-1:0] query_set_o,
+    input  logic                      [             1:0]            query_hit_i,
+    input  logic                                                    ecc_retry_i,
+    input  line_req_t                                               ecc_retry_req_i,
+    input  logic                      [        WayW-1:0]            ecc_retry_way_i,
+    output logic                      [             2:0]            ecc_room_o,
+    // EVENTS AND ERRORS
+    output event_t                                                  event_o,
+    output logic                                                    err_valid_o,
+    output err_t                                                    err_o
+);
+
+  import mxl_pkg::*;
+  import mxl_slice_pkg::*;
+
+  localparam int unsigned NumSliceBits = $clog2(Cfg.NumSlices);
+  localparam int unsigned RqDepth = Cfg.ReplayDepth;
+  localparam int unsigned RqCountW = $clog2(Cfg.ReplayDepth + 1);
+  localparam int unsigned EccDepth = 4;
+  localparam int unsigned EccPtrW = 2;
+
+  // Takes the whole line address and reads its set field.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic set_t set_of(line_addr_t line);
+    return line[NumSliceBits+:SetW];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // STAGE REGISTERS
+  logic                       s1_valid_q;
+  logic                       s2_valid_q;
+  logic                       s3_valid_q;
+  stage_t                     s1_q;
+  stage_t                     s2_q;
+  stage_t                     s3_q;
+  lookup_t                    s3_look_q;
+
+  // TAG AND NRU ARRAYS
+  logic                       tag_init_done;
+  logic                       nru_init_done;
+  logic                       tag_rd;
+  set_t                       tag_rd_set;
+  tag_row_t                   tag_row;
+  logic     [Cfg.NumWays-1:0] tag_parity_err;
+  logic                       tag_wr;
+  tag_row_t                   tag_wr_row;
+  nru_row_t                   nru_row;
+  logic                       nru_wr;
+  nru_row_t                   nru_wr_row;
+
+  assign init_done_o = tag_init_done && nru_init_done;
+
+  mxl_tag_array #(
+      .Cfg      (Cfg),
+      .tag_row_t(tag_row_t)
+  ) u_tags (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .init_done_o    (tag_init_done),
+      .rd_req_i       (tag_rd),
+      .rd_set_i       (tag_rd_set),
+      .rd_row_o       (tag_row),
+      .rd_parity_err_o(tag_parity_err),
+      .wr_req_i       (tag_wr),
+      .wr_set_i       (set_of(s3_q.sreq.req.line)),
+      .wr_row_i       (tag_wr_row)
+  );
+
+  mxl_nru #(
+      .Cfg      (Cfg),
+      .nru_row_t(nru_row_t)
+  ) u_nru (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .init_done_o(nru_init_done),
+      .rd_req_i   (tag_rd),
+      .rd_set_i   (tag_rd_set),
+      .rd_row_o   (nru_row),
+      .wr_req_i   (nru_wr),
+      .wr_set_i   (set_of(s3_q.sreq.req.line)),
+      .wr_row_i   (nru_wr_row)
+  );
+
+  // EXCLUSIVE VERDICTS
+  // Each exclusive write takes the next sequence number when it is admitted,
+  // and its verdict is kept until that write has used it.
+  logic      [NumVerdicts-1:0] verdict_valid_q;
+  logic      [NumVerdicts-1:0] verdict_pass_q;
+  logic      [   VerdictW-1:0] verdict_in_q;
+  logic      [   VerdictW-1:0] verdict_assign_q;
+  logic      [     VerdictW:0] verdict_open_q;
+  logic                        verdict_consume;
+
+  // ECC RETRY QUEUE
+  line_req_t                   ecc_req_q                                 [EccDepth];
+  logic      [       WayW-1:0] ecc_way_q                                 [EccDepth];
+  logic      [   EccDepth-1:0] ecc_valid_q;
+  logic      [    EccPtrW-1:0] ecc_rd_q;
+  logic      [    EccPtrW-1:0] ecc_wr_q;
+  logic                        ecc_phase_q;  // head invalidate pass sent
+
+  assign ecc_room_o = 3'(EccDepth - $countones(ecc_valid_q));
+
+  // REPLAY QUEUE
+  logic       [ RqDepth-1:0] rq_cam;
+  logic       [RqCountW-1:0] rq_free;
+  logic                      rq_out_valid;
+  logic       [     RqW-1:0] rq_out_slot;
+  sreq_t                     rq_out_sreq;
+  logic                      rq_take;
+  logic                      rq_insert;
+  logic                      rq_requeue;
+  wait_t                     rq_wait;
+  logic                      rq_ready_now;
+  logic                      rq_retire;
+  line_addr_t                s0_line;
+
+  mxl_replay_queue #(
+      .Cfg   (Cfg),
+      .sreq_t(sreq_t),
+      .wait_t(wait_t)
+  ) u_replay (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cam_line_i     (s0_line),
+      .cam_match_o    (rq_cam),
+      .free_count_o   (rq_free),
+      .ins_valid_i    (rq_insert),
+      .ins_requeue_i  (rq_requeue),
+      .ins_slot_i     (s3_q.rq_slot),
+      .ins_sreq_i     (s3_q.sreq),
+      .ins_wait_i     (rq_wait),
+      .ins_ready_now_i(rq_ready_now),
+      .ins_older_i    (s3_q.rq_match),
+      .retire_valid_i (rq_retire),
+      .retire_slot_i  (s3_q.rq_slot),
+      .out_valid_o    (rq_out_valid),
+      .out_slot_o     (rq_out_slot),
+      .out_sreq_o     (rq_out_sreq),
+      .out_take_i     (rq_take),
+      .mshr_free_i    (mshr_free_i),
+      .wbb_free_i     (wbb_free_i),
+      .wpt_free_i     (wpt_free_i),
+      .any_mshr_free_i(|mshr_free_i),
+      .any_wbb_free_i (|wbb_free_i),
+      .verdict_valid_i(verdict_valid_q)
+  );
+
+  // S0 HAZARDS
+  logic [1:0] pipe_count;
+  logic [1:0] fresh_count;  // requests in S1 to S3 that may take a new replay slot
+  logic       s0_open;
+  logic       fresh_room;
+
+  function automatic logic fresh(src_e src);
+    return src == SrcNew || src == SrcEccRetry;
+  endfunction
+
+  function automatic logic set_busy(set_t set);
+    return (s1_valid_q && set_of(s1_q.sreq.req.line) == set) ||
+        (s2_valid_q && set_of(s2_q.sreq.req.line) == set) ||
+        (s3_valid_q && set_of(s3_q.sreq.req.line) == set);
+  endfunction
+
+  function automatic logic ecc_set_busy(set_t set);
+    logic hit;
+    hit = 1'b0;
+    for (int unsigned slot = 0; slot < EccDepth; slot++) begin
+      if (ecc_valid_q[slot] && set_of(ecc_req_q[slot].line) == set) begin
+        hit = 1'b1;
+      end
+    end
+    return hit;
+  endfunction
+
+  always_comb begin
+    pipe_count = 2'(s1_valid_q) + 2'(s2_valid_q) + 2'(s3_valid_q);
+    fresh_count = 2'(s1_valid_q && fresh(s1_q.src)) + 2'(s2_valid_q && fresh(s2_q.src)) +
+        2'(s3_valid_q && fresh(s3_q.src));
+  end
+
+  // S0 issues nothing while S3 writes the tag row or while the data-store
+  // queue could not take one op from every request in flight.
+  assign s0_open = init_done_o && !(s3_valid_q && s3_look_q.tag_write) &&
+      (op_room_i > RoomW'(pipe_count));
+  assign fresh_room = rq_free > RqCountW'(fresh_count);
+
+  // S0 CANDIDATES
+  logic      done_ok;
+  logic      ecc_ok;
+  logic      rq_ok;
+  logic      new_ok;
+  logic      rq_write;
+  logic      new_write;
+  logic      new_excl_write;
+  line_req_t ecc_head;
+  logic      go;
+  stage_t    s0;
+
+  assign ecc_head = ecc_req_q[ecc_rd_q];
+  assign rq_write = rq_out_sreq.req.op == ReqWrite;
+  assign new_write = req_i.op == ReqWrite;
+  assign new_excl_write = new_write && req_i.excl;
+
+  assign query_set_o[0] = set_of(rq_out_sreq.req.line);
+  assign query_set_o[1] = set_of(req_i.line);
+
+  assign done_ok = mshr_done_valid_i && !set_busy(set_of(mshr_done_line_i));
+  assign ecc_ok = ecc_valid_q[ecc_rd_q] && !set_busy(
+      set_of(ecc_head.line)
+  ) && (!ecc_phase_q || fresh_room);
+  assign rq_ok = rq_out_valid && !set_busy(
+      query_set_o[0]
+  ) && !(rq_write && (query_hit_i[0] || ecc_set_busy(
+      query_set_o[0]
+  )));
+  assign new_ok = req_valid_i && fresh_room && !set_busy(
+      query_set_o[1]
+  ) && !(new_write && (query_hit_i[1] || ecc_set_busy(
+      query_set_o[1]
+  ) || !wdata_line_ready_i[req_i.port])) &&
+      !(new_excl_write && verdict_open_q == (VerdictW + 1)'(NumVerdicts));
+
+  assign go = s0_open && (done_ok || ecc_ok || rq_ok || new_ok);
+
+  always_comb begin
+    s0 = '0;
+    if (done_ok) begin
+      s0.src           = SrcDone;
+      s0.sreq.req.line = mshr_done_line_i;
+    end else if (ecc_ok) begin
+      s0.src      = ecc_phase_q ? SrcEccRetry : SrcEccInval;
+      s0.sreq.req = ecc_head;
+      s0.ecc_way  = ecc_way_q[ecc_rd_q];
+    end else if (rq_ok) begin
+      s0.src     = SrcReplay;
+      s0.sreq    = rq_out_sreq;
+      s0.rq_slot = rq_out_slot;
+    end else begin
+      s0.src          = SrcNew;
+      s0.sreq.req     = req_i;
+      s0.sreq.wslot   = wdata_line_slot_i[req_i.port];
+      s0.sreq.verdict = verdict_assign_q;
+    end
+    s0.mshr_hit = (s0.src == SrcDone) || mshr_cam_hit_i;
+    s0.mshr_idx = (s0.src == SrcDone) ? mshr_done_idx_i : mshr_cam_idx_i;
+    s0.wbb_hit  = wbb_cam_hit_i;
+    s0.wbb_idx  = wbb_cam_idx_i;
+    s0.wpt_hit  = wpt_cam_hit_i;
+    s0.wpt_idx  = wpt_cam_idx_i;
+    s0.rq_match = rq_cam;
+    s0.reserved = mshr_reserved_i;
+  end
+
+  assign s0_line          = s0.sreq.req.line;
+  assign mshr_cam_line_o  = s0_line;
+  assign mshr_cam_set_o   = set_of(s0_line);
+  assign cam_line_o       = s0_line;
+  assign tag_rd           = go;
+  assign tag_rd_set       = set_of(s0_line);
+
+  assign mshr_done_take_o = go && s0.src == SrcDone;
+  assign rq_take          = go && s0.src == SrcReplay;
+  assign req_ready_o      = go && s0.src == SrcNew;
+
+  always_comb begin
+    wdata_line_take_o = '0;
+    if (req_ready_o && new_write) begin
+      wdata_line_take_o[req_i.port] = 1'b1;
+    end
+  end
+
+  // PINS
+  // Entries matched by a request leaving S0, or in S1 to S3, stay until it
+  // leaves S3. A request that waits in S0 looks them up again.
+  always_comb begin
+    mshr_pin_o = '0;
+    wbb_pin_o  = '0;
+    wpt_pin_o  = '0;
+    if (go && mshr_cam_hit_i) mshr_pin_o[mshr_cam_idx_i] = 1'b1;
+    if (go && wbb_cam_hit_i) wbb_pin_o[wbb_cam_idx_i] = 1'b1;
+    if (go && wpt_cam_hit_i) wpt_pin_o[wpt_cam_idx_i] = 1'b1;
+    if (s1_valid_q && s1_q.mshr_hit) mshr_pin_o[s1_q.mshr_idx] = 1'b1;
+    if (s2_valid_q && s2_q.mshr_hit) mshr_pin_o[s2_q.mshr_idx] = 1'b1;
+    if (s3_valid_q && s3_q.mshr_hit) mshr_pin_o[s3_q.mshr_idx] = 1'b1;
+    if (s1_valid_q && s1_q.wbb_hit) wbb_pin_o[s1_q.wbb_idx] = 1'b1;
+    if (s2_valid_q && s2_q.wbb_hit) wbb_pin_o[s2_q.wbb_idx] = 1'b1;
+    if (s3_valid_q && s3_q.wbb_hit) wbb_pin_o[s3_q.wbb_idx] = 1'b1;
+    if (s1_valid_q && s1_q.wpt_hit) wpt_pin_o[s1_q.wpt_idx] = 1'b1;
+    if (s2_valid_q && s2_q.wpt_hit) wpt_pin_o[s2_q.wpt_idx] = 1'b1;
+    if (s3_valid_q && s3_q.wpt_hit) wpt_pin_o[s3_q.wpt_idx] = 1'b1;
+  end
+
+  function automatic logic [Cfg.NumWays-1:0] valid_bits(tag_row_t row);
+    logic [Cfg.NumWays-1:0] bits;
+    for (int unsigned way = 0; way < Cfg.NumWays; way++) begin
+      bits[way] = row[way].valid;
+    end
+    return bits;
+  endfunction
+
+  // S2 LOOKUP
+  lookup_t s2_look;
+  logic    s2_victim_found;
+  way_t    s2_victim_way;
+  logic    s2_clear_refs;
+
+  always_comb begin
+    tag_t                    tag;
+    part_t                   part;
+    logic  [Cfg.NumWays-1:0] way_hit;
+    logic  [   NumMshrs-1:0] mshr_avail;
+    logic  [     NumWbb-1:0] wbb_avail;
+    logic                    is_write;
+    logic                    plain;
+    tag                = s2_q.sreq.req.line[NumSliceBits+SetW+:TagW];
+    part               = s2_q.sreq.req.part;
+    s2_look            = '0;
+    s2_look.row        = tag_row;
+    s2_look.nru        = nru_row;
+    s2_look.parity_err = tag_parity_err;
+    for (int unsigned way = 0; way < Cfg.NumWays; way++) begin
+      way_hit[way] = tag_row[way].valid && !tag_parity_err[way] && tag_row[way].tag == tag;
+    end
+    s2_look.hit = |way_hit;
+    for (int way = Cfg.NumWays - 1; way >= 0; way--) begin
+      if (way_hit[way]) begin
+        s2_look.hit_way = WayW'(way);
+      end
+    end
+    s2_look.allowed = cfg_i.part[part].way_mask & ~cfg_i.way_disable & ~s2_q.reserved;
+
+    // Conservative counts: an older request in S3 is taken to allocate.
+    mshr_avail = ~mshr_busy_i;
+    wbb_avail = ~wbb_busy_i;
+    if (s3_valid_q) begin
+      mshr_avail[s3_look_q.mshr_free_idx] = 1'b0;
+      wbb_avail[s3_look_q.wbb_free_idx]   = 1'b0;
+    end
+    s2_look.mshr_free = |mshr_avail;
+    s2_look.wbb_free  = |wbb_avail;
+    for (int idx = NumMshrs - 1; idx >= 0; idx--) begin
+      if (mshr_avail[idx]) begin
+        s2_look.mshr_free_idx = MshrIdxW'(idx);
+      end
+    end
+    for (int idx = NumWbb - 1; idx >= 0; idx--) begin
+      if (wbb_avail[idx]) begin
+        s2_look.wbb_free_idx = WbbIdxW'(idx);
+      end
+    end
+    s2_look.over_threshold = (MshrCountW + 1)'(mshr_busy_count_i) + (MshrCountW + 1)'(s3_valid_q) >=
+        (MshrCountW + 1)'(cfg_i.mshr_threshold);
+
+    is_write = s2_q.sreq.req.op == ReqWrite;
+    plain = s2_q.src == SrcNew || s2_q.src == SrcReplay || s2_q.src == SrcEccRetry;
+    s2_look.tag_write = s2_valid_q && (
+        s2_q.src == SrcDone || s2_q.src == SrcEccInval || (|tag_parity_err) ||
+        (plain && is_write && s2_look.hit && !tag_row[s2_look.hit_way].dirty) ||
+        (plain && !s2_look.hit && !s2_q.mshr_hit && !s2_q.wbb_hit && !s2_q.wpt_hit));
+  end
+
+  mxl_victim_sel #(
+      .Cfg(Cfg)
+  ) u_victim (
+      .allowed_i   (s2_look.allowed),
+      .valid_i     (valid_bits(tag_row) & ~tag_parity_err),
+      .ref_i       (nru_row.ref_bits),
+      .found_o     (s2_victim_found),
+      .way_o       (s2_victim_way),
+      .clear_refs_o(s2_clear_refs)
+  );
+
+
+
+  lookup_t s2_look_full;
+  always_comb begin
+    s2_look_full              = s2_look;
+    s2_look_full.victim_found = s2_victim_found;
+    s2_look_full.victim_way   = s2_victim_way;
+    s2_look_full.clear_refs   = s2_clear_refs;
+  end
+
+  // PIPELINE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+      s3_valid_q <= 1'b0;
+      s3_look_q  <= '0;
+    end else begin
+      s1_valid_q <= go;
+      s2_valid_q <= s1_valid_q;
+      s3_valid_q <= s2_valid_q;
+      s3_look_q  <= s2_look_full;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s1_q <= s0;
+    s2_q <= s1_q;
+    s3_q <= s2_q;
+  end
+
+  // S3 DECISION
+  logic    mshr_alloc;
+  logic    mshr_target;
+  logic    mshr_wmerge;
+  target_t target;
+  logic    op_valid;
+
+  assign mshr_view_idx_o = s3_q.mshr_idx;
+
+  mxl_slice_decide #(
+      .Cfg        (Cfg),
+      .SliceIdx   (SliceIdx),
+      .cfg_bcast_t(cfg_bcast_t),
+      .event_t    (event_t),
+      .err_t      (err_t),
+      .stage_t    (stage_t),
+      .lookup_t   (lookup_t),
+      .op_t       (op_t),
+      .target_t   (target_t),
+      .wait_t     (wait_t)
+  ) u_decide (
+      .cfg_i              (cfg_i),
+      .valid_i            (s3_valid_q),
+      .stage_i            (s3_q),
+      .look_i             (s3_look_q),
+      .mshr_kind_i        (mshr_view_kind_i),
+      .mshr_closed_i      (mshr_view_closed_i),
+      .mshr_wmerged_i     (mshr_view_wmerged_i),
+      .mshr_targets_full_i(mshr_view_targets_full_i),
+      .mshr_has_way_i     (mshr_view_has_way_i),
+      .mshr_way_i         (mshr_view_way_i),
+      .mshr_fill_err_i    (mshr_view_fill_err_i),
+      .mshr_wtarget_i     (mshr_view_wtarget_i),
+      .mshr_any_free_i    (!(&mshr_busy_i)),
+      .wbb_any_free_i     (!(&wbb_busy_i)),
+      .verdict_valid_i    (verdict_valid_q[s3_q.sreq.verdict]),
+      .verdict_pass_i     (verdict_pass_q[s3_q.sreq.verdict]),
+      .tag_wr_o           (tag_wr),
+      .tag_row_o          (tag_wr_row),
+      .nru_wr_o           (nru_wr),
+      .nru_row_o          (nru_wr_row),
+      .mshr_alloc_o       (mshr_alloc),
+      .mshr_kind_o        (mshr_alloc_kind_o),
+      .mshr_has_way_o     (mshr_alloc_has_way_o),
+      .mshr_way_o         (mshr_alloc_way_o),
+      .mshr_target_o      (mshr_target),
+      .mshr_wmerge_o      (mshr_wmerge),
+      .target_o           (target),
+      .halves_o           (mshr_wmerge_halves_o),
+      .mshr_pass_o        (mshr_pass_o),
+      .wbb_alloc_o        (wbb_alloc_o),
+      .wbb_line_o         (wbb_alloc_line_o),
+      .wbb_book_o         (wbb_book_o),
+      .op_valid_o         (op_valid),
+      .op_o               (op_o),
+      .rq_insert_o        (rq_insert),
+      .rq_requeue_o       (rq_requeue),
+      .rq_wait_o          (rq_wait),
+      .rq_ready_now_o     (rq_ready_now),
+      .rq_retire_o        (rq_retire),
+      .verdict_consume_o  (verdict_consume),
+      .event_o            (event_o),
+      .err_valid_o        (err_valid_o),
+      .err_o              (err_o)
+  );
+
+  assign op_valid_o          = op_valid;
+
+  // An allocating request names the free entry S2 picked for it.
+  assign mshr_alloc_o        = mshr_alloc;
+  assign mshr_alloc_idx_o    = s3_look_q.mshr_free_idx;
+  assign mshr_alloc_line_o   = s3_q.sreq.req.line;
+  assign mshr_alloc_crit_o   = s3_q.sreq.req.crit_half;
+  assign mshr_target_o       = mshr_target;
+  assign mshr_target_idx_o   = mshr_alloc ? s3_look_q.mshr_free_idx : s3_q.mshr_idx;
+  assign mshr_target_read_o  = target;
+  assign mshr_wmerge_o       = mshr_wmerge;
+  assign mshr_wmerge_idx_o   = mshr_alloc ? s3_look_q.mshr_free_idx : s3_q.mshr_idx;
+  assign mshr_pass_idx_o     = s3_q.mshr_idx;
+  assign mshr_s3_match_o     = s3_valid_q && s3_q.mshr_hit;
+  assign mshr_s3_match_idx_o = s3_q.mshr_idx;
+  assign wbb_alloc_idx_o     = s3_look_q.wbb_free_idx;
+  assign wbb_book_idx_o      = s3_q.wbb_idx;
+
+  // VERDICT AND RETRY STATE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      verdict_valid_q  <= '0;
+      verdict_pass_q   <= '0;
+      verdict_in_q     <= '0;
+      verdict_assign_q <= '0;
+      verdict_open_q   <= '0;
+      ecc_valid_q      <= '0;
+      ecc_rd_q         <= '0;
+      ecc_wr_q         <= '0;
+      ecc_phase_q      <= 1'b0;
+    end else begin
+      if (excl_verdict_valid_i) begin
+        verdict_valid_q[verdict_in_q] <= 1'b1;
+        verdict_pass_q[verdict_in_q]  <= excl_verdict_i.pass;
+        verdict_in_q                  <= verdict_in_q + 1'b1;
+      end
+      if (verdict_consume) begin
+        verdict_valid_q[s3_q.sreq.verdict] <= 1'b0;
+      end
+      if (req_ready_o && new_excl_write) begin
+        verdict_assign_q <= verdict_assign_q + 1'b1;
+      end
+      verdict_open_q <= verdict_open_q + (VerdictW + 1)'(req_ready_o && new_excl_write) -
+          (VerdictW + 1)'(verdict_consume);
+
+      if (ecc_retry_i) begin
+        ecc_valid_q[ecc_wr_q] <= 1'b1;
+        ecc_wr_q              <= ecc_wr_q + 1'b1;
+      end
+      if (go && s0.src == SrcEccInval) begin
+        ecc_phase_q <= 1'b1;
+      end
+      if (go && s0.src == SrcEccRetry) begin
+        ecc_phase_q           <= 1'b0;
+        ecc_valid_q[ecc_rd_q] <= 1'b0;
+        ecc_rd_q              <= ecc_rd_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ecc_retry_i) begin
+      ecc_req_q[ecc_wr_q] <= ecc_retry_req_i;
+      ecc_way_q[ecc_wr_q] <= ecc_retry_way_i;
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking @(posedge clk_i);
+  endclocking
+  // verilog_format: off
+  default disable iff (!rst_ni);
+  // verilog_format: on
+
+  a_req_held :
+  assert property (req_valid_i && !req_ready_o |=> req_valid_i && $stable(req_i));
+  a_tag_write_slot :
+  assert property (tag_wr |-> s3_valid_q && s3_look_q.tag_write);
+  a_set_interlock :
+  assert property (go |-> !set_busy(set_of(s0_line)));
+  a_ecc_room :
+  assert property (ecc_retry_i |-> !ecc_valid_q[ecc_wr_q]);
+  a_verdict_room :
+  assert property (excl_verdict_valid_i |-> !verdict_valid_q[verdict_in_q]);
+  a_replay_room :
+  assert property (rq_insert && !rq_requeue |-> rq_free != '0);
+  a_op_room :
+  assert property (op_valid_o |-> op_room_i != '0);
+
+  // No line is valid in two ways of a set.
+  for (genvar i = 0; i < Cfg.NumWays; i++) begin : g_way
+    for (genvar j = i + 1; j < Cfg.NumWays; j++) begin : g_pair
+      a_line_in_one_way :
+      assert property (s2_valid_q && tag_row[i].valid && tag_row[j].valid &&
+                       !tag_parity_err[i] && !tag_parity_err[j] |-> tag_row[i].tag != tag_row[j].tag);
+    end
+  end
+`endif
+
+endmodule

@@ -1,0 +1,254 @@
+// Types and sizes shared by the units inside one slice.
+package mxl_slice_pkg;
+
+  import mxl_pkg::*;
+
+  // SIZES
+  localparam int unsigned WptW = $clog2(MxlCfg.NumWpt);
+  localparam int unsigned RqW = $clog2(MxlCfg.ReplayDepth);
+  localparam int unsigned WslotW = $clog2(MxlCfg.WdataLines);
+  localparam int unsigned NumVerdicts = 16;  // exclusive writes awaiting a verdict
+  localparam int unsigned VerdictW = $clog2(NumVerdicts);
+  localparam int unsigned NumReadTargets = 4;  // per MSHR
+  localparam int unsigned OpQueueDepth = 8;
+  localparam int unsigned OpIdW = 4;
+  localparam int unsigned DsAddrW = WayW + SetW;
+  localparam int unsigned CreditW = $clog2(MxlCfg.XbarRspDepth + 1);
+  localparam int unsigned WaitIdxW = (MemIdxW > WptW) ? MemIdxW : WptW;
+  localparam int unsigned HalfBytes = BytesPerLine / 2;
+
+  // TAG ENTRY
+  typedef struct packed {
+    logic  valid;
+    logic  dirty;
+    part_t part;
+    tag_t  tag;
+    logic  parity;  // even parity over the other fields
+  } tag_entry_t;
+
+  typedef tag_entry_t [MxlCfg.NumWays-1:0] tag_row_t;
+
+  typedef struct packed {
+    logic [MxlCfg.NumWays-1:0] ref_bits;
+    logic [MxlCfg.NumWays-1:0] pf_bits;   // inserted by a prefetch at low priority
+  } nru_row_t;
+
+  // REQUESTS INSIDE THE SLICE
+  typedef enum logic [2:0] {
+    SrcNew      = 3'd0,
+    SrcReplay   = 3'd1,
+    SrcDone     = 3'd2,  // tag pass that finishes an MSHR
+    SrcEccInval = 3'd3,  // invalidate after an uncorrectable clean read
+    SrcEccRetry = 3'd4   // the read that found it, sent again
+  } src_e;
+
+  typedef struct packed {
+    line_req_t           req;
+    logic [WslotW-1:0]   wslot;
+    logic [VerdictW-1:0] verdict;
+  } sreq_t;
+
+  typedef enum logic [2:0] {
+    WaitNone     = 3'd0,
+    WaitMshr     = 3'd1,
+    WaitWbb      = 3'd2,
+    WaitWpt      = 3'd3,
+    WaitFreeMshr = 3'd4,
+    WaitFreeWbb  = 3'd5,
+    WaitVerdict  = 3'd6
+  } wait_e;
+
+  typedef struct packed {
+    wait_e               kind;
+    logic [WaitIdxW-1:0] idx;
+  } wait_t;
+
+  // PIPELINE STAGES
+  typedef struct packed {
+    src_e                          src;
+    sreq_t                         sreq;
+    logic [RqW-1:0]                rq_slot;
+    way_t                          ecc_way;
+    logic                          mshr_hit;  // also the MSHR of a tag pass
+    logic [MshrW-1:0]              mshr_idx;
+    logic                          wbb_hit;
+    logic [WbbW-1:0]               wbb_idx;
+    logic                          wpt_hit;
+    logic [WptW-1:0]               wpt_idx;
+    logic [MxlCfg.ReplayDepth-1:0] rq_match;
+    logic [MxlCfg.NumWays-1:0]     reserved;
+  } stage_t;
+
+  // Lookup results registered at the end of S2.
+  typedef struct packed {
+    tag_row_t                  row;
+    nru_row_t                  nru;
+    logic [MxlCfg.NumWays-1:0] parity_err;
+    logic                      hit;
+    way_t                      hit_way;
+    logic                      victim_found;
+    way_t                      victim_way;
+    logic                      clear_refs;
+    logic [MxlCfg.NumWays-1:0] allowed;
+    logic                      mshr_free;
+    logic [MshrW-1:0]          mshr_free_idx;
+    logic                      wbb_free;
+    logic [WbbW-1:0]           wbb_free_idx;
+    logic                      over_threshold;
+    logic                      tag_write;       // S3 may write the tag row
+  } lookup_t;
+
+  // MSHR
+  typedef enum logic [1:0] {
+    MshrRead      = 2'd0,
+    MshrPrefetch  = 2'd1,
+    MshrWriteThru = 2'd2
+  } mshr_kind_e;
+
+  typedef struct packed {
+    logic [PortW-1:0]   port;
+    logic [RspTagW-1:0] rsp_tag;
+    logic [1:0]         halves;
+    logic               crit;
+    logic               excl;
+  } target_t;
+
+  // DATA-STORE WORK
+  typedef enum logic [2:0] {
+    OpRead    = 3'd0,  // read hit
+    OpWrite   = 3'd1,  // write hit or stash
+    OpWbbRead = 3'd2,  // read served from the write-back buffer
+    OpMerge   = 3'd3,  // write data into an MSHR merge buffer
+    OpAck     = 3'd4,  // write acknowledgement only
+    OpVictim  = 3'd5   // dirty victim to the write-back buffer only
+  } op_e;
+
+  typedef struct packed {
+    op_e                kind;
+    logic               victim;      // move the old line to the WBB first
+    logic [1:0]         halves;
+    logic               first;       // half served first
+    logic [1:0]         full;        // write covers the whole half
+    set_t               set;
+    way_t               way;
+    line_addr_t         line;
+    logic               dirty;       // line was dirty at lookup
+    logic [PortW-1:0]   port;
+    logic [RspTagW-1:0] rsp_tag;
+    axi_resp_e          resp;
+    logic               ack;         // acknowledge the write with the final half
+    logic               free_wslot;
+    logic [WslotW-1:0]  wslot;
+    logic [WbbW-1:0]    wbb_idx;
+    logic [MshrW-1:0]   mshr_idx;
+    part_t              part;
+    logic               alloc;
+    logic               excl;
+    logic [IdW-1:0]     axi_id;
+  } op_t;
+
+  typedef enum logic [3:0] {
+    MicroDsRead  = 4'd0,
+    MicroDsWrite = 4'd1,
+    MicroDsRmw   = 4'd2,
+    MicroVictim  = 4'd3,
+    MicroWbbRead = 4'd4,
+    MicroMerge   = 4'd5,
+    MicroFill    = 4'd6,
+    MicroFwd     = 4'd7,
+    MicroAck     = 4'd8
+  } micro_e;
+
+  // One access of one line half, as it moves through D0 to D2.
+  typedef struct packed {
+    micro_e           kind;
+    logic [OpIdW-1:0] op_id;
+    logic             half;
+    logic             rsp;         // drives a response beat
+    logic             rsp_last;
+    logic             other_sent;  // the other half was answered earlier
+    logic             merged;      // fill merges written bytes
+    logic             free_wslot;
+    op_t              op;
+  } micro_t;
+
+  // Storage touched by a micro-operation, for the read-after-write check.
+  typedef enum logic [1:0] {
+    LocNone = 2'd0,
+    LocDs   = 2'd1,
+    LocWbb  = 2'd2,
+    LocMb   = 2'd3
+  } loc_space_e;
+
+  typedef struct packed {
+    loc_space_e         space;
+    logic               half;
+    logic [DsAddrW-1:0] addr;
+  } loc_t;
+
+  // Parity covers every field but itself.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic tag_parity(tag_entry_t entry);
+    return ^{entry.valid, entry.dirty, entry.part, entry.tag};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic tag_entry_t tag_entry(logic valid, logic dirty, part_t part, tag_t tag);
+    tag_entry_t entry;
+    entry.valid  = valid;
+    entry.dirty  = dirty;
+    entry.part   = part;
+    entry.tag    = tag;
+    entry.parity = 1'b0;
+    entry.parity = tag_parity(entry);
+    return entry;
+  endfunction
+
+  // The place of an access depends on a few fields of the micro-operation.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic loc_t micro_rd_loc(micro_t micro);
+    loc_t loc;
+    loc.half = micro.half;
+    loc.addr = '0;
+    unique case (micro.kind)
+      MicroDsRead, MicroDsRmw, MicroVictim: begin
+        loc.space = LocDs;
+        loc.addr  = {micro.op.way, micro.op.set};
+      end
+      MicroWbbRead: begin
+        loc.space = LocWbb;
+        loc.addr  = DsAddrW'(micro.op.wbb_idx);
+      end
+      MicroFill: begin
+        loc.space = micro.merged ? LocMb : LocNone;
+        loc.addr  = DsAddrW'(micro.op.mshr_idx);
+      end
+      default: loc.space = LocNone;
+    endcase
+    return loc;
+  endfunction
+
+  function automatic loc_t micro_wr_loc(micro_t micro);
+    loc_t loc;
+    loc.half = micro.half;
+    loc.addr = '0;
+    unique case (micro.kind)
+      MicroDsWrite, MicroDsRmw, MicroFill: begin
+        loc.space = LocDs;
+        loc.addr  = {micro.op.way, micro.op.set};
+      end
+      MicroVictim: begin
+        loc.space = LocWbb;
+        loc.addr  = DsAddrW'(micro.op.wbb_idx);
+      end
+      MicroMerge: begin
+        loc.space = LocMb;
+        loc.addr  = DsAddrW'(micro.op.mshr_idx);
+      end
+      default: loc.space = LocNone;
+    endcase
+    return loc;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endpackage

@@ -1,0 +1,96 @@
+// Tag array of one slice: one row of every way per set, cleared after reset.
+module mxl_tag_array #(
+    parameter mxl_pkg::mxl_cfg_t Cfg = mxl_pkg::MxlCfg,
+    parameter type tag_row_t = mxl_slice_pkg::tag_row_t,
+    localparam int unsigned SetW = $clog2(Cfg.NumSets),
+    localparam int unsigned RowW = $bits(tag_row_t)
+) (
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    output logic                       init_done_o,
+    input  logic                       rd_req_i,
+    input  logic     [       SetW-1:0] rd_set_i,
+    output tag_row_t                   rd_row_o,
+    output logic     [Cfg.NumWays-1:0] rd_parity_err_o,
+    input  logic                       wr_req_i,
+    input  logic     [       SetW-1:0] wr_set_i,
+    input  tag_row_t                   wr_row_i
+);
+
+  localparam logic [SetW-1:0] LastSet = SetW'(Cfg.NumSets - 1);
+
+  logic            init_q;
+  logic [SetW-1:0] init_set_q;
+  logic            ram_req;
+  logic            ram_we;
+  logic [SetW-1:0] ram_addr;
+  logic [RowW-1:0] ram_wdata;
+  logic [RowW-1:0] ram_rdata;
+
+  // INITIALIZATION
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_q     <= 1'b1;
+      init_set_q <= '0;
+    end else if (init_q) begin
+      init_set_q <= init_set_q + 1'b1;
+      if (init_set_q == LastSet) begin
+        init_q <= 1'b0;
+      end
+    end
+  end
+
+  assign init_done_o = !init_q;
+
+  // PORT
+  // An all-zero entry is invalid and has even parity.
+  always_comb begin
+    ram_req   = rd_req_i || wr_req_i;
+    ram_we    = wr_req_i;
+    ram_addr  = wr_req_i ? wr_set_i : rd_set_i;
+    ram_wdata = wr_row_i;
+    if (init_q) begin
+      ram_req   = 1'b1;
+      ram_we    = 1'b1;
+      ram_addr  = init_set_q;
+      ram_wdata = '0;
+    end
+  end
+
+  mxl_ram_sp #(
+      .Depth(Cfg.NumSets),
+      .Width(RowW)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (ram_req),
+      .we_i   (ram_we),
+      .addr_i (ram_addr),
+      .wdata_i(ram_wdata),
+      .rdata_o(ram_rdata)
+  );
+
+  // PARITY
+  assign rd_row_o = tag_row_t'(ram_rdata);
+
+  always_comb begin
+    for (int unsigned way = 0; way < Cfg.NumWays; way++) begin
+      rd_parity_err_o[way] = ^rd_row_o[way];
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking @(posedge clk_i);
+  endclocking
+  // verilog_format: off
+  default disable iff (!rst_ni);
+  // verilog_format: on
+
+  a_one_access :
+  assert property (!(rd_req_i && wr_req_i));
+  a_idle_in_init :
+  assert property (init_q |-> !rd_req_i && !wr_req_i);
+`endif
+
+endmodule
