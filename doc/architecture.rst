@@ -1,0 +1,567 @@
+Architecture
+============
+
+mixite-llc is built from eight 1 MB slices behind a crossbar. Four ingress
+units turn AXI4 bursts into line requests and hash each line to the one
+slice that may hold it. Each slice owns its tags, data, miss handling and
+write-backs, and two slices share each AXI4 memory manager. A control unit
+holds the registers and broadcasts the configuration. Everything runs on one
+600 MHz clock.
+
+The visible behaviour is fixed by the interface specification. This note
+says how the RTL delivers it and why the pieces are shaped as they are.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Module
+     - Count
+     - Job
+   * - ``mxl_ingress``
+     - 4
+     - AXI4 subordinate. Accepts AR, AW and W, splits bursts into line
+       pieces, hashes, gathers write data per line, reserves response space
+       and sends pieces to the crossbar. Contains its ``mxl_rob`` and, later,
+       its prefetcher.
+   * - ``mxl_rob``
+     - 4
+     - Response reorder. 32 line slots, per-ID read order, R beat formatting
+       for narrow and WRAP bursts, one B per write burst.
+   * - ``mxl_xbar``
+     - 1
+     - 4-by-8 request and write-data networks, 8-by-4 response network,
+       credits, round-robin arbitration with aging.
+   * - ``mxl_excl_monitor``
+     - 1
+     - Exclusive reservations, fed by taps from every slice input. Sits
+       beside the crossbar.
+   * - ``mxl_slice``
+     - 8
+     - Tag pipeline, replay queue, tag and NRU arrays, victim choice, data
+       store with SECDED, MSHR file, write-back buffer and write-pending
+       table, write-data buffer.
+   * - ``mxl_mem_port``
+     - 4
+     - AXI4 manager for slices 2k and 2k + 1. Reads first, writes drained
+       between watermarks and by age.
+   * - ``mxl_ctrl``
+     - 1
+     - APB4 registers, partition table, configuration broadcast, error log,
+       interrupt, counters.
+   * - ``mxl_rst_sync``
+     - 1
+     - Reset synchronizer.
+
+Not built yet: the prefetcher, the maintenance engine, the scrubber, quotas
+and set dueling, the poison table, the counters, trim walks and power-down.
+The exclusive monitor is built and tested alone but not yet connected. They are described below as they will be built.
+
+Common cells sit beside the units: FIFOs, skid buffers, the aging round-robin
+arbiter, SECDED encode and decode, and the RAM wrappers ``mxl_ram_sp`` and
+``mxl_ram_1r1w``, which map arrays over 4,096 bits onto ASAP7 macros and
+carry their own simulation models.
+
+What passes between units
+-------------------------
+
+All of these are structs of ``mxl_pkg``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 22 58
+
+   * - Struct
+     - Path
+     - Contents
+   * - ``line_req_t``
+     - ingress to slice
+     - Opcode (read, write, prefetch), line address, source port, response
+       tag (ROB slot or write-burst tracker), critical half, byte mask,
+       partition, allocate hint, exclusive flag and AXI ID.
+   * - ``wdata_t``
+     - ingress to slice
+     - One flit per line half that has a strobe set, half 0 first, with
+       strobes. The slice pairs flits with write requests in order per port.
+   * - ``rsp_t``
+     - slice to ROB
+     - A read half (data, half index, response) or a write acknowledgement,
+       with the response tag.
+   * - ``mem_req_t``, ``mem_wbeat_t``, ``mem_rsp_t``
+     - slice and memory port
+     - Line read or write with source (MSHR or write-back) and index. The
+       port pulls write beats from the slice and routes R and B back by ID.
+   * - ``excl_tap_t``, ``excl_verdict_t``
+     - slice input and monitor
+     - Registered tap of every write and exclusive admitted, and a pass or
+       fail verdict per exclusive write in tap order.
+   * - ``maint_cmd_t``
+     - engine to slice
+     - Line operation or set walk, with its operands.
+   * - ``cfg_bcast_t``
+     - control to all
+     - Registered copy of every configuration field.
+   * - ``event_t``, ``err_t``
+     - slice to control
+     - Counter events with partition, and error records.
+
+Address map
+-----------
+
+The line address is ``addr[39:6]``. The set is ``addr[18:9]`` and the tag
+``addr[39:19]``, 21 bits. The slice is ``addr[8:6]``, XORed in the default
+mode with every 3-bit group above it. Because the fold reads only bits above
+the slice field, a slice rebuilds a victim's address from its tag, set and
+slice number. The layout build has 64 sets per slice and two slices, so its
+tag is 27 bits, and every width is derived from the configuration struct.
+
+Ingress and reorder
+-------------------
+
+Each port holds up to 64 burst descriptors, reads and writes together, each
+alive until its last R beat or its B. The splitter walks a burst in beat
+order and cuts a new line piece wherever the line changes. A FIXED burst is
+cut at every beat. Each read piece gets its own ROB slot, so a WRAP burst
+that leaves a line and wraps back into it returns its beats in order.
+
+A read piece issues only once its ROB slot is reserved and the crossbar
+has a credit for its slice. Slots are reserved in issue order, so the oldest
+piece of every ID always holds one and the ROB always drains. A write burst
+takes its B tracker at AW acceptance, and a write piece issues once its data
+is gathered. A slice therefore never waits for a port, and a master that
+stalls R or B stops only its own port.
+
+The ROB keeps the order of its slots per ID and releases a piece to R once
+it and every older piece of its ID are complete. Different IDs interleave at
+piece boundaries. The data buffer is a 1R1W RAM of 64 half-line entries, and
+a half arriving for the piece at the head of its ID is bypassed straight to
+the R register. B is sent when every piece of the burst is acknowledged, in
+order per ID, with the worst response.
+
+Crossbar
+--------
+
+At each slice input, the request and write-data networks have a FIFO per
+source port sized to its credit round trip, so one port can stream into one
+slice at full rate. Each input picks one port per cycle by round-robin, and
+a head that has waited past the aging limit wins first. The response network
+mirrors this with a queue per destination port at each slice output. Both
+the request and the response networks have a register stage at their
+midpoint because a slice can be about 2 mm from a port.
+
+Exclusive monitor
+~~~~~~~~~~~~~~~~~
+
+Every line belongs to one slice, and the slice input fixes the order of that
+line's requests. Each slice input sends a registered tap of every write and
+every exclusive it admits to one central monitor, which works through each
+slice's taps in arrival order. The monitor holds 16 reservations by port and
+ID at line granularity and replaces the oldest when full. An exclusive write
+waits in the replay queue for its verdict, and later requests to its line
+follow it there. The slice keeps each verdict until the exclusive write it
+belongs to has taken it from the replay queue, because a verdict can return
+before its request has left S3. A failing exclusive write clears the
+reservation of its own port and ID. Replacement is settled once per cycle
+after all of that cycle's taps, which keeps a chain of up to eight
+count-and-select steps out of one cycle. The exclusive-monitor note
+describes the unit in full.
+
+Slice
+-----
+
+Pipeline
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - S0
+     - Source arbitration, same-set interlock, tag and NRU address, CAM of
+       the MSHRs, write-back buffer, write-pending table, poison table and
+       replay queue.
+   * - S1
+     - Second cycle of the tag RAM.
+   * - S2
+     - Parity check, tag compare, hit way, hazard result, victim choice.
+   * - S3
+     - Decision (hit, merge, allocate, replay or drop), tag and NRU write,
+       data-store operations booked.
+   * - D0, D1
+     - Data macro access, with the address fanned out from a register.
+   * - D2
+     - SECDED check and correction, response out.
+
+Sources in priority order: MSHR completion work, replay queue, maintenance,
+new requests from the crossbar (demand, then prefetch), scrubber.
+
+Hazards
+~~~~~~~
+
+The decision in S3 must agree with the tables read in S0, and nothing may
+loop from S3 back into S2 in the same cycle. We keep that with these rules:
+
+- A request stays in S0 while an older request to the same set is in S1 to
+  S3. Every tag, NRU, MSHR and write-back change made in S3 is then visible
+  to it, including a victim just moved to the write-back buffer and a way
+  just reserved.
+- The tag RAM has one port. S2 registers whether S3 may write the tag row,
+  conservatively for any request that might, and S0 issues nothing in the
+  cycle that request is in S3.
+- A request takes its CAM result in the cycle it leaves S0. S3 acts on that
+  result and on the state the matched entry has in S3.
+- An MSHR, write-back or write-pending entry matched by a request in S0 to
+  S3 is not freed or reused until that request leaves S3. A write-pending
+  entry whose B has come back is released at the end of the cycle in which
+  the last request that matched it leaves S3. That request, if it replays to
+  wait for the B, is woken by the release instead of waiting for a B that
+  has already come.
+- A read reaching S3 after its MSHR began forwarding the fill replays and
+  then hits.
+- An MSHR closes to write merging when its merge buffer is first read for
+  the install, which is when the first fill half arrives. A write reaching
+  S3 after that replays and then hits, because merged bytes that miss the
+  install would be lost.
+- Quota, MSHR-threshold and free-entry checks count an older allocation
+  still in S3 as taken, whether or not it allocates.
+- A younger write to a line waits in S0 while an older read of that line has
+  not finished its SECDED check, because that check may invalidate the line.
+- A younger request to a line waits while an older write to it has not
+  updated the data store.
+- Every data-store access to one half of one way of one set is booked after
+  all older accesses to it, victim reads, fills and stash writes included.
+  Without this a victim read booked into an earlier free slot could
+  overtake an older read-modify-write or fill and send wrong data to memory.
+  Accesses to other sets are not ordered by this rule.
+
+Replay queue
+~~~~~~~~~~~~
+
+A request that cannot proceed enters the replay queue with the event it waits
+for: a busy MSHR, a write-back or write-pending match, no free MSHR or
+write-back entry, a set held by maintenance, or an exclusive verdict. A new
+request to a line already in the queue or earlier in the pipeline follows it
+in, and entries of one line leave in arrival order. A replayed request that
+blocks again keeps its place ahead of younger requests to its line. An entry
+is woken by the release of the entry it waits for, not by the arrival of a B
+or fill, and an entry that joins the queue in the cycle of that release is
+woken too. S0 admits a new request only while the queue has room for every
+request in S0 to S3, so the pipeline never stalls on a full queue.
+
+Tags and replacement
+~~~~~~~~~~~~~~~~~~~~
+
+A tag entry is valid, dirty, partition (4 bits), tag (21 bits) and one parity
+bit, 28 bits. The 16 entries of a set form one 448-bit row, written whole
+because the macros have no write mask, so every tag write is a
+read-modify-write of the row in S3. The NRU state sits in a separate 1R1W
+array with two bits per way: the reference bit, and a prefetched bit set when
+a prefetch fills the way. The same-set interlock makes both arrays' writes
+visible to the next lookup of the set without a bypass.
+
+Victim candidates are the ways of the partition's mask, less disabled ways
+and ways reserved by MSHRs of the set. At quota only the partition's own
+lines are candidates, and with none the request does not allocate. An
+invalid candidate goes first, then the lowest-numbered candidate with its
+reference bit clear. If every candidate is referenced, their bits are
+cleared and the lowest is taken.
+
+Set dueling runs per partition and per slice. A few leader sets always
+insert normally (reference bit set on fill) and a few always insert at low
+priority (bit clear), and a saturating counter per partition picks the
+policy of the other sets. A demand hit on a line whose prefetched bit is set
+clears that bit and leaves the reference bit as it is. Later hits set the
+reference bit. Without this, the single demand read of each prefetched
+stream line would mark it as reused and low-priority insertion would protect
+nothing.
+
+Allocation
+~~~~~~~~~~
+
+A miss that allocates writes its new tag into the victim way as valid in its
+S3 tag write. The MSHR match takes precedence over the tag hit while the MSHR
+lives, so no lookup reads the line's data before the fill is written.
+Set-and-way sources (scrubber, walks) skip ways reserved by a live MSHR. A
+valid dirty victim moves to the write-back buffer in the same pass, with two
+data reads. The install then needs no further tag pass unless writes merged
+(dirty bit) or the fill failed (invalidate).
+
+Data store
+~~~~~~~~~~
+
+Each slice has two single-port arrays, one per line half, each of 16,384
+words of 256 data bits and 10 check bits. In one cycle the store reads one
+array, writes one, or reads one while writing the other. An access takes two
+cycles from address to registered data. The arrays are addressed by way and
+then set (word address ``way * 1024 + set``), so each 2,048-word macro holds
+exactly two ways. A pair of disabled, walked ways can then be switched off
+without touching the others, and there is one power-down output per pair.
+
+S3 books data-store cycles in a reservation table under the ordering rule
+above. A read hit reads the critical half, then the other. A full-line write
+writes both halves, and a partial write is a read-modify-write of each half
+it touches, and its merge write is booked at least three cycles after its
+merge read, once D2 has corrected the old data. Fills take free write slots
+ahead of new work, because an MSHR frees only after its fill is in the
+array.
+
+MSHR file
+~~~~~~~~~
+
+48 entries per slice, each with line address, set, reserved way (or none),
+kind, critical half, a list of read targets and a 64-byte merge buffer with a
+byte mask in a 1R1W RAM. Memory returns the critical half first, and the
+fill path forwards each half to the read targets as it arrives before writing
+the merged line into the array.
+
+- Reads merge into a pending read miss while no write has merged. After a
+  write merges, later reads wait in the replay queue, because they must see
+  the write and the earlier reads must not.
+- Writes merge into a pending allocating read miss. The line installs dirty
+  and the write is acknowledged when the MSHR completes.
+- A full-line write with the allocate hint that misses is stashed, allocating
+  without a fetch.
+- A read miss that finds every candidate way reserved fetches without
+  allocating, and a stash that finds no victim goes to memory like a partial
+  write miss.
+- A partial write miss, and any write miss without the allocate hint, goes
+  to memory with its strobes through an MSHR and takes that write's B.
+- If the fill fails, merged writes leave as one write-through with their
+  strobes and each takes its response.
+- Everything else that meets a busy MSHR waits in the replay queue.
+
+Write-back buffer and write-pending table
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The write-back buffer holds 16 dirty victims per slice with their data in a
+1R1W RAM. An entry frees once its W beats are accepted, and its line moves to
+a 32-entry address-only write-pending table until its B. The buffer then
+covers the W transfer, a few tens of cycles, and the table covers the
+160-cycle memory round trip. The memory port pulls the W beats of a
+write-back only while a write-pending entry is free, so the line always has
+somewhere to go. Every lookup searches both.
+
+- A lookup checks the MSHRs first, then the buffer, then the table, then
+  the tags.
+- A read that matches a buffer entry is served from it and does not
+  allocate. If the victim data is not yet complete, the read is served once
+  it is, and the entry does not give up its W until every such read has
+  been served.
+- A write that matches a buffer entry, and any request that matches the
+  table, waits for the B.
+
+A line cleaned by maintenance stays valid and clean in its way while its
+write-back is in the buffer or the table, so a write to it waits for the B.
+A line is therefore in at most one of a dirty valid way, an MSHR, the buffer
+or the table, a clean copy in a way equals any write-back of it in flight, and
+memory never sees two transactions for one line at once.
+
+ECC and scrubbing
+~~~~~~~~~~~~~~~~~
+
+A correctable error is corrected on the way out, and a scrub pass is queued
+to rewrite the word. Every error action returns through the pipeline as an
+operation of its own, which reads the tag again and acts only if the way
+still holds the same line in the same state. An uncorrectable error on a
+clean line invalidates it and the request replays as a miss. On a dirty line
+a read gets SLVERR and a partial write to that half is dropped with SLVERR.
+A dirty victim with an uncorrectable half is written back with that half's
+strobes clear, and the line and half enter an 8-entry poison table. The
+write-back entry carries the same poison bits. A read of a poisoned half
+gets SLVERR, and a write of the whole half or an invalidate clears the
+entry. A full table is logged as an uncontained error. A tag parity error
+drops the way from the compare, and the way is rewritten invalid at the next
+write of the set.
+
+The scrubber visits the valid ways of every set at the programmed interval as
+the lowest-priority source and skips ways reserved by MSHRs. A scrub rewrite
+is one read-correct-write booked as a single operation, ordered as a write to
+its line and dropped if the tag has changed.
+
+Memory ports
+------------
+
+Each port serves two slices through one 256-bit AXI4 manager. Reads go
+first. Writes (write-backs and write-throughs) wait in a queue per slice and
+drain from the high watermark down to the low one, whenever no read waits,
+when the oldest has waited past the write age, and at once while maintenance
+waits on write-backs. IDs are ``{slice, source, index}`` and unique per
+outstanding transaction, so memory may answer in any order. R and B are
+always accepted, because fill data lands in the MSHR merge buffer and B only
+frees a table entry.
+
+Prefetcher
+----------
+
+Each ingress port trains 16 stream entries on its demand read line
+addresses. An access next to a stream's last line, ascending or descending,
+confirms it. A confirmed stream issues prefetches for lines up to the
+programmed distance ahead of demand, at most one per cycle and only in
+cycles when the port has no demand piece to send. A prefetch carries the
+training request's partition and needs no ROB slot. The slice drops a
+prefetch that hits a way, MSHR or write-back entry, that finds the MSHR count
+at or past the threshold, or whose partition is at quota. Prefetch fills use
+the partition's insertion policy and set the prefetched bit.
+
+Maintenance engine
+------------------
+
+Address-range operations are sent line by line to the owning slices and pass
+through the pipeline like requests, so they order with requests to the same
+line. Partition, set-and-way and all operations, way-disable walks and trims
+are set walks run by every slice in parallel. A set pass waits for every
+MSHR holding a way of its set and blocks new allocation in the set until it
+has passed. Dirty lines are cleaned through the write-back buffer.
+
+Each slice records its occupied write-back and write-pending entries when an
+operation starts, and again after its last set pass. The operation completes
+when both sets of entries and every write-back it started have their B. The
+second record catches a dirty line of the scope that traffic evicted while
+the walk was elsewhere. Completion sets the status bit and may raise the
+interrupt. Only one operation runs at a time.
+
+Way disable first removes the way from allocation, then walks it with clean
+and invalidate, then marks it off. ``pwr_down_o`` of a pair of ways rises
+only when both are off. A partition-table write that shrinks a mask or a
+quota starts a trim walk, which cleans and invalidates the partition's lines
+outside the new mask and, per slice, past the new quota.
+
+Errors and responses
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 46 20
+
+   * - Event
+     - Response
+     - Log
+   * - Fill returns SLVERR or DECERR
+     - Read targets get it. Line not installed, way released. Merged writes
+       go to memory with strobes and take that write's B.
+     - yes
+   * - Write-through B error
+     - That write burst's B
+     - yes
+   * - Write-back B error
+     - None possible
+     - yes, interrupt
+   * - Uncorrectable data on a dirty line or poisoned half
+     - SLVERR
+     - yes, interrupt
+   * - Uncorrectable data on a clean line
+     - None, refetched
+     - yes
+   * - Exclusive not supported
+     - OKAY
+     - no
+
+Interrupts are enabled per error kind in the control unit, so "interrupt"
+above is the recommended setting rather than a fixed one.
+
+Reset
+-----
+
+Reset clears every control register and table. After it each slice clears
+its tag and NRU arrays, one set per cycle, and the subordinate ports accept
+nothing until every slice has finished. The memory ports present no request
+during reset. The data arrays are not cleared, because no lookup, scrub or
+walk reads an invalid line.
+
+Budgets
+-------
+
+Idle read hit latency
+~~~~~~~~~~~~~~~~~~~~~
+
+The target is 16 cycles from AR handshake to first R beat.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Cycle
+     - Step
+   * - 0
+     - AR handshake
+   * - 1
+     - Split, hash, ROB slot, request flit registered
+   * - 2
+     - Request network midpoint
+   * - 3
+     - Slice-input arbitration
+   * - 4 to 7
+     - S0 to S3
+   * - 8, 9
+     - D0, D1, read of the critical half
+   * - 10
+     - D2, SECDED correction
+   * - 11
+     - Response network midpoint
+   * - 12
+     - Port arbitration, ROB bypass into the R register
+   * - 13
+     - First beat valid
+
+That is 13 cycles, leaving three. A change that spends any of them needs a
+new count.
+
+Hit bandwidth
+~~~~~~~~~~~~~
+
+The target is 115 bytes per cycle from four ports and 30 from one. A slice
+reads at most one half, 32 bytes, per cycle. Four ports each taking one beat
+per cycle load the eight slices to about half their rate on average, and each
+port's response input to its full rate. The R channel and the response
+network input of a port must therefore sustain one beat per cycle across
+piece and burst boundaries, and the ROB bypass must not insert bubbles.
+
+Miss bandwidth
+~~~~~~~~~~~~~~
+
+The target is 85% memory busy with 75% of demand reads turned into hits. A
+memory port at 32 bytes per cycle moves a line every two cycles. With 160
+cycles of memory latency and about 15 of our own, 85% busy needs about 75
+lines in flight per memory port, that is 38 MSHRs in each of its two slices
+out of 48. Demand reads cannot supply that because each port has 32 ROB
+slots, so prefetches must, about 76 lines ahead of demand per port. The
+defaults are a prefetch distance of 96 lines and an MSHR threshold of 44. A
+demand read that merges into an in-flight prefetch counts as a miss.
+
+Per missed line the tag RAM sees a lookup and an allocation write for the
+prefetch and a lookup for the demand hit, about 0.64 accesses per cycle. With
+dirty victims, a write-back entry is held only for the victim read and the W
+transfer, and the write-pending table covers the wait for B, so 16 entries
+are enough where holding them to the B would need 36.
+
+Area
+~~~~
+
+The target is non-macro cell area of a slice at most 20% of its macro area.
+Each data half maps onto 56 ``fakeram7_2048x39`` macros, 7 wide (273 bits
+for 266) by 8 deep, and the 1,024 by 448-bit tag array onto eight
+``fakeram7_256x256``. That is about 400,000 um2 of macro per slice, which
+allows about 80,000 um2 of cells. The MSHR merge buffers, write-back data and
+NRU bits are therefore RAMs, not flops.
+
+The layout build keeps the slice geometry at 64 sets and cuts the other
+counts until the block fits the layout flow's limit of about 40,000 cells.
+The README lists the reduced counts.
+
+Verification
+------------
+
+A C++ Verilator harness drives the AXI4 and APB ports, models four memory
+controllers with latency, bandwidth, backpressure and error responses, and
+flips bits in the SRAM models. A C++ transaction model written from the
+interface specification checks every response, and invariant checkers run
+at the end of every test. The slice has a testbench of its own, and
+SymbiYosys proves the ROB ordering and the MSHR hazard logic at small sizes.
+The slice's ordering and replay protocol is model-checked in Murphi. The
+ordering-model note gives the models, their results, what they leave out and
+the rules they settled, all of which this note follows. The test plan lists every test.

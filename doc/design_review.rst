@@ -1,0 +1,224 @@
+Design review
+=============
+
+The plan was worked through case by case before design: ordinary operation,
+limits, errors and mode changes, and the budgets. Each fault below was shown
+with a concrete failing case, and the plan was changed before any RTL was
+written. The architecture note and the interface specification describe the
+fixed design. The last column names the test or run that covers each fault.
+Tests are listed in the test plan, and "not yet run" means that no passing
+run exists yet.
+
+Findings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 12 28 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A miss in S3 moves dirty victim V to the write-back buffer after a
+       younger read of V has searched the buffer in S0. The read misses and
+       fetches stale V from memory.
+     - Data corruption
+     - Same-set interlock: no request leaves S0 while an older one to its
+       set is in S1 to S3.
+     - ``make model``, pipeline model (passes). ``top_victim_reread``,
+       ``top_same_set_random`` (not yet run)
+   * - R2
+     - Two misses of one partition to one set within three cycles both
+       reserve the same way, and two allocations one below quota both
+       succeed.
+     - Data corruption, invariant
+     - Same-set interlock. Quota, threshold and free-entry checks count an
+       allocation in S3 as taken.
+     - ``top_same_set_collide``, ``top_quota_edge`` (not yet run)
+   * - R3
+     - A demand read matches a prefetch MSHR that forwards its fill to no
+       one, frees and is reused for another line before the read reaches
+       S3. The read gets the wrong data or none.
+     - Data corruption, hang
+     - A matched MSHR or write-back entry is held until the request leaves
+       S3. A read reaching S3 after forwarding began replays.
+     - ``make model``, message model (passes). ``top_prefetch_fill_race``,
+       ``formal_mshr_hazard`` (not yet run)
+   * - R4
+     - Three ports keep a memory port busy with reads, and a lone 4-byte
+       write miss below the high watermark never drains.
+     - Hang
+     - Writes drain past a programmed age, and at once while maintenance
+       waits on them.
+     - ``top_write_starvation`` (not yet run)
+   * - R5
+     - A 4-beat WRAP of 32 bytes at 0x20 spans two lines. Splitting by line
+       touched returns all of line 0 first, out of beat order.
+     - Data corruption
+     - Split bursts in beat order into line pieces, each with its own ROB
+       slot.
+     - ``top_burst_forms``, ``unit_burst_split`` (not yet run)
+   * - L1
+     - A full clean finds nothing of a dirty line already in the write-back
+       buffer below the watermark and completes. Memory differs from the
+       model.
+     - Invariant, hang
+     - Each slice records occupied write-back and write-pending entries at
+       the start, and the clean completes when they and its own write-backs
+       have their B. Writes drain while maintenance waits.
+     - ``top_clean_with_wbb_pending`` (not yet run)
+   * - L2
+     - The scrubber reads a way reserved by a pending miss and rewrites old
+       data after the fill, or invalidates the way under the MSHR.
+     - Data corruption
+     - Scrubber and walks skip reserved ways. A scrub rewrite is one
+       read-correct-write ordered as a write, dropped if the tag changed.
+     - ``top_scrub_under_miss`` (not yet run)
+   * - L3
+     - Partition P shrinks its mask and quota but keeps its lines, because
+       hits keep them and its misses replace its own lines.
+     - Missed requirement
+     - A shrinking write starts a trim walk with a status bit. The
+       invariant holds from the end of the trim.
+     - ``top_trim_shrink`` (not yet run)
+   * - L4
+     - A dirty line with a double-bit error in half 1 is written back with
+       that half's strobes clear, and a later read gets the older memory
+       data with OKAY.
+     - Data corruption
+     - Poison bits in the write-back entry and an 8-entry poison table per
+       slice. A read of a poisoned half gets SLVERR. Overflow is logged as
+       uncontained.
+     - ``top_dirty_victim_double_bit`` (not yet run)
+   * - L5
+     - A read finds a double-bit error on a clean line after D2, while a
+       younger full-line write has hit and been acknowledged. Invalidating
+       the line loses the write.
+     - Data corruption
+     - Error actions return through the pipeline and recheck tag and
+       state. A younger write waits in S0 until an older read of its line
+       has passed its SECDED check.
+     - ``top_clean_uncorr_write_behind`` (not yet run)
+   * - B1
+     - A read stream evicting dirty lines needs 36 write-back entries per
+       slice if each is held to its B, and 16 cap memory at 38% busy.
+     - Missed target
+     - An entry frees when its W beats are accepted, and a 32-entry
+       address-only write-pending table tracks the line until its B.
+     - ``top_miss_bandwidth_dirty`` (not yet run)
+   * - B2
+     - Excluding a way taken by an older allocation in S3 puts the S3
+       decision and the S2 victim choice in one cycle.
+     - Missed clock
+     - Same-set interlock and registered conservative counts.
+     - ``make synth`` (not yet run)
+   * - B3
+     - S0's tag read would depend on S3's tag write in the same cycle, and
+       S3 would also drive 56 macros per half.
+     - Missed clock
+     - S2 registers that S3 writes the row and S0 idles. Data access starts
+       from a register in D0. Idle-hit latency becomes 13 cycles.
+     - ``make synth``, ``top_idle_hit_latency`` (not yet run)
+   * - B4
+     - One exclusive monitor checked by eight slices in one cycle needs 128
+       compares and a grant back to eight FIFOs across a 2 mm die.
+     - Missed clock
+     - Registered taps from each slice input in arrival order, verdicts
+       returned later, exclusive writes wait in the replay queue.
+     - ``make synth``, ``top_excl_race`` (not yet run)
+   * - B5
+     - The layout build at full counts is about 160,000 cells, far past
+       what the flow routes, and its tag is 27 bits, not 21.
+     - Missed flow limit
+     - Every width follows from the configuration struct, and the layout
+       build cuts counts other than the slice geometry to about 40,000
+       cells.
+     - ``make pnr`` (not yet run)
+
+A register stage was also added at the midpoint of the request and response
+networks, which brought the idle-hit count to 13 of the 16 cycles allowed.
+
+Further cases
+-------------
+
+Six more cases were found in the fixed plan. Each is now settled by a rule
+in the interface specification and the architecture note. Cases 2 to 4 were
+also reproduced by the ordering models, whose plan variants fail in the way
+described and whose adopted rules pass. Case 2 has a second form found by
+the model, in which a fill written into the victim way overtakes the victim
+read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 12 32 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Rule now stated
+     - Covered by
+   * - 1
+     - A clean by partition starts with dirty L in set 1000 and an empty
+       write-back buffer. Traffic evicts L while the walk is at set 990. The
+       walk finds nothing at set 1000 and completes while L is still on its
+       way to memory.
+     - Data loss seen by software
+     - Each slice records its occupied write-back and write-pending entries
+       again after its last set pass, and the operation completes only when
+       these also have their B.
+     - ``top_clean_walk_evict_race`` (not yet run)
+   * - 2
+     - A partial write to both halves of A has its reads booked late behind
+       busy read slots. A same-set miss picks A as victim and its victim
+       reads take earlier free slots, each one cycle before the new data is
+       written. Old data goes to memory.
+     - Data corruption
+     - Every data-store access to a set, way and half is booked after all
+       older accesses to it, victim reads, fills and stash writes included.
+     - ``make model``, pipeline model and its two booking variants (the
+       variants fail as expected). ``victim_read_after_partial_write``,
+       ``victim_read_after_fill``, ``top_victim_read_order`` (not yet run)
+   * - 3
+     - A partial write matches a pending allocating miss in S0. The fill
+       arrives and half 0 is copied to the array. The write then merges in
+       S3 into a buffer already read, is acknowledged, and is lost.
+     - Data corruption
+     - An MSHR closes to write merging before its merge buffer is first read
+       for the install. A later write replays and then hits.
+     - ``make model``, pipeline model and its merge variant.
+       ``write_merge_after_install``, ``top_write_merge_late`` (not yet run)
+   * - 4
+     - A read of L matches a write-pending entry in S0, the B arrives in
+       S1 and frees the entry, and in S3 the read waits for a B that never
+       comes. The same holds for an exclusive write whose verdict returns
+       before it reaches the replay queue.
+     - Hang
+     - A matched write-pending entry is held until the request leaves S3,
+       and each exclusive verdict is kept until its request has used it.
+     - ``make model``, pipeline model and its write-pending variant (the
+       exclusive half is not modelled). ``write_pending_b_during_lookup``,
+       ``top_wpt_b_race``, ``top_excl_verdict_race`` (not yet run)
+   * - 5
+     - Low-priority insertion fills a prefetched stream line with its
+       reference bit clear, and the stream's single demand hit sets it. After
+       eight stream lines every way is referenced and a reused line is
+       evicted, so dueling cannot protect a fitting set.
+     - Missed requirement
+     - A prefetched bit beside each NRU bit. The first demand hit of a
+       prefetched line clears it and leaves the reference bit clear. Later
+       hits set the reference bit.
+     - ``top_lowpri_prefetch_hit``, ``unit_nru_prefetched`` (not yet run)
+   * - 6
+     - Each data macro holds 2,048 words and a way needs 1,024, so no macro
+       belongs to one way. Powering down disabled way 5 also powers down
+       live way 4, and with the set in the upper address bits every macro
+       holds all 16 ways.
+     - Data loss in silicon
+     - The data arrays are addressed by way and then set, so a macro holds
+       a pair of ways. There is one power-down output per pair, asserted
+       only when both ways are disabled and their walks and write-backs are
+       complete.
+     - ``top_pwr_group_pair``, ``make synth`` macro map check (not yet run)

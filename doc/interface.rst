@@ -1,0 +1,2175 @@
+Interface specification
+=======================
+
+mixite-llc is a memory-side system cache placed between four AXI4 agents and
+four AXI4 memory controllers. It holds 8 MB in eight slices of 1 MB, each
+16-way set associative with 1,024 sets of 64-byte lines. To the agents it
+behaves as memory. To the memory controllers it is a manager that reads and
+writes whole lines. Software sees it through an APB4 register window.
+
+We specify here what is seen at the ports and registers, fully enough to
+write the reference model and the top-level tests without the RTL. The
+microarchitecture is in the architecture note. Sizes are those of the full
+build (``MxlFullCfg``). The layout build (``MxlLayoutCfg``) has two ingress
+ports, two slices of 64 sets and one memory port, and every width below that
+depends on the configuration follows from it.
+
+Build state
+-----------
+
+The block is being built in steps. The table says which features exist in
+the current RTL. Register fields carry the same information in their own
+Built column. A feature that is not built behaves as stated in the last
+column, and tests of it are listed as not yet runnable in the test plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Feature
+     - State
+     - Until built
+   * - Ingress, burst split, slice hash
+     - built
+     -
+   * - Response reorder (per-ID read order, one B per burst)
+     - built
+     -
+   * - Crossbar with credits and aging
+     - built
+     -
+   * - Slice pipeline, hazards, replay queue
+     - built
+     -
+   * - Tags with parity, NRU, way mask, way disable for allocation
+     - built
+     -
+   * - Data store with SECDED
+     - built
+     -
+   * - MSHR file with merging, stash and write-through
+     - built
+     -
+   * - Write-back buffer and write-pending table
+     - built
+     -
+   * - Memory ports, watermarks, write age
+     - built
+     -
+   * - Control: identification, global control, hash mode, partition way
+       masks, error log, interrupts for memory and ECC errors
+     - built
+     -
+   * - Exclusive monitor
+     - unit only
+     - The monitor is built and tested alone but not yet connected. Every
+       exclusive access is carried out as a normal access and gets OKAY,
+       which tells the master that exclusives are not supported.
+   * - Stream prefetcher
+     - not built
+     - No prefetch is issued.
+   * - Maintenance engine
+     - not built
+     - ``MAINT_CTRL.START`` is ignored and ``MAINT_STATUS`` reads 0.
+   * - Way-disable walk and power-down
+     - not built
+     - A disabled way leaves allocation but keeps its lines, which still hit
+       and can be written. ``pwr_down_o`` stays low.
+   * - Quotas
+     - not built
+     - No partition is limited by quota.
+   * - Insertion policy and set dueling
+     - not built
+     - Every fill sets its reference bit (normal insertion).
+   * - Trim walks
+     - not built
+     - A shrinking partition-table write affects later allocations only.
+       Lines already outside the new mask stay until evicted.
+   * - Poison table
+     - not built
+     - A dirty victim with an uncorrectable half is written back with that
+       half's strobes clear, and a later read of the half returns the older
+       memory data with OKAY. This is known data loss.
+   * - Scrubber, and the rewrite of a corrected word
+     - not built
+     - Corrected data is returned, but the stored word keeps its error until
+       the half is next written.
+   * - Per-partition counters
+     - not built
+     - Counters read 0.
+
+Ports
+-----
+
+The block has one clock and one reset. Every input is sampled and every
+output is driven on the rising edge of ``clk_i``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 6 20 12 44
+
+   * - Port
+     - Dir
+     - Type
+     - Count
+     - Use
+   * - ``clk_i``
+     - in
+     - ``logic``
+     - 1
+     - Clock, 600 MHz
+   * - ``rst_ni``
+     - in
+     - ``logic``
+     - 1
+     - Asynchronous reset, active low, synchronized inside
+   * - ``s_axi_req_i``
+     - in
+     - ``axi_s_req_t``
+     - 4 (layout 2)
+     - Subordinate port p, from agent p
+   * - ``s_axi_rsp_o``
+     - out
+     - ``axi_s_rsp_t``
+     - 4 (layout 2)
+     - Subordinate port p, to agent p
+   * - ``m_axi_req_o``
+     - out
+     - ``axi_m_req_t``
+     - 4 (layout 1)
+     - Manager port k, to memory controller k
+   * - ``m_axi_rsp_i``
+     - in
+     - ``axi_m_rsp_t``
+     - 4 (layout 1)
+     - Manager port k, from memory controller k
+   * - ``apb_req_i``
+     - in
+     - ``apb_req_t``
+     - 1
+     - Register access, APB4 requester side
+   * - ``apb_rsp_o``
+     - out
+     - ``apb_rsp_t``
+     - 1
+     - Register access, APB4 completer side
+   * - ``irq_o``
+     - out
+     - ``logic``
+     - 1
+     - Interrupt, level, active high
+   * - ``pwr_down_o``
+     - out
+     - ``logic``
+     - 8 (layout 1)
+     - Bit g is asserted when every way of power group g is disabled and
+       walked
+
+The AXI and APB ports are packed structs from ``mxl_pkg``, first field most
+significant. The bit positions below are those of the full build. In the
+layout build only the manager ID is narrower (6 bits, 1 + 1 + 4), which moves
+every field above it.
+
+Power group g holds ways ``PWR_GROUP_WAYS * g`` to ``PWR_GROUP_WAYS * g +
+PWR_GROUP_WAYS - 1``. In the full build a group is a pair of ways, because the
+data macros are addressed by way and then set and each macro holds two ways.
+
+Subordinate ports
+~~~~~~~~~~~~~~~~~
+
+.. rubric:: ``axi_s_ax_t``, 77 bits
+
+AW and AR of a subordinate port.
+
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 8 64
+
+   * - Field
+     - Bits
+     - Width
+     - Use
+   * - ``id``
+     - 76:73
+     - 4
+     - Transaction ID, any of 16
+   * - ``addr``
+     - 72:33
+     - 40
+     - Byte address
+   * - ``len``
+     - 32:25
+     - 8
+     - Beats minus one
+   * - ``size``
+     - 24:22
+     - 3
+     - Bytes per beat, log2, 0 to 5
+   * - ``burst``
+     - 21:20
+     - 2
+     - 0 FIXED, 1 INCR, 2 WRAP
+   * - ``lock``
+     - 19
+     - 1
+     - 1 exclusive access
+   * - ``cache``
+     - 18:15
+     - 4
+     - Allocate hint when bit 1 and bit 2 or 3 are set, bit 0 ignored
+   * - ``prot``
+     - 14:12
+     - 3
+     - Ignored
+   * - ``qos``
+     - 11:8
+     - 4
+     - Ignored
+   * - ``region``
+     - 7:4
+     - 4
+     - Ignored
+   * - ``user``
+     - 3:0
+     - 4
+     - Partition ID
+
+.. rubric:: ``axi_w_t``, 289 bits
+
+W of both port kinds.
+
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 8 64
+
+   * - Field
+     - Bits
+     - Width
+     - Use
+   * - ``data``
+     - 288:33
+     - 256
+     - Write data, byte lane i is address bit 4:0 = i
+   * - ``strb``
+     - 32:1
+     - 32
+     - Byte strobes
+   * - ``last``
+     - 0
+     - 1
+     - Last beat of the burst
+
+.. rubric:: ``axi_s_b_t``, 6 bits
+
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 8 64
+
+   * - Field
+     - Bits
+     - Width
+     - Use
+   * - ``id``
+     - 5:2
+     - 4
+     - ID of the write burst
+   * - ``resp``
+     - 1:0
+     - 2
+     - 0 OKAY, 1 EXOKAY, 2 SLVERR, 3 DECERR
+
+.. rubric:: ``axi_s_r_t``, 263 bits
+
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 8 64
+
+   * - Field
+     - Bits
+     - Width
+     - Use
+   * - ``id``
+     - 262:259
+     - 4
+     - ID of the read burst
+   * - ``data``
+     - 258:3
+     - 256
+     - Read data
+   * - ``resp``
+     - 2:1
+     - 2
+     - Response of this beat
+   * - ``last``
+     - 0
+     - 1
+     - Last beat of the burst
+
+.. rubric:: ``axi_s_req_t``, 448 bits
+
+Agent to block.
+
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 8 64
+
+   * - Field
+     - Bits
+     - Width
+     - Use
+   * - ``aw``
+     - 447:371
+     - 77
+     - Write address
+   * - ``aw_valid``
+     - 370
+     - 1
+     - Handshake
+   * - ``w``
+     - 369:81
+     - 289
+     - Write data
+   * - ``w_valid``
+     - 80
+     - 1
+     - Handshake
+   * - ``b_ready``
+     - 79
+     - 1
+     - Handshake
+   * - ``ar``
+     - 78:2
+     - 77
+     - Read address
+   * - ``ar_valid``
+     - 1
+     - 1
+     - Handshake
+   * - ``r_ready``
+     - 0
+     - 1
+     - Handshake
+
+.. rubric:: ``axi_s_rsp_t``, 274 bits
+
+Block to agent.
+
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 8 64
+
+   * - Field
+     - Bits
+     - Width
+     - Use
+   * - ``aw_ready``
+     - 273
+     - 1
+     - Handshake
+   * - ``ar_ready``
+     - 272
+     - 1
+     - Handshake
+   * - ``w_ready``
+     - 271
+     - 1
+     - Handshake
+   * - ``b_valid``
+     - 270
+     - 1
+     - Handshake
+   * - ``b``
+     - 269:264
+     - 6
+     - Write response
+   * - ``r_valid``
+     - 263
+     - 1
+     - Handshake
+   * - ``r``
+     - 262:0
+     - 263
+     - Read data
+
+Manager ports
+~~~~~~~~~~~~~
+
+The W channel of a manager port uses ``axi_w_t`` as above.
+
+.. rubric:: ``axi_m_ax_t``, 81 bits
+
+AW and AR of a manager port.
+
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 8 64
+
+   * - Field
+     - Bits
+     - Width
+     - Use
+   * - ``id``
+     - 80:73
+     - 8
+     - {slice within port, source, index}, see the address map
+   * - ``addr``
+     - 72:33
+     - 40
+     - Line base, plus 32 for a read whose critical half is 1
+   * - ``len``
+     - 32:25
+     - 8
+     - Always 1 (two beats)
+   * - ``size``
+     - 24:22
+     - 3
+     - Always 5 (32 bytes)
+   * - ``burst``
+     - 21:20
+     - 2
+     - 2 WRAP on AR, 1 INCR on AW
+   * - ``lock``
+     - 19
+     - 1
+     - Always 0
+   * - ``cache``
+     - 18:15
+     - 4
+     - Always 0b0010 (normal, non-cacheable, non-bufferable)
+   * - ``prot``
+     - 14:12
+     - 3
+     - Always 0
+   * - ``qos``
+     - 11:8
+     - 4
+     - Always 0
+   * - ``region``
+     - 7:4
+     - 4
+     - Always 0
+   * - ``user``
+     - 3:0
+     - 4
+     - Always 0
+
+.. rubric:: ``axi_m_b_t``, 10 bits
+
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 8 64
+
+   * - Field
+     - Bits
+     - Width
+     - Use
+   * - ``id``
+     - 9:2
+     - 8
+     - ID of the write
+   * - ``resp``
+     - 1:0
+     - 2
+     - Write response from memory
+
+.. rubric:: ``axi_m_r_t``, 267 bits
+
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 8 64
+
+   * - Field
+     - Bits
+     - Width
+     - Use
+   * - ``id``
+     - 266:259
+     - 8
+     - ID of the read
+   * - ``data``
+     - 258:3
+     - 256
+     - Read data, one line half
+   * - ``resp``
+     - 2:1
+     - 2
+     - Response of this beat
+   * - ``last``
+     - 0
+     - 1
+     - Second beat
+
+.. rubric:: ``axi_m_req_t``, 456 bits
+
+Block to memory.
+
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 8 64
+
+   * - Field
+     - Bits
+     - Width
+     - Use
+   * - ``aw``
+     - 455:375
+     - 81
+     - Handshake
+   * - ``aw_valid``
+     - 374
+     - 1
+     - Handshake
+   * - ``w``
+     - 373:85
+     - 289
+     - Handshake
+   * - ``w_valid``
+     - 84
+     - 1
+     - Handshake
+   * - ``b_ready``
+     - 83
+     - 1
+     - High once out of reset
+   * - ``ar``
+     - 82:2
+     - 81
+     - Handshake
+   * - ``ar_valid``
+     - 1
+     - 1
+     - Handshake
+   * - ``r_ready``
+     - 0
+     - 1
+     - High once out of reset
+
+.. rubric:: ``axi_m_rsp_t``, 282 bits
+
+Memory to block.
+
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 8 64
+
+   * - Field
+     - Bits
+     - Width
+     - Use
+   * - ``aw_ready``
+     - 281
+     - 1
+     - Handshake
+   * - ``ar_ready``
+     - 280
+     - 1
+     - Handshake
+   * - ``w_ready``
+     - 279
+     - 1
+     - Handshake
+   * - ``b_valid``
+     - 278
+     - 1
+     - Handshake
+   * - ``b``
+     - 277:268
+     - 10
+     - Handshake
+   * - ``r_valid``
+     - 267
+     - 1
+     - Handshake
+   * - ``r``
+     - 266:0
+     - 267
+     - Handshake
+
+APB
+~~~
+
+.. rubric:: ``apb_req_t``, 54 bits
+
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 8 64
+
+   * - Field
+     - Bits
+     - Width
+     - Use
+   * - ``paddr``
+     - 53:42
+     - 12
+     - Byte address, bits 1:0 ignored
+   * - ``pprot``
+     - 41:39
+     - 3
+     - Ignored
+   * - ``psel``
+     - 38
+     - 1
+     - Handshake
+   * - ``penable``
+     - 37
+     - 1
+     - Handshake
+   * - ``pwrite``
+     - 36
+     - 1
+     - Handshake
+   * - ``pwdata``
+     - 35:4
+     - 32
+     - Handshake
+   * - ``pstrb``
+     - 3:0
+     - 4
+     - Ignored, every write is a full word
+
+.. rubric:: ``apb_rsp_t``, 34 bits
+
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 8 64
+
+   * - Field
+     - Bits
+     - Width
+     - Use
+   * - ``pready``
+     - 33
+     - 1
+     - Handshake
+   * - ``prdata``
+     - 32:1
+     - 32
+     - Handshake
+   * - ``pslverr``
+     - 0
+     - 1
+     - Unmapped address or refused write
+
+Address map
+-----------
+
+The line address is ``addr[39:6]``, and ``addr[5]`` selects the line half.
+The set is ``addr[18:9]`` and the tag is ``addr[39:19]``. The slice depends
+on ``CTRL.HASH_PLAIN``:
+
+- Plain mode: the slice is ``addr[8:6]``.
+- Fold mode (default): slice bit j, for j = 0 to 2, is ``addr[6+j]`` XOR
+  every ``addr[9+3k+j]`` with 9 + 3k + j no greater than 39. The groups are
+  ``addr[11:9]``, ``addr[14:12]`` and so on up to ``addr[38:36]``, and
+  ``addr[39]`` folds into slice bit 0.
+
+The fold reads only the bits above the slice field, so a line address is
+rebuilt from its slice, set and tag. In the layout build the slice is one
+bit (``addr[6]`` in plain mode, and ``addr[6]`` XOR every bit of
+``addr[39:7]`` in fold mode), the set is ``addr[12:7]`` and the tag is
+``addr[39:13]``.
+
+.. list-table:: Examples, full build
+   :header-rows: 1
+   :widths: 22 14 14 12 14 24
+
+   * - Address
+     - Slice, fold
+     - Slice, plain
+     - Set
+     - Tag
+     - Memory port, fold
+   * - 0x00_0000_0040
+     - 1
+     - 1
+     - 0x000
+     - 0x00000
+     - 0
+   * - 0x00_0000_0200
+     - 1
+     - 0
+     - 0x001
+     - 0x00000
+     - 0
+   * - 0x80_0000_0000
+     - 1
+     - 0
+     - 0x000
+     - 0x100000
+     - 0
+   * - 0x12_3456_7890
+     - 0
+     - 2
+     - 0x33C
+     - 0x2468A
+     - 0
+
+Slices 2k and 2k + 1 share memory port k. On that port, the manager ID is
+``{s, source, index}`` from most to least significant:
+
+- ``s`` (1 bit) is the slice number modulo 2.
+- ``source`` (1 bit) is 0 for a transaction of an MSHR (fill or
+  write-through) and 1 for a write-back.
+- ``index`` (6 bits) is the MSHR number for source 0, and for source 1 the
+  number of the write-back entry that tracks the write until its B.
+
+Subordinate AXI behaviour
+-------------------------
+
+Transfers
+~~~~~~~~~
+
+Each subordinate port accepts every burst that AXI4 allows on a 256-bit bus:
+INCR of 1 to 256 beats, WRAP of 2, 4, 8 or 16 beats from an address aligned
+to the beat size, FIXED of 1 to 16 beats, beat sizes of 1 to 32 bytes,
+narrow beats, and unaligned start addresses. Bursts that break an AXI4 rule
+(a 4 KB crossing, a wrong WRAP length or alignment) must not be issued. The
+block does not check for them.
+
+W beats are taken only for a burst whose AW has been accepted. The block may
+hold ``w_ready`` low until then. A W beat whose strobes are all clear writes
+nothing. A write piece with no strobe set at all is not sent to a slice. It
+changes nothing, clears no reservation, is not counted and adds OKAY to its
+burst's B.
+
+Read data of a beat is valid on the byte lanes the beat addresses. Other
+lanes carry unspecified data.
+
+Line pieces
+~~~~~~~~~~~
+
+A burst is split in beat order into line pieces. A piece is a run of
+consecutive beats that address one line. For INCR and WRAP a new piece starts
+whenever the next beat lies in another line, so a WRAP burst that starts
+inside a line and wraps back into it gives two pieces of that line. A FIXED
+burst gives one piece per beat.
+
+The line piece is the unit of atomicity and of ordering:
+
+- Every byte of a read piece is read at one instant, and every byte of a
+  write piece is written at one instant.
+- Pieces of one burst are not atomic together. A write by another agent can
+  fall between two pieces of a read burst.
+
+A slice answers a read piece with one response per line half that the piece
+touches, the critical half (that of the piece's first beat) first. This is
+not seen on R, where beats appear in burst order, but it sets the latency of
+the first beat.
+
+Ordering and interleaving
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- Read bursts of one ID return in AR order. Bursts of different IDs may
+  return in any order.
+- The R beats of one line piece are contiguous. Beats of different IDs
+  interleave only at line-piece boundaries.
+- B responses of one ID return in AW order. Writes of different IDs may
+  complete in any order.
+- Reads and writes are not ordered against each other, as in AXI4, even on
+  one ID and one line.
+- Same-ID reads whose lines lie in different slices still return in AR
+  order. A slice that is slow on one piece delays only that ID.
+
+Responses
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Response
+     - When
+   * - OKAY
+     - Normal completion. An exclusive access that is not supported.
+   * - EXOKAY
+     - Every beat of a supported exclusive read. The B of an exclusive write
+       that passed.
+   * - SLVERR
+     - A read beat whose half was filled with SLVERR, or whose half holds an
+       uncorrectable error on a dirty line, or is poisoned. A write piece
+       that was a partial write to such a half, or a write-through that
+       returned SLVERR.
+   * - DECERR
+     - A read beat whose half was filled with DECERR. A write piece whose
+       write-through returned DECERR.
+
+Every R beat carries the response of the line half that holds its bytes.
+Each write burst gets one B, with the worst response of its pieces in the
+order DECERR, SLVERR, EXOKAY, OKAY.
+
+Outstanding transactions
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A port holds up to 64 bursts (``MAX_TXNS``), reads and writes together, with
+any mix of its 16 IDs. A read burst is outstanding from its AR handshake to
+its last R handshake, and a write burst from its AW handshake to its B
+handshake. At 64, ``ar_ready`` and ``aw_ready`` stay low until a burst
+completes. Below 64, and while the master accepts R and B, every AR and AW is
+accepted within a bounded time.
+
+A master that holds ``r_ready`` or ``b_ready`` low stalls only its own port.
+Requests of other ports, to any slice or line, go on completing.
+
+Cache attributes and user bits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- A request carries the allocate hint when ``cache[1]`` (modifiable) is set
+  and ``cache[2]`` or ``cache[3]`` (either allocate bit) is set. The same
+  rule applies to AR and AW.
+- A read miss with the hint allocates. Without it, the read fetches the
+  line, returns it and does not install it.
+- A full-line write miss with the hint allocates without a fetch (a stash).
+  Without it, the write goes to memory as a write-through with its strobes
+  and does not allocate. A partial write miss goes to memory as a
+  write-through whatever its hint, unless it meets a pending allocating read
+  of its line, into which it merges.
+- A miss with the hint that finds no way to allocate (every candidate
+  reserved by a pending miss, or none allowed by the mask, the disabled ways
+  or the quota) behaves as without the hint.
+- Hits are served from the cache whatever the hints. A write hit makes the
+  line dirty.
+- ``cache[0]``, ``prot``, ``qos`` and ``region`` are ignored.
+  Every address behind the block is treated as normal memory, so device
+  regions must not be routed to it.
+- ``user`` is the partition ID on AR and AW. It selects the way mask, quota
+  and insertion policy for allocation, and the counters.
+
+A full-line write piece is one whose strobes cover all 64 bytes of the line.
+
+Exclusive access
+~~~~~~~~~~~~~~~~
+
+The block keeps up to 16 reservations (``NUM_EXCL``), each for one port and
+ID at line granularity. The line piece's arrival order at its slice decides
+every exclusive outcome.
+
+- An exclusive read that is one line piece sets a reservation for its port
+  and ID on that line, replacing any earlier reservation of the same port and
+  ID, and returns EXOKAY. The reservation becomes the youngest. When more
+  than 16 would be held, the oldest is dropped.
+- An exclusive write that is one line piece passes if its port and ID hold a
+  reservation on that line that no write has cleared since it was set. It
+  then writes its data and gets EXOKAY. Otherwise it fails, changes nothing
+  and gets OKAY.
+- Every write piece with a strobe set, plain or passing exclusive, from any
+  port, clears every reservation on its line, its own included. A failing
+  exclusive write clears only the reservation of its own port and ID.
+- Exclusive reads that reach different slices in the same cycle are all
+  younger than every older reservation, so replacement never drops one of
+  them. Which older reservation is dropped in such a cycle is free among the
+  oldest.
+- An exclusive burst of more than one line piece is carried out as a normal
+  access and gets OKAY, meaning exclusives of that size are not supported.
+  Being normal, its write pieces clear reservations.
+
+Until the monitor is built, every exclusive access takes the last rule.
+
+Memory-side behaviour
+---------------------
+
+Every memory transaction moves one line:
+
+- A read is a two-beat WRAP burst of size 5 at the critical half (``addr`` is
+  the line base plus 32 times the half). The first R beat is that half.
+- A write is a two-beat INCR burst of size 5 at the line base, half 0 first.
+  A write-back has every strobe set except those of a poisoned half. A
+  write-through has the strobes of the write pieces it carries (several when
+  writes merged into a fill that failed), and a beat whose half has no
+  strobe set is still sent.
+- ``lock``, ``prot``, ``qos``, ``region`` and ``user`` are 0, and ``cache``
+  is 0b0010 (normal, non-cacheable, non-bufferable), so that every B comes
+  from the memory itself and a completed clean has reached it.
+
+At most one memory transaction per line is outstanding at any time, over all
+manager ports, and IDs are unique among a port's outstanding transactions.
+``r_ready`` and ``b_ready`` are high whenever the block is out of reset. The
+memory may return R and B in any order across IDs and may interleave the R
+beats of different IDs.
+
+A fill whose beat carries SLVERR or DECERR gives that response to the read
+beats of that half and installs nothing. The write data of the block follows
+AXI4, so W may be presented before, with or after its AW.
+
+Writes wait at each memory port while reads go first. A port starts draining
+writes when ``WR_WATERMARK.HIGH`` or more wait and goes on until
+``WR_WATERMARK.LOW`` or fewer wait. It also sends a write whenever no read
+waits, sends a write that has waited ``WR_AGE.CYCLES`` ahead of reads, and
+drains at once while a maintenance operation waits on write-backs.
+
+Reset and initialisation
+------------------------
+
+``rst_ni`` resets the whole block, which is one clock domain. It is asserted
+asynchronously and released through a synchronizer, so the internal reset
+ends within 4 cycles after ``rst_ni`` rises. Reset clears every register to
+its reset value and every table: the ROBs, exclusive reservations, prefetch
+streams, crossbar queues, replay queues, MSHRs, write-back buffers,
+write-pending tables, poison tables, error log and counters. Dirty data held
+in the cache is lost. Memory contents are outside the block and unchanged by
+it.
+
+While the block is in reset:
+
+- ``aw_ready``, ``w_ready``, ``ar_ready``, ``b_valid`` and ``r_valid`` of every
+  subordinate port are low.
+- ``aw_valid``, ``w_valid``, ``ar_valid``, ``r_ready`` and ``b_ready`` of
+  every manager port are low.
+- ``pready`` is low, ``irq_o`` is low and ``pwr_down_o`` is all low.
+
+After the internal reset ends, each slice clears its tag and NRU arrays, one
+set per cycle. The subordinate ports keep ``aw_ready``, ``w_ready`` and
+``ar_ready`` low until every slice has finished, which is at most
+``NumSets + 76`` cycles after ``rst_ni`` rises (1,100 cycles in the full
+build, 140 in the layout build). ``STATUS.INIT_DONE`` rises at the same time.
+The first AR or AW presented is accepted in the first cycle that the ready
+rises and is served normally. The APB port accepts accesses as soon as the
+internal reset ends, including during tag initialisation. An access started
+earlier waits with ``pready`` low and then completes. The data arrays are not
+cleared, because nothing reads an invalid line.
+
+A reset in mid-traffic abandons every transaction in flight. The block does
+not complete them, and a memory response that arrives after the reset would
+be taken for a new transaction with the same ID. The agents and the memory
+controllers must therefore be reset with the block. AXI4 requires this of
+both ends of a link in any case. The memory array itself keeps its contents,
+and a write that was in flight at the memory controller may or may not have
+been applied.
+
+Performance
+-----------
+
+These are the targets of the requirements, measured by the tests named in the
+test plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Measure
+     - Target
+   * - Idle read hit latency
+     - At most 16 cycles from the AR handshake to the first R beat.
+   * - Hit bandwidth
+     - Four ports streaming reads of 64-beat bursts over a cache-fitting
+       4 MB set together deliver at least 115 bytes per cycle. One port alone
+       delivers at least 30.
+   * - Miss bandwidth
+     - Against a 160-cycle memory model at 32 bytes per cycle per port, a
+       read stream of fresh data keeps each memory port at least 85% busy.
+   * - Prefetch coverage
+     - In the same run the prefetcher turns at least 75% of the demand reads
+       into hits.
+
+Register map
+------------
+
+The register window is 4 KB, addressed by the 12-bit ``paddr``. Every
+register is 32 bits wide and word aligned. We use these access types:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Type
+     - Behaviour
+   * - RO
+     - Read only. Writes are ignored and complete without error.
+   * - RW
+     - Read and write. A read returns the last value written.
+   * - W1C
+     - Read returns the state. Writing 1 clears the bit, writing 0 has no
+       effect.
+   * - W1S
+     - Writing 1 starts an action. The bit always reads 0.
+
+APB rules:
+
+- ``pstrb`` and ``pprot`` are ignored. Every write writes the whole register.
+- An access to an address that holds no register (any address not listed
+  below) completes with ``pslverr`` asserted. A read of it returns 0 and a
+  write changes nothing.
+- Reserved bits of a register read 0 and ignore writes.
+- An access takes at most two wait states.
+- The writes listed under `Refused writes`_ complete with ``pslverr`` and
+  change nothing.
+
+A field of a feature that is not built yet stays in the map. A control field
+of such a feature is stored and reads back as written but has no effect. A
+status field or counter of such a feature reads 0. A start command of such a
+feature is ignored without error. The Built column says which case applies.
+
+Summary
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 64
+
+   * - Offset
+     - Name
+     - Contents
+   * - 0x000
+     - ``ID``
+     - Identification constant
+   * - 0x004
+     - ``VERSION``
+     - Major and minor version
+   * - 0x008
+     - ``CFG_PORTS``
+     - Ports, memory ports, slices, partitions
+   * - 0x00C
+     - ``CFG_SLICE``
+     - Sets, ways, line size
+   * - 0x010
+     - ``CFG_TABLES``
+     - MSHRs, write-back buffer, write-pending table, poison table
+   * - 0x014
+     - ``CFG_INGRESS``
+     - IDs, outstanding bursts, ROB lines, prefetch streams
+   * - 0x018
+     - ``CFG_MISC``
+     - Exclusive reservations, ways per power group, address width
+   * - 0x01C
+     - ``STATUS``
+     - Initialisation done
+   * - 0x020
+     - ``CTRL``
+     - Hash mode
+   * - 0x024
+     - ``XBAR_CTRL``
+     - Crossbar aging limit
+   * - 0x028
+     - ``PF_CTRL``
+     - Prefetch enable and distance
+   * - 0x02C
+     - ``MSHR_THRESHOLD``
+     - Prefetch drop threshold
+   * - 0x030
+     - ``WR_WATERMARK``
+     - Memory-port write drain, high and low watermarks
+   * - 0x034
+     - ``WR_AGE``
+     - Memory-port write age
+   * - 0x038
+     - ``SCRUB_CTRL``
+     - Scrubber enable
+   * - 0x03C
+     - ``SCRUB_INTERVAL``
+     - Scrubber interval
+   * - 0x040
+     - ``WAY_DISABLE``
+     - Disabled ways
+   * - 0x044
+     - ``PWR_STATUS``
+     - Ways walked and power-down outputs
+   * - 0x048
+     - ``TRIM_STATUS``
+     - Trim walk running
+   * - 0x050
+     - ``MAINT_CTRL``
+     - Maintenance operation, scope, start
+   * - 0x054
+     - ``MAINT_STATUS``
+     - Maintenance busy, done, write-back error
+   * - 0x058, 0x05C
+     - ``MAINT_FIRST_LO``, ``MAINT_FIRST_HI``
+     - First line of an address range
+   * - 0x060, 0x064
+     - ``MAINT_LAST_LO``, ``MAINT_LAST_HI``
+     - Last line of an address range
+   * - 0x068
+     - ``MAINT_PART``
+     - Partition of a partition operation
+   * - 0x06C
+     - ``MAINT_SET_WAY``
+     - Slice, set and way of a set-and-way operation
+   * - 0x080
+     - ``IRQ_STATUS``
+     - Interrupt causes
+   * - 0x084
+     - ``IRQ_ENABLE``
+     - Interrupt enables
+   * - 0x088
+     - ``CNT_CTRL``
+     - Counter clear
+   * - 0x090
+     - ``ERR_STATUS``
+     - First-error record valid and kind, count clear
+   * - 0x094, 0x098
+     - ``ERR_ADDR_LO``, ``ERR_ADDR_HI``
+     - Address of the first error
+   * - 0x09C
+     - ``ERR_LOC``
+     - Slice, set, way and half of the first error
+   * - 0x0A0
+     - ``ERR_INFO``
+     - Syndrome and memory response of the first error
+   * - 0x0C0 + 4k
+     - ``ERR_COUNT[k]``
+     - Error count of kind k, k = 0 to 8
+   * - 0x100 + 8p
+     - ``PART_WAYS[p]``
+     - Way mask of partition p, p = 0 to 15
+   * - 0x104 + 8p
+     - ``PART_CFG[p]``
+     - Quota and insertion policy of partition p
+   * - 0x400 + 32p + 8c
+     - ``CNT_LO[p][c]``
+     - Counter c of partition p, bits 31:0
+   * - 0x404 + 32p + 8c
+     - ``CNT_HI[p][c]``
+     - Counter c of partition p, bits 63:32
+
+Identification and configuration
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every field here is RO and built. The configuration fields read the values of
+the build's configuration struct, given here for the full and layout builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 26 16 16
+
+   * - Register
+     - Bits
+     - Field
+     - Full
+     - Layout
+   * - ``ID``
+     - 31:0
+     - ``ID`` (ASCII "MXLC")
+     - 0x4D584C43
+     - 0x4D584C43
+   * - ``VERSION``
+     - 7:0
+     - ``MINOR``
+     - 0
+     - 0
+   * - ``VERSION``
+     - 15:8
+     - ``MAJOR``
+     - 1
+     - 1
+   * - ``CFG_PORTS``
+     - 7:0
+     - ``NUM_PORTS``
+     - 4
+     - 2
+   * - ``CFG_PORTS``
+     - 15:8
+     - ``NUM_MEM_PORTS``
+     - 4
+     - 1
+   * - ``CFG_PORTS``
+     - 23:16
+     - ``NUM_SLICES``
+     - 8
+     - 2
+   * - ``CFG_PORTS``
+     - 31:24
+     - ``NUM_PARTS``
+     - 16
+     - 16
+   * - ``CFG_SLICE``
+     - 15:0
+     - ``NUM_SETS``
+     - 1024
+     - 64
+   * - ``CFG_SLICE``
+     - 23:16
+     - ``NUM_WAYS``
+     - 16
+     - 16
+   * - ``CFG_SLICE``
+     - 31:24
+     - ``LINE_BYTES``
+     - 64
+     - 64
+   * - ``CFG_TABLES``
+     - 7:0
+     - ``NUM_MSHRS`` (per slice)
+     - 48
+     - 16
+   * - ``CFG_TABLES``
+     - 15:8
+     - ``NUM_WBB`` (per slice)
+     - 16
+     - 8
+   * - ``CFG_TABLES``
+     - 23:16
+     - ``NUM_WPT`` (per slice)
+     - 32
+     - 16
+   * - ``CFG_TABLES``
+     - 31:24
+     - ``NUM_POISON`` (per slice)
+     - 8
+     - 8
+   * - ``CFG_INGRESS``
+     - 7:0
+     - ``NUM_IDS`` (per port)
+     - 16
+     - 16
+   * - ``CFG_INGRESS``
+     - 15:8
+     - ``MAX_TXNS`` (per port)
+     - 64
+     - 16
+   * - ``CFG_INGRESS``
+     - 23:16
+     - ``ROB_LINES`` (per port)
+     - 32
+     - 16
+   * - ``CFG_INGRESS``
+     - 31:24
+     - ``NUM_STREAMS`` (per port)
+     - 16
+     - 4
+   * - ``CFG_MISC``
+     - 7:0
+     - ``NUM_EXCL``
+     - 16
+     - 8
+   * - ``CFG_MISC``
+     - 15:8
+     - ``PWR_GROUP_WAYS``
+     - 2
+     - 16
+   * - ``CFG_MISC``
+     - 23:16
+     - ``ADDR_WIDTH``
+     - 40
+     - 40
+   * - ``STATUS``
+     - 0
+     - ``INIT_DONE``
+     - see text
+     - see text
+
+``STATUS.INIT_DONE`` reads 0 from reset until every slice has cleared its tag
+and NRU arrays, and 1 from then on. The AXI subordinate ports accept no
+transfer while it is 0.
+
+Global control
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 18 8 10 10 30
+
+   * - Register
+     - Bits
+     - Field
+     - Type
+     - Reset
+     - Built
+     - Meaning
+   * - ``CTRL``
+     - 0
+     - ``HASH_PLAIN``
+     - RW
+     - 0
+     - built
+     - 0 selects the XOR-fold slice hash, 1 the plain hash. See the
+       hash-mode rule below.
+   * - ``XBAR_CTRL``
+     - 3:0
+     - ``AGE_LIMIT``
+     - RW
+     - 4
+     - built
+     - A request or response that has waited at least 4 x ``AGE_LIMIT``
+       cycles at the head of its crossbar queue is served ahead of younger
+       heads. 0 gives plain round-robin.
+   * - ``PF_CTRL``
+     - 0
+     - ``ENABLE``
+     - RW
+     - 1
+     - not built
+     - Prefetcher enable, all ports.
+   * - ``PF_CTRL``
+     - 15:8
+     - ``DISTANCE``
+     - RW
+     - 96
+     - not built
+     - Lines ahead of the demand stream that a confirmed stream may
+       prefetch. 0 issues no prefetch.
+   * - ``MSHR_THRESHOLD``
+     - 5:0
+     - ``VALUE``
+     - RW
+     - 44
+     - not built
+     - A slice drops a prefetch when at least ``VALUE`` of its MSHRs are
+       busy.
+   * - ``WR_WATERMARK``
+     - 7:0
+     - ``HIGH``
+     - RW
+     - 16
+     - built
+     - A memory port starts draining writes when ``HIGH`` or more writes
+       wait at it.
+   * - ``WR_WATERMARK``
+     - 15:8
+     - ``LOW``
+     - RW
+     - 8
+     - built
+     - A drain that started at ``HIGH`` stops when ``LOW`` or fewer writes
+       wait.
+   * - ``WR_AGE``
+     - 11:0
+     - ``CYCLES``
+     - RW
+     - 512
+     - built
+     - A write that has waited ``CYCLES`` cycles at its memory port is sent
+       next, ahead of reads.
+   * - ``SCRUB_CTRL``
+     - 0
+     - ``ENABLE``
+     - RW
+     - 0
+     - not built
+     - Scrubber enable, all slices.
+   * - ``SCRUB_INTERVAL``
+     - 19:0
+     - ``CYCLES``
+     - RW
+     - 4096
+     - not built
+     - Cycles between two scrub visits in one slice. A visit reads and
+       checks one valid way of one set. 0 acts as 1.
+
+The watermarks and the age count writes at one memory port, from both of its
+slices. A write waits at a port from the cycle its slice offers it until its
+AW handshake.
+
+**Hash mode.** The hash decides which slice holds a line, so the mode may
+change only while the block holds no valid line and has no request in flight.
+The hardware does not check this. Software reaches that state as follows:
+
+#. Stop issuing on every subordinate port and wait for every outstanding R
+   and B.
+#. Run a clean-and-invalidate of scope all and wait for ``MAINT_STATUS.DONE``.
+#. Write ``CTRL.HASH_PLAIN``.
+#. Resume traffic.
+
+Until the maintenance engine is built, the only such state is the one between
+the end of initialisation and the first AXI transfer. A mode change at any
+other time leaves the contents of the cache and of memory unpredictable,
+because a line can then be cached in two slices and a write-back can go to a
+wrong address.
+
+Way disable and power
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 18 8 10 10 30
+
+   * - Register
+     - Bits
+     - Field
+     - Type
+     - Reset
+     - Built
+     - Meaning
+   * - ``WAY_DISABLE``
+     - 15:0
+     - ``WAYS``
+     - RW
+     - 0
+     - built (allocation); walk not built
+     - Bit w set removes way w from allocation in every slice and starts its
+       disable walk.
+   * - ``PWR_STATUS``
+     - 15:0
+     - ``WAYS_OFF``
+     - RO
+     - 0
+     - not built
+     - Bit w is set once way w is disabled and its walk and write-backs are
+       complete.
+   * - ``PWR_STATUS``
+     - 23:16
+     - ``PWR_DOWN``
+     - RO
+     - 0
+     - not built
+     - Copy of ``pwr_down_o``, one bit per power group.
+   * - ``TRIM_STATUS``
+     - 0
+     - ``BUSY``
+     - RO
+     - 0
+     - not built
+     - A trim walk is running.
+   * - ``TRIM_STATUS``
+     - 7:4
+     - ``PART``
+     - RO
+     - 0
+     - not built
+     - Partition being trimmed, valid while ``BUSY``.
+
+Maintenance
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 18 8 10 10 30
+
+   * - Register
+     - Bits
+     - Field
+     - Type
+     - Reset
+     - Built
+     - Meaning
+   * - ``MAINT_CTRL``
+     - 1:0
+     - ``OP``
+     - RW
+     - 0
+     - not built
+     - 1 clean, 2 invalidate, 3 clean and invalidate.
+   * - ``MAINT_CTRL``
+     - 6:4
+     - ``SCOPE``
+     - RW
+     - 0
+     - not built
+     - 0 address range, 1 partition, 2 set and way, 3 all.
+   * - ``MAINT_CTRL``
+     - 31
+     - ``START``
+     - W1S
+     - 0
+     - not built
+     - Starts the operation given by ``OP`` and ``SCOPE`` of the same write.
+   * - ``MAINT_STATUS``
+     - 0
+     - ``BUSY``
+     - RO
+     - 0
+     - not built
+     - A maintenance operation, way-disable walk or trim walk is running.
+   * - ``MAINT_STATUS``
+     - 1
+     - ``DONE``
+     - W1C
+     - 0
+     - not built
+     - Set when an operation or way-disable walk completes.
+   * - ``MAINT_STATUS``
+     - 2
+     - ``WB_ERR``
+     - W1C
+     - 0
+     - not built
+     - Set when a write-back that the operation waited for returned SLVERR or
+       DECERR.
+   * - ``MAINT_FIRST_LO``
+     - 31:6
+     - ``ADDR``
+     - RW
+     - 0
+     - not built
+     - Address bits 31:6 of the first line of the range.
+   * - ``MAINT_FIRST_HI``
+     - 7:0
+     - ``ADDR``
+     - RW
+     - 0
+     - not built
+     - Address bits 39:32 of the first line.
+   * - ``MAINT_LAST_LO``
+     - 31:6
+     - ``ADDR``
+     - RW
+     - 0
+     - not built
+     - Address bits 31:6 of the last line of the range (inclusive).
+   * - ``MAINT_LAST_HI``
+     - 7:0
+     - ``ADDR``
+     - RW
+     - 0
+     - not built
+     - Address bits 39:32 of the last line.
+   * - ``MAINT_PART``
+     - 3:0
+     - ``PART``
+     - RW
+     - 0
+     - not built
+     - Partition of scope 1.
+   * - ``MAINT_SET_WAY``
+     - 9:0
+     - ``SET``
+     - RW
+     - 0
+     - not built
+     - Set of scope 2.
+   * - ``MAINT_SET_WAY``
+     - 19:16
+     - ``WAY``
+     - RW
+     - 0
+     - not built
+     - Way of scope 2.
+   * - ``MAINT_SET_WAY``
+     - 26:24
+     - ``SLICE``
+     - RW
+     - 0
+     - not built
+     - Slice of scope 2.
+
+The behaviour of operations is given under `Maintenance, way disable and
+trim`_.
+
+Interrupts
+~~~~~~~~~~
+
+``IRQ_STATUS`` and ``IRQ_ENABLE`` have one bit per error kind (bit k for kind
+k of the error log) and one for maintenance. A status bit is set by every
+event of its cause, whether or not it is enabled. ``irq_o`` is high while any
+bit is set in both registers, and it follows a change of either register
+within two cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 24 10 18 40
+
+   * - Bit
+     - Cause
+     - Reset
+     - Built
+     - Set by
+   * - 0
+     - ``ECC_CORRECTED``
+     - 0
+     - built
+     - kind 0, corrected data error
+   * - 1
+     - ``ECC_CLEAN_UNCORR``
+     - 0
+     - built
+     - kind 1, uncorrectable error on a clean line
+   * - 2
+     - ``ECC_DIRTY_UNCORR``
+     - 0
+     - built
+     - kind 2, uncorrectable error on a dirty line
+   * - 3
+     - ``POISON_READ``
+     - 0
+     - not built
+     - kind 3, read of a poisoned half
+   * - 4
+     - ``POISON_FULL``
+     - 0
+     - not built
+     - kind 4, poison table full (uncontained error)
+   * - 5
+     - ``TAG_PARITY``
+     - 0
+     - built
+     - kind 5, tag parity error
+   * - 6
+     - ``FILL_RESP``
+     - 0
+     - built
+     - kind 6, memory read returned SLVERR or DECERR
+   * - 7
+     - ``WRITE_THRU_RESP``
+     - 0
+     - built
+     - kind 7, write-through returned SLVERR or DECERR
+   * - 8
+     - ``WRITE_BACK_RESP``
+     - 0
+     - built
+     - kind 8, write-back returned SLVERR or DECERR
+   * - 16
+     - ``MAINT_DONE``
+     - 0
+     - not built
+     - ``MAINT_STATUS.DONE`` being set
+
+``IRQ_STATUS`` bits are W1C. ``IRQ_ENABLE`` bits are RW with reset 0, so
+``irq_o`` is low after reset until software enables a cause. Reserved bits of
+both read 0.
+
+Error log
+~~~~~~~~~
+
+The log keeps the first error since it was last cleared, and a saturating
+count of every kind. Errors from all slices and memory ports are logged in
+the order they are detected. When two are detected in one cycle, the one from
+the lower-numbered slice is the first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 18 8 10 10 30
+
+   * - Register
+     - Bits
+     - Field
+     - Type
+     - Reset
+     - Built
+     - Meaning
+   * - ``ERR_STATUS``
+     - 0
+     - ``VALID``
+     - W1C
+     - 0
+     - built
+     - A first error is recorded. Clearing it re-arms the record.
+   * - ``ERR_STATUS``
+     - 11:8
+     - ``KIND``
+     - RO
+     - 0
+     - built
+     - Kind of the first error.
+   * - ``ERR_STATUS``
+     - 31
+     - ``CLEAR_COUNTS``
+     - W1S
+     - 0
+     - built
+     - Clears every ``ERR_COUNT``.
+   * - ``ERR_ADDR_LO``
+     - 31:5
+     - ``ADDR``
+     - RO
+     - 0
+     - built
+     - Address bits 31:5 of the half (bit 5 is the half).
+   * - ``ERR_ADDR_HI``
+     - 7:0
+     - ``ADDR``
+     - RO
+     - 0
+     - built
+     - Address bits 39:32.
+   * - ``ERR_LOC``
+     - 9:0
+     - ``SET``
+     - RO
+     - 0
+     - built
+     - Set.
+   * - ``ERR_LOC``
+     - 19:16
+     - ``WAY``
+     - RO
+     - 0
+     - built
+     - Way.
+   * - ``ERR_LOC``
+     - 26:24
+     - ``SLICE``
+     - RO
+     - 0
+     - built
+     - Slice.
+   * - ``ERR_LOC``
+     - 28
+     - ``HALF``
+     - RO
+     - 0
+     - built
+     - Line half.
+   * - ``ERR_INFO``
+     - 9:0
+     - ``SYNDROME``
+     - RO
+     - 0
+     - built
+     - SECDED syndrome.
+   * - ``ERR_INFO``
+     - 17:16
+     - ``RESP``
+     - RO
+     - 0
+     - built
+     - Memory response (2 SLVERR, 3 DECERR).
+   * - ``ERR_COUNT[k]``
+     - 15:0
+     - ``COUNT``
+     - RO
+     - 0
+     - built for built kinds
+     - Errors of kind k, saturating at 0xFFFF.
+
+Which record fields are meaningful depends on the kind. The others read 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 26 66
+
+   * - Kind
+     - Name
+     - Fields recorded
+   * - 0
+     - ``ECC_CORRECTED``
+     - address of the half, slice, set, way, half, syndrome
+   * - 1
+     - ``ECC_CLEAN_UNCORR``
+     - address of the half, slice, set, way, half, syndrome
+   * - 2
+     - ``ECC_DIRTY_UNCORR``
+     - address of the half, slice, set, way, half, syndrome
+   * - 3
+     - ``POISON_READ``
+     - address of the half, slice, set, half
+   * - 4
+     - ``POISON_FULL``
+     - address of the half that could not be entered, slice, set, half
+   * - 5
+     - ``TAG_PARITY``
+     - slice, set, way (the address is not known)
+   * - 6
+     - ``FILL_RESP``
+     - line address (bit 5 clear), slice, set, response
+   * - 7
+     - ``WRITE_THRU_RESP``
+     - line address (bit 5 clear), slice, set, response
+   * - 8
+     - ``WRITE_BACK_RESP``
+     - line address (bit 5 clear), slice, set, response
+
+Partition table
+~~~~~~~~~~~~~~~
+
+Partition p is the value of AxUSER on the request. There are 16 partitions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 18 8 10 10 30
+
+   * - Register
+     - Bits
+     - Field
+     - Type
+     - Reset
+     - Built
+     - Meaning
+   * - ``PART_WAYS[p]``
+     - 15:0
+     - ``MASK``
+     - RW
+     - 0xFFFF
+     - built
+     - Ways in which partition p may allocate.
+   * - ``PART_CFG[p]``
+     - 14:0
+     - ``QUOTA``
+     - RW
+     - 16384 (layout 1024)
+     - not built
+     - Most lines partition p may hold in one slice. The field is QuotaW
+       bits wide (15 full, 11 layout).
+   * - ``PART_CFG[p]``
+     - 17:16
+     - ``INSERT``
+     - RW
+     - 0
+     - not built
+     - Insertion policy: 0 set dueling, 1 normal, 2 low priority. 3 acts as
+       0.
+
+A partition whose way mask is 0, or whose quota is 0, never allocates. Its
+reads and writes behave as non-allocating ones. A partition-table write takes
+effect for every allocation decided from the fourth cycle after the APB
+access completes.
+
+Per-partition counters
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every partition has four 64-bit counters summed over all slices. They are
+RO, reset to 0 and not built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 76
+
+   * - c
+     - Counter
+     - Counts
+   * - 0
+     - ``HIT``
+     - Demand line pieces of the partition that found their line in a valid
+       way or in the write-back buffer.
+   * - 1
+     - ``MISS``
+     - Demand line pieces of the partition that did not, including those
+       that merged into a pending miss or prefetch.
+   * - 2
+     - ``EVICT``
+     - Valid lines of the partition replaced by an allocation, clean or
+       dirty.
+   * - 3
+     - ``PREFETCH``
+     - Prefetches of the partition that allocated and were sent to memory.
+
+A line piece is counted once, at its final decision, however often it
+replays. Each demand piece therefore adds exactly one to ``HIT`` or ``MISS``.
+Maintenance, scrub and trim actions are not counted.
+
+A 64-bit value is read as ``CNT_LO`` then ``CNT_HI`` of the same counter. The
+read of ``CNT_LO`` captures all 64 bits, and the following read of
+``CNT_HI`` of that counter returns the captured upper word. A read of
+``CNT_HI`` that does not follow the read of its own ``CNT_LO`` returns the
+live upper word. Writing 1 to ``CNT_CTRL.CLEAR`` (bit 0, W1S, not built)
+clears every counter. Counters wrap at 2^64.
+
+Maintenance, way disable and trim
+---------------------------------
+
+None of this section is built yet. It is the behaviour the maintenance
+engine, the way-disable walk and the trim walk must have.
+
+Operations
+~~~~~~~~~~
+
+Software writes the operands (``MAINT_FIRST_*``, ``MAINT_LAST_*``,
+``MAINT_PART``, ``MAINT_SET_WAY``) and then ``MAINT_CTRL`` with ``OP``,
+``SCOPE`` and ``START`` set. The engine copies the operands at the start, so
+they may be rewritten while it runs. ``MAINT_STATUS.BUSY`` is set from the
+write until completion, and completion sets ``MAINT_STATUS.DONE`` and
+``IRQ_STATUS.MAINT_DONE``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Operation
+     - Effect on a line in scope
+   * - Clean
+     - A dirty line is written back and stays valid and clean. A request to
+       it waits, while the write-back is in flight, as for an evicted
+       victim, and then hits.
+   * - Invalidate
+     - The line becomes invalid. Dirty data is discarded.
+   * - Clean and invalidate
+     - A dirty line is written back, then the line becomes invalid.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Scope
+     - Lines
+   * - 0, address range
+     - Every line whose line address L satisfies FIRST <= L <= LAST. A range
+       with LAST below FIRST is empty and completes at once.
+   * - 1, partition
+     - Every valid line whose tag entry holds partition ``MAINT_PART``, in
+       every slice.
+   * - 2, set and way
+     - The line in way ``WAY`` of set ``SET`` of slice ``SLICE``, if valid.
+   * - 3, all
+     - Every valid line of every slice.
+
+An invalidate, or a clean and invalidate, also clears the poison-table entry
+of every line it invalidates.
+
+Refused writes
+~~~~~~~~~~~~~~
+
+One operation runs at a time, counting maintenance operations, way-disable
+walks and trim walks. These writes complete with ``pslverr`` and change
+nothing:
+
+- ``MAINT_CTRL`` with ``START`` set while ``MAINT_STATUS.BUSY`` is 1.
+- ``MAINT_CTRL`` with ``START`` set and ``OP`` 0 or ``SCOPE`` above 3.
+- ``MAINT_CTRL`` with ``START`` set, scope 2, and ``SET`` or ``SLICE`` beyond
+  the build's sets or slices.
+- Any write to ``WAY_DISABLE`` while ``MAINT_STATUS.BUSY`` is 1.
+- A write to ``PART_WAYS[p]`` that clears a set bit, or to ``PART_CFG[p]``
+  that lowers ``QUOTA``, while ``MAINT_STATUS.BUSY`` is 1.
+
+Until the engine is built, ``BUSY`` never rises, so none of these is
+refused except the malformed ``START``, which is ignored without error.
+
+Ordering with traffic
+~~~~~~~~~~~~~~~~~~~~~
+
+Operations run under traffic. An address-range operation acts on each line
+at its slice like a request, after every request to that line that reached
+the slice before it and before every one that reaches the slice after it. A
+walk (partition, set and way, all, way disable, trim) visits the sets of
+every slice in turn and acts on each set after every request already in the
+pipeline for that set. A line with a miss pending is acted on after its fill.
+
+A clean, or a clean and invalidate, completes only when all of these hold:
+
+- Every line of the scope has been visited.
+- Every write-back the operation started has its B.
+- Every write-back buffer and write-pending entry that was occupied when the
+  operation started has its B.
+- Every write-back buffer and write-pending entry that is occupied right
+  after the last set has been visited has its B.
+
+The last rule covers a dirty line of the scope that ordinary traffic evicts
+while the walk is elsewhere. With it, every write that was acknowledged to
+its master before the ``START`` write, to a line of the scope, is in memory
+when ``DONE`` is set, unless a later write has overwritten it. A write-back
+that the operation waited for and that returned an error sets
+``MAINT_STATUS.WB_ERR`` and is logged as kind 8. The operation still
+completes. While an operation waits on write-backs, the memory ports drain
+writes at once.
+
+Writes acknowledged after the start may or may not be clean when ``DONE`` is
+set. A clean of scope all, run with every port quiesced, leaves memory equal
+to the reference model.
+
+Way disable
+~~~~~~~~~~~
+
+A write to ``WAY_DISABLE`` that sets bits removes those ways from allocation
+in every slice, for every decision from the fourth cycle after the access.
+It then starts a walk that cleans and invalidates those ways in every set,
+with the completion rule of a clean. At completion the bits appear in
+``PWR_STATUS.WAYS_OFF``, ``MAINT_STATUS.DONE`` is set, and ``pwr_down_o[g]``
+rises for every group g whose ways are all in ``WAYS_OFF``.
+
+A write that clears bits returns those ways to allocation from the fourth
+cycle after the access. ``WAYS_OFF`` bits and ``pwr_down_o`` of their groups
+fall in the cycle after the access. The block does not wait for the macros to
+power up, so an integration whose power switch needs more than three cycles
+must restore power by its own control before software clears the bit.
+
+While a way is disabled but not yet walked, its lines still hit and can be
+written. A disabled way is never a victim. With every way disabled, nothing
+allocates and every request behaves as non-allocating.
+
+Trim
+~~~~
+
+A partition-table write that clears a bit of ``PART_WAYS[p]`` or lowers
+``PART_CFG[p].QUOTA`` starts a trim walk of partition p.
+``TRIM_STATUS.BUSY`` and ``MAINT_STATUS.BUSY`` are set while it runs. The
+walk cleans and invalidates the lines of p that lie in ways outside its new
+mask, and in each slice enough further lines of p to bring it within its new
+quota. Which lines go is free. A trim does not set ``DONE`` or raise an
+interrupt. A write that only grows the mask or the quota takes effect without
+a trim.
+
+No partition holds a line outside its way mask, or more lines in a slice than
+its quota, from the end of the trim until the next partition-table write.
+
+Errors
+------
+
+Data ECC
+~~~~~~~~
+
+Each line half is stored as one 256-bit word with 10 SECDED check bits. A
+single flipped bit, in data or check bits, is corrected. Two are detected as
+uncorrectable.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 52 18
+
+   * - Case
+     - Outcome
+     - Log kind
+   * - Single-bit error, any access
+     - The corrected data is used. The response is unchanged.
+     - 0
+   * - Uncorrectable, clean line
+     - The line is invalidated and the request is retried as a miss, so a
+       read gets the memory data with OKAY and a write proceeds as a miss.
+     - 1
+   * - Uncorrectable, dirty line, read
+     - The beats of that half get SLVERR. The line stays valid and dirty.
+     - 2
+   * - Uncorrectable, dirty line, write covering the whole half
+     - The write replaces the half and removes the error. OKAY.
+     - 2
+   * - Uncorrectable, dirty line, partial write to that half
+     - The write is dropped for that half and the piece gets SLVERR. Bytes in
+       the other half are written.
+     - 2
+   * - Uncorrectable half of a dirty victim
+     - Written back with that half's strobes clear. The half enters the
+       poison table.
+     - 2
+   * - Read of a poisoned half
+     - SLVERR, until a write covers the whole half or the line is
+       invalidated by maintenance, which clears the entry.
+     - 3
+   * - Poison table full
+     - The half is not recorded, and a later read returns the older memory
+       data with OKAY. This is an uncontained error.
+     - 4
+
+Every detection is logged, so one bad half read twice counts twice. Until
+the poison table is built, a dirty victim's uncorrectable half is written
+back with its strobes clear and nothing more is recorded.
+
+Tag parity
+~~~~~~~~~~
+
+Each tag entry has one parity bit. An entry with bad parity takes no part in
+hit compare and is treated as invalid, and it is rewritten invalid at the
+next write of its set. If it held a dirty line, that data is lost, and reads
+of the line return the memory value. The error is logged as kind 5 with its
+slice, set and way.
+
+Memory responses
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 52 18
+
+   * - Event
+     - Outcome
+     - Log kind
+   * - Fill returns SLVERR or DECERR
+     - Read pieces waiting on the fill get that response on the beats of the
+       half. The line is not installed. Writes merged into the fill go to
+       memory as one write-through with their strobes, and each takes the B
+       response of that write-through.
+     - 6
+   * - Write-through returns SLVERR or DECERR
+     - That write piece carries the response into its burst's B.
+     - 7
+   * - Write-back returns SLVERR or DECERR
+     - No agent response. Memory contents of the line are whatever the
+       memory kept.
+     - 8
+
+A prefetch fill that fails installs nothing and is not logged, unless a
+demand read has merged into it.
+
+Concurrency
+-----------
+
+This section gives the outcome wherever requests can meet on one address or
+resource, or says that the order is free.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Outcome
+   * - Same line from different ports
+     - The order in which the pieces reach the line's slice is free. From
+       there every piece of that line completes in that order.
+   * - Same line from one port, read and write channels
+     - Not ordered. The read returns the line as it was either before or
+       after the write piece, never a mix within one piece.
+   * - Same line from one port, one ID and one channel
+     - Pieces take effect in the order of their bursts' handshakes, as AXI4
+       requires. For different IDs the order is free.
+   * - Same-ID reads spread over slices, one slice's MSHRs full
+     - R returns in AR order. The slow slice delays that ID only. Nothing is
+       lost or duplicated.
+   * - Read of a victim still in the write-back buffer or waiting for its B
+     - The read gets the victim's latest data. A read served from the buffer
+       does not allocate. A write to the line, or any request that finds the
+       line waiting for its B, waits for that B.
+   * - Read while a fill of the same line is pending
+     - The read merges into the miss and gets the filled data, unless a write
+       has already merged, in which case it waits and then hits.
+   * - Write while a fill of the same line is pending
+     - The write merges and is acknowledged when the line installs, dirty.
+       A write that arrives after the first fill half has reached the block
+       waits until the line is installed and then hits.
+   * - Partial write merged into a fill that returns SLVERR
+     - The fill's readers get SLVERR. The write goes to memory as a
+       write-through and its B carries that write-through's response.
+   * - Exclusive write against plain writes from other ports
+     - Decided by arrival order at the slice. A plain write that arrives
+       first makes the exclusive fail. One that arrives after overwrites the
+       exclusive's data.
+   * - Maintenance under traffic
+     - As in `Ordering with traffic`_.
+   * - Way mask shrink under traffic
+     - New allocations follow the new mask from the fourth cycle after the
+       write. Existing lines stay until the trim removes them.
+   * - Way disable under traffic
+     - As in `Way disable`_.
+   * - Hash mode change under traffic
+     - Not allowed. The contents of cache and memory become unpredictable.
+   * - ECC error on a read with a write right behind it
+     - The write is not lost. The outcome is that of the two pieces in
+       arrival order.
+   * - Full MSHR file, write-back buffer or write-pending table
+     - Requests wait in the slice and complete later. Nothing is dropped.
+   * - Master holds ``r_ready`` or ``b_ready`` low
+     - Only its own port stops.
+   * - Memory holds ``aw_ready``, ``w_ready`` or ``ar_ready`` low
+     - Requests that need that memory port wait. Hits, and requests of
+       other memory ports, go on as long as the slice's queues have room.
+
+Reference model rules
+---------------------
+
+The reference model treats the block as memory and checks each R beat and
+each B against these rules.
+
+- Each line piece takes effect at one instant. A read piece takes effect
+  between its burst's AR handshake and the handshake of its own first R
+  beat. A write piece takes effect between the handshake of its own last W
+  beat and its burst's B handshake.
+- The pieces of one line take effect in one total order, which matches the
+  instants above and keeps the order of the pieces of one port, ID and
+  channel.
+  A read returns, for every byte, the value of the last write before it in
+  that order, or the memory's initial value.
+- For accesses that overlap in time the model therefore accepts exactly the
+  values that some such order allows. For accesses that do not overlap it
+  expects the single answer.
+- After an invalidate without clean, a read of a line in scope may return the
+  last written value or the last value written back to memory (the last
+  cleaned value). The test harness knows the latter from its memory model.
+- After a tag parity or uncorrectable error on a dirty line, the same
+  applies to the bytes of that line or half.
+- After a write-back or write-through error, the line's memory value is
+  whatever the harness's memory model kept.
+- Response codes follow from the errors the harness injected, by the tables
+  of `Errors`_.
+
+The harness also checks the memory side:
+
+- Every read is a two-beat WRAP burst of size 5 starting at a half of one
+  line, and every write is a two-beat INCR burst of size 5 at a line base.
+- A write-back has every strobe set except those of a poisoned half, and a
+  write-through carries exactly the strobes written by its pieces.
+- At most one transaction per line is outstanding over all memory ports.
+- IDs are unique among the outstanding transactions of a port.
+
+At the end of every test:
+
+- After a clean of scope all with the ports quiesced, memory equals the
+  model.
+- No line is valid in two ways or owned by two MSHRs.
+- No partition exceeds its way mask or its quota (from the end of any trim).
