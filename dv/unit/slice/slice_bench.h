@@ -1,0 +1,297 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <set>
+#include <stdexcept>
+#include <string>
+#include <unordered_map>
+#include <vector>
+
+#include "Vmxl_slice_tb.h"
+#include "verilated.h"
+
+// ADDRESS MAP
+constexpr int kLineBytes = 64;
+constexpr int kHalfBytes = 32;
+constexpr int kPorts = 4;
+constexpr int kWays = 16;
+constexpr int kSets = 1024;
+constexpr int kParts = 16;
+constexpr int kSliceBits = 3;
+constexpr int kSetBits = 10;
+constexpr int kLineBits = 34;
+constexpr int kTags = 64;  // response tags per port and kind
+
+enum Op { OpRead = 0, OpWrite = 1, OpPrefetch = 2 };
+enum Resp { RespOkay = 0, RespExokay = 1, RespSlverr = 2, RespDecerr = 3 };
+enum MemSrc { SrcMshr = 0, SrcWbb = 1 };
+enum ErrKind { ErrFillResp = 6, ErrWriteThruResp = 7, ErrWriteBackResp = 8 };
+
+using Line = std::array<uint8_t, kLineBytes>;
+
+uint64_t fold_bits(uint64_t line);
+int slice_of(uint64_t line, bool hash_plain);
+int set_of(uint64_t line);
+uint64_t tag_of(uint64_t line);
+uint64_t line_of(uint64_t tag, int set, int slice, bool hash_plain);
+
+struct TestAbort : std::runtime_error {
+  using std::runtime_error::runtime_error;
+};
+
+// LINE REQUEST
+struct Request {
+  uint64_t serial = 0;
+  Op op = OpRead;
+  uint64_t line = 0;
+  int port = 0;
+  int tag = 0;
+  int crit = 0;
+  uint64_t mask = 0;
+  int part = 0;
+  bool alloc = true;
+  bool excl = false;
+  bool excl_pass = true;
+  int axi_id = 0;
+  Line data{};
+  bool data_first = false;
+  uint64_t req_release = 0;
+  uint64_t flit_release = 0;
+  int flits_left = 0;
+  int expect_resp = -1;  // exact response demanded by a directed test
+
+  bool accepted = false;
+  uint64_t accept_cycle = 0;
+  Line expect{};
+  int version = -1;
+  std::vector<int> halves;
+  size_t beats_seen = 0;
+  int resp_seen = -1;
+  bool done = false;
+  uint64_t done_cycle = 0;
+};
+using ReqPtr = std::shared_ptr<Request>;
+
+struct Flit {
+  ReqPtr req;
+  int half = 0;
+  bool last = false;
+  uint32_t strb = 0;
+};
+
+struct FillError {
+  uint64_t cycle = 0;
+  int resp = 0;
+  int half = 0;
+  uint64_t fill = 0;
+};
+
+// REFERENCE STATE OF ONE LINE
+struct LineState {
+  std::vector<Line> versions;  // version k holds the first k accepted writes
+  int completed_version = 0;
+  int mem_version = 0;
+  std::deque<ReqPtr> pending;  // accepted demand requests, oldest first
+  std::vector<FillError> read_errors;
+  std::set<uint64_t> fills_reported;  // failed fills whose error reached a read
+  std::vector<std::pair<uint64_t, int>> thru_errors;   // cycle, resp
+  bool thru_error_owed = false;
+  bool mem_busy = false;
+  int mem_reads = 0;
+  int mem_writes = 0;
+  uint64_t last_read_req_cycle = 0;
+  uint64_t last_fill_cycle = 0;
+  uint64_t last_write_req_cycle = 0;
+  uint64_t last_wlast_cycle = 0;
+  uint64_t last_b_cycle = 0;
+};
+
+// MEMORY TRANSACTION
+struct MemTxn {
+  bool write = false;
+  uint64_t line = 0;
+  int crit = 0;
+  int src = 0;
+  int idx = 0;
+  int resp[2] = {RespOkay, RespOkay};  // per half for a read
+  uint64_t serial = 0;
+  uint64_t accept_cycle = 0;
+  uint64_t ready = 0;
+  int lower_bound = 0;
+  int beats = 0;
+  Line data{};
+  uint64_t strb = 0;
+};
+
+struct Knobs {
+  int req_rate = 90;  // percent of idle cycles that present a request
+  int wdata_rate = 90;
+  int write_lag_max = 12;  // cycles between a write's request and its flits
+  int mem_req_ready = 80;
+  int wbeat_ready = 80;
+  int wpull_rate = 50;
+  int max_pulls = 2;
+  int rd_lat_min = 20;
+  int rd_lat_max = 80;
+  int b_lat_min = 10;
+  int b_lat_max = 60;
+  bool reorder = true;
+  bool interleave = true;
+  int rsp_rate = 90;
+  int credit_lat_min = 1;
+  int credit_lat_max = 6;
+  int verdict_lat_min = 2;
+  int verdict_lat_max = 20;
+  int rd_err_permille = 0;
+  int wr_err_permille = 0;
+  uint64_t max_cycles = 400000;
+  uint64_t hang_cycles = 20000;
+};
+
+struct PartCfg {
+  uint32_t way_mask = 0xffff;
+  uint32_t quota = 16384;
+  int insert = 0;
+};
+
+struct Traffic {
+  std::vector<uint64_t> lines;
+  std::vector<int> parts{0};
+  int pct_read = 50;
+  int pct_write = 40;  // the rest are prefetches
+  int pct_full = 40;
+  int pct_alloc = 80;
+  int pct_excl = 0;
+  int pct_data_first = 50;
+  int rate = 60;
+  int queue_limit = 4;
+  int tag_limit = 16;  // outstanding reads or writes per port
+  int count = 2000;
+};
+
+class Bench {
+ public:
+  Bench(VerilatedContext* context, uint64_t seed);
+  ~Bench();
+
+  Knobs knobs;
+  bool trace = false;  // +trace prints every port event
+  bool hash_plain = false;
+  uint32_t way_disable = 0;
+  PartCfg parts[kParts];
+  int mshr_threshold = 44;
+
+  std::mt19937_64 rng;
+  uint64_t cycle = 0;
+  int slice_idx = 0;
+  int num_mshrs = 0;
+  int num_wbb = 0;
+  int num_wpt = 0;
+  int rsp_depth = 0;
+
+  // STATISTICS
+  uint64_t accepted[3] = {0, 0, 0};
+  uint64_t completed = 0;
+  uint64_t mem_reads = 0;
+  uint64_t mem_writes = 0;
+  int max_mshr_reads = 0;
+  int max_wbb_unwritten = 0;
+  int max_wbb_in_flight = 0;
+  int max_outstanding = 0;
+
+  std::vector<std::string> errors;
+  std::map<uint64_t, LineState> lines;
+  std::map<uint64_t, int> read_error_once;  // line to resp of its next memory read
+  std::map<uint64_t, int> read_error_lines;
+  std::map<uint64_t, int> write_error_lines;
+
+  // SETUP AND RUN
+  void reset(int cycles = 8);
+  void wait_init();
+  void apply_cfg();
+  void tick();
+  void run(uint64_t count);
+  void run_until(const std::function<bool()>& done, uint64_t limit, const char* what);
+  void drain(uint64_t limit = 200000);
+  void readback();
+  void finish();
+  void fail(const std::string& message);
+  int rand_range(int low, int high);
+  bool chance(int percent);
+
+  // STIMULUS
+  uint64_t make_line(int set, uint64_t tag) const;
+  ReqPtr read(uint64_t line, int port, int part = 0, bool alloc = true);
+  ReqPtr read_mask(uint64_t line, int port, uint64_t mask, int crit, int part = 0,
+                   bool alloc = true);
+  ReqPtr write(uint64_t line, int port, uint64_t mask, int part = 0, bool alloc = true);
+  ReqPtr prefetch(uint64_t line, int port, int part = 0);
+  bool issue(const ReqPtr& req);
+  bool tag_free(int port, Op op, int limit = kTags) const;
+  void random_request(const Traffic& traffic);
+  void run_traffic(const Traffic& traffic);
+  size_t outstanding() const { return tracked.size(); }
+  bool idle() const;
+  LineState& state(uint64_t line);
+  Line memory_line(uint64_t line);
+  void mid_reset(int cycles);
+
+ private:
+  VerilatedContext* context;
+  Vmxl_slice_tb* top;
+  uint64_t serial = 0;
+  uint64_t last_progress = 0;
+  uint64_t reset_release = 0;
+  bool in_reset = false;
+
+  std::deque<ReqPtr> req_queue[kPorts];
+  std::deque<Flit> flit_queue[kPorts];
+  ReqPtr presented;
+  bool flit_presented = false;
+  Flit flit;
+  std::vector<bool> tag_busy[kPorts][2];
+  int tags_used[kPorts][2] = {};
+  std::unordered_map<int, ReqPtr> tracked;  // (port, kind, tag)
+
+  std::unordered_map<uint64_t, Line> memory;
+  std::unordered_map<int, MemTxn> mem_txns;  // (src, idx)
+  std::deque<int> pull_queue;
+  std::deque<int> beat_queue;
+  std::vector<int> return_queue;
+  std::vector<int> second_beats;
+  uint64_t mem_serial = 0;
+  int mem_mshr_reads = 0;
+  int mem_wbb_unwritten = 0;
+  int mem_wbb_in_flight = 0;
+  bool drive_pull = false;
+  int drive_rsp = -1;
+  bool drive_rsp_second = false;
+
+  int credits_used[kPorts] = {};
+  std::deque<uint64_t> credit_due[kPorts];
+  uint32_t drive_credits = 0;
+  std::deque<std::pair<uint64_t, bool>> verdicts;
+  bool drive_verdict = false;
+
+  std::map<std::pair<int, uint64_t>, int> errors_injected;
+  std::map<std::pair<int, uint64_t>, int> errors_logged;
+
+  void drive();
+  void sample();
+  void accept_request(const ReqPtr& req);
+  void on_response();
+  void complete(const ReqPtr& req);
+  void on_mem_request();
+  void on_write_beat();
+  void send_mem_rsp(int key, bool second);
+  void check_mem_write(MemTxn& txn);
+  void release_tag(const ReqPtr& req);
+  void dump_outstanding();
+  static int track_key(int port, int kind, int tag) { return (port * 2 + kind) * kTags + tag; }
+};

@@ -1,0 +1,43 @@
+SLICE_TB    := dv/unit/slice
+SLICE_DIR   := $(BUILD)/unit/slice
+SLICE_BIN   := $(SLICE_DIR)/Vmxl_slice_tb
+SLICE_KNOWN := $(SLICE_TB)/known_failures.txt
+SLICE_SEEDS := $(or $(SEEDS),1)
+
+SLICE_TESTS := basic_read_write random_mixed random_hash_plain random_backpressure random_noalloc \
+               errors_fill_and_write_through exclusive_verdicts stress_mshr_full stress_wbb_full \
+               stress_replay_full victim_just_moved_to_wbb two_misses_one_set \
+               read_races_prefetch_fill read_races_failed_fill write_behind_read_same_line wbb_freed_at_w_accept \
+               victim_read_after_partial_write write_merge_after_fill_copied \
+               request_waits_for_b_already_arrived \
+               partial_write_merged_into_fill_that_returns_slverr partition_way_mask \
+               reset_mid_traffic
+
+# Packages first, because Verilator reads the files in order
+SLICE_PKG := rtl/pkg/mxl_pkg.sv $(sort $(wildcard rtl/common/*_pkg.sv rtl/slice/*_pkg.sv))
+SLICE_RTL := $(SLICE_PKG) $(filter-out %_pkg.sv,$(sort $(wildcard rtl/common/*.sv rtl/slice/*.sv)))
+SLICE_CPP := $(abspath $(SLICE_TB)/slice_bench.cpp $(SLICE_TB)/slice_tests.cpp \
+               $(wildcard dv/common/mxl_ram_dpi.cpp))
+
+UNIT_TESTS += $(addprefix slice_,$(SLICE_TESTS))
+
+.PHONY: $(addprefix test-slice_,$(SLICE_TESTS))
+
+$(SLICE_BIN): $(SLICE_RTL) $(SLICE_TB)/mxl_slice_tb.sv $(SLICE_CPP) $(SLICE_TB)/slice_bench.h
+	mkdir -p $(SLICE_DIR)
+	$(VERILATOR) $(VFLAGS_TB) $(SLICE_DIR) --top-module mxl_slice_tb \
+	  -CFLAGS "-I$(abspath $(SLICE_TB)) -I$(abspath dv/common)" \
+	  $(SLICE_RTL) $(SLICE_TB)/mxl_slice_tb.sv $(SLICE_CPP) -o Vmxl_slice_tb
+
+# Seeds that once found a fault stay in the run
+SLICE_SEEDS_errors_fill_and_write_through := 5
+SLICE_SEEDS_exclusive_verdicts := 1
+SLICE_SEEDS_stress_replay_full := 3
+
+# Each test runs once per fixed seed; a test in the known-failure list
+# reports its state and does not stop the run.
+$(addprefix test-slice_,$(SLICE_TESTS)): test-slice_%: $(SLICE_BIN)
+	for seed in $(SLICE_SEEDS) $(filter-out $(SLICE_SEEDS),$(SLICE_SEEDS_$*)); do \
+	  sh $(SLICE_TB)/run_test.sh $(SLICE_BIN) $* $$seed $(SLICE_KNOWN) \
+	    $(BUILD)/unit/slice_$*/seed$$seed.log || exit 1; \
+	done
