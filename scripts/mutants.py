@@ -35,7 +35,7 @@ OPERATORS = [
 ]
 
 CONTROL = re.compile(r"valid|ready|state|count|credit|grant|pop|push|full|empty|if \(|case")
-SKIP = re.compile(r"^\s*(//|assert|assume|cover|`|localparam|parameter|import|module|input|output|typedef|\$)")
+SKIP = re.compile(r"^\s*(//|assert|assume|cover|`|localparam|parameter|import|module|input|output|typedef|for \(|\$)")
 
 
 def candidate_lines(files):
@@ -86,19 +86,22 @@ def draw(args):
     data = [row for row in lines if not CONTROL.search(row[2])]
     taken = {(row[3], row[4]) for row in rows}
     picked = []
-    for kind, pool, count in (("control", control, (args.count + 1) // 2),
-                              ("data", data, args.count // 2)):
+    # Half the rows from control lines; a short pool passes its share on
+    wanted = (args.count + 1) // 2
+    for kind, pool in (("control", control), ("data", data)):
         order = subprocess.run(["shuf", "-i", f"0-{len(pool) - 1}"], check=True,
                                capture_output=True, text=True).stdout.split() if pool else []
         for index in order:
+            if wanted == 0:
+                break
             path, number, text = pool[int(index)]
             new = mutate(text)
             if new is None or (path, str(number)) in taken:
                 continue
             picked.append((kind, path, number, text.strip(), new.strip()))
             taken.add((path, str(number)))
-            if sum(1 for row in picked if row[0] == kind) == count:
-                break
+            wanted -= 1
+        wanted += args.count // 2 if kind == "control" else 0
     next_id = 1 + max([int(row[0][1:]) for row in rows] or [0])
     new_file = not os.path.exists(TABLE)
     with open(TABLE, "a") as handle:
