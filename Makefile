@@ -40,9 +40,11 @@ lint-verilator:
 	$(VERILATOR) --lint-only -Wall --top-module $(TOP) rtl/lint/waivers.vlt -f $(FULL_F)
 	$(VERILATOR) --lint-only -Wall --top-module $(TOP) rtl/lint/waivers.vlt -f $(LAYOUT_F)
 
+# Unused signals are left to Verilator's UNUSED checks, whose waivers carry
+# their reasons, so slang does not report them a second time.
 lint-slang:
-	$(SLANG) --top $(TOP) -f $(FULL_F) -Weverything -Wno-unused --quiet
-	$(SLANG) --top $(TOP) -f $(LAYOUT_F) -Weverything -Wno-unused --quiet
+	$(SLANG) --top $(TOP) -f $(FULL_F) -Weverything -Wno-unused -Werror --quiet
+	$(SLANG) --top $(TOP) -f $(LAYOUT_F) -Weverything -Wno-unused -Werror --quiet
 
 # TESTS
 test: $(addprefix test-,$(UNIT_TESTS)) $(addprefix test-,$(TOP_TESTS))
