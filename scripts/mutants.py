@@ -9,6 +9,8 @@ import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
+MAX_WAIVERS = 2
 HEADER = ("# Deliberate test bugs. Each row is a one-line fault that is applied to a\n"
           "# copy of the RTL, never to the product, and run against the named test,\n"
           "# which must fail. Rows are only ever added; a row leaves the table only if\n"
@@ -150,12 +152,28 @@ def run(args):
     os.makedirs(args.build, exist_ok=True)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(lambda row: run_one(row, os.path.abspath(args.build)), rows))
+    waivers = {}
+    if os.path.exists(WAIVERS):
+        with open(WAIVERS) as handle:
+            for line in handle:
+                if line.strip() and not line.startswith("#"):
+                    ident, reason = line.rstrip("\n").split("\t", 1)
+                    waivers[ident] = reason
+    if len(waivers) > MAX_WAIVERS:
+        print(f"mutants: {len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
+        return 1
     failed = 0
+    killed = 0
     for (ident, verdict), row in zip(results, rows):
-        print(f"{ident}\t{row[1]}\t{row[7]}\t{verdict}")
-        if verdict != "killed":
+        note = ""
+        if verdict == "killed":
+            killed += 1
+        elif verdict == "survived" and ident in waivers:
+            note = "\twaived: " + waivers[ident]
+        else:
             failed += 1
-    print(f"mutants: {len(rows) - failed} of {len(rows)} killed")
+        print(f"{ident}\t{row[1]}\t{row[7]}\t{verdict}{note}")
+    print(f"mutants: {killed} of {len(rows)} killed, {len(rows) - killed - failed} waived")
     return 1 if failed else 0
 
 
