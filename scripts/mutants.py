@@ -55,6 +55,9 @@ def candidate_lines(files):
                     continue
                 if SKIP.match(text) or "<=" not in text and "=" not in text and "if" not in text:
                     continue
+                # A flipped reset branch only tells that the block has a reset
+                if re.search(r"if \(!?rst_n", text):
+                    continue
                 if any(re.search(pattern, text.split("//")[0]) for pattern, _ in OPERATORS):
                     rows.append((path, number, text.rstrip("\n")))
     return rows
