@@ -22,7 +22,6 @@ package mxl_pkg;
     int unsigned NumExcl;         // exclusive-monitor reservations
     int unsigned NumPoison;       // poison-table entries per slice
     int unsigned ReplayDepth;     // replay-queue entries per slice
-    int unsigned WdataLines;      // slice write-data buffer, in lines
     int unsigned XbarReqDepth;    // per-source request FIFO at a slice input
     int unsigned XbarWdataDepth;  // per-source write-data FIFO at a slice input, in flits
     int unsigned XbarRspDepth;    // per-destination response queue at a slice output
@@ -50,7 +49,6 @@ package mxl_pkg;
       NumExcl: 16,
       NumPoison: 8,
       ReplayDepth: 16,
-      WdataLines: 16,
       XbarReqDepth: 8,
       XbarWdataDepth: 16,
       XbarRspDepth: 8,
@@ -80,12 +78,11 @@ package mxl_pkg;
       NumExcl: 8,
       NumPoison: 8,
       ReplayDepth: 8,
-      WdataLines: 8,
       XbarReqDepth: 8,
       XbarWdataDepth: 16,
       XbarRspDepth: 8,
       MemWrDepth: 16,
-      PwrGroupWays: 16
+      PwrGroupWays: 4
   };
 
 `ifdef MXL_LAYOUT

@@ -14,7 +14,7 @@ module mxl_data_sched #(
     localparam int unsigned DsAddrW = WayW + SetW,
     localparam int unsigned MshrIdxW = $clog2(Cfg.NumMshrs),
     localparam int unsigned WbbIdxW = $clog2(Cfg.NumWbb),
-    localparam int unsigned SlotW = $clog2(Cfg.WdataLines),
+    localparam int unsigned SlotW = mxl_slice_pkg::WslotW,
     localparam int unsigned QueueDepth = mxl_slice_pkg::OpQueueDepth,
     localparam int unsigned RoomW = $clog2(QueueDepth + 1)
 ) (
@@ -136,7 +136,7 @@ module mxl_data_sched #(
     unique case (head.op.kind)
       OpAck: head_steps[2] = 1'b1;
       OpVictim: ;
-      default: begin
+      OpRead, OpWrite, OpWbbRead, OpMerge: begin
         head_steps[2] = |head.op.halves;
         head_steps[3] = &head.op.halves;
       end
@@ -152,7 +152,7 @@ module mxl_data_sched #(
       if (head_left[step]) begin
         step_onehot       = '0;
         step_onehot[step] = 1'b1;
-        step_idx          = 2'(step);
+        step_idx          = 2'(unsigned'(step));
       end
     end
   end
@@ -195,7 +195,7 @@ module mxl_data_sched #(
           head_micro.free_wslot = head_last_step;
           head_micro.rsp_last   = head_last_step;
         end
-        default: begin
+        OpAck, OpVictim: begin
           head_micro.kind       = MicroAck;
           head_micro.rsp        = 1'b1;
           head_micro.rsp_last   = 1'b1;
@@ -415,7 +415,7 @@ module mxl_data_sched #(
               mb_data_i[8*byte_idx+:8] : fill_data_i[8*byte_idx+:8];
         end
       end
-      default: merged = ds_data_i;
+      MicroDsRead, MicroVictim, MicroWbbRead, MicroFwd, MicroAck: merged = ds_data_i;
     endcase
   end
 
@@ -427,7 +427,7 @@ module mxl_data_sched #(
       MicroDsWrite, MicroDsRmw: begin
         if (wr_err_q || (d2.kind == MicroDsRmw && uncorr)) beat_resp = RespSlverr;
       end
-      default: ;
+      MicroVictim, MicroMerge, MicroFill, MicroFwd, MicroAck: ;
     endcase
   end
 
@@ -453,7 +453,9 @@ module mxl_data_sched #(
         rsp_o.rsp.kind = RspRead;
         rsp_o.rsp.data = fill_data_i;
       end
-      default: rsp_o.rsp.kind = RspWrite;
+      MicroDsWrite, MicroDsRmw, MicroVictim, MicroMerge, MicroFill, MicroAck: begin
+        rsp_o.rsp.kind = RspWrite;
+      end
     endcase
   end
 
@@ -590,6 +592,17 @@ module mxl_data_sched #(
   // CREDIT COUNTERS
   // A response beat takes its credit when its access is issued, so the
   // response output never waits. A beat dropped in D2 returns it.
+  logic [Cfg.NumPorts-1:0] credit_take;
+  logic [Cfg.NumPorts-1:0] credit_give;
+
+  always_comb begin
+    for (int unsigned port = 0; port < Cfg.NumPorts; port++) begin
+      credit_take[port] = issue && issue_micro.rsp && 32'(issue_micro.op.port) == port;
+      credit_give[port] = rsp_credit_i[port] ||
+          (d2_valid && d2.rsp && !rsp_fire && 32'(d2.op.port) == port);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned port = 0; port < Cfg.NumPorts; port++) begin
@@ -597,11 +610,8 @@ module mxl_data_sched #(
       end
     end else begin
       for (int unsigned port = 0; port < Cfg.NumPorts; port++) begin
-        logic take;
-        logic give;
-        take = issue && issue_micro.rsp && 32'(issue_micro.op.port) == port;
-        give = rsp_credit_i[port] || (d2_valid && d2.rsp && !rsp_fire && 32'(d2.op.port) == port);
-        credit_q[port] <= credit_q[port] + CreditW'(give) - CreditW'(take);
+        credit_q[port] <= credit_q[port] + CreditW'(credit_give[port]) -
+            CreditW'(credit_take[port]);
       end
     end
   end

@@ -58,6 +58,22 @@ module mxl_data_store #(
     );
   end
 
+  // POWER GROUPS
+  // The word address is {way, set} and the macro row is picked by its upper
+  // bits, so each macro holds a fixed group of ways. That group must be the
+  // power-down group, or switching off a disabled group would destroy live ways.
+  localparam int unsigned MacroDepth = mxl_ram_pkg::SpShapes[mxl_ram_pkg::sp_shape(
+      Depth, WordW
+  )].depth;
+  localparam int unsigned WaysPerMacro =
+      (MacroDepth / Cfg.NumSets < Cfg.NumWays) ? MacroDepth / Cfg.NumSets : Cfg.NumWays;
+
+  if (WaysPerMacro != Cfg.PwrGroupWays) begin : g_power_group_mismatch
+    $error(
+        "data macros hold %0d ways but power-down groups have %0d", WaysPerMacro, Cfg.PwrGroupWays
+    );
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_half_q <= '0;

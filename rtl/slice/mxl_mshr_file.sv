@@ -6,7 +6,7 @@ module mxl_mshr_file #(
     parameter type micro_t = mxl_slice_pkg::micro_t,
     localparam int unsigned NumMshrs = Cfg.NumMshrs,
     localparam int unsigned IdxW = $clog2(Cfg.NumMshrs),
-    localparam int unsigned LineW = Cfg.AddrWidth - $clog2(Cfg.LineBytes),
+    localparam int unsigned LineW = Cfg.AddrWidth - unsigned'($clog2(Cfg.LineBytes)),
     localparam int unsigned SetW = $clog2(Cfg.NumSets),
     localparam int unsigned WayW = $clog2(Cfg.NumWays),
     localparam int unsigned CountW = $clog2(Cfg.NumMshrs + 1),
@@ -124,7 +124,7 @@ module mxl_mshr_file #(
   logic       [      NumMshrs-1:0] has_way_q;
   logic       [          WayW-1:0] way_q                                       [NumMshrs];
   logic       [      NumMshrs-1:0] crit_q;
-  logic       [      NumMshrs-1:0] closed_q;  // fill work began
+  logic       [      NumMshrs-1:0] closed_q;  // fill data arrived
   logic       [      NumMshrs-1:0] wmerged_q;
   logic       [      NumMshrs-1:0] mb_pending_q;  // merge data not yet written
   logic       [               1:0] mb_halves_q                                 [NumMshrs];
@@ -155,7 +155,7 @@ module mxl_mshr_file #(
   end
 
   assign busy_o = valid_q;
-  assign busy_count_o = CountW'($countones(valid_q));
+  assign busy_count_o = CountW'(unsigned'($countones(valid_q)));
 
   // VIEWS
   assign done_view_line_o = line_q[done_view_idx_i];
@@ -180,20 +180,22 @@ module mxl_mshr_file #(
   end
 
   // MEMORY RETURNS
-  logic        rsp_mine;
-  logic        rbeat;
-  logic        bbeat;
-  logic        rbeat_half;
-  fill_event_t event_in;
-  logic        event_in_ready;
+  logic        [IdxW-1:0] rsp_idx;
+  logic                   rsp_mine;
+  logic                   rbeat;
+  logic                   bbeat;
+  logic                   rbeat_half;
+  fill_event_t            event_in;
+  logic                   event_in_ready;
 
+  assign rsp_idx        = mem_rsp_i.idx[IdxW-1:0];
   assign rsp_mine       = mem_rsp_valid_i && mem_rsp_i.src == MemSrcMshr;
   assign rbeat          = rsp_mine && !mem_rsp_i.write;
   assign bbeat          = rsp_mine && mem_rsp_i.write;
   // The critical half returns first.
-  assign rbeat_half     = crit_q[IdxW'(mem_rsp_i.idx)] ^ mem_rsp_i.last;
+  assign rbeat_half     = crit_q[rsp_idx] ^ mem_rsp_i.last;
 
-  assign event_in.idx   = IdxW'(mem_rsp_i.idx);
+  assign event_in.idx   = rsp_idx;
   assign event_in.half  = rbeat_half;
   assign event_in.bresp = bbeat;
 
@@ -207,7 +209,7 @@ module mxl_mshr_file #(
       .rd_addr_i({fill_rd_idx_i, fill_rd_half_i}),
       .rd_data_o(fill_rd_data_o),
       .wr_req_i (rbeat),
-      .wr_addr_i({IdxW'(mem_rsp_i.idx), rbeat_half}),
+      .wr_addr_i({rsp_idx, rbeat_half}),
       .wr_data_i(mem_rsp_i.data)
   );
 
@@ -268,7 +270,7 @@ module mxl_mshr_file #(
 
   // FILL ENGINE
   // An event starts only when no request for its MSHR is deciding in S3 and
-  // merged write data has landed; starting closes the MSHR to merging.
+  // merged write data has landed.
   logic                    cur_valid_q;
   fill_event_t             cur_q;
   logic                    cur_other_done_q;
@@ -279,7 +281,7 @@ module mxl_mshr_file #(
   logic                    cur_finish;
 
   function automatic logic [Steps-1:0] steps_of(logic [IdxW-1:0] idx, logic half, logic bresp,
-                                                logic other_done);
+                                                logic half_other_done);
     logic [Steps-1:0] todo;
     todo = '0;
     if (bresp) begin
@@ -296,8 +298,8 @@ module mxl_mshr_file #(
         both   = &halves;
         first  = halves[crit] ? crit : !crit;
         if (tvalid_q[idx][t] && halves[half]) begin
-          todo[1+2*t] = (first == half) || other_done;
-          todo[2+2*t] = (first == half) && both && other_done;
+          todo[1+2*t] = (first == half) || half_other_done;
+          todo[2+2*t] = (first == half) && both && half_other_done;
         end
       end
     end
@@ -353,7 +355,7 @@ module mxl_mshr_file #(
     fill_micro_o.op.set      = line[NumSliceBits+:SetW];
     fill_micro_o.op.line     = line;
     fill_micro_o.op.way      = way_q[cur_q.idx];
-    fill_micro_o.op.mshr_idx = MshrW'(cur_q.idx);
+    fill_micro_o.op.mshr_idx = cur_q.idx;
     if (step_onehot[0] && cur_q.bresp) begin
       resp = b_resp_q[cur_q.idx];
       if (resp == RespOkay && wtarget_q[cur_q.idx].excl) begin
@@ -461,7 +463,7 @@ module mxl_mshr_file #(
     if (!(alloc_i && alloc_idx_i == target_idx_i)) begin
       for (int t = NumReadTargets - 1; t >= 0; t--) begin
         if (!tvalid_q[target_idx_i][t]) begin
-          target_slot = ($clog2(NumReadTargets))'(t);
+          target_slot = ($clog2(NumReadTargets))'(unsigned'(t));
         end
       end
     end
@@ -533,16 +535,18 @@ module mxl_mshr_file #(
         wthru_done_q[issued_idx_i] <= 1'b1;
       end
 
+      // The first fill beat closes the entry. A request accepted after that
+      // must not take this fill's data or error, so it replays instead.
+      if (rbeat) begin
+        closed_q[rsp_idx] <= 1'b1;
+      end
       if (rbeat && mem_rsp_i.resp != RespOkay) begin
-        half_resp_q[IdxW'(mem_rsp_i.idx)][rbeat_half] <= mem_rsp_i.resp;
+        half_resp_q[rsp_idx][rbeat_half] <= mem_rsp_i.resp;
       end
       if (bbeat) begin
-        b_resp_q[IdxW'(mem_rsp_i.idx)] <= mem_rsp_i.resp;
+        b_resp_q[rsp_idx] <= mem_rsp_i.resp;
       end
 
-      if (start) begin
-        closed_q[event_head.idx] <= 1'b1;
-      end
       if (cur_finish && !cur_q.bresp) begin
         half_done_q[cur_idx][cur_q.half] <= 1'b1;
       end
@@ -576,7 +580,7 @@ module mxl_mshr_file #(
   // ERRORS
   assign err_valid_o = (rbeat || bbeat) && mem_rsp_i.resp != RespOkay;
   assign err_kind_o  = bbeat ? ErrWriteThruResp : ErrFillResp;
-  assign err_line_o  = line_q[IdxW'(mem_rsp_i.idx)];
+  assign err_line_o  = line_q[rsp_idx];
   assign err_resp_o  = mem_rsp_i.resp;
 
   // ASSERTIONS
@@ -594,7 +598,7 @@ module mxl_mshr_file #(
   a_alloc_free :
   assert property (alloc_i |-> !valid_q[alloc_idx_i]);
   a_rsp_owner :
-  assert property (rsp_mine |-> valid_q[IdxW'(mem_rsp_i.idx)]);
+  assert property (rsp_mine |-> valid_q[rsp_idx]);
   a_merge_open :
   assert property (wmerge_i && !alloc_i |-> valid_q[wmerge_idx_i] && !closed_q[wmerge_idx_i]);
   a_target_open :

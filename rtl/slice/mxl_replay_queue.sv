@@ -6,7 +6,7 @@ module mxl_replay_queue #(
     localparam int unsigned Depth = Cfg.ReplayDepth,
     localparam int unsigned SlotW = $clog2(Depth),
     localparam int unsigned CountW = $clog2(Depth + 1),
-    localparam int unsigned LineW = Cfg.AddrWidth - $clog2(Cfg.LineBytes)
+    localparam int unsigned LineW = Cfg.AddrWidth - unsigned'($clog2(Cfg.LineBytes))
 ) (
     input  logic                                   clk_i,
     input  logic                                   rst_ni,
@@ -60,14 +60,14 @@ module mxl_replay_queue #(
     end
   end
 
-  assign free_count_o = CountW'(Depth - $countones(valid_q));
+  assign free_count_o = CountW'(Depth - unsigned'($countones(valid_q)));
 
   always_comb begin
     new_slot  = '0;
     have_free = 1'b0;
     for (int slot = Depth - 1; slot >= 0; slot--) begin
       if (!valid_q[slot]) begin
-        new_slot  = SlotW'(slot);
+        new_slot  = SlotW'(unsigned'(slot));
         have_free = 1'b1;
       end
     end
@@ -76,18 +76,20 @@ module mxl_replay_queue #(
   // EVENTS
   always_comb begin
     for (int unsigned slot = 0; slot < Depth; slot++) begin
+      fire_now[slot] = 1'b0;
+      event_ok[slot] = 1'b0;
       unique case (wait_q[slot].kind)
-        WaitMshr:     fire_now[slot] = mshr_free_i[mxl_pkg::MshrW'(wait_q[slot].idx)];
-        WaitWbb:      fire_now[slot] = wbb_free_i[mxl_pkg::WbbW'(wait_q[slot].idx)];
-        WaitWpt:      fire_now[slot] = wpt_free_i[WptW'(wait_q[slot].idx)];
-        WaitFreeMshr: fire_now[slot] = any_mshr_free_i;
-        WaitFreeWbb:  fire_now[slot] = any_wbb_free_i;
-        default:      fire_now[slot] = 1'b0;
+        WaitMshr:              fire_now[slot] = mshr_free_i[wait_q[slot].idx[mxl_pkg::MshrW-1:0]];
+        WaitWbb:               fire_now[slot] = wbb_free_i[wait_q[slot].idx[mxl_pkg::WbbW-1:0]];
+        WaitWpt:               fire_now[slot] = wpt_free_i[wait_q[slot].idx[mxl_pkg::WptW-1:0]];
+        WaitFreeMshr:          fire_now[slot] = any_mshr_free_i;
+        WaitFreeWbb:           fire_now[slot] = any_wbb_free_i;
+        WaitNone, WaitVerdict: fire_now[slot] = 1'b0;
       endcase
       unique case (wait_q[slot].kind)
-        WaitNone:    event_ok[slot] = 1'b1;
-        WaitVerdict: event_ok[slot] = verdict_valid_i[VerdictW'(wait_q[slot].idx)];
-        default:     event_ok[slot] = fired_q[slot];
+        WaitNone: event_ok[slot] = 1'b1;
+        WaitVerdict: event_ok[slot] = verdict_valid_i[wait_q[slot].idx[VerdictW-1:0]];
+        WaitMshr, WaitWbb, WaitWpt, WaitFreeMshr, WaitFreeWbb: event_ok[slot] = fired_q[slot];
       endcase
       eligible[slot] = valid_q[slot] && !flight_q[slot] && event_ok[slot] &&
           !(|(older_q[slot] & valid_q));
@@ -102,7 +104,7 @@ module mxl_replay_queue #(
     for (int offset = Depth - 1; offset >= 0; offset--) begin
       logic [  SlotW:0] sum;
       logic [SlotW-1:0] slot;
-      sum  = {1'b0, rr_q} + (SlotW + 1)'(offset) + 1'b1;
+      sum  = {1'b0, rr_q} + (SlotW + 1)'(unsigned'(offset)) + 1'b1;
       slot = (sum >= (SlotW + 1)'(Depth)) ? SlotW'(sum - (SlotW + 1)'(Depth)) : SlotW'(sum);
       if (eligible[slot]) begin
         out_valid_o = 1'b1;
@@ -114,6 +116,10 @@ module mxl_replay_queue #(
   assign out_sreq_o = sreq_q[out_slot_o];
 
   // STATE
+  logic [SlotW-1:0] ins_slot;
+
+  assign ins_slot = ins_requeue_i ? ins_slot_i : new_slot;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q  <= '0;
@@ -138,16 +144,14 @@ module mxl_replay_queue #(
       end
 
       if (ins_valid_i) begin
-        logic [SlotW-1:0] slot;
-        slot = ins_requeue_i ? ins_slot_i : new_slot;
-        valid_q[slot]  <= 1'b1;
-        flight_q[slot] <= 1'b0;
-        fired_q[slot]  <= ins_ready_now_i;
-        wait_q[slot]   <= ins_wait_i;
+        valid_q[ins_slot]  <= 1'b1;
+        flight_q[ins_slot] <= 1'b0;
+        fired_q[ins_slot]  <= ins_ready_now_i;
+        wait_q[ins_slot]   <= ins_wait_i;
         if (!ins_requeue_i) begin
-          older_q[slot] <= ins_older_i & valid_q;
+          older_q[ins_slot] <= ins_older_i & valid_q;
           for (int unsigned other = 0; other < Depth; other++) begin
-            older_q[other][slot] <= 1'b0;
+            older_q[other][ins_slot] <= 1'b0;
           end
         end
       end
@@ -156,7 +160,7 @@ module mxl_replay_queue #(
 
   always_ff @(posedge clk_i) begin
     if (ins_valid_i) begin
-      sreq_q[ins_requeue_i?ins_slot_i : new_slot] <= ins_sreq_i;
+      sreq_q[ins_slot] <= ins_sreq_i;
     end
   end
 

@@ -63,16 +63,18 @@ module mxl_slice #(
   localparam int unsigned NumMshrs = Cfg.NumMshrs;
   localparam int unsigned NumWbb = Cfg.NumWbb;
   localparam int unsigned NumWpt = Cfg.NumWpt;
-  localparam int unsigned SlotW = $clog2(Cfg.WdataLines);
+  localparam int unsigned SlotW = WslotW;
   localparam int unsigned RoomW = $clog2(OpQueueDepth + 1);
   localparam int unsigned NumErrSources = 4;
   localparam int unsigned ErrDepth = 4;
+  localparam int unsigned NumErrKinds = 32'(ErrWriteBackResp) + 1;
+  localparam int unsigned OwedW = 16;  // as wide as the log's saturating counts
 
   // The slice's internal structs are sized by the package build.
   if (Cfg.NumSets != MxlCfg.NumSets || Cfg.NumWays != MxlCfg.NumWays ||
       Cfg.NumMshrs != MxlCfg.NumMshrs || Cfg.NumWbb != MxlCfg.NumWbb ||
       Cfg.NumWpt != MxlCfg.NumWpt || Cfg.ReplayDepth != MxlCfg.ReplayDepth ||
-      Cfg.WdataLines != MxlCfg.WdataLines || Cfg.NumPorts != MxlCfg.NumPorts) begin : g_cfg_check
+      Cfg.XbarWdataDepth != MxlCfg.XbarWdataDepth || Cfg.NumPorts != MxlCfg.NumPorts) begin : g_cfg_check
     $error("mxl_slice: Cfg must match the package build");
   end
   if (WptW > MemIdxW) begin : g_idx_check
@@ -503,7 +505,7 @@ module mxl_slice #(
       .activate_i    (wpt_activate),
       .activate_idx_i(wpt_activate_idx),
       .b_i           (wpt_b),
-      .b_idx_i       (WptW'(mem_rsp_i.idx)),
+      .b_idx_i       (mem_rsp_i.idx[WptW-1:0]),
       .b_line_o      (wpt_b_line),
       .pin_i         (wpt_pin),
       .free_o        (wpt_free)
@@ -660,17 +662,26 @@ module mxl_slice #(
   );
 
   // ERROR LOG
-  // Each source has a short queue and the oldest source with a record goes
-  // first; a record that finds its queue full is lost.
-  err_t [     NumErrSources-1:0] err_in;
-  logic [     NumErrSources-1:0] err_push;
-  logic [     NumErrSources-1:0] err_have;
-  logic [     NumErrSources-1:0] err_pop;
-  err_t                          err_head [NumErrSources];
-  logic [     NumErrSources-1:0] err_room;
+  // Each source has a short queue, and the lowest-numbered source with a
+  // record goes first. A record that finds its queue full is counted by kind
+  // and sent once every queue is empty, carrying the fields of the latest
+  // record of its kind, so the log counts every error.
+  err_t [     NumErrSources-1:0]                    err_in;
+  logic [     NumErrSources-1:0]                    err_push;
+  logic [     NumErrSources-1:0]                    err_have;
+  logic [     NumErrSources-1:0]                    err_pop;
+  err_t                                             err_head     [NumErrSources];
+  logic [     NumErrSources-1:0]                    err_room;
+  logic [     NumErrSources-1:0]                    err_spill;
+  logic [       NumErrKinds-1:0][NumErrSources-1:0] spill_source;
+  logic [       NumErrKinds-1:0]                    spill;
+  logic [       NumErrKinds-1:0]                    owed_send;
+  logic [       NumErrKinds-1:0][        OwedW-1:0] owed_q;
+  err_t [       NumErrKinds-1:0]                    owed_err_q;
+  err_t                                             spill_err    [  NumErrKinds];
   // Queue occupancy is not needed beyond its ready.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(ErrDepth+1)-1:0] err_count[NumErrSources];
+  logic [$clog2(ErrDepth+1)-1:0]                    err_count    [NumErrSources];
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
@@ -706,16 +717,65 @@ module mxl_slice #(
     );
   end
 
+  assign err_spill = err_push & ~err_room;
+
+  // Sources log disjoint kinds, so at most one record of a kind spills per cycle.
+  always_comb begin
+    for (int unsigned kind = 0; kind < NumErrKinds; kind++) begin
+      spill_err[kind] = '0;
+      for (int unsigned source = 0; source < NumErrSources; source++) begin
+        spill_source[kind][source] = err_spill[source] && 32'(err_in[source].kind) == kind;
+        if (spill_source[kind][source]) begin
+          spill_err[kind] = err_in[source];
+        end
+      end
+      spill[kind] = |spill_source[kind];
+    end
+  end
+
+  // Queued records first, then one owed record of the lowest kind.
   always_comb begin
     err_pop     = '0;
+    owed_send   = '0;
     err_valid_o = 1'b0;
     err_o       = '0;
+    for (int kind = NumErrKinds - 1; kind >= 0; kind--) begin
+      if (owed_q[kind] != '0) begin
+        owed_send       = '0;
+        owed_send[kind] = 1'b1;
+        err_valid_o     = 1'b1;
+        err_o           = owed_err_q[kind];
+      end
+    end
     for (int source = NumErrSources - 1; source >= 0; source--) begin
       if (err_have[source]) begin
         err_pop         = '0;
         err_pop[source] = 1'b1;
+        owed_send       = '0;
         err_valid_o     = 1'b1;
         err_o           = err_head[source];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= '0;
+    end else begin
+      for (int unsigned kind = 0; kind < NumErrKinds; kind++) begin
+        if (spill[kind] && owed_q[kind] != '1) begin
+          owed_q[kind] <= owed_q[kind] + 1'b1;
+        end else if (owed_send[kind]) begin
+          owed_q[kind] <= owed_q[kind] - 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned kind = 0; kind < NumErrKinds; kind++) begin
+      if (spill[kind]) begin
+        owed_err_q[kind] <= spill_err[kind];
       end
     end
   end
@@ -737,8 +797,16 @@ module mxl_slice #(
   // lines are disjoint, checked on the line every lookup searches.
   a_one_owner :
   assert property ($onehot0({mshr_cam_hit, wbb_cam_hit, wpt_cam_hit}));
-  a_error_kept :
-  assert property ((err_push & ~err_room) == '0);
+  // An owed record is sent only while every queue is empty, so a kind never
+  // spills and sends in one cycle.
+  for (genvar kind = 0; kind < NumErrKinds; kind++) begin : g_owed
+    a_spill_one_source :
+    assert property ($onehot0(spill_source[kind]));
+    a_spill_counted :
+    assert property (spill[kind] |=> owed_q[kind] != '0);
+    a_spill_not_sent :
+    assert property (!(spill[kind] && owed_send[kind]));
+  end
 `endif
 
 endmodule

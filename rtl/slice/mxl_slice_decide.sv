@@ -11,7 +11,7 @@ module mxl_slice_decide #(
     parameter type target_t = mxl_slice_pkg::target_t,
     parameter type wait_t = mxl_slice_pkg::wait_t,
     localparam int unsigned WayW = $clog2(Cfg.NumWays),
-    localparam int unsigned LineW = Cfg.AddrWidth - $clog2(Cfg.LineBytes)
+    localparam int unsigned LineW = Cfg.AddrWidth - unsigned'($clog2(Cfg.LineBytes))
 ) (
     // The decision reads only the fields it needs from these.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -89,6 +89,7 @@ module mxl_slice_decide #(
   /* verilator lint_on UNUSEDSIGNAL */
   logic                 victim_dirty;
   logic                 follow;
+  logic                 excl_fail;
   axi_resp_e            ok_resp;
   insert_policy_e       insert;
 
@@ -110,7 +111,43 @@ module mxl_slice_decide #(
   assign victim_dirty = victim.valid && victim.dirty && !look_i.parity_err[look_i.victim_way];
   assign follow = stage_i.src != SrcReplay && (|stage_i.rq_match);
   assign ok_resp = req.excl ? RespExokay : RespOkay;
+  // A failed exclusive write waits like any write, so that it still completes
+  // after every older request to its line.
+  assign excl_fail = req.excl && !verdict_pass_i;
   assign insert = cfg_i.part[req.part].insert;
+
+  // WAIT EVENTS
+  function automatic wait_t wait_mshr(logic [MshrW-1:0] idx);
+    wait_t event_wait;
+    event_wait = '0;
+    event_wait.kind = WaitMshr;
+    event_wait.idx[MshrW-1:0] = idx;
+    return event_wait;
+  endfunction
+
+  function automatic wait_t wait_wbb(logic [WbbW-1:0] idx);
+    wait_t event_wait;
+    event_wait = '0;
+    event_wait.kind = WaitWbb;
+    event_wait.idx[WbbW-1:0] = idx;
+    return event_wait;
+  endfunction
+
+  function automatic wait_t wait_wpt(logic [WptW-1:0] idx);
+    wait_t event_wait;
+    event_wait = '0;
+    event_wait.kind = WaitWpt;
+    event_wait.idx[WptW-1:0] = idx;
+    return event_wait;
+  endfunction
+
+  function automatic wait_t wait_verdict(logic [VerdictW-1:0] idx);
+    wait_t event_wait;
+    event_wait = '0;
+    event_wait.kind = WaitVerdict;
+    event_wait.idx[VerdictW-1:0] = idx;
+    return event_wait;
+  endfunction
 
   // DECISION
   typedef enum logic [3:0] {
@@ -139,7 +176,7 @@ module mxl_slice_decide #(
         action = is_pf ? ActDrop : ActReplay;
       end else if (stage_i.wpt_hit) begin
         action   = is_pf ? ActDrop : ActReplay;
-        wait_for = '{kind: WaitWpt, idx: WaitIdxW'(stage_i.wpt_idx)};
+        wait_for = wait_wpt(stage_i.wpt_idx);
       end else if (stage_i.mshr_hit) begin
         if (is_pf) begin
           action = ActDrop;
@@ -148,7 +185,7 @@ module mxl_slice_decide #(
           action = ActTarget;
         end else begin
           action   = ActReplay;
-          wait_for = '{kind: WaitMshr, idx: WaitIdxW'(stage_i.mshr_idx)};
+          wait_for = wait_mshr(stage_i.mshr_idx);
         end
       end else if (stage_i.wbb_hit) begin
         action = is_pf ? ActDrop : ActWbbRead;
@@ -172,22 +209,23 @@ module mxl_slice_decide #(
         action = ActReplay;
       end else if (req.excl && !verdict_valid_i) begin
         action   = ActReplay;
-        wait_for = '{kind: WaitVerdict, idx: WaitIdxW'(stage_i.sreq.verdict)};
-      end else if (req.excl && !verdict_pass_i) begin
-        action = ActExclFail;
+        wait_for = wait_verdict(stage_i.sreq.verdict);
       end else if (stage_i.wpt_hit) begin
         action   = ActReplay;
-        wait_for = '{kind: WaitWpt, idx: WaitIdxW'(stage_i.wpt_idx)};
+        wait_for = wait_wpt(stage_i.wpt_idx);
       end else if (stage_i.wbb_hit) begin
         action   = ActReplay;
-        wait_for = '{kind: WaitWbb, idx: WaitIdxW'(stage_i.wbb_idx)};
+        wait_for = wait_wbb(stage_i.wbb_idx);
       end else if (stage_i.mshr_hit) begin
-        if (mshr_kind_i != MshrWriteThru && mshr_has_way_i && !mshr_closed_i && !mshr_wmerged_i) begin
+        if (!excl_fail && mshr_kind_i != MshrWriteThru && mshr_has_way_i && !mshr_closed_i &&
+            !mshr_wmerged_i) begin
           action = ActWriteMerge;
         end else begin
           action   = ActReplay;
-          wait_for = '{kind: WaitMshr, idx: WaitIdxW'(stage_i.mshr_idx)};
+          wait_for = wait_mshr(stage_i.mshr_idx);
         end
+      end else if (excl_fail) begin
+        action = ActExclFail;
       end else if (hit) begin
         action = ActWriteHit;
       end else if ((&full) && req.alloc && look_i.victim_found) begin
@@ -364,7 +402,7 @@ module mxl_slice_decide #(
         op_o.resp       = RespOkay;
         op_o.free_wslot = 1'b1;
       end
-      default: begin
+      ActNone, ActReplay, ActDrop, ActTarget: begin
         if (valid_i && stage_i.src == SrcDone && !mshr_fill_err_i && mshr_wmerged_i) begin
           op_valid_o   = 1'b1;
           op_o.kind    = OpAck;
@@ -408,7 +446,7 @@ module mxl_slice_decide #(
     err_valid_o = valid_i && (|look_i.parity_err);
     for (int way = Cfg.NumWays - 1; way >= 0; way--) begin
       if (look_i.parity_err[way]) begin
-        err_o.way = WayW'(way);
+        err_o.way = WayW'(unsigned'(way));
       end
     end
   end

@@ -8,7 +8,7 @@ module mxl_slice_mem #(
     localparam int unsigned MshrIdxW = $clog2(Cfg.NumMshrs),
     localparam int unsigned WbbIdxW = $clog2(Cfg.NumWbb),
     localparam int unsigned WptIdxW = $clog2(Cfg.NumWpt),
-    localparam int unsigned LineW = Cfg.AddrWidth - $clog2(Cfg.LineBytes),
+    localparam int unsigned LineW = Cfg.AddrWidth - unsigned'($clog2(Cfg.LineBytes)),
     localparam int unsigned DataW = Cfg.DataWidth,
     localparam int unsigned StrbW = Cfg.DataWidth / 8
 ) (
@@ -88,6 +88,21 @@ module mxl_slice_mem #(
     mem_wbeat_t beat;
   } beat_t;
 
+  // MEMORY IDS
+  function automatic logic [MemIdxW-1:0] mem_idx(logic [MshrIdxW-1:0] idx);
+    logic [MemIdxW-1:0] wide;
+    wide = '0;
+    wide[MshrIdxW-1:0] = idx;
+    return wide;
+  endfunction
+
+  function automatic logic [MemIdxW-1:0] wpt_mem_idx(logic [WptIdxW-1:0] idx);
+    logic [MemIdxW-1:0] wide;
+    wide = '0;
+    wide[WptIdxW-1:0] = idx;
+    return wide;
+  endfunction
+
   // ROTATING PICKS
   function automatic logic [MshrIdxW-1:0] pick_mshr(logic [NumMshrs-1:0] vec,
                                                     logic [MshrIdxW-1:0] after);
@@ -95,7 +110,7 @@ module mxl_slice_mem #(
     pick = '0;
     for (int offset = NumMshrs; offset >= 1; offset--) begin
       logic [MshrIdxW:0] sum;
-      sum = {1'b0, after} + (MshrIdxW + 1)'(offset);
+      sum = {1'b0, after} + (MshrIdxW + 1)'(unsigned'(offset));
       if (sum >= (MshrIdxW + 1)'(NumMshrs)) begin
         sum = sum - (MshrIdxW + 1)'(NumMshrs);
       end
@@ -112,7 +127,7 @@ module mxl_slice_mem #(
     pick = '0;
     for (int offset = NumWbb; offset >= 1; offset--) begin
       logic [WbbIdxW:0] sum;
-      sum = {1'b0, after} + (WbbIdxW + 1)'(offset);
+      sum = {1'b0, after} + (WbbIdxW + 1)'(unsigned'(offset));
       if (sum >= (WbbIdxW + 1)'(NumWbb)) begin
         sum = sum - (WbbIdxW + 1)'(NumWbb);
       end
@@ -155,7 +170,7 @@ module mxl_slice_mem #(
     pick_class = ClassFetch;
     for (int offset = 3; offset >= 1; offset--) begin
       logic [2:0] cls;
-      cls = {1'b0, class_last_q} + 3'(offset);
+      cls = {1'b0, class_last_q} + 3'(unsigned'(offset));
       if (cls >= 3'd3) begin
         cls = cls - 3'd3;
       end
@@ -194,7 +209,7 @@ module mxl_slice_mem #(
             out_q.line      <= mshr_line_i;
             out_q.crit_half <= mshr_crit_i;
             out_q.src       <= MemSrcMshr;
-            out_q.idx       <= MemIdxW'(fetch_pick);
+            out_q.idx       <= mem_idx(fetch_pick);
             fetch_last_q    <= fetch_pick;
           end
           ClassWthru: begin
@@ -202,16 +217,16 @@ module mxl_slice_mem #(
             out_q.line      <= mshr_line_i;
             out_q.crit_half <= 1'b0;
             out_q.src       <= MemSrcMshr;
-            out_q.idx       <= MemIdxW'(wthru_pick);
+            out_q.idx       <= mem_idx(wthru_pick);
             wthru_last_q    <= wthru_pick;
           end
-          default: begin
+          ClassWbb: begin
             // A write-back is named by its write-pending entry, which lives until the B.
             out_q.write     <= 1'b1;
             out_q.line      <= wbb_line_i;
             out_q.crit_half <= 1'b0;
             out_q.src       <= MemSrcWbb;
-            out_q.idx       <= MemIdxW'(wpt_free_idx_i);
+            out_q.idx       <= wpt_mem_idx(wpt_free_idx_i);
             wbb_last_q      <= wbb_pick;
           end
         endcase

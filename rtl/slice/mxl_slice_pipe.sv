@@ -15,10 +15,10 @@ module mxl_slice_pipe #(
     localparam int unsigned MshrIdxW = $clog2(Cfg.NumMshrs),
     localparam int unsigned WbbIdxW = $clog2(Cfg.NumWbb),
     localparam int unsigned WptIdxW = $clog2(Cfg.NumWpt),
-    localparam int unsigned LineW = Cfg.AddrWidth - $clog2(Cfg.LineBytes),
+    localparam int unsigned LineW = Cfg.AddrWidth - unsigned'($clog2(Cfg.LineBytes)),
     localparam int unsigned SetW = $clog2(Cfg.NumSets),
     localparam int unsigned WayW = $clog2(Cfg.NumWays),
-    localparam int unsigned SlotW = $clog2(Cfg.WdataLines),
+    localparam int unsigned SlotW = mxl_slice_pkg::WslotW,
     localparam int unsigned MshrCountW = $clog2(Cfg.NumMshrs + 1),
     localparam int unsigned RoomW = $clog2(mxl_slice_pkg::OpQueueDepth + 1)
 ) (
@@ -196,7 +196,7 @@ module mxl_slice_pipe #(
   logic      [    EccPtrW-1:0] ecc_wr_q;
   logic                        ecc_phase_q;  // head invalidate pass sent
 
-  assign ecc_room_o = 3'(EccDepth - $countones(ecc_valid_q));
+  assign ecc_room_o = 3'(EccDepth - unsigned'($countones(ecc_valid_q)));
 
   // REPLAY QUEUE
   logic       [ RqDepth-1:0] rq_cam;
@@ -422,7 +422,7 @@ module mxl_slice_pipe #(
     s2_look.hit = |way_hit;
     for (int way = Cfg.NumWays - 1; way >= 0; way--) begin
       if (way_hit[way]) begin
-        s2_look.hit_way = WayW'(way);
+        s2_look.hit_way = WayW'(unsigned'(way));
       end
     end
     s2_look.allowed = cfg_i.part[part].way_mask & ~cfg_i.way_disable & ~s2_q.reserved;
@@ -438,12 +438,12 @@ module mxl_slice_pipe #(
     s2_look.wbb_free  = |wbb_avail;
     for (int idx = NumMshrs - 1; idx >= 0; idx--) begin
       if (mshr_avail[idx]) begin
-        s2_look.mshr_free_idx = MshrIdxW'(idx);
+        s2_look.mshr_free_idx = MshrIdxW'(unsigned'(idx));
       end
     end
     for (int idx = NumWbb - 1; idx >= 0; idx--) begin
       if (wbb_avail[idx]) begin
-        s2_look.wbb_free_idx = WbbIdxW'(idx);
+        s2_look.wbb_free_idx = WbbIdxW'(unsigned'(idx));
       end
     end
     s2_look.over_threshold = (MshrCountW + 1)'(mshr_busy_count_i) + (MshrCountW + 1)'(s3_valid_q) >=

@@ -4,9 +4,10 @@ package mxl_slice_pkg;
   import mxl_pkg::*;
 
   // SIZES
-  localparam int unsigned WptW = $clog2(MxlCfg.NumWpt);
   localparam int unsigned RqW = $clog2(MxlCfg.ReplayDepth);
-  localparam int unsigned WslotW = $clog2(MxlCfg.WdataLines);
+  localparam int unsigned WdataPortLines = MxlCfg.XbarWdataDepth;  // write-data lines per port
+  localparam int unsigned WdataLines = MxlCfg.NumPorts * WdataPortLines;
+  localparam int unsigned WslotW = $clog2(WdataLines);
   localparam int unsigned NumVerdicts = 16;  // exclusive writes awaiting a verdict
   localparam int unsigned VerdictW = $clog2(NumVerdicts);
   localparam int unsigned NumReadTargets = 4;  // per MSHR
@@ -223,7 +224,7 @@ package mxl_slice_pkg;
         loc.space = micro.merged ? LocMb : LocNone;
         loc.addr  = DsAddrW'(micro.op.mshr_idx);
       end
-      default: loc.space = LocNone;
+      MicroDsWrite, MicroMerge, MicroFwd, MicroAck: loc.space = LocNone;
     endcase
     return loc;
   endfunction
@@ -245,7 +246,7 @@ package mxl_slice_pkg;
         loc.space = LocMb;
         loc.addr  = DsAddrW'(micro.op.mshr_idx);
       end
-      default: loc.space = LocNone;
+      MicroDsRead, MicroWbbRead, MicroFwd, MicroAck: loc.space = LocNone;
     endcase
     return loc;
   endfunction

@@ -48,7 +48,7 @@ module mxl_tag_array #(
     ram_req   = rd_req_i || wr_req_i;
     ram_we    = wr_req_i;
     ram_addr  = wr_req_i ? wr_set_i : rd_set_i;
-    ram_wdata = wr_row_i;
+    ram_wdata = RowW'(wr_row_i);
     if (init_q) begin
       ram_req   = 1'b1;
       ram_we    = 1'b1;

@@ -37,7 +37,7 @@ module mxl_victim_sel #(
     way_o = '0;
     for (int way = Cfg.NumWays - 1; way >= 0; way--) begin
       if (pool[way]) begin
-        way_o = WayW'(way);
+        way_o = WayW'(unsigned'(way));
       end
     end
   end

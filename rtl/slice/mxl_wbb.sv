@@ -3,7 +3,7 @@ module mxl_wbb #(
     parameter mxl_pkg::mxl_cfg_t Cfg = mxl_pkg::MxlCfg,
     localparam int unsigned NumWbb = Cfg.NumWbb,
     localparam int unsigned IdxW = $clog2(Cfg.NumWbb),
-    localparam int unsigned LineW = Cfg.AddrWidth - $clog2(Cfg.LineBytes),
+    localparam int unsigned LineW = Cfg.AddrWidth - unsigned'($clog2(Cfg.LineBytes)),
     localparam int unsigned DataW = Cfg.DataWidth,
     localparam int unsigned ReadsW = 3
 ) (

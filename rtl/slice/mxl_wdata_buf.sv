@@ -2,7 +2,9 @@
 module mxl_wdata_buf #(
     parameter mxl_pkg::mxl_cfg_t Cfg = mxl_pkg::MxlCfg,
     parameter type wdata_t = mxl_pkg::wdata_t,
-    localparam int unsigned SlotW = $clog2(Cfg.WdataLines),
+    localparam int unsigned PortLines = Cfg.XbarWdataDepth,
+    localparam int unsigned NumLines = Cfg.NumPorts * PortLines,
+    localparam int unsigned SlotW = $clog2(NumLines),
     localparam int unsigned StrbW = Cfg.DataWidth / 8
 ) (
     input  logic                                  clk_i,
@@ -26,34 +28,44 @@ module mxl_wdata_buf #(
 );
 
   localparam int unsigned WordW = Cfg.DataWidth + StrbW;
+  localparam int unsigned LocalW = $clog2(PortLines);
+  localparam int unsigned CountW = $clog2(PortLines + 1);
 
-  logic [Cfg.WdataLines-1:0]                               free_q;
-  logic [  Cfg.NumPorts-1:0]                               open_q;
-  logic [         SlotW-1:0]                               open_slot_q   [Cfg.NumPorts];
-  logic                                                    flit_take;
-  logic [         SlotW-1:0]                               new_slot;
-  logic [         SlotW-1:0]                               flit_slot;
-  logic [  Cfg.NumPorts-1:0]                               push;
-  logic [  Cfg.NumPorts-1:0]                               fifo_in_ready;
-  logic [         WordW-1:0]                               rd_word;
+  // A slot number is the port followed by its line within the port's share.
+  if (PortLines != (1 << LocalW) || NumLines != (1 << SlotW)) begin : g_size_check
+    $error("mxl_wdata_buf: lines per port and ports must be powers of two");
+  end
 
-  // Occupancy of the per-port line queues is not needed beyond their ready.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [  Cfg.NumPorts-1:0][$clog2(Cfg.WdataLines+1)-1:0] line_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Every port owns its own slots, because a shared pool let one port's lines
+  // hold the single flit stream while another port's request waited for data.
+  logic [Cfg.NumPorts-1:0][PortLines-1:0] free_q;
+  logic [Cfg.NumPorts-1:0]                open_q;
+  logic [       SlotW-1:0]                open_slot_q   [Cfg.NumPorts];
+  logic                                   flit_take;
+  logic [      LocalW-1:0]                new_local;
+  logic                                   port_has_free;
+  logic [       SlotW-1:0]                new_slot;
+  logic [       SlotW-1:0]                flit_slot;
+  logic [Cfg.NumPorts-1:0]                push;
+  logic [Cfg.NumPorts-1:0]                fifo_in_ready;
+  logic [       WordW-1:0]                rd_word;
+  logic [Cfg.NumPorts-1:0][   CountW-1:0] line_count;
 
   // SLOT FOR THE FLIT
   always_comb begin
-    new_slot = '0;
-    for (int slot = Cfg.WdataLines - 1; slot >= 0; slot--) begin
-      if (free_q[slot]) begin
-        new_slot = SlotW'(slot);
+    new_local = '0;
+    for (int slot = PortLines - 1; slot >= 0; slot--) begin
+      if (free_q[wdata_i.port][slot]) begin
+        new_local = LocalW'(unsigned'(slot));
       end
     end
   end
 
+  assign port_has_free = |free_q[wdata_i.port];
+  assign new_slot      = {wdata_i.port, new_local};
+
   // A flit that continues a line never needs a free slot, so ready looks at its port.
-  assign wdata_ready_o = open_q[wdata_i.port] || (|free_q);
+  assign wdata_ready_o = open_q[wdata_i.port] || port_has_free;
   assign flit_take     = wdata_valid_i && wdata_ready_o;
   assign flit_slot     = open_q[wdata_i.port] ? open_slot_q[wdata_i.port] : new_slot;
 
@@ -73,10 +85,10 @@ module mxl_wdata_buf #(
       end
     end else begin
       if (flit_take && !open_q[wdata_i.port]) begin
-        free_q[new_slot] <= 1'b0;
+        free_q[wdata_i.port][new_local] <= 1'b0;
       end
       if (free_valid_i) begin
-        free_q[free_slot_i] <= 1'b1;
+        free_q[free_slot_i[LocalW+:SlotW-LocalW]][free_slot_i[LocalW-1:0]] <= 1'b1;
       end
       if (flit_take) begin
         open_q[wdata_i.port]      <= !wdata_i.last;
@@ -89,7 +101,7 @@ module mxl_wdata_buf #(
   for (genvar port = 0; port < Cfg.NumPorts; port++) begin : g_port
     mxl_fifo #(
         .T    (logic [SlotW-1:0]),
-        .Depth(Cfg.WdataLines)
+        .Depth(PortLines)
     ) u_lines (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
@@ -106,7 +118,7 @@ module mxl_wdata_buf #(
 
   // DATA
   mxl_ram_1r1w #(
-      .Depth(2 * Cfg.WdataLines),
+      .Depth(2 * NumLines),
       .Width(WordW)
   ) u_ram (
       .clk_i    (clk_i),
@@ -132,7 +144,14 @@ module mxl_wdata_buf #(
   a_fifo_room :
   assert property ((push & ~fifo_in_ready) == '0);
   a_free_was_taken :
-  assert property (free_valid_i |-> !free_q[free_slot_i]);
+  assert property (free_valid_i |->
+                   !free_q[free_slot_i[LocalW+:SlotW-LocalW]][free_slot_i[LocalW-1:0]]);
+  // A port may have at most PortLines lines waiting for their requests. A
+  // refused flit then waits only for slots that taken requests will free,
+  // never for the request channel.
+  a_port_share :
+  assert property (wdata_valid_i && !open_q[wdata_i.port] |->
+                   line_count[wdata_i.port] < CountW'(PortLines));
   a_take_ready :
   assert property ((line_take_i & ~line_ready_o) == '0);
   a_flit_port :

@@ -3,7 +3,7 @@ module mxl_wpt #(
     parameter mxl_pkg::mxl_cfg_t Cfg = mxl_pkg::MxlCfg,
     localparam int unsigned NumWpt = Cfg.NumWpt,
     localparam int unsigned IdxW = $clog2(Cfg.NumWpt),
-    localparam int unsigned LineW = Cfg.AddrWidth - $clog2(Cfg.LineBytes)
+    localparam int unsigned LineW = Cfg.AddrWidth - unsigned'($clog2(Cfg.LineBytes))
 ) (
     input  logic              clk_i,
     input  logic              rst_ni,
@@ -49,7 +49,7 @@ module mxl_wpt #(
     for (int idx = NumWpt - 1; idx >= 0; idx--) begin
       if (!resv_q[idx]) begin
         have_free_o = 1'b1;
-        free_idx_o  = IdxW'(idx);
+        free_idx_o  = IdxW'(unsigned'(idx));
       end
     end
   end

@@ -25,6 +25,7 @@ constexpr int kLineBytes = 64;
 constexpr int kHalfBytes = 32;
 constexpr int kPorts = 4;
 constexpr int kCredits = 8;
+constexpr int kWdataPortLines = 8;  // at most the build's XbarWdataDepth
 constexpr int kSliceBits = 3;
 constexpr int kSetBits = 10;
 
@@ -364,6 +365,8 @@ class Bench {
   bool flit_driven_ = false;
   bool rsp_driven_ = false;
   int credits_[kPorts] = {kCredits, kCredits, kCredits, kCredits};
+  int lines_waiting_[kPorts] = {0, 0, 0, 0};
+  bool line_open_[kPorts] = {false, false, false, false};
   std::map<int, std::pair<uint64_t, int>> read_lines_;  // mem read idx -> (line, crit)
   std::map<int, Line> fill_poison_;
 
@@ -417,7 +420,12 @@ class Bench {
     // Write data
     dut_->wdata_valid_i = 0;
     flit_driven_ = false;
-    if (!flit_queue_.empty() && pick(75)) {
+    // Like the crossbar, start no new line of a port that already has
+    // kWdataPortLines lines waiting for their requests.
+    bool flit_ok = !flit_queue_.empty() &&
+                   (line_open_[flit_queue_.front().port] ||
+                    lines_waiting_[flit_queue_.front().port] < kWdataPortLines);
+    if (flit_ok && pick(75)) {
       const Flit& f = flit_queue_.front();
       auto& w = dut_->wdata_i;
       clear(w);
@@ -483,7 +491,10 @@ class Bench {
       if (verbose) std::printf("%llu req op %d line %llx port %d tag %d mask %016llx\n", (unsigned long long)cycle, r.op, (unsigned long long)r.line, r.port, r.tag, (unsigned long long)r.mask);
       holding_req_ = false;
       req_queue_.pop_front();
-      if (r.op == kWrite) req_flits_needed_.pop_front();
+      if (r.op == kWrite) {
+        req_flits_needed_.pop_front();
+        lines_waiting_[r.port]--;
+      }
       if (r.op == kWrite) {
         Line g = golden_line(r.line);
         for (int i = 0; i < kLineBytes; i++)
@@ -505,6 +516,9 @@ class Bench {
 
     // Flit handshake
     if (flit_driven_ && dut_->wdata_ready_o) {
+      const Flit& f = flit_queue_.front();
+      line_open_[f.port] = !f.last;
+      if (f.last) lines_waiting_[f.port]++;
       flit_queue_.pop_front();
       flits_sent_++;
     }
