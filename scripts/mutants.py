@@ -148,6 +148,8 @@ def run_one(row, build):
 
 def run(args):
     rows = read_table()
+    if args.units:
+        rows = [row for row in rows if row[1] in args.units.split(",")]
     if not rows:
         print("mutants: the table has no rows")
         return 1
@@ -191,6 +193,7 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--build", default="build/mutants")
     run_parser.add_argument("--jobs", type=int, default=4)
+    run_parser.add_argument("--units", help="comma-separated units to run, all when absent")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
