@@ -173,6 +173,8 @@ every field above it.
 Power group g holds ways ``PWR_GROUP_WAYS * g`` to ``PWR_GROUP_WAYS * g +
 PWR_GROUP_WAYS - 1``. In the full build a group is a pair of ways, because the
 data macros are addressed by way and then set and each macro holds two ways.
+In the layout build a data half of 1,024 words maps onto macros 256 words
+deep, so a group is four ways.
 
 Subordinate ports
 ~~~~~~~~~~~~~~~~~
@@ -1247,7 +1249,7 @@ the build's configuration struct, given here for the full and layout builds.
      - 15:8
      - ``PWR_GROUP_WAYS``
      - 2
-     - 16
+     - 4
    * - ``CFG_MISC``
      - 23:16
      - ``ADDR_WIDTH``

@@ -120,7 +120,8 @@ module mxl_ctrl #(
   addr_t addr;
   data_t wdata;
 
-  assign addr     = apb_req_i.paddr;
+  // Registers are words, and address bits 1:0 are ignored.
+  assign addr     = {apb_req_i.paddr[ApbAddrW-1:2], 2'b00};
   assign wdata    = apb_req_i.pwdata;
   assign access   = apb_req_i.psel && apb_req_i.penable;
   assign write_en = access && ready_q && apb_req_i.pwrite && mapped;
@@ -150,14 +151,11 @@ module mxl_ctrl #(
   logic [$clog2(NumKinds)-1:0] err_kind_sel;
   logic [           PartW-1:0] part_sel;
 
-  assign err_kind_sel = addr[2+:$clog2(NumKinds)];
-  assign sel_err_count = (addr[11:6] == RegErrCount[11:6]) && (addr[1:0] == 2'b00) &&
-      (32'(addr[5:2]) < NumKinds);
-  assign part_sel = addr[3+:PartW];
-  assign sel_part      = (addr[11:7] == RegPartBase[11:7]) && (addr[1:0] == 2'b00) &&
-      (32'(addr[6:3]) < NumParts);
-  assign sel_cnt       = (addr[11:9] == RegCntBase[11:9]) && (addr[1:0] == 2'b00) &&
-      (32'(addr[8:5]) < NumParts);
+  assign err_kind_sel  = addr[2+:$clog2(NumKinds)];
+  assign sel_err_count = (addr[11:6] == RegErrCount[11:6]) && (32'(addr[5:2]) < NumKinds);
+  assign part_sel      = addr[3+:PartW];
+  assign sel_part      = (addr[11:7] == RegPartBase[11:7]) && (32'(addr[6:3]) < NumParts);
+  assign sel_cnt       = (addr[11:9] == RegCntBase[11:9]) && (32'(addr[8:5]) < NumParts);
 
   always_comb begin
     case (addr)
@@ -239,9 +237,12 @@ module mxl_ctrl #(
         RegScrubCtrl:     scrub_enable_q <= wdata[0];
         RegScrubInterval: scrub_interval_q <= wdata[19:0];
         RegWayDisable:    way_disable_q <= wdata[NumWays-1:0];
+        // A START with no operation or an unknown scope is ignored whole
         RegMaintCtrl: begin
-          maint_op_q    <= wdata[1:0];
-          maint_scope_q <= wdata[6:4];
+          if (!(wdata[31] && (wdata[1:0] == 2'd0 || wdata[6:4] > 3'd3))) begin
+            maint_op_q    <= wdata[1:0];
+            maint_scope_q <= wdata[6:4];
+          end
         end
         RegMaintFirstLo:  maint_first_lo_q <= wdata[31:6];
         RegMaintFirstHi:  maint_first_hi_q <= wdata[7:0];
