@@ -1,7 +1,7 @@
 module mxl_slice_tb
   import mxl_pkg::*;
 #(
-    parameter int unsigned SliceIdx = 5
+    parameter int unsigned SliceIdx = (MxlCfg.NumSlices > 5) ? 5 : MxlCfg.NumSlices - 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -17,12 +17,16 @@ module mxl_slice_tb
     input logic [                                   19:0] cfg_scrub_interval_i,
 
     // BUILD CONSTANTS
-    output logic [7:0] slice_idx_o,
-    output logic [7:0] num_mshrs_o,
-    output logic [7:0] num_wbb_o,
-    output logic [7:0] num_wpt_o,
-    output logic [7:0] rsp_depth_o,
-    output logic [7:0] replay_depth_o,
+    output logic [ 7:0] slice_idx_o,
+    output logic [ 7:0] num_ports_o,
+    output logic [ 7:0] num_ways_o,
+    output logic [15:0] num_sets_o,
+    output logic [ 7:0] rsp_tag_bits_o,
+    output logic [ 7:0] num_mshrs_o,
+    output logic [ 7:0] num_wbb_o,
+    output logic [ 7:0] num_wpt_o,
+    output logic [ 7:0] rsp_depth_o,
+    output logic [ 7:0] replay_depth_o,
 
     output logic init_done_o,
 
@@ -94,11 +98,17 @@ module mxl_slice_tb
     output logic             event_hit_o,
     output logic             event_miss_o,
     output logic             event_prefetch_o,
+    output logic [PartW-1:0] event_part_o,
     output logic             event_evict_o,
+    output logic [PartW-1:0] event_evict_part_o,
     output logic             err_valid_o,
     output logic [      3:0] err_kind_o,
     output logic [LineW-1:0] err_line_o,
-    output logic [      1:0] err_resp_o
+    output logic [ SetW-1:0] err_set_o,
+    output logic [ WayW-1:0] err_way_o,
+    output logic             err_half_o,
+    output logic [      1:0] err_resp_o,
+    output logic [ EccW-1:0] err_syndrome_o
 );
 
   cfg_bcast_t cfg;
@@ -116,6 +126,10 @@ module mxl_slice_tb
 
   // CONSTANTS
   assign slice_idx_o    = 8'(SliceIdx);
+  assign num_ports_o    = 8'(MxlCfg.NumPorts);
+  assign num_ways_o     = 8'(MxlCfg.NumWays);
+  assign num_sets_o     = 16'(MxlCfg.NumSets);
+  assign rsp_tag_bits_o = 8'(RspTagW);
   assign num_mshrs_o    = 8'(MxlCfg.NumMshrs);
   assign num_wbb_o      = 8'(MxlCfg.NumWbb);
   assign num_wpt_o      = 8'(MxlCfg.NumWpt);
@@ -236,9 +250,15 @@ module mxl_slice_tb
   assign event_hit_o         = slice_event.hit;
   assign event_miss_o        = slice_event.miss;
   assign event_prefetch_o    = slice_event.prefetch;
+  assign event_part_o        = slice_event.part;
   assign event_evict_o       = slice_event.evict;
+  assign event_evict_part_o  = slice_event.evict_part;
   assign err_kind_o          = err.kind;
   assign err_line_o          = err.line;
+  assign err_set_o           = err.set;
+  assign err_way_o           = err.way;
+  assign err_half_o          = err.half;
   assign err_resp_o          = err.resp;
+  assign err_syndrome_o      = err.syndrome;
 
 endmodule

@@ -4,25 +4,26 @@ test=$2
 seed=$3
 known=$4
 log=$5
+label=${6:-$2}
 
 mkdir -p "$(dirname "$log")"
 timeout 300 "$binary" +test="$test" +verilator+rand+reset+2 +verilator+seed+"$seed" >"$log" 2>&1
 status=$?
-reason=$(grep "^$test $seed " "$known" | cut -d' ' -f3-)
+reason=$(grep "^$label $seed " "$known" | cut -d' ' -f3-)
 
 if [ -n "$reason" ]; then
   if [ "$status" -eq 0 ]; then
-    echo "slice $test seed $seed: PASSES but is listed as a known failure ($known)"
+    echo "slice $label seed $seed: PASSES but is listed as a known failure ($known)"
   else
-    echo "slice $test seed $seed: known failure, $reason"
+    echo "slice $label seed $seed: known failure, $reason"
   fi
   exit 0
 fi
 
 if [ "$status" -ne 0 ]; then
   grep -m 20 "ERROR\|%Error\|Assertion" "$log"
-  [ "$status" -eq 124 ] && echo "slice $test seed $seed: timed out"
-  echo "slice $test seed $seed: FAIL (exit $status, log $log)"
+  [ "$status" -eq 124 ] && echo "slice $label seed $seed: timed out"
+  echo "slice $label seed $seed: FAIL (exit $status, log $log)"
   exit 1
 fi
 tail -n 2 "$log"

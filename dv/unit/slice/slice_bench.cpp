@@ -25,7 +25,8 @@ uint64_t tag_of(uint64_t line) { return line >> (kSliceBits + kSetBits); }
 uint64_t line_of(uint64_t tag, int set, int slice, bool hash_plain) {
   uint64_t line = (tag << (kSliceBits + kSetBits)) | (static_cast<uint64_t>(set) << kSliceBits) |
                   static_cast<uint64_t>(slice);
-  if (!hash_plain) line = (line & ~uint64_t{7}) | (static_cast<uint64_t>(slice) ^ fold_bits(line));
+  uint64_t slice_mask = (uint64_t{1} << kSliceBits) - 1;
+  if (!hash_plain) line = (line & ~slice_mask) | (static_cast<uint64_t>(slice) ^ fold_bits(line));
   return line;
 }
 
@@ -74,6 +75,13 @@ Bench::Bench(VerilatedContext* context_in, uint64_t seed) : rng(seed), context(c
   num_wbb = top->num_wbb_o;
   num_wpt = top->num_wpt_o;
   rsp_depth = top->rsp_depth_o;
+  if (top->num_ports_o != kPorts || top->num_sets_o != kSets || top->num_ways_o != kWays ||
+      (1 << top->rsp_tag_bits_o) != kTags) {
+    std::printf("ERROR bench compiled for %d ports, %d sets, %d ways and %d tags, design has %d, %d, %d and %d\n",
+                kPorts, kSets, kWays, kTags, top->num_ports_o, top->num_sets_o, top->num_ways_o,
+                1 << top->rsp_tag_bits_o);
+    std::exit(1);
+  }
 }
 
 Bench::~Bench() {
@@ -148,6 +156,7 @@ void Bench::mid_reset(int cycles) {
   second_beats.clear();
   errors_injected.clear();
   errors_logged.clear();
+  had_mid_reset = true;
   mem_mshr_reads = mem_wbb_unwritten = mem_wbb_in_flight = 0;
   verdicts.clear();
   for (auto& [line, entry] : lines) {
@@ -157,6 +166,7 @@ void Bench::mid_reset(int cycles) {
     entry.pending.clear();
     entry.mem_busy = false;
     entry.thru_error_owed = false;
+    entry.bad_half[0] = entry.bad_half[1] = false;
   }
   for (int count = 0; count < cycles; count++) tick();
   top->rst_ni = 1;
@@ -244,7 +254,7 @@ void Bench::dump_outstanding() {
 
 // STIMULUS
 uint64_t Bench::make_line(int set, uint64_t tag) const {
-  return line_of(tag, set, slice_idx, hash_plain);
+  return line_of(tag, set % kSets, slice_idx, hash_plain);
 }
 
 Line Bench::memory_line(uint64_t line) {
@@ -267,13 +277,11 @@ LineState& Bench::state(uint64_t line) {
   return entry;
 }
 
-static uint64_t half_mask(int half) { return uint64_t{0xffffffff} << (32 * half); }
-
 ReqPtr Bench::read_mask(uint64_t line, int port, uint64_t mask, int crit, int part, bool alloc) {
   auto req = std::make_shared<Request>();
   req->op = OpRead;
   req->line = line;
-  req->port = port;
+  req->port = port % kPorts;
   req->mask = mask;
   req->crit = crit;
   req->part = part;
@@ -290,7 +298,7 @@ ReqPtr Bench::write(uint64_t line, int port, uint64_t mask, int part, bool alloc
   auto req = std::make_shared<Request>();
   req->op = OpWrite;
   req->line = line;
-  req->port = port;
+  req->port = port % kPorts;
   req->mask = mask;
   req->part = part;
   req->alloc = alloc;
@@ -304,7 +312,7 @@ ReqPtr Bench::prefetch(uint64_t line, int port, int part) {
   auto req = std::make_shared<Request>();
   req->op = OpPrefetch;
   req->line = line;
-  req->port = port;
+  req->port = port % kPorts;
   req->part = part;
   req->mask = ~uint64_t{0};
   return req;
@@ -603,18 +611,188 @@ void Bench::sample() {
 
   if (drive_rsp >= 0) send_mem_rsp(drive_rsp, drive_rsp_second);
 
-  if (top->err_valid_o) {
-    int kind = top->err_kind_o;
-    uint64_t line = top->err_line_o;
-    if (kind != ErrFillResp && kind != ErrWriteThruResp && kind != ErrWriteBackResp) {
-      fail("error log of kind " + std::to_string(kind) + " for line " + hex(line) +
-           " with no error injected");
-    } else {
-      errors_logged[{kind, line}]++;
-      int limit = errors_injected[{kind, line}] * (kind == ErrFillResp ? 2 : 1);
-      if (errors_logged[{kind, line}] > limit) {
-        fail("error log of kind " + std::to_string(kind) + " for line " + hex(line) +
-             " beyond the errors injected");
+  if (top->err_valid_o) on_error();
+  on_event();
+}
+
+void Bench::on_error() {
+  ErrRecord record;
+  record.cycle = cycle;
+  record.kind = top->err_kind_o;
+  record.line = top->err_line_o;
+  record.set = top->err_set_o;
+  record.way = top->err_way_o;
+  record.half = top->err_half_o;
+  record.resp = top->err_resp_o;
+  record.syndrome = top->err_syndrome_o;
+  if (trace) {
+    std::printf("%llu err kind %d line %s set %d way %d half %d resp %d syndrome 0x%x\n",
+                static_cast<unsigned long long>(cycle), record.kind, hex(record.line).c_str(),
+                record.set, record.way, record.half, record.resp, record.syndrome);
+  }
+  int kind = record.kind;
+  uint64_t line = record.line;
+  if (kind <= ErrTagParity) {
+    ecc_log.push_back(record);
+    return;
+  }
+  if (kind > ErrWriteBackResp) {
+    fail("error log of unknown kind " + std::to_string(kind));
+    return;
+  }
+  errors_logged[{kind, line}]++;
+  int limit = errors_injected[{kind, line}] * (kind == ErrFillResp ? 2 : 1);
+  if (errors_logged[{kind, line}] > limit) {
+    fail("error log of kind " + std::to_string(kind) + " for line " + hex(line) +
+         " beyond the errors injected");
+  }
+}
+
+// One partition field serves the hit, miss and prefetch bits, so at most one
+// of them may be set in a cycle.
+void Bench::on_event() {
+  int part = top->event_part_o;
+  int demand_events = top->event_hit_o + top->event_miss_o + top->event_prefetch_o;
+  if (demand_events > 1) fail("hit, miss and prefetch events share a cycle");
+  if (top->event_hit_o) events.hit[part]++;
+  if (top->event_miss_o) events.miss[part]++;
+  if (top->event_prefetch_o) events.prefetch[part]++;
+  if (top->event_evict_o) events.evict[top->event_evict_part_o]++;
+  if (trace && (demand_events || top->event_evict_o)) {
+    std::printf("%llu event%s%s%s part %d%s\n", static_cast<unsigned long long>(cycle),
+                top->event_hit_o ? " hit" : "", top->event_miss_o ? " miss" : "",
+                top->event_prefetch_o ? " prefetch" : "", part,
+                top->event_evict_o ? (" evict part " + std::to_string(top->event_evict_part_o)).c_str() : "");
+  }
+}
+
+// ARRAY ACCESS
+// Arrays are found by name and geometry. A tag entry is taken as {valid,
+// dirty, partition, tag, parity} from its top bit, with way w at bit
+// w * kEntryBits, and a data word at {way, set} as the half's bytes in bits
+// 255:0 with the check bits above. Every entry or word is matched against the
+// reference before a bit of it is flipped.
+void Bench::find_arrays() {
+  if (tag_ram) return;
+  for (const mxl::RamInstance& ram : mxl::ram_list()) {
+    bool tags = ram.name.find("tag") != std::string::npos;
+    if (tags && ram.depth == unsigned(kSets) && ram.width == unsigned(kWays * kEntryBits)) {
+      tag_ram = &ram;
+    }
+    for (int half = 0; half < 2; half++) {
+      bool named = ram.name.find("data") != std::string::npos &&
+                   ram.name.find("half[" + std::to_string(half) + "]") != std::string::npos;
+      if (named && ram.depth == unsigned(kSets * kWays) && ram.width == unsigned(8 * kHalfBytes + kEccBits)) {
+        data_ram[half] = &ram;
+      }
+    }
+  }
+  if (!tag_ram || !data_ram[0] || !data_ram[1]) {
+    std::string names;
+    for (const mxl::RamInstance& ram : mxl::ram_list()) {
+      names += " " + ram.name + " (" + std::to_string(ram.depth) + "x" + std::to_string(ram.width) + ")";
+    }
+    fail("cannot find the tag array and both data halves among:" + names);
+    throw TestAbort("arrays");
+  }
+}
+
+TagEntry Bench::tag_entry(int set, int way) {
+  find_arrays();
+  std::vector<uint32_t> row = mxl::ram_read(*tag_ram, static_cast<unsigned>(set));
+  TagEntry entry;
+  for (int bit = 0; bit < kEntryBits; bit++) {
+    int index = way * kEntryBits + bit;
+    entry.raw |= static_cast<uint64_t>((row[index / 32] >> (index % 32)) & 1) << bit;
+  }
+  entry.valid = (entry.raw >> (kEntryBits - 1)) & 1;
+  entry.dirty = (entry.raw >> (kEntryBits - 2)) & 1;
+  entry.part = static_cast<int>((entry.raw >> (kEntryBits - 2 - kPartBits)) & (kParts - 1));
+  entry.tag = (entry.raw >> 1) & ((uint64_t{1} << kTagBits) - 1);
+  return entry;
+}
+
+int Bench::find_way(uint64_t line) {
+  int found = -1;
+  for (int way = 0; way < kWays; way++) {
+    TagEntry entry = tag_entry(set_of(line), way);
+    if (!entry.valid || entry.tag != tag_of(line)) continue;
+    if (found >= 0) fail("line " + hex(line) + " is valid in ways " + std::to_string(found) + " and " + std::to_string(way));
+    found = way;
+  }
+  return found;
+}
+
+int Bench::locate(uint64_t line) {
+  int way = find_way(line);
+  if (way < 0) {
+    fail("line " + hex(line) + " is not valid in any way of set " + std::to_string(set_of(line)) +
+         " (not resident, or the tag entry is not laid out as the bench assumes)");
+    throw TestAbort("locate");
+  }
+  return way;
+}
+
+std::vector<uint32_t> Bench::data_word(int half, int set, int way) {
+  find_arrays();
+  return mxl::ram_read(*data_ram[half], static_cast<unsigned>(way * kSets + set));
+}
+
+void Bench::check_data_word(uint64_t line, int half, int way) {
+  std::vector<uint32_t> word = data_word(half, set_of(line), way);
+  const Line& expect = state(line).versions.back();
+  for (int byte = 0; byte < kHalfBytes; byte++) {
+    uint8_t seen = (word[byte / 4] >> (8 * (byte % 4))) & 0xff;
+    if (seen != expect[half * kHalfBytes + byte]) {
+      fail("data word {way " + std::to_string(way) + ", set " + std::to_string(set_of(line)) +
+           "} of half " + std::to_string(half) + " does not hold line " + hex(line) +
+           " in bits 255:0 (byte " + std::to_string(byte) + ")");
+      throw TestAbort("data layout");
+    }
+  }
+}
+
+// A write is acknowledged before its data-store write, and an error record
+// follows the response that found it, so the slice is left to settle first.
+void Bench::settle() { run(kSettleCycles); }
+
+void Bench::flip_data(uint64_t line, int half, const std::vector<int>& bits) {
+  settle();
+  int way = locate(line);
+  check_data_word(line, half, way);
+  for (int bit : bits) {
+    mxl::ram_flip(*data_ram[half], static_cast<unsigned>(way * kSets + set_of(line)), static_cast<unsigned>(bit));
+  }
+}
+
+void Bench::flip_tag(int set, int way, int bit) {
+  settle();
+  find_arrays();
+  mxl::ram_flip(*tag_ram, static_cast<unsigned>(set), static_cast<unsigned>(way * kEntryBits + bit));
+}
+
+std::vector<ErrRecord> Bench::take_errors() {
+  settle();
+  std::vector<ErrRecord> taken;
+  taken.swap(ecc_log);
+  return taken;
+}
+
+// No line valid in two ways, and no line outside its partition's way mask.
+void Bench::scan_tags() {
+  for (int set = 0; set < kSets; set++) {
+    std::map<uint64_t, int> seen;
+    for (int way = 0; way < kWays; way++) {
+      TagEntry entry = tag_entry(set, way);
+      if (!entry.valid) continue;
+      auto [where, fresh] = seen.emplace(entry.tag, way);
+      if (!fresh) {
+        fail("set " + std::to_string(set) + ": tag " + hex(entry.tag) + " valid in ways " +
+             std::to_string(where->second) + " and " + std::to_string(way));
+      }
+      if (!((parts[entry.part].way_mask >> way) & 1)) {
+        fail("set " + std::to_string(set) + " way " + std::to_string(way) + ": line of partition " +
+             std::to_string(entry.part) + " outside its way mask " + hex(parts[entry.part].way_mask));
       }
     }
   }
@@ -628,9 +806,24 @@ void Bench::accept_request(const ReqPtr& req) {
   LineState& entry = state(req->line);
   if (req->op == OpPrefetch) return;
 
+  demand[req->part]++;
   if (req->op == OpRead) {
     req->expect = entry.versions.back();
+    req->bad_half[0] = entry.bad_half[0];
+    req->bad_half[1] = entry.bad_half[1];
   } else {
+    // A write covering a bad half replaces it, and a partial one is dropped
+    // for that half with SLVERR.
+    for (int half = 0; half < 2; half++) {
+      uint64_t touched = req->mask & half_mask(half);
+      if (!entry.bad_half[half] || touched == 0) continue;
+      if (touched == half_mask(half)) {
+        entry.bad_half[half] = false;
+      } else {
+        req->drop_half[half] = true;
+        req->expect_resp = RespSlverr;
+      }
+    }
     if (req->excl) {
       uint64_t due = cycle + rand_range(knobs.verdict_lat_min, knobs.verdict_lat_max);
       if (!verdicts.empty()) due = std::max(due, verdicts.back().first);
@@ -639,7 +832,7 @@ void Bench::accept_request(const ReqPtr& req) {
     if (!req->excl || req->excl_pass) {
       Line next = entry.versions.back();
       for (int byte = 0; byte < kLineBytes; byte++) {
-        if ((req->mask >> byte) & 1) next[byte] = req->data[byte];
+        if (((req->mask >> byte) & 1) && !req->drop_half[byte / kHalfBytes]) next[byte] = req->data[byte];
       }
       entry.versions.push_back(next);
       req->version = static_cast<int>(entry.versions.size()) - 1;
@@ -688,7 +881,10 @@ void Bench::on_response() {
   if (kind == 1) {
     if (!last) fail(describe(*req) + ": write response without last");
     bool ok = resp == RespOkay || (resp == RespExokay && req->excl && req->excl_pass);
-    if (!ok) {
+    bool dropped = req->drop_half[0] || req->drop_half[1];
+    if (!ok && dropped) {
+      if (resp != RespSlverr) fail(describe(*req) + ": partial write to a bad half got " + std::to_string(resp));
+    } else if (!ok) {
       bool justified = false;
       for (auto& [when, error] : entry.thru_errors) {
         if (when >= req->accept_cycle && error == resp) justified = true;
@@ -717,7 +913,13 @@ void Bench::on_response() {
   bool final_beat = beat + 1 == req->halves.size();
   if (last != final_beat) fail(describe(*req) + ": last flag wrong on beat " + std::to_string(beat));
 
-  if (resp == RespOkay || resp == RespExokay) {
+  if (req->bad_half[half] && resp != RespSlverr) {
+    fail(describe(*req) + ": half " + std::to_string(half) +
+         " holds an uncorrectable error on a dirty line, response " + std::to_string(resp) +
+         " where SLVERR is expected");
+  } else if (req->bad_half[half]) {
+    // SLVERR as expected, no data to check
+  } else if (resp == RespOkay || resp == RespExokay) {
     int expected = req->excl ? RespExokay : RespOkay;
     if (resp != expected) {
       fail(describe(*req) + ": read response " + std::to_string(resp) + ", expected " +
@@ -924,7 +1126,11 @@ void Bench::check_mem_write(MemTxn& txn) {
   std::string where = std::string(txn.src == SrcWbb ? "write-back" : "write-through") +
                       " of line " + hex(txn.line) + " set " + std::to_string(set_of(txn.line)) +
                       " strobes " + hex(txn.strb);
-  if (txn.src == SrcWbb && txn.strb != ~uint64_t{0}) fail(where + " does not set every strobe");
+  uint64_t bad = (entry.bad_half[0] ? half_mask(0) : 0) | (entry.bad_half[1] ? half_mask(1) : 0);
+  if (txn.src == SrcWbb && txn.strb != ~bad) {
+    fail(where + (bad ? " should clear exactly the strobes of its uncorrectable half"
+                      : " does not set every strobe"));
+  }
   if (txn.src == SrcMshr) {
     uint64_t covered = 0;
     for (const ReqPtr& req : entry.pending) {
@@ -945,6 +1151,24 @@ void Bench::check_mem_write(MemTxn& txn) {
     if ((txn.strb >> byte) & 1) image[byte] = txn.data[byte];
   }
   memory[txn.line] = image;
+
+  // Until the poison table is built, a bad half written back with its strobes
+  // clear reads as the older memory data from now on.
+  if (txn.src == SrcWbb && bad) {
+    entry.bad_half[0] = entry.bad_half[1] = false;
+    rebase(txn.line, bad);
+  }
+}
+
+void Bench::rebase(uint64_t line, uint64_t mask) {
+  LineState& entry = state(line);
+  Line next = entry.versions.back();
+  Line image = memory_line(line);
+  for (int byte = 0; byte < kLineBytes; byte++) {
+    if ((mask >> byte) & 1) next[byte] = image[byte];
+  }
+  entry.versions.push_back(next);
+  entry.completed_version = entry.mem_version = static_cast<int>(entry.versions.size()) - 1;
 }
 
 void Bench::send_mem_rsp(int key, bool second) {
@@ -1001,7 +1225,8 @@ void Bench::readback() {
     run_until([&] { return tag_free(port, OpRead, 16) && req_queue[port].size() < 4; }, 50000,
               "a free read tag for the read-back");
     ReqPtr req = read(line, port, 0, chance(50));
-    req->expect_resp = RespOkay;
+    LineState& entry = state(line);
+    if (!entry.bad_half[0] && !entry.bad_half[1]) req->expect_resp = RespOkay;
     issue(req);
   }
   drain();
@@ -1034,6 +1259,23 @@ void Bench::finish() {
     }
   }
   if (!mem_txns.empty()) fail(std::to_string(mem_txns.size()) + " memory transactions never completed");
+  for (const ErrRecord& record : ecc_log) {
+    fail("error log of kind " + std::to_string(record.kind) + " for line " + hex(record.line) + " set " +
+         std::to_string(record.set) + " way " + std::to_string(record.way) + " at cycle " +
+         std::to_string(record.cycle) + " with no error injected");
+  }
+  ecc_log.clear();
+  if (check_events && !had_mid_reset) {
+    for (int part = 0; part < kParts; part++) {
+      uint64_t counted = static_cast<uint64_t>(events.hit[part]) + static_cast<uint64_t>(events.miss[part]);
+      if (counted != demand[part]) {
+        fail("partition " + std::to_string(part) + ": " + std::to_string(demand[part]) +
+             " demand pieces but " + std::to_string(events.hit[part]) + " hit and " +
+             std::to_string(events.miss[part]) + " miss events");
+      }
+    }
+  }
+  if (check_tags) scan_tags();
   std::printf(
       "cycles %llu, accepted %llu reads %llu writes %llu prefetches, memory %llu reads %llu "
       "writes, peak %d MSHR reads %d write-backs before W %d before B, %zu lines\n",

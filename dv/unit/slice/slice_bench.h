@@ -14,26 +14,53 @@
 #include <vector>
 
 #include "Vmxl_slice_tb.h"
+#include "mxl_ram_dpi.h"
 #include "verilated.h"
 
 // ADDRESS MAP
+// The layout build keeps the line size and ways, with two ports, two slices
+// and 64 sets.
 constexpr int kLineBytes = 64;
 constexpr int kHalfBytes = 32;
-constexpr int kPorts = 4;
 constexpr int kWays = 16;
-constexpr int kSets = 1024;
 constexpr int kParts = 16;
+constexpr int kPartBits = 4;
+constexpr int kLineBits = 34;
+constexpr int kEccBits = 10;
+#ifdef MXL_LAYOUT
+constexpr int kPorts = 2;
+constexpr int kSets = 64;
+constexpr int kSliceBits = 1;
+constexpr int kSetBits = 6;
+constexpr int kTags = 16;  // response tags per port and kind
+#else
+constexpr int kPorts = 4;
+constexpr int kSets = 1024;
 constexpr int kSliceBits = 3;
 constexpr int kSetBits = 10;
-constexpr int kLineBits = 34;
-constexpr int kTags = 64;  // response tags per port and kind
+constexpr int kTags = 64;
+#endif
+constexpr int kTagBits = kLineBits - kSliceBits - kSetBits;
+constexpr int kEntryBits = 1 + 1 + kPartBits + kTagBits + 1;  // valid, dirty, partition, tag, parity
 
 enum Op { OpRead = 0, OpWrite = 1, OpPrefetch = 2 };
 enum Resp { RespOkay = 0, RespExokay = 1, RespSlverr = 2, RespDecerr = 3 };
 enum MemSrc { SrcMshr = 0, SrcWbb = 1 };
-enum ErrKind { ErrFillResp = 6, ErrWriteThruResp = 7, ErrWriteBackResp = 8 };
+enum ErrKind {
+  ErrEccCorrected = 0,
+  ErrEccCleanUncorr = 1,
+  ErrEccDirtyUncorr = 2,
+  ErrPoisonRead = 3,
+  ErrPoisonFull = 4,
+  ErrTagParity = 5,
+  ErrFillResp = 6,
+  ErrWriteThruResp = 7,
+  ErrWriteBackResp = 8
+};
 
 using Line = std::array<uint8_t, kLineBytes>;
+
+inline uint64_t half_mask(int half) { return uint64_t{0xffffffff} << (32 * half); }
 
 uint64_t fold_bits(uint64_t line);
 int slice_of(uint64_t line, bool hash_plain);
@@ -65,6 +92,8 @@ struct Request {
   uint64_t flit_release = 0;
   int flits_left = 0;
   int expect_resp = -1;  // exact response demanded by a directed test
+  bool bad_half[2] = {false, false};   // read of a dirty half with an uncorrectable error
+  bool drop_half[2] = {false, false};  // partial write to such a half
 
   bool accepted = false;
   uint64_t accept_cycle = 0;
@@ -102,6 +131,7 @@ struct LineState {
   std::set<uint64_t> fills_reported;  // failed fills whose error reached a read
   std::vector<std::pair<uint64_t, int>> thru_errors;   // cycle, resp
   bool thru_error_owed = false;
+  bool bad_half[2] = {false, false};  // dirty half with an uncorrectable error
   bool mem_busy = false;
   int mem_reads = 0;
   int mem_writes = 0;
@@ -156,8 +186,36 @@ struct Knobs {
 
 struct PartCfg {
   uint32_t way_mask = 0xffff;
-  uint32_t quota = 16384;
+  uint32_t quota = kSets * kWays;
   int insert = 0;
+};
+
+// ERROR LOG AND EVENTS
+struct ErrRecord {
+  uint64_t cycle = 0;
+  int kind = 0;
+  uint64_t line = 0;
+  int set = 0;
+  int way = 0;
+  int half = 0;
+  int resp = 0;
+  int syndrome = 0;
+};
+
+struct EventCounts {
+  int hit[kParts] = {};
+  int miss[kParts] = {};
+  int prefetch[kParts] = {};
+  int evict[kParts] = {};
+};
+
+// TAG ENTRY AS READ FROM THE TAG ARRAY
+struct TagEntry {
+  bool valid = false;
+  bool dirty = false;
+  int part = 0;
+  uint64_t tag = 0;
+  uint64_t raw = 0;
 };
 
 struct Traffic {
@@ -210,6 +268,12 @@ class Bench {
   std::map<uint64_t, int> read_error_once;  // line to resp of its next memory read
   std::map<uint64_t, int> read_error_lines;
   std::map<uint64_t, int> write_error_lines;
+  std::vector<ErrRecord> ecc_log;  // ECC and tag parity records not yet examined by the test
+  EventCounts events;
+  uint64_t demand[kParts] = {};  // accepted reads and writes per partition
+  bool check_events = false;     // every demand piece gives exactly one hit or miss event
+  bool check_tags = true;        // end-of-test scan of the tag array
+  bool had_mid_reset = false;
 
   // SETUP AND RUN
   void reset(int cycles = 8);
@@ -237,10 +301,25 @@ class Bench {
   void random_request(const Traffic& traffic);
   void run_traffic(const Traffic& traffic);
   size_t outstanding() const { return tracked.size(); }
+  bool mem_idle() const { return mem_txns.empty(); }
   bool idle() const;
   LineState& state(uint64_t line);
   Line memory_line(uint64_t line);
   void mid_reset(int cycles);
+  void rebase(uint64_t line, uint64_t mask);
+
+  // ARRAY ACCESS
+  TagEntry tag_entry(int set, int way);
+  int find_way(uint64_t line);
+  int locate(uint64_t line);
+  std::vector<uint32_t> data_word(int half, int set, int way);
+  void check_data_word(uint64_t line, int half, int way);
+  void flip_data(uint64_t line, int half, const std::vector<int>& bits);
+  void flip_tag(int set, int way, int bit);
+  void scan_tags();
+  std::vector<ErrRecord> take_errors();
+  void settle();
+  static constexpr int kSettleCycles = 64;
 
  private:
   VerilatedContext* context;
@@ -290,6 +369,11 @@ class Bench {
   void on_mem_request();
   void on_write_beat();
   void send_mem_rsp(int key, bool second);
+  void on_error();
+  void on_event();
+  void find_arrays();
+  const mxl::RamInstance* tag_ram = nullptr;
+  const mxl::RamInstance* data_ram[2] = {nullptr, nullptr};
   void check_mem_write(MemTxn& txn);
   void release_tag(const ReqPtr& req);
   void dump_outstanding();

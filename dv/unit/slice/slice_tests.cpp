@@ -1,6 +1,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <map>
 #include <string>
 
 #include "slice_bench.h"
@@ -8,6 +9,12 @@
 namespace {
 
 uint64_t full_mask() { return ~uint64_t{0}; }
+
+std::string hex(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
+  return text;
+}
 
 // Both halves, a few bytes each, so that a write is a read-modify-write of each.
 uint64_t split_mask(Bench& bench) {
@@ -65,6 +72,45 @@ void use_partitions(Bench& bench) {
   bench.parts[1].way_mask = 0x000f;
   bench.parts[2].way_mask = 0x0ff0;
   bench.parts[3].way_mask = 0xff00;
+}
+
+// A partition whose mask holds one way evicts exactly the line in that way.
+void one_way(Bench& bench, int part, int way) { bench.parts[part].way_mask = 1u << way; }
+
+void expect_way(Bench& bench, uint64_t line, int way) {
+  int found = bench.locate(line);
+  if (found != way) {
+    bench.fail("line " + hex(line) + " allocated in way " + std::to_string(found) +
+               ", outside the one-way mask of way " + std::to_string(way));
+    throw TestAbort("way");
+  }
+}
+
+void wait_written_back(Bench& bench, uint64_t line, int writes_before) {
+  LineState& entry = bench.state(line);
+  bench.run_until([&] { return entry.mem_writes > writes_before && !entry.mem_busy; }, 5000,
+                  "the victim's write-back and its B");
+}
+
+// Bytes of the last reference version under the mask must be in memory.
+void expect_memory(Bench& bench, uint64_t line, uint64_t mask, const char* what) {
+  Line image = bench.memory_line(line);
+  const Line& expect = bench.state(line).versions.back();
+  for (int byte = 0; byte < kLineBytes; byte++) {
+    if (((mask >> byte) & 1) && image[byte] != expect[byte]) {
+      bench.fail(std::string(what) + ": memory byte " + std::to_string(byte) + " of line " +
+                 hex(line) + " is " + std::to_string(image[byte]) + ", expected " +
+                 std::to_string(expect[byte]));
+      return;
+    }
+  }
+}
+
+ReqPtr read_okay(Bench& bench, uint64_t line, int port, int part = 0, bool alloc = true) {
+  ReqPtr req = bench.read(line, port, part, alloc);
+  req->expect_resp = RespOkay;
+  bench.issue(req);
+  return req;
 }
 
 std::vector<uint64_t> pool(Bench& bench, const std::vector<int>& sets, int per_set) {
@@ -398,9 +444,73 @@ void victim_read_after_partial_write(Bench& bench) {
       bench.drain();
     }
   }
+
+  // The model's case: A clean in the only way of its partition, read hits to
+  // another set ahead of a partial write to A, then a miss that evicts A.
+  // Everything goes through one port so that it reaches the slice in order.
+  one_way(bench, 1, 0);
+  for (int hits : {0, 1, 2, 3, 4}) {
+    for (int gap = 0; gap <= 6; gap++) {
+      for (int split = 0; split < 2; split++) {
+        int set = 20 + iteration++;
+        uint64_t victim = bench.make_line(set, 0x74);
+        bench.issue(bench.read(victim, 1, 1));
+        bench.drain();
+        expect_way(bench, victim, 0);
+        int writes_before = bench.state(victim).mem_writes;
+        for (int index = 0; index < hits; index++) bench.issue(bench.read(busy[index], 1));
+        uint64_t mask = split ? split_mask(bench) : (bench.rng() & 0xffffffffull) | 1;
+        bench.issue(bench.write(victim, 1, mask, 1));
+        bench.run(static_cast<uint64_t>(gap));
+        bench.issue(bench.read(bench.make_line(set, 0x75), 1, 1));
+        bench.drain();
+        wait_written_back(bench, victim, writes_before);
+        expect_memory(bench, victim, mask, "victim written back after a partial write");
+        read_okay(bench, victim, 3, 0, false);
+        bench.drain();
+      }
+    }
+  }
 }
 
-void write_merge_after_fill_copied(Bench& bench) {
+// A fill written into the victim way in a free slot ahead of the victim read
+// would send the new line's data to the victim's address.
+void victim_read_after_fill(Bench& bench) {
+  fixed_memory(bench, 20, 20);
+  auto busy = set_lines(bench, 890, 8, 0x72);
+  fill_clean(bench, busy);
+  one_way(bench, 1, 0);
+  int iteration = 0;
+  for (int latency : {0, 1, 2, 3, 5}) {
+    for (int hits : {0, 1, 2, 3, 4, 6}) {
+      for (int gap = 0; gap <= 2; gap++) {
+        fixed_memory(bench, latency, 20);
+        int set = 20 + iteration++;
+        uint64_t victim = bench.make_line(set, 0x81);
+        uint64_t mask = iteration % 3 ? full_mask() : split_mask(bench);
+        if (mask != full_mask()) {
+          bench.issue(bench.read(victim, 1, 1));
+          bench.drain();
+        }
+        bench.issue(bench.write(victim, 1, mask, 1));
+        bench.drain();
+        expect_way(bench, victim, 0);
+        if (!bench.tag_entry(set_of(victim), 0).dirty) bench.fail("line " + hex(victim) + " is not dirty after a write hit");
+        int writes_before = bench.state(victim).mem_writes;
+        for (int index = 0; index < hits; index++) bench.issue(bench.read(busy[index], 1));
+        bench.run(static_cast<uint64_t>(gap));
+        bench.issue(bench.read(bench.make_line(set, 0x82), 1, 1));
+        bench.drain();
+        wait_written_back(bench, victim, writes_before);
+        expect_memory(bench, victim, full_mask(), "victim written back while the new line filled");
+        read_okay(bench, victim, 3, 0, false);
+        bench.drain();
+      }
+    }
+  }
+}
+
+void write_merge_after_install(Bench& bench) {
   const int latency = 40;
   fixed_memory(bench, latency, 20);
   for (int offset = -10; offset <= 12; offset++) {
@@ -419,11 +529,35 @@ void write_merge_after_fill_copied(Bench& bench) {
     bench.issue(bench.read(line, 3, 0, false));
     bench.drain();
   }
+
+  // The model's case: the shortest memory latency, and the write a few cycles
+  // behind its read miss on the same port, so that it is in S1 or S2 when the
+  // fill's first half arrives.
+  int iteration = 0;
+  for (int fill_latency : {0, 1, 2, 3}) {
+    fixed_memory(bench, fill_latency, 20);
+    for (int gap = 0; gap <= 6; gap++) {
+      for (int crit = 0; crit < 2; crit++) {
+        for (int shape = 0; shape < 3; shape++) {
+          uint64_t line = bench.make_line(240 + iteration++, 0x45);
+          bench.issue(bench.read_mask(line, 0, full_mask(), crit));
+          bench.run(static_cast<uint64_t>(gap));
+          uint64_t mask = shape == 0   ? (bench.rng() & 0xffffffffull) | 1
+                          : shape == 1 ? (bench.rng() & 0xffffffff00000000ull) | (uint64_t{1} << 32)
+                                       : split_mask(bench);
+          bench.issue(bench.write(line, 0, mask));
+          bench.drain();
+          read_okay(bench, line, 3, 0, false);
+          bench.drain();
+        }
+      }
+    }
+  }
 }
 
 // The write-back's B arrives a fixed time after its last W beat, so requests
 // can be placed on either side of it.
-void request_waits_for_b_already_arrived(Bench& bench) {
+void write_pending_b_during_lookup(Bench& bench) {
   const int b_latency = 60;
   int iteration = 0;
   for (int offset = -12; offset <= 8; offset++) {
@@ -458,6 +592,36 @@ void request_waits_for_b_already_arrived(Bench& bench) {
     bench.issue(bench.read(victim, 2));
     bench.drain();
   }
+
+  // The model's case, with the victim forced by a one-way partition and both
+  // a read and a partial write at every offset from the B. Each must complete
+  // within a few memory round trips.
+  one_way(bench, 1, 0);
+  for (int offset = -8; offset <= 6; offset++) {
+    for (int op = 0; op < 2; op++) {
+      fixed_memory(bench, 30, b_latency);
+      int set = 450 + iteration++;
+      uint64_t victim = bench.make_line(set, 0x91);
+      bench.issue(bench.write(victim, 0, full_mask(), 1));
+      bench.drain();
+      expect_way(bench, victim, 0);
+      LineState& entry = bench.state(victim);
+      int writes_before = entry.mem_writes;
+      bench.issue(bench.read(bench.make_line(set, 0x92), 0, 1));
+      bench.run_until([&] { return entry.mem_writes > writes_before && entry.last_wlast_cycle >= entry.last_write_req_cycle; },
+                      3000, "the victim's last W beat");
+      wait_cycle(bench, entry.last_wlast_cycle + b_latency + offset);
+      ReqPtr req = op ? bench.write(victim, 1, split_mask(bench)) : bench.read(victim, 1);
+      uint64_t issued = bench.cycle;
+      bench.issue(req);
+      bench.run_until([&] { return req->done; }, 1000, "a request that met the write-back's B");
+      if (req->done_cycle - issued > 400) {
+        bench.fail("request to line " + hex(victim) + " took " + std::to_string(req->done_cycle - issued) +
+                   " cycles after meeting the write-back's B");
+      }
+      bench.drain();
+    }
+  }
 }
 
 void partial_write_merged_into_fill_that_returns_slverr(Bench& bench) {
@@ -485,6 +649,517 @@ void partial_write_merged_into_fill_that_returns_slverr(Bench& bench) {
       }
     }
   }
+}
+
+// ECC
+// Syndromes are checked only for what any linear SECDED code gives: the same
+// nonzero value for a bit wherever it is flipped, distinct values for distinct
+// bits, and the XOR of the two single-bit values for a pair.
+struct Syndromes {
+  std::map<std::pair<int, int>, int> single;  // (half, bit) to syndrome
+
+  void note(Bench& bench, int half, int bit, int syndrome) {
+    if (syndrome == 0) bench.fail("zero syndrome for a flip of bit " + std::to_string(bit));
+    auto key = std::make_pair(half, bit);
+    auto found = single.find(key);
+    if (found != single.end() && found->second != syndrome) {
+      bench.fail("bit " + std::to_string(bit) + " of half " + std::to_string(half) + " gave syndrome " +
+                 hex(syndrome) + ", earlier " + hex(found->second));
+    }
+    for (auto& [other, value] : single) {
+      if (other.first == half && other.second != bit && value == syndrome) {
+        bench.fail("bits " + std::to_string(bit) + " and " + std::to_string(other.second) +
+                   " give the same syndrome " + hex(syndrome));
+      }
+    }
+    single[key] = syndrome;
+  }
+
+  int pair(int half, int first, int second) const {
+    auto a = single.find({half, first});
+    auto b = single.find({half, second});
+    if (a == single.end() || b == single.end()) return -1;
+    return a->second ^ b->second;
+  }
+};
+
+// Every record must be of the kind and place given, and their number within
+// bounds. Tag parity records carry no address.
+std::vector<ErrRecord> expect_records(Bench& bench, int kind, uint64_t line, int way, int half, int low,
+                                      int high, const std::string& what) {
+  std::vector<ErrRecord> records = bench.take_errors();
+  int count = 0;
+  for (const ErrRecord& record : records) {
+    bool place = record.set == set_of(line) && record.way == way &&
+                 (kind == ErrTagParity || (record.line == line && record.half == half));
+    if (record.kind != kind || !place) {
+      bench.fail(what + ": logged kind " + std::to_string(record.kind) + " line " + hex(record.line) +
+                 " set " + std::to_string(record.set) + " way " + std::to_string(record.way) + " half " +
+                 std::to_string(record.half) + ", expected kind " + std::to_string(kind) + " line " +
+                 hex(line) + " set " + std::to_string(set_of(line)) + " way " + std::to_string(way) +
+                 " half " + std::to_string(half));
+    } else {
+      count++;
+    }
+  }
+  if (count < low || count > high) {
+    bench.fail(what + ": " + std::to_string(count) + " records of kind " + std::to_string(kind) +
+               " for line " + hex(line) + ", expected " + std::to_string(low) +
+               (high > low ? " to " + std::to_string(high) : ""));
+  }
+  return records;
+}
+
+void expect_dirty(Bench& bench, uint64_t line, int way, bool dirty, const std::string& what) {
+  TagEntry entry = bench.tag_entry(set_of(line), way);
+  if (!entry.valid || entry.tag != tag_of(line) || entry.dirty != dirty) {
+    bench.fail(what + ": line " + hex(line) + " way " + std::to_string(way) + " valid " +
+               std::to_string(entry.valid) + " dirty " + std::to_string(entry.dirty) + ", expected valid " +
+               (dirty ? "and dirty" : "and clean"));
+  }
+}
+
+// Some bytes of one half, never all of them
+uint64_t partial_of_half(Bench& bench, int half) {
+  uint64_t mask = (bench.rng() & half_mask(half)) | (uint64_t{1} << (32 * half + 3));
+  return mask & ~(uint64_t{1} << (32 * half + 30));
+}
+
+// Singles are measured on a line of their own, which is rewritten afterwards.
+void measure_singles(Bench& bench, Syndromes& table, int half, const std::vector<int>& bits, int set) {
+  uint64_t line = bench.make_line(set, 0x3ff);
+  for (int bit : bits) {
+    bench.issue(bench.write(line, 0, full_mask()));
+    bench.drain();
+    bench.take_errors();
+    int way = bench.locate(line);
+    bench.flip_data(line, half, {bit});
+    read_okay(bench, line, 1);
+    bench.drain();
+    for (const ErrRecord& record :
+         expect_records(bench, ErrEccCorrected, line, way, half, 1, 1, "single-bit flip for a syndrome")) {
+      table.note(bench, half, bit, record.syndrome);
+    }
+  }
+  bench.issue(bench.write(line, 0, full_mask()));
+  bench.drain();
+  bench.take_errors();
+}
+
+void ecc_single_bit(Bench& bench) {
+  fixed_memory(bench, 20, 20);
+  Syndromes table;
+  int iteration = 0;
+  for (int bit : {0, 1, 77, 128, 200, 255, 256, 261, 265}) {
+    for (int half = 0; half < 2; half++) {
+      for (int dirty = 0; dirty < 2; dirty++) {
+        uint64_t line = bench.make_line(100 + iteration++, 0x31);
+        std::string what = "bit " + std::to_string(bit) + " of half " + std::to_string(half) +
+                           (dirty ? " of a dirty line" : " of a clean line");
+        if (dirty) {
+          bench.issue(bench.write(line, 0, full_mask()));
+        } else {
+          bench.issue(bench.read(line, 0));
+        }
+        bench.drain();
+        int way = bench.locate(line);
+        expect_dirty(bench, line, way, dirty, what);
+        bench.flip_data(line, half, {bit});
+
+        // The stored word keeps its error, so every read corrects and logs it
+        for (int pass = 0; pass < 2; pass++) {
+          read_okay(bench, line, 1 + pass);
+          bench.drain();
+          for (const ErrRecord& record :
+               expect_records(bench, ErrEccCorrected, line, way, half, 1, 1, what + ", read")) {
+            table.note(bench, half, bit, record.syndrome);
+          }
+        }
+
+        // A partial write merges into the corrected half and rewrites it
+        ReqPtr write = bench.write(line, 2, partial_of_half(bench, half));
+        write->expect_resp = RespOkay;
+        bench.issue(write);
+        bench.drain();
+        for (const ErrRecord& record :
+             expect_records(bench, ErrEccCorrected, line, way, half, 1, 1, what + ", partial write")) {
+          table.note(bench, half, bit, record.syndrome);
+        }
+        read_okay(bench, line, 3);
+        bench.drain();
+        expect_records(bench, ErrEccCorrected, line, way, half, 0, 0, what + ", read after the half was rewritten");
+      }
+    }
+  }
+}
+
+const std::pair<int, int> kPairs[] = {{3, 200}, {0, 256}, {256, 265}, {100, 101}};
+
+void ecc_double_bit_clean(Bench& bench) {
+  fixed_memory(bench, 20, 20);
+  Syndromes table;
+  for (int half = 0; half < 2; half++) {
+    std::vector<int> bits;
+    for (auto [first, second] : kPairs) bits.insert(bits.end(), {first, second});
+    measure_singles(bench, table, half, bits, 90 + half);
+  }
+  int iteration = 0;
+  for (auto [first, second] : kPairs) {
+    for (int half = 0; half < 2; half++) {
+      for (int access = 0; access < 3; access++) {
+        uint64_t line = bench.make_line(100 + iteration++, 0x32);
+        std::string what = "bits " + std::to_string(first) + " and " + std::to_string(second) + " of half " +
+                           std::to_string(half) + " of a clean line, " +
+                           (access < 2 ? "read with critical half " + std::to_string(access) : "partial write");
+        bench.issue(bench.read(line, 0));
+        bench.drain();
+        int way = bench.locate(line);
+        expect_dirty(bench, line, way, false, what);
+        bench.flip_data(line, half, {first, second});
+        LineState& entry = bench.state(line);
+        int reads_before = entry.mem_reads;
+        int writes_before = entry.mem_writes;
+
+        // Invalidated and retried as a miss
+        if (access < 2) {
+          ReqPtr read = bench.read_mask(line, 1, full_mask(), access);
+          read->expect_resp = RespOkay;
+          bench.issue(read);
+        } else {
+          ReqPtr write = bench.write(line, 1, partial_of_half(bench, half));
+          write->expect_resp = RespOkay;
+          bench.issue(write);
+        }
+        bench.drain();
+        for (const ErrRecord& record : expect_records(bench, ErrEccCleanUncorr, line, way, half, 1, 1, what)) {
+          int expect = table.pair(half, first, second);
+          if (record.syndrome != expect) {
+            bench.fail(what + ": syndrome " + hex(record.syndrome) + ", the XOR of the single-bit syndromes is " +
+                       hex(expect));
+          }
+        }
+        if (access < 2 && entry.mem_reads != reads_before + 1) {
+          bench.fail(what + ": " + std::to_string(entry.mem_reads - reads_before) +
+                     " memory reads, expected one refetch");
+        }
+        if (access == 2 && entry.mem_writes != writes_before + 1) {
+          bench.fail(what + ": the write did not go to memory as a miss");
+        }
+        read_okay(bench, line, 2);
+        bench.drain();
+        expect_records(bench, ErrEccCleanUncorr, line, way, half, 0, 0, what + ", read after the refetch");
+      }
+    }
+  }
+}
+
+void ecc_double_bit_dirty(Bench& bench) {
+  fixed_memory(bench, 20, 20);
+  Syndromes table;
+  for (int half = 0; half < 2; half++) measure_singles(bench, table, half, {5, 250, 257, 264}, 90 + half);
+  int iteration = 0;
+  for (auto [first, second] : {std::make_pair(5, 250), std::make_pair(257, 264)}) {
+    for (int half = 0; half < 2; half++) {
+      uint64_t line = bench.make_line(100 + iteration++, 0x33);
+      std::string what = "bits " + std::to_string(first) + " and " + std::to_string(second) + " of half " +
+                         std::to_string(half) + " of a dirty line";
+      bench.issue(bench.write(line, 0, full_mask()));
+      bench.drain();
+      int way = bench.locate(line);
+      bench.flip_data(line, half, {first, second});
+      bench.state(line).bad_half[half] = true;
+
+      // Every read gets SLVERR on the bad half, and the line stays dirty
+      for (int pass = 0; pass < 2; pass++) {
+        bench.issue(bench.read_mask(line, 1, full_mask(), pass));
+        bench.drain();
+        for (const ErrRecord& record :
+             expect_records(bench, ErrEccDirtyUncorr, line, way, half, 1, 1, what + ", read")) {
+          if (record.syndrome != table.pair(half, first, second)) {
+            bench.fail(what + ": syndrome " + hex(record.syndrome) + ", expected " +
+                       hex(table.pair(half, first, second)));
+          }
+        }
+        expect_dirty(bench, line, way, true, what + ", after a read");
+      }
+
+      // A partial write is dropped for the bad half with SLVERR, and its bytes
+      // in the other half are written.
+      uint64_t mask = partial_of_half(bench, half) | (uint64_t{0x0f} << (32 * (half ^ 1) + 8));
+      bench.issue(bench.write(line, 2, mask));
+      bench.drain();
+      expect_records(bench, ErrEccDirtyUncorr, line, way, half, 1, 1, what + ", partial write");
+      bench.issue(bench.read_mask(line, 3, full_mask(), half ^ 1));
+      bench.drain();
+      expect_records(bench, ErrEccDirtyUncorr, line, way, half, 1, 1, what + ", read after the dropped write");
+
+      // A write of the whole half repairs it. It need not read the half, so
+      // it may or may not be logged.
+      ReqPtr repair = bench.write(line, 0, half_mask(half));
+      repair->expect_resp = RespOkay;
+      bench.issue(repair);
+      bench.drain();
+      expect_records(bench, ErrEccDirtyUncorr, line, way, half, 0, 1, what + ", write of the whole half");
+      read_okay(bench, line, 1);
+      bench.drain();
+      expect_records(bench, ErrEccDirtyUncorr, line, way, half, 0, 0, what + ", read after the repair");
+    }
+  }
+}
+
+// The victim's bad half leaves with its strobes clear. Until the poison table
+// is built, a later read of that half returns the older memory data with OKAY.
+void ecc_dirty_victim(Bench& bench) {
+  fixed_memory(bench, 20, 20);
+  one_way(bench, 1, 3);
+  int iteration = 0;
+  for (int bits : {2, 1}) {
+    for (int half = 0; half < 2; half++) {
+      for (int partial = 0; partial < 2; partial++) {
+        int set = 150 + iteration++;
+        uint64_t victim = bench.make_line(set, 0x51);
+        std::string what = std::to_string(bits) + " flipped bits in half " + std::to_string(half) +
+                           " of a dirty victim" + (partial ? " written in part" : "");
+        if (partial) {
+          bench.issue(bench.read(victim, 0, 1));
+          bench.drain();
+        }
+        bench.issue(bench.write(victim, 0, partial ? split_mask(bench) : full_mask(), 1));
+        bench.drain();
+        expect_way(bench, victim, 3);
+        expect_dirty(bench, victim, 3, true, what);
+        bench.flip_data(victim, half, bits == 2 ? std::vector<int>{17, 230} : std::vector<int>{131});
+        LineState& entry = bench.state(victim);
+        if (bits == 2) entry.bad_half[half] = true;
+        int writes_before = entry.mem_writes;
+
+        bench.issue(bench.read(bench.make_line(set, 0x52), 1, 1));
+        bench.drain();
+        wait_written_back(bench, victim, writes_before);
+        expect_records(bench, bits == 2 ? ErrEccDirtyUncorr : ErrEccCorrected, victim, 3, half, 1, 1, what);
+        if (bench.find_way(victim) >= 0) bench.fail(what + ": the victim is still valid");
+        expect_memory(bench, victim, full_mask(), what.c_str());
+
+        read_okay(bench, victim, 2, 0, false);
+        bench.drain();
+        read_okay(bench, victim, 3);
+        bench.drain();
+        expect_records(bench, ErrEccDirtyUncorr, victim, 3, half, 0, 0, what + ", reads after the write-back");
+      }
+    }
+  }
+}
+
+// An entry with bad parity leaves the hit compare. The line is refetched, a
+// dirty line's data is lost, and the entry is rewritten at the next write of
+// the set.
+void ecc_tag_parity(Bench& bench) {
+  fixed_memory(bench, 20, 20);
+  int iteration = 0;
+  const std::pair<const char*, int> fields[] = {
+      {"parity", 0}, {"tag", 1}, {"partition", kEntryBits - 3}, {"dirty", kEntryBits - 2}};
+  for (auto [field, bit] : fields) {
+    for (int dirty = 0; dirty < 2; dirty++) {
+      uint64_t line = bench.make_line(100 + iteration++, 0x34);
+      std::string what = std::string(field) + " bit flipped in the tag entry of a " +
+                         (dirty ? "dirty" : "clean") + " line";
+      if (dirty) {
+        bench.issue(bench.write(line, 0, full_mask()));
+      } else {
+        bench.issue(bench.read(line, 0));
+      }
+      bench.drain();
+      int way = bench.locate(line);
+      expect_dirty(bench, line, way, dirty, what);
+      bench.flip_tag(set_of(line), way, bit);
+      uint64_t flipped = bench.tag_entry(set_of(line), way).raw;
+      if (dirty) bench.rebase(line, full_mask());
+      LineState& entry = bench.state(line);
+      int reads_before = entry.mem_reads;
+
+      read_okay(bench, line, 1);
+      bench.drain();
+      expect_records(bench, ErrTagParity, line, way, 0, 1, 4, what);
+      if (entry.mem_reads != reads_before + 1) bench.fail(what + ": the line was not refetched");
+      if (bench.tag_entry(set_of(line), way).raw == flipped) {
+        bench.fail(what + ": the entry still holds bad parity after the set was written");
+      }
+      bench.locate(line);
+
+      reads_before = entry.mem_reads;
+      read_okay(bench, line, 2);
+      bench.drain();
+      expect_records(bench, ErrTagParity, line, way, 0, 0, 0, what + ", read after the refetch");
+      if (entry.mem_reads != reads_before) bench.fail(what + ": the refetched line does not hit");
+    }
+  }
+}
+
+// A younger write right behind a read that finds an uncorrectable error on a
+// clean line must not be lost when the read invalidates the line.
+void clean_uncorrectable_write_behind(Bench& bench) {
+  fixed_memory(bench, 20, 20);
+  int iteration = 0;
+  for (int gap = 0; gap <= 6; gap++) {
+    for (int crit = 0; crit < 2; crit++) {
+      for (int shape = 0; shape < 4; shape++) {
+        uint64_t line = bench.make_line(100 + iteration++, 0x35);
+        std::string what = "write " + std::to_string(gap) +
+                           " cycles behind a read of a clean line with an uncorrectable half 0, shape " +
+                           std::to_string(shape) + ", critical half " + std::to_string(crit);
+        bench.issue(bench.read(line, 0));
+        bench.drain();
+        int way = bench.locate(line);
+        bench.flip_data(line, 0, {40, 41});
+
+        ReqPtr read = bench.read_mask(line, 1, full_mask(), crit);
+        read->expect_resp = RespOkay;
+        bench.issue(read);
+        bench.run(static_cast<uint64_t>(gap));
+        uint64_t mask = shape == 0   ? full_mask()
+                        : shape == 1 ? partial_of_half(bench, 0)
+                        : shape == 2 ? partial_of_half(bench, 1)
+                                     : split_mask(bench);
+        ReqPtr write = bench.write(line, 1, mask, 0, shape != 2);
+        write->expect_resp = RespOkay;
+        bench.issue(write);
+        read_okay(bench, line, 1);
+        bench.drain();
+        expect_records(bench, ErrEccCleanUncorr, line, way, 0, 1, 3, what);
+        read_okay(bench, line, 2, 0, false);
+        bench.drain();
+        expect_records(bench, ErrEccCleanUncorr, line, way, 0, 0, 0, what + ", read back");
+      }
+    }
+  }
+}
+
+// EVENTS
+// Each step is checked against the partitions' expected hit, miss, prefetch
+// and evict counts. One-way masks fix every victim.
+void events_hit_miss_evict(Bench& bench) {
+  fixed_memory(bench, 30, 20);
+  bench.check_events = true;
+  one_way(bench, 1, 0);
+  one_way(bench, 3, 0);
+  one_way(bench, 2, 1);
+  one_way(bench, 5, 2);
+  bench.parts[4].way_mask = 0;
+  const int set = 333;
+  auto line = [&](int index) { return bench.make_line(set, 0x700 + static_cast<uint64_t>(index)); };
+  enum { A, B, C, D, E, F, G, H, J };
+
+  EventCounts expect = bench.events;
+  auto step = [&](const char* what) {
+    bench.drain();
+    bench.run(300);
+    const char* names[] = {"hit", "miss", "prefetch", "evict"};
+    const int* seen[] = {bench.events.hit, bench.events.miss, bench.events.prefetch, bench.events.evict};
+    const int* want[] = {expect.hit, expect.miss, expect.prefetch, expect.evict};
+    for (int part = 0; part < kParts; part++) {
+      for (int kind = 0; kind < 4; kind++) {
+        if (seen[kind][part] != want[kind][part]) {
+          bench.fail(std::string(what) + ": partition " + std::to_string(part) + " has " +
+                     std::to_string(seen[kind][part]) + " " + names[kind] + " events, expected " +
+                     std::to_string(want[kind][part]));
+        }
+      }
+    }
+    expect = bench.events;
+  };
+
+  bench.issue(bench.read(line(A), 0, 1));
+  expect.miss[1]++;
+  step("read miss into an empty way");
+  bench.issue(bench.read(line(A), 0, 1));
+  expect.hit[1]++;
+  step("read hit");
+  bench.issue(bench.write(line(A), 0, split_mask(bench), 1));
+  expect.hit[1]++;
+  step("partial write hit");
+
+  // A dirty victim held in the write-back buffer still counts as a hit
+  bench.knobs.wpull_rate = 0;
+  int writes_before = bench.state(line(A)).mem_writes;
+  bench.issue(bench.read(line(B), 0, 3));
+  expect.miss[3]++;
+  expect.evict[1]++;
+  step("miss of another partition evicting a dirty line");
+  bench.issue(bench.read(line(A), 0, 1));
+  expect.hit[1]++;
+  step("read served from the write-back buffer");
+  bench.knobs.wpull_rate = 100;
+  wait_written_back(bench, line(A), writes_before);
+
+  bench.issue(bench.read(line(A), 0, 1));
+  expect.miss[1]++;
+  expect.evict[3]++;
+  step("miss evicting a clean line of another partition");
+  bench.issue(bench.read(line(C), 0, 2));
+  expect.miss[2]++;
+  step("miss into another empty way");
+  bench.issue(bench.read(line(D), 0, 4));
+  expect.miss[4]++;
+  step("miss of a partition with an empty mask");
+  bench.issue(bench.write(line(E), 0, split_mask(bench), 2));
+  expect.miss[2]++;
+  step("partial write miss");
+  bench.issue(bench.write(line(F), 0, full_mask(), 2));
+  expect.miss[2]++;
+  expect.evict[2]++;
+  step("stash evicting a clean line");
+  bench.issue(bench.read(line(F), 0, 2));
+  expect.hit[2]++;
+  step("read hit on a stashed line");
+
+  // A demand read that merges into a pending prefetch is a miss
+  fixed_memory(bench, 200, 20);
+  bench.issue(bench.prefetch(line(G), 0, 5));
+  bench.issue(bench.read(line(G), 0, 5));
+  expect.prefetch[5]++;
+  expect.miss[5]++;
+  step("prefetch and a read merged into it");
+  fixed_memory(bench, 30, 20);
+  bench.issue(bench.prefetch(line(G), 0, 5));
+  step("prefetch that hits");
+  bench.issue(bench.prefetch(line(H), 0, 2));
+  expect.prefetch[2]++;
+  expect.evict[2]++;
+  step("prefetch evicting a dirty line");
+  bench.issue(bench.read(line(G), 0, 1));
+  expect.hit[1]++;
+  step("hit by another partition");
+  bench.issue(bench.read(line(J), 0, 5));
+  bench.issue(bench.read(line(J), 0, 5));
+  expect.miss[5] += 2;
+  expect.evict[5]++;
+  step("two reads of one line, the second merged into the first");
+  bench.issue(bench.read(line(C), 0, 0, false));
+  expect.miss[0]++;
+  step("non-allocating read miss");
+
+  // A read retried as a miss after an uncorrectable error on a clean line is
+  // counted once, at its final decision.
+  bench.issue(bench.read(line(J), 0, 6));
+  bench.drain();
+  bench.flip_data(line(J), 0, {9, 90});
+  expect.hit[6]++;
+  step("read hit");
+  bench.issue(bench.read(line(J), 0, 6));
+  expect.miss[6]++;
+  step("read of a clean line with an uncorrectable half, retried as a miss");
+  bench.take_errors();
+}
+
+// RANDOM TRAFFIC WITH EVERY CHECK
+void random_checked(Bench& bench) {
+  use_partitions(bench);
+  bench.check_events = true;
+  Traffic traffic;
+  traffic.lines = pool(bench, {7, 8, 9}, 24);
+  traffic.parts = {0, 1, 2, 3};
+  traffic.count = 15000;
+  bench.run_traffic(traffic);
 }
 
 // PARTITIONS
@@ -578,12 +1253,21 @@ const TestCase kTests[] = {
     {"write_behind_read_same_line", write_behind_read_same_line, false},
     {"wbb_freed_at_w_accept", wbb_freed_at_w_accept, false},
     {"victim_read_after_partial_write", victim_read_after_partial_write, false},
-    {"write_merge_after_fill_copied", write_merge_after_fill_copied, false},
-    {"request_waits_for_b_already_arrived", request_waits_for_b_already_arrived, false},
+    {"victim_read_after_fill", victim_read_after_fill, false},
+    {"write_merge_after_install", write_merge_after_install, false},
+    {"write_pending_b_during_lookup", write_pending_b_during_lookup, false},
     {"partial_write_merged_into_fill_that_returns_slverr",
      partial_write_merged_into_fill_that_returns_slverr, false},
     {"partition_way_mask", partition_way_mask, false},
     {"reset_mid_traffic", reset_mid_traffic, false},
+    {"ecc_single_bit", ecc_single_bit, false},
+    {"ecc_double_bit_clean", ecc_double_bit_clean, false},
+    {"ecc_double_bit_dirty", ecc_double_bit_dirty, false},
+    {"ecc_dirty_victim", ecc_dirty_victim, false},
+    {"ecc_tag_parity", ecc_tag_parity, false},
+    {"clean_uncorrectable_write_behind", clean_uncorrectable_write_behind, false},
+    {"events_hit_miss_evict", events_hit_miss_evict, false},
+    {"random_checked", random_checked, false},
 };
 
 const char* plus_arg(int argc, char** argv, const char* prefix) {
