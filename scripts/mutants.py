@@ -126,9 +126,11 @@ def run_one(row, build):
     target = os.path.join(work, path)
     with open(target) as handle:
         lines = handle.readlines()
-    line_index = int(number) - 1
-    if line_index >= len(lines) or lines[line_index].strip() != old:
+    # Edits above a row move its line, so take the matching line nearest to it
+    matches = [index for index, text in enumerate(lines) if text.strip() == old]
+    if not matches:
         return ident, "line gone"
+    line_index = min(matches, key=lambda index: abs(index - (int(number) - 1)))
     indent = lines[line_index][:len(lines[line_index]) - len(lines[line_index].lstrip())]
     lines[line_index] = indent + new + "\n"
     with open(target, "w") as handle:
