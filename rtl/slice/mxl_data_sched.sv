@@ -18,73 +18,77 @@ module mxl_data_sched #(
     localparam int unsigned QueueDepth = mxl_slice_pkg::OpQueueDepth,
     localparam int unsigned RoomW = $clog2(QueueDepth + 1)
 ) (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
     // BOOKING FROM S3
-    input  logic                                   op_valid_i,
-    input  op_t                                    op_i,
-    output logic      [       RoomW-1:0]           op_room_o,
+    input  logic                                        op_valid_i,
+    input  op_t                                         op_i,
+    output logic           [       RoomW-1:0]           op_room_o,
     // READS STILL TO BE CHECKED, PER SET
-    input  logic      [             1:0][SetW-1:0] query_set_i,
-    output logic      [             1:0]           query_hit_o,
+    input  logic           [             1:0][SetW-1:0] query_set_i,
+    output logic           [             1:0]           query_hit_o,
+    output logic           [             1:0]           query_all_o,
     // FILL WORK, AHEAD OF BOOKED WORK
-    input  logic                                   fill_valid_i,
-    input  micro_t                                 fill_micro_i,
-    output logic                                   fill_ready_o,
+    input  logic                                        fill_valid_i,
+    input  micro_t                                      fill_micro_i,
+    output logic                                        fill_ready_o,
     // RESPONSE CREDITS AND ERROR-RETRY ROOM
-    input  logic      [Cfg.NumPorts-1:0]           rsp_credit_i,
-    input  logic      [             2:0]           ecc_room_i,
+    input  logic           [Cfg.NumPorts-1:0]           rsp_credit_i,
+    input  logic           [             2:0]           ecc_room_i,
     // READS FROM D0
-    output logic                                   ds_rd_o,
-    output logic                                   ds_rd_half_o,
-    output logic      [     DsAddrW-1:0]           ds_rd_addr_o,
-    output logic                                   wbuf_rd_o,
-    output logic      [       SlotW-1:0]           wbuf_rd_slot_o,
-    output logic                                   wbuf_rd_half_o,
-    output logic                                   fill_rd_o,
-    output logic                                   mb_rd_o,
-    output logic      [    MshrIdxW-1:0]           mshr_rd_idx_o,
-    output logic                                   mshr_rd_half_o,
-    output logic                                   wbb_rd_o,
-    output logic      [     WbbIdxW-1:0]           wbb_rd_idx_o,
-    output logic                                   wbb_rd_half_o,
-    output logic                                   wbb_rd_done_o,
-    input  logic      [             1:0]           wbb_rd_poison_i,
+    output logic                                        ds_rd_o,
+    output logic                                        ds_rd_half_o,
+    output logic           [     DsAddrW-1:0]           ds_rd_addr_o,
+    output logic                                        wbuf_rd_o,
+    output logic           [       SlotW-1:0]           wbuf_rd_slot_o,
+    output logic                                        wbuf_rd_half_o,
+    output logic                                        fill_rd_o,
+    output logic                                        mb_rd_o,
+    output logic           [    MshrIdxW-1:0]           mshr_rd_idx_o,
+    output logic                                        mshr_rd_half_o,
+    output logic                                        wbb_rd_o,
+    output logic           [     WbbIdxW-1:0]           wbb_rd_idx_o,
+    output logic                                        wbb_rd_half_o,
+    output logic                                        wbb_rd_done_o,
+    input  logic           [             1:0]           wbb_rd_poison_i,
     // DATA IN D2
-    input  logic      [       DataW-1:0]           ds_data_i,
-    input  logic      [        EccW-1:0]           ds_syndrome_i,
-    input  logic                                   ds_corr_i,
-    input  logic                                   ds_uncorr_i,
-    input  logic      [       DataW-1:0]           wbuf_data_i,
-    input  logic      [       StrbW-1:0]           wbuf_strb_i,
-    input  logic      [       DataW-1:0]           fill_data_i,
-    input  logic      [       DataW-1:0]           mb_data_i,
-    input  logic      [       StrbW-1:0]           mb_mask_i,
-    input  logic      [       DataW-1:0]           wbb_data_i,
+    input  logic           [       DataW-1:0]           ds_data_i,
+    input  logic           [        EccW-1:0]           ds_syndrome_i,
+    input  logic                                        ds_corr_i,
+    input  logic                                        ds_uncorr_i,
+    input  logic           [       DataW-1:0]           wbuf_data_i,
+    input  logic           [       StrbW-1:0]           wbuf_strb_i,
+    input  logic           [       DataW-1:0]           fill_data_i,
+    input  logic           [       DataW-1:0]           mb_data_i,
+    input  logic           [       StrbW-1:0]           mb_mask_i,
+    input  logic           [       DataW-1:0]           wbb_data_i,
     // WRITE REGISTER
-    output logic                                   ds_wr_o,
-    output logic                                   ds_wr_half_o,
-    output logic      [     DsAddrW-1:0]           ds_wr_addr_o,
-    output logic      [       DataW-1:0]           wr_data_o,
-    output logic                                   wbb_wr_o,
-    output logic      [     WbbIdxW-1:0]           wbb_wr_idx_o,
-    output logic                                   wbb_wr_half_o,
-    output logic                                   wbb_wr_poison_o,
-    output logic                                   mb_wr_o,
-    output logic      [    MshrIdxW-1:0]           mb_wr_idx_o,
-    output logic                                   mb_wr_half_o,
-    output logic      [       StrbW-1:0]           mb_wr_mask_o,
-    output logic                                   mb_wr_last_o,
+    output logic                                        ds_wr_o,
+    output logic                                        ds_wr_half_o,
+    output logic           [     DsAddrW-1:0]           ds_wr_addr_o,
+    output logic           [       DataW-1:0]           wr_data_o,
+    output logic                                        wbb_wr_o,
+    output logic           [     WbbIdxW-1:0]           wbb_wr_idx_o,
+    output logic                                        wbb_wr_half_o,
+    output logic                                        wbb_wr_poison_o,
+    output logic                                        mb_wr_o,
+    output logic           [    MshrIdxW-1:0]           mb_wr_idx_o,
+    output logic                                        mb_wr_half_o,
+    output logic           [       StrbW-1:0]           mb_wr_mask_o,
+    output logic                                        mb_wr_last_o,
     // RESULTS
-    output logic                                   rsp_valid_o,
-    output xbar_rsp_t                              rsp_o,
-    output logic                                   wslot_free_o,
-    output logic      [       SlotW-1:0]           wslot_free_idx_o,
-    output logic                                   ecc_retry_o,
-    output line_req_t                              ecc_retry_req_o,
-    output logic      [        WayW-1:0]           ecc_retry_way_o,
-    output logic                                   err_valid_o,
-    output err_t                                   err_o
+    output logic                                        rsp_valid_o,
+    output xbar_rsp_t                                   rsp_o,
+    output logic                                        wslot_free_o,
+    output logic           [       SlotW-1:0]           wslot_free_idx_o,
+    output logic                                        ecc_retry_o,
+    output line_req_t                                   ecc_retry_req_o,
+    output logic           [        WayW-1:0]           ecc_retry_way_o,
+    output logic           [       SlotW-1:0]           ecc_retry_wslot_o,
+    output logic                                        hit_event_o,
+    output mxl_pkg::part_t                              hit_event_part_o,
+    output logic                                        err_valid_o,
+    output err_t                                        err_o
 );
 
   import mxl_pkg::*;
@@ -168,6 +172,7 @@ module mxl_data_sched #(
     head_micro.op = head.op;
     head_micro.op_id = head.id;
     head_micro.other_sent = step_idx == 2'd3;
+    head_micro.count_hit = head_last_step && head.op.hit_event;
     if (step_idx < 2'd2) begin
       head_micro.kind = MicroVictim;
       head_micro.half = step_idx[0];
@@ -244,12 +249,20 @@ module mxl_data_sched #(
     return hit;
   endfunction
 
-  // Every data-store read in flight may need a retry slot.
+  // Every check of a clean line in flight may need a retry slot.
+  function automatic logic may_retry(micro_e kind, logic dirty);
+    return kind == MicroDsRead || (kind == MicroDsRmw && !dirty);
+  endfunction
+
+  function automatic logic killable(micro_e kind);
+    return kind == MicroDsRead || kind == MicroDsWrite || kind == MicroDsRmw;
+  endfunction
+
   logic [2:0] reads_in_flight;
   always_comb begin
     reads_in_flight = '0;
     for (int unsigned stage = 0; stage < 3; stage++) begin
-      if (stage_valid_q[stage] && stage_q[stage].kind == MicroDsRead) begin
+      if (stage_valid_q[stage] && may_retry(stage_q[stage].kind, stage_q[stage].op.dirty)) begin
         reads_in_flight = reads_in_flight + 1'b1;
       end
     end
@@ -276,16 +289,19 @@ module mxl_data_sched #(
   logic kill;
   logic [OpIdW-1:0] kill_id;
   logic head_killed;
+  logic head_retry;
   logic fill_go;
   logic head_go;
   logic issue;
   micro_t issue_micro;
 
-  assign head_killed = kill && head_valid && head.id == kill_id && head.op.kind == OpRead;
+  assign head_killed = kill && head_valid && head.id == kill_id &&
+      (head.op.kind == OpRead || head.op.kind == OpWrite);
   assign fill_go = fill_valid_i && !fill_conflict && !blocked(fill_micro_i);
+  assign head_retry = may_retry(head_micro.kind, head_micro.op.dirty);
   assign head_go = head_valid && !fill_go && !head_killed && !blocked(
       head_micro
-  ) && !(head_micro.kind == MicroDsRead && ecc_room_i <= reads_in_flight);
+  ) && !(head_retry && ecc_room_i <= reads_in_flight);
   assign fill_ready_o = fill_go;
   assign issue = fill_go || head_go;
   assign issue_micro = fill_go ? fill_micro_i : head_micro;
@@ -334,19 +350,40 @@ module mxl_data_sched #(
 
   // QUERY
   // A younger write to a set waits while a read of that set has not left D2.
+  // Every younger request waits while a partial write to a clean line of the
+  // set has not been checked, because that write has already marked the line
+  // dirty and its check may still invalidate the line.
+  function automatic logic clean_rmw(op_e kind, logic dirty, logic [1:0] halves, logic [1:0] full);
+    return kind == OpWrite && !dirty && (halves & ~full) != '0;
+  endfunction
+
   always_comb begin
     for (int unsigned port = 0; port < 2; port++) begin
       query_hit_o[port] = 1'b0;
+      query_all_o[port] = 1'b0;
       for (int unsigned slot = 0; slot < QueueDepth; slot++) begin
-        if (queue_valid_q[slot] && queue_q[slot].op.kind == OpRead &&
-            queue_q[slot].op.set == query_set_i[port]) begin
-          query_hit_o[port] = 1'b1;
+        if (queue_valid_q[slot] && queue_q[slot].op.set == query_set_i[port]) begin
+          if (queue_q[slot].op.kind == OpRead) begin
+            query_hit_o[port] = 1'b1;
+          end
+          if (clean_rmw(
+                  queue_q[slot].op.kind,
+                  queue_q[slot].op.dirty,
+                  queue_q[slot].op.halves,
+                  queue_q[slot].op.full
+              )) begin
+            query_all_o[port] = 1'b1;
+          end
         end
       end
       for (int unsigned stage = 0; stage < 3; stage++) begin
-        if (stage_valid_q[stage] && stage_q[stage].kind == MicroDsRead &&
-            stage_q[stage].op.set == query_set_i[port]) begin
-          query_hit_o[port] = 1'b1;
+        if (stage_valid_q[stage] && stage_q[stage].op.set == query_set_i[port]) begin
+          if (stage_q[stage].kind == MicroDsRead) begin
+            query_hit_o[port] = 1'b1;
+          end
+          if (stage_q[stage].kind == MicroDsRmw && !stage_q[stage].op.dirty) begin
+            query_all_o[port] = 1'b1;
+          end
         end
       end
     end
@@ -394,8 +431,12 @@ module mxl_data_sched #(
       (d2.kind == MicroDsRead || d2.kind == MicroDsRmw || d2.kind == MicroVictim);
 
   // An uncorrectable half of a clean line is dropped, the line invalidated by
-  // a pass of its own and the read sent again for the halves not yet answered.
-  assign clean_retry = d2_valid && !d2_killed && d2.kind == MicroDsRead && uncorr && !d2.op.dirty;
+  // a pass of its own and the request sent again. A read repeats only the
+  // halves not yet answered. A write repeats whole, because the line it
+  // partly wrote is invalidated.
+  assign clean_retry = d2_valid && !d2_killed && may_retry(
+      d2.kind, d2.op.dirty
+  ) && !d2.op.dirty && uncorr;
   assign kill = clean_retry;
   assign kill_id = d2.op_id;
 
@@ -461,28 +502,42 @@ module mxl_data_sched #(
 
   assign rsp_valid_o      = rsp_fire;
 
-  assign wslot_free_o     = d2_valid && d2.free_wslot;
+  assign wslot_free_o     = d2_valid && d2.free_wslot && !d2_killed && !clean_retry;
   assign wslot_free_idx_o = d2.op.wslot;
 
-  // Retry of the halves not yet answered.
+  // RETRY
+  // The pipeline reads only which halves a write touches and which it covers,
+  // so the retry mask keeps just that. The strobes stay in the write buffer.
   always_comb begin
-    logic [1:0] halves;
-    halves                    = d2.other_sent ? (2'b01 << d2.half) : d2.op.halves;
+    logic                 write;
+    logic [          1:0] halves;
+    logic [HalfBytes-1:0] mask_half[2];
+    write  = d2.kind == MicroDsRmw;
+    halves = (d2.other_sent && !write) ? (2'b01 << d2.half) : d2.op.halves;
+    for (int unsigned half = 0; half < 2; half++) begin
+      mask_half[half] = (!write || d2.op.full[half]) ? {HalfBytes{halves[half]}} :
+          HalfBytes'(halves[half]);
+    end
     ecc_retry_req_o           = '0;
-    ecc_retry_req_o.op        = ReqRead;
+    ecc_retry_req_o.op        = write ? ReqWrite : ReqRead;
     ecc_retry_req_o.line      = d2.op.line;
     ecc_retry_req_o.port      = d2.op.port;
     ecc_retry_req_o.rsp_tag   = d2.op.rsp_tag;
-    ecc_retry_req_o.crit_half = d2.other_sent ? d2.half : d2.op.first;
-    ecc_retry_req_o.mask      = {{HalfBytes{halves[1]}}, {HalfBytes{halves[0]}}};
+    ecc_retry_req_o.crit_half = (d2.other_sent && !write) ? d2.half : d2.op.first;
+    ecc_retry_req_o.mask      = {mask_half[1], mask_half[0]};
     ecc_retry_req_o.part      = d2.op.part;
     ecc_retry_req_o.alloc     = d2.op.alloc;
     ecc_retry_req_o.excl      = d2.op.excl;
     ecc_retry_req_o.axi_id    = d2.op.axi_id;
   end
 
-  assign ecc_retry_o     = clean_retry;
-  assign ecc_retry_way_o = d2.op.way;
+  assign ecc_retry_o       = clean_retry;
+  assign ecc_retry_way_o   = d2.op.way;
+  assign ecc_retry_wslot_o = d2.op.wslot;
+
+  // HIT EVENTS
+  assign hit_event_o       = d2_valid && d2.count_hit && !d2_killed && !clean_retry;
+  assign hit_event_part_o  = d2.op.part;
 
   // ERROR LOG
   always_comb begin
@@ -498,9 +553,8 @@ module mxl_data_sched #(
         (d2.kind == MicroDsRead || d2.kind == MicroDsRmw || d2.kind == MicroVictim)) begin
       if (ds_uncorr_i) begin
         err_valid_o = 1'b1;
-        err_o.kind  = (d2.op.dirty || d2.kind == MicroVictim) ? ErrEccDirtyUncorr :
-            ErrEccCleanUncorr;
-        err_o.resp = (d2.op.dirty || d2.kind != MicroDsRead) ? RespSlverr : RespOkay;
+        err_o.kind  = clean_retry ? ErrEccCleanUncorr : ErrEccDirtyUncorr;
+        err_o.resp  = clean_retry ? RespOkay : RespSlverr;
       end else if (ds_corr_i) begin
         err_valid_o = 1'b1;
         err_o.kind  = ErrEccCorrected;
@@ -532,12 +586,12 @@ module mxl_data_sched #(
       w_mb_q   <= 1'b0;
       wr_err_q <= 1'b0;
     end else begin
-      w_ds_q  <= d2_valid && (d2.kind == MicroDsWrite || d2.kind == MicroFill ||
-                              (d2.kind == MicroDsRmw && !ds_uncorr_i));
+      w_ds_q  <= d2_valid && !d2_killed && (d2.kind == MicroDsWrite || d2.kind == MicroFill ||
+                                            (d2.kind == MicroDsRmw && !ds_uncorr_i));
       w_wbb_q <= d2_valid && d2.kind == MicroVictim;
       w_mb_q <= d2_valid && d2.kind == MicroMerge;
       if (d2_valid && (d2.kind == MicroDsWrite || d2.kind == MicroDsRmw)) begin
-        wr_err_q <= !d2.free_wslot && (wr_err_q || (d2.kind == MicroDsRmw && ds_uncorr_i));
+        wr_err_q <= !d2.free_wslot && (wr_err_q || (d2.kind == MicroDsRmw && uncorr && !clean_retry));
       end
     end
   end
@@ -574,10 +628,12 @@ module mxl_data_sched #(
     end else begin
       stage_valid_q <= {stage_valid_q[1:0], issue};
       stage_killed_q[0] <= 1'b0;
-      stage_killed_q[1] <= stage_killed_q[0] ||
-          (kill && stage_q[0].op_id == kill_id && stage_q[0].kind == MicroDsRead);
-      stage_killed_q[2] <= stage_killed_q[1] ||
-          (kill && stage_q[1].op_id == kill_id && stage_q[1].kind == MicroDsRead);
+      stage_killed_q[1] <= stage_killed_q[0] || (kill && stage_q[0].op_id == kill_id && killable(
+          stage_q[0].kind
+      ));
+      stage_killed_q[2] <= stage_killed_q[1] || (kill && stage_q[1].op_id == kill_id && killable(
+          stage_q[1].kind
+      ));
     end
   end
 

@@ -69,6 +69,7 @@ module mxl_slice #(
   localparam int unsigned ErrDepth = 4;
   localparam int unsigned NumErrKinds = 32'(ErrWriteBackResp) + 1;
   localparam int unsigned OwedW = 16;  // as wide as the log's saturating counts
+  localparam int unsigned HitQueueDepth = 16;
 
   // The slice's internal structs are sized by the package build.
   if (Cfg.NumSets != MxlCfg.NumSets || Cfg.NumWays != MxlCfg.NumWays ||
@@ -156,9 +157,11 @@ module mxl_slice #(
   logic       [       RoomW-1:0]            op_room;
   logic       [             1:0][ SetW-1:0] query_set;
   logic       [             1:0]            query_hit;
+  logic       [             1:0]            query_all;
   logic                                     ecc_retry;
   line_req_t                                ecc_retry_req;
   way_t                                     ecc_retry_way;
+  logic       [       SlotW-1:0]            ecc_retry_wslot;
   logic       [             2:0]            ecc_room;
 
   event_t                                   pipe_event;
@@ -282,16 +285,17 @@ module mxl_slice #(
       .op_room_i               (op_room),
       .query_set_o             (query_set),
       .query_hit_i             (query_hit),
+      .query_all_i             (query_all),
       .ecc_retry_i             (ecc_retry),
       .ecc_retry_req_i         (ecc_retry_req),
       .ecc_retry_way_i         (ecc_retry_way),
+      .ecc_retry_wslot_i       (ecc_retry_wslot),
       .ecc_room_o              (ecc_room),
       .event_o                 (pipe_event),
       .err_valid_o             (pipe_err_valid),
       .err_o                   (pipe_err)
   );
 
-  assign event_o = pipe_event;
 
   // MSHR FILE
   logic                      fill_rd;
@@ -541,8 +545,10 @@ module mxl_slice #(
       .wr_data_i    (wr_data)
   );
 
-  logic sched_err_valid;
-  err_t sched_err;
+  logic  sched_err_valid;
+  err_t  sched_err;
+  logic  sched_hit;
+  part_t sched_hit_part;
 
   mxl_data_sched #(
       .Cfg       (Cfg),
@@ -552,66 +558,111 @@ module mxl_slice #(
       .op_t      (op_t),
       .micro_t   (micro_t)
   ) u_sched (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .op_valid_i      (op_valid),
-      .op_i            (op),
-      .op_room_o       (op_room),
-      .query_set_i     (query_set),
-      .query_hit_o     (query_hit),
-      .fill_valid_i    (fill_valid),
-      .fill_micro_i    (fill_micro),
-      .fill_ready_o    (fill_ready),
-      .rsp_credit_i    (rsp_credit_i),
-      .ecc_room_i      (ecc_room),
-      .ds_rd_o         (ds_rd),
-      .ds_rd_half_o    (ds_rd_half),
-      .ds_rd_addr_o    (ds_rd_addr),
-      .wbuf_rd_o       (wbuf_rd),
-      .wbuf_rd_slot_o  (wbuf_rd_slot),
-      .wbuf_rd_half_o  (wbuf_rd_half),
-      .fill_rd_o       (fill_rd),
-      .mb_rd_o         (mb_rd),
-      .mshr_rd_idx_o   (mshr_rd_idx),
-      .mshr_rd_half_o  (mshr_rd_half),
-      .wbb_rd_o        (wbb_rd),
-      .wbb_rd_idx_o    (wbb_rd_idx),
-      .wbb_rd_half_o   (wbb_rd_half),
-      .wbb_rd_done_o   (wbb_rd_done),
-      .wbb_rd_poison_i (wbb_rd_poison),
-      .ds_data_i       (ds_data),
-      .ds_syndrome_i   (ds_syndrome),
-      .ds_corr_i       (ds_corr),
-      .ds_uncorr_i     (ds_uncorr),
-      .wbuf_data_i     (wbuf_data),
-      .wbuf_strb_i     (wbuf_strb),
-      .fill_data_i     (fill_data),
-      .mb_data_i       (mb_data),
-      .mb_mask_i       (mb_mask),
-      .wbb_data_i      (wbb_data),
-      .ds_wr_o         (ds_wr),
-      .ds_wr_half_o    (ds_wr_half),
-      .ds_wr_addr_o    (ds_wr_addr),
-      .wr_data_o       (wr_data),
-      .wbb_wr_o        (wbb_vic_wr),
-      .wbb_wr_idx_o    (wbb_vic_idx),
-      .wbb_wr_half_o   (wbb_vic_half),
-      .wbb_wr_poison_o (wbb_vic_poison),
-      .mb_wr_o         (mb_wr),
-      .mb_wr_idx_o     (mb_wr_idx),
-      .mb_wr_half_o    (mb_wr_half),
-      .mb_wr_mask_o    (mb_wr_mask),
-      .mb_wr_last_o    (mb_wr_last),
-      .rsp_valid_o     (rsp_valid_o),
-      .rsp_o           (rsp_o),
-      .wslot_free_o    (wslot_free),
-      .wslot_free_idx_o(wslot_free_idx),
-      .ecc_retry_o     (ecc_retry),
-      .ecc_retry_req_o (ecc_retry_req),
-      .ecc_retry_way_o (ecc_retry_way),
-      .err_valid_o     (sched_err_valid),
-      .err_o           (sched_err)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .op_valid_i       (op_valid),
+      .op_i             (op),
+      .op_room_o        (op_room),
+      .query_set_i      (query_set),
+      .query_hit_o      (query_hit),
+      .query_all_o      (query_all),
+      .fill_valid_i     (fill_valid),
+      .fill_micro_i     (fill_micro),
+      .fill_ready_o     (fill_ready),
+      .rsp_credit_i     (rsp_credit_i),
+      .ecc_room_i       (ecc_room),
+      .ds_rd_o          (ds_rd),
+      .ds_rd_half_o     (ds_rd_half),
+      .ds_rd_addr_o     (ds_rd_addr),
+      .wbuf_rd_o        (wbuf_rd),
+      .wbuf_rd_slot_o   (wbuf_rd_slot),
+      .wbuf_rd_half_o   (wbuf_rd_half),
+      .fill_rd_o        (fill_rd),
+      .mb_rd_o          (mb_rd),
+      .mshr_rd_idx_o    (mshr_rd_idx),
+      .mshr_rd_half_o   (mshr_rd_half),
+      .wbb_rd_o         (wbb_rd),
+      .wbb_rd_idx_o     (wbb_rd_idx),
+      .wbb_rd_half_o    (wbb_rd_half),
+      .wbb_rd_done_o    (wbb_rd_done),
+      .wbb_rd_poison_i  (wbb_rd_poison),
+      .ds_data_i        (ds_data),
+      .ds_syndrome_i    (ds_syndrome),
+      .ds_corr_i        (ds_corr),
+      .ds_uncorr_i      (ds_uncorr),
+      .wbuf_data_i      (wbuf_data),
+      .wbuf_strb_i      (wbuf_strb),
+      .fill_data_i      (fill_data),
+      .mb_data_i        (mb_data),
+      .mb_mask_i        (mb_mask),
+      .wbb_data_i       (wbb_data),
+      .ds_wr_o          (ds_wr),
+      .ds_wr_half_o     (ds_wr_half),
+      .ds_wr_addr_o     (ds_wr_addr),
+      .wr_data_o        (wr_data),
+      .wbb_wr_o         (wbb_vic_wr),
+      .wbb_wr_idx_o     (wbb_vic_idx),
+      .wbb_wr_half_o    (wbb_vic_half),
+      .wbb_wr_poison_o  (wbb_vic_poison),
+      .mb_wr_o          (mb_wr),
+      .mb_wr_idx_o      (mb_wr_idx),
+      .mb_wr_half_o     (mb_wr_half),
+      .mb_wr_mask_o     (mb_wr_mask),
+      .mb_wr_last_o     (mb_wr_last),
+      .rsp_valid_o      (rsp_valid_o),
+      .rsp_o            (rsp_o),
+      .wslot_free_o     (wslot_free),
+      .wslot_free_idx_o (wslot_free_idx),
+      .ecc_retry_o      (ecc_retry),
+      .ecc_retry_req_o  (ecc_retry_req),
+      .ecc_retry_way_o  (ecc_retry_way),
+      .ecc_retry_wslot_o(ecc_retry_wslot),
+      .hit_event_o      (sched_hit),
+      .hit_event_part_o (sched_hit_part),
+      .err_valid_o      (sched_err_valid),
+      .err_o            (sched_err)
   );
+
+  // EVENTS
+  // Hits checked in D2 wait in a queue for a cycle in which S3 gives no hit,
+  // miss or prefetch. Every piece makes one event and S3 takes one piece a
+  // cycle, so the queue holds at most the checked ops in flight, plus one.
+  logic pipe_demand;
+  logic hit_have;
+  logic hit_room;
+  logic hit_pop;
+  part_t hit_part;
+  // Queue occupancy is not needed beyond its ready.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(HitQueueDepth+1)-1:0] hit_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign pipe_demand = pipe_event.hit || pipe_event.miss || pipe_event.prefetch;
+  assign hit_pop     = hit_have && !pipe_demand;
+
+  mxl_fifo #(
+      .T    (part_t),
+      .Depth(HitQueueDepth)
+  ) u_hit_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (sched_hit),
+      .in_ready_o (hit_room),
+      .in_data_i  (sched_hit_part),
+      .out_valid_o(hit_have),
+      .out_ready_i(hit_pop),
+      .out_data_o (hit_part),
+      .count_o    (hit_count)
+  );
+
+  always_comb begin
+    event_o = pipe_event;
+    if (hit_pop) begin
+      event_o.hit  = 1'b1;
+      event_o.part = hit_part;
+    end
+  end
 
   // MEMORY SIDE
   mxl_slice_mem #(
@@ -792,6 +843,8 @@ module mxl_slice #(
   assert property (!init_done_o |-> !req_ready_o && !wdata_ready_o);
   a_mem_req_after_init :
   assert property (!init_done_o |-> !mem_req_valid_o);
+  a_hit_queue_room :
+  assert property (sched_hit |-> hit_room);
 
   // At most one memory transaction per line: MSHR, WBB and write-pending
   // lines are disjoint, checked on the line every lookup searches.

@@ -89,7 +89,11 @@ module mxl_slice_decide #(
   /* verilator lint_on UNUSEDSIGNAL */
   logic                 victim_dirty;
   logic                 follow;
+  logic                 ecc_retry;
+  logic                 verdict_known;
+  logic                 verdict_pass;
   logic                 excl_fail;
+  logic                 checked_hit;
   axi_resp_e            ok_resp;
   insert_policy_e       insert;
 
@@ -111,9 +115,14 @@ module mxl_slice_decide #(
   assign victim_dirty = victim.valid && victim.dirty && !look_i.parity_err[look_i.victim_way];
   assign follow = stage_i.src != SrcReplay && (|stage_i.rq_match);
   assign ok_resp = req.excl ? RespExokay : RespOkay;
+  // An exclusive write retried after an ECC error used its passing verdict on
+  // its first pass, so the retry neither waits for nor consumes a verdict.
+  assign ecc_retry = stage_i.src == SrcEccRetry;
+  assign verdict_known = ecc_retry || verdict_valid_i;
+  assign verdict_pass = ecc_retry || verdict_pass_i;
   // A failed exclusive write waits like any write, so that it still completes
   // after every older request to its line.
-  assign excl_fail = req.excl && !verdict_pass_i;
+  assign excl_fail = req.excl && !verdict_pass;
   assign insert = cfg_i.part[req.part].insert;
 
   // WAIT EVENTS
@@ -207,7 +216,7 @@ module mxl_slice_decide #(
     end else if (is_write) begin
       if (follow) begin
         action = ActReplay;
-      end else if (req.excl && !verdict_valid_i) begin
+      end else if (req.excl && !verdict_known) begin
         action   = ActReplay;
         wait_for = wait_verdict(stage_i.sreq.verdict);
       end else if (stage_i.wpt_hit) begin
@@ -277,9 +286,13 @@ module mxl_slice_decide #(
         tag_row_o[mshr_way_i] = tag_entry(entry.valid, 1'b1, entry.part, entry.tag);
       end
     end
+    // A write that found the error has marked the line dirty itself, and no
+    // other write reaches the set before this pass. A live MSHR of the line
+    // means the way has been refilled since.
     if (valid_i && stage_i.src == SrcEccInval) begin
       entry = look_i.row[stage_i.ecc_way];
-      if (entry.valid && !entry.dirty && entry.tag == tag && !look_i.parity_err[stage_i.ecc_way]) begin
+      if (entry.valid && (!entry.dirty || req.op == ReqWrite) && entry.tag == tag &&
+          !look_i.parity_err[stage_i.ecc_way] && !stage_i.mshr_hit) begin
         tag_wr_o                   = 1'b1;
         tag_row_o[stage_i.ecc_way] = '0;
       end
@@ -336,26 +349,32 @@ module mxl_slice_decide #(
   assign wbb_book_o = action == ActWbbRead;
 
   // DATA-STORE WORK
+  // A hit that reads a clean line may still turn into a miss when the data
+  // check fails, so the data store counts it after the check.
+  assign checked_hit = !look_i.row[look_i.hit_way].dirty &&
+      (action == ActReadHit || (action == ActWriteHit && (halves & ~full) != '0));
+
   always_comb begin
-    op_o          = '0;
-    op_o.halves   = halves;
-    op_o.first    = first_half;
-    op_o.full     = full;
-    op_o.set      = set;
-    op_o.line     = req.line;
-    op_o.port     = req.port;
-    op_o.rsp_tag  = req.rsp_tag;
-    op_o.resp     = ok_resp;
-    op_o.wslot    = stage_i.sreq.wslot;
-    op_o.wbb_idx  = stage_i.wbb_idx;
-    op_o.mshr_idx = stage_i.mshr_idx;
-    op_o.part     = req.part;
-    op_o.alloc    = req.alloc;
-    op_o.excl     = req.excl;
-    op_o.axi_id   = req.axi_id;
-    op_o.way      = look_i.hit_way;
-    op_o.dirty    = look_i.row[look_i.hit_way].dirty;
-    op_valid_o    = 1'b0;
+    op_o           = '0;
+    op_o.halves    = halves;
+    op_o.first     = first_half;
+    op_o.full      = full;
+    op_o.set       = set;
+    op_o.line      = req.line;
+    op_o.port      = req.port;
+    op_o.rsp_tag   = req.rsp_tag;
+    op_o.resp      = ok_resp;
+    op_o.wslot     = stage_i.sreq.wslot;
+    op_o.wbb_idx   = stage_i.wbb_idx;
+    op_o.mshr_idx  = stage_i.mshr_idx;
+    op_o.part      = req.part;
+    op_o.alloc     = req.alloc;
+    op_o.excl      = req.excl;
+    op_o.axi_id    = req.axi_id;
+    op_o.way       = look_i.hit_way;
+    op_o.dirty     = look_i.row[look_i.hit_way].dirty;
+    op_o.hit_event = checked_hit;
+    op_valid_o     = 1'b0;
     unique case (action)
       ActReadHit: begin
         op_valid_o = 1'b1;
@@ -378,11 +397,15 @@ module mxl_slice_decide #(
         op_o.victim  = victim_dirty;
         op_o.wbb_idx = look_i.wbb_free_idx;
         op_o.dirty   = 1'b1;
+        if (victim_dirty) begin
+          op_o.line = wbb_line_o;
+        end
       end
       ActAllocRead: begin
         op_valid_o   = alloc_way && victim_dirty;
         op_o.kind    = OpVictim;
         op_o.way     = look_i.victim_way;
+        op_o.line    = wbb_line_o;
         op_o.victim  = 1'b1;
         op_o.wbb_idx = look_i.wbb_free_idx;
         op_o.dirty   = 1'b1;
@@ -421,17 +444,20 @@ module mxl_slice_decide #(
   assign rq_ready_now_o    = (wait_for.kind == WaitFreeMshr && mshr_any_free_i) ||
       (wait_for.kind == WaitFreeWbb && wbb_any_free_i);
   assign rq_retire_o = valid_i && stage_i.src == SrcReplay && action != ActReplay;
-  assign verdict_consume_o = is_write && req.excl && verdict_valid_i && action != ActReplay;
+  assign verdict_consume_o = is_write && req.excl && !ecc_retry && verdict_valid_i &&
+      action != ActReplay;
 
   // EVENTS
+  // A failed exclusive write counts as its lookup found the line.
   always_comb begin
     event_o = '0;
     event_o.part = req.part;
-    event_o.hit        = (is_read || is_write) &&
-        (action == ActReadHit || action == ActWbbRead || action == ActWriteHit);
+    event_o.hit        = (is_read || is_write) && !checked_hit &&
+        (action == ActReadHit || action == ActWbbRead || action == ActWriteHit ||
+         (action == ActExclFail && hit));
     event_o.miss       = (is_read || is_write) &&
         (action == ActTarget || action == ActAllocRead || action == ActStash ||
-         action == ActWriteThru || action == ActWriteMerge);
+         action == ActWriteThru || action == ActWriteMerge || (action == ActExclFail && !hit));
     event_o.prefetch = is_pf && action == ActAllocRead;
     event_o.evict = alloc_way && victim.valid && !look_i.parity_err[look_i.victim_way];
     event_o.evict_part = victim.part;

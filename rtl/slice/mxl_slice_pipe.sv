@@ -97,9 +97,11 @@ module mxl_slice_pipe #(
     input  logic                      [       RoomW-1:0]            op_room_i,
     output logic                      [             1:0][ SetW-1:0] query_set_o,
     input  logic                      [             1:0]            query_hit_i,
+    input  logic                      [             1:0]            query_all_i,
     input  logic                                                    ecc_retry_i,
     input  line_req_t                                               ecc_retry_req_i,
     input  logic                      [        WayW-1:0]            ecc_retry_way_i,
+    input  logic                      [       SlotW-1:0]            ecc_retry_wslot_i,
     output logic                      [             2:0]            ecc_room_o,
     // EVENTS AND ERRORS
     output event_t                                                  event_o,
@@ -191,6 +193,7 @@ module mxl_slice_pipe #(
   // ECC RETRY QUEUE
   line_req_t                   ecc_req_q                                 [EccDepth];
   logic      [       WayW-1:0] ecc_way_q                                 [EccDepth];
+  logic      [      SlotW-1:0] ecc_wslot_q                               [EccDepth];
   logic      [   EccDepth-1:0] ecc_valid_q;
   logic      [    EccPtrW-1:0] ecc_rd_q;
   logic      [    EccPtrW-1:0] ecc_wr_q;
@@ -259,11 +262,15 @@ module mxl_slice_pipe #(
         (s3_valid_q && set_of(s3_q.sreq.req.line) == set);
   endfunction
 
-  function automatic logic ecc_set_busy(set_t set);
+  // Writes to a set wait for its ECC retries. Every request waits for a write
+  // retry, because until its invalidate pass the line is dirty with a bad half.
+  function automatic logic ecc_set_busy(set_t set, logic write);
     logic hit;
     hit = 1'b0;
     for (int unsigned slot = 0; slot < EccDepth; slot++) begin
-      if (ecc_valid_q[slot] && set_of(ecc_req_q[slot].line) == set) begin
+      if (ecc_valid_q[slot] && set_of(
+              ecc_req_q[slot].line
+          ) == set && (write || ecc_req_q[slot].op == ReqWrite)) begin
         hit = 1'b1;
       end
     end
@@ -308,15 +315,15 @@ module mxl_slice_pipe #(
   ) && (!ecc_phase_q || fresh_room);
   assign rq_ok = rq_out_valid && !set_busy(
       query_set_o[0]
-  ) && !(rq_write && (query_hit_i[0] || ecc_set_busy(
-      query_set_o[0]
-  )));
+  ) && !query_all_i[0] && !(rq_write && query_hit_i[0]) && !ecc_set_busy(
+      query_set_o[0], rq_write
+  );
   assign new_ok = req_valid_i && fresh_room && !set_busy(
       query_set_o[1]
-  ) && !(new_write && (query_hit_i[1] || ecc_set_busy(
-      query_set_o[1]
-  ) || !wdata_line_ready_i[req_i.port])) &&
-      !(new_excl_write && verdict_open_q == (VerdictW + 1)'(NumVerdicts));
+  ) && !query_all_i[1] && !(new_write && (query_hit_i[1] || !wdata_line_ready_i[req_i.port])) &&
+      !ecc_set_busy(
+      query_set_o[1], new_write
+  ) && !(new_excl_write && verdict_open_q == (VerdictW + 1)'(NumVerdicts));
 
   assign go = s0_open && (done_ok || ecc_ok || rq_ok || new_ok);
 
@@ -326,9 +333,10 @@ module mxl_slice_pipe #(
       s0.src           = SrcDone;
       s0.sreq.req.line = mshr_done_line_i;
     end else if (ecc_ok) begin
-      s0.src      = ecc_phase_q ? SrcEccRetry : SrcEccInval;
-      s0.sreq.req = ecc_head;
-      s0.ecc_way  = ecc_way_q[ecc_rd_q];
+      s0.src        = ecc_phase_q ? SrcEccRetry : SrcEccInval;
+      s0.sreq.req   = ecc_head;
+      s0.sreq.wslot = ecc_wslot_q[ecc_rd_q];
+      s0.ecc_way    = ecc_way_q[ecc_rd_q];
     end else if (rq_ok) begin
       s0.src     = SrcReplay;
       s0.sreq    = rq_out_sreq;
@@ -627,8 +635,9 @@ module mxl_slice_pipe #(
 
   always_ff @(posedge clk_i) begin
     if (ecc_retry_i) begin
-      ecc_req_q[ecc_wr_q] <= ecc_retry_req_i;
-      ecc_way_q[ecc_wr_q] <= ecc_retry_way_i;
+      ecc_req_q[ecc_wr_q]   <= ecc_retry_req_i;
+      ecc_way_q[ecc_wr_q]   <= ecc_retry_way_i;
+      ecc_wslot_q[ecc_wr_q] <= ecc_retry_wslot_i;
     end
   end
 

@@ -132,8 +132,9 @@ package mxl_slice_pkg;
     logic [1:0]         full;        // write covers the whole half
     set_t               set;
     way_t               way;
-    line_addr_t         line;
+    line_addr_t         line;        // the victim's line when victim is set
     logic               dirty;       // line was dirty at lookup
+    logic               hit_event;   // hit counted once the data check passes
     logic [PortW-1:0]   port;
     logic [RspTagW-1:0] rsp_tag;
     axi_resp_e          resp;
@@ -170,6 +171,7 @@ package mxl_slice_pkg;
     logic             other_sent;  // the other half was answered earlier
     logic             merged;      // fill merges written bytes
     logic             free_wslot;
+    logic             count_hit;   // last step of an op that owes its hit event
     op_t              op;
   } micro_t;
 
