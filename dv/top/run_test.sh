@@ -1,0 +1,45 @@
+#!/bin/sh
+# Usage: run_test.sh BINARY TEST "SEEDS" KNOWN_LIST LOG_DIR
+# A known-failure line is "TEST REASON" for every seed, "TEST seed N REASON"
+# for one seed, or "TEST target REASON" for a measurement whose target is
+# missed. A missed target fails no run.
+binary=$1
+test=$2
+seeds=$3
+known=$4
+logs=$5
+
+mkdir -p "$logs"
+[ -x "$binary" ] || { echo "top $test: FAIL, no binary $binary"; exit 1; }
+status_all=0
+target_reason=$(grep "^$test target " "$known" 2>/dev/null | cut -d' ' -f3-)
+
+for seed in $seeds; do
+  reason=$(grep "^$test seed $seed " "$known" 2>/dev/null | cut -d' ' -f4-)
+  [ -n "$reason" ] || reason=$(grep "^$test " "$known" 2>/dev/null | grep -v "^$test seed \|^$test target " | cut -d' ' -f2-)
+  log=$logs/$test.$seed.log
+  timeout 600 "$binary" +test="$test" +verilator+rand+reset+2 +verilator+seed+"$seed" >"$log" 2>&1
+  status=$?
+  grep "^MEASURE\|NOT RUN" "$log" | sed "s/MISSED$/MISSED (make test-top_$test)/"
+  if grep -q "^MEASURE.*MISSED$" "$log"; then
+    if [ -n "$target_reason" ]; then
+      echo "top $test seed $seed: known missed target, $target_reason"
+    else
+      echo "top $test seed $seed: target MISSED and not in $known"
+    fi
+  elif [ -n "$target_reason" ] && [ "$status" -eq 0 ]; then
+    echo "top $test seed $seed: every target met but a missed target is listed ($known)"
+  fi
+  if [ "$status" -eq 0 ]; then
+    tail -n 1 "$log"
+    [ -n "$reason" ] && echo "top $test seed $seed: PASSES but is listed as a known failure ($known)"
+  elif [ -n "$reason" ]; then
+    echo "top $test seed $seed: known failure, $reason"
+  else
+    grep -m 12 "ERROR\|%Error\|Assertion" "$log"
+    [ "$status" -eq 124 ] && echo "top $test seed $seed: timed out"
+    echo "top $test seed $seed: FAIL (exit $status, log $log)"
+    status_all=1
+  fi
+done
+exit $status_all

@@ -1,0 +1,49 @@
+#pragma once
+
+#include <cstdint>
+#include <functional>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "tb_axi.h"
+
+class Env;
+using Test = std::function<void(Env &)>;
+
+const std::map<std::string, Test> &top_tests();
+
+// Flips bits of the stored word of one line half; false when the array
+// cannot be located
+bool flip_data_bits(Env &env, uint64_t addr, int half, const std::vector<int> &bits);
+
+// TEST REGISTRY
+struct TestRegistration {
+  TestRegistration(const char *name, Test test);
+};
+
+#define TOP_TEST(name)                                    \
+  void test_##name(Env &env);                             \
+  static TestRegistration register_##name(#name, test_##name); \
+  void test_##name(Env &env)
+
+// REGISTER OFFSETS
+constexpr uint32_t kRegId = 0x000;
+constexpr uint32_t kRegStatus = 0x01C;
+constexpr uint32_t kRegCtrl = 0x020;
+constexpr uint32_t kRegWrAge = 0x034;
+constexpr uint32_t kRegErrStatus = 0x090;
+constexpr uint32_t kRegErrAddrLo = 0x094;
+constexpr uint32_t kRegErrLoc = 0x09C;
+constexpr uint32_t kRegErrInfo = 0x0A0;
+constexpr uint32_t kRegErrCount = 0x0C0;
+constexpr uint32_t kRegPartWays = 0x100;
+
+// HELPERS
+// Address of a line in a given slice, set and tag under the fold hash
+uint64_t line_addr(int slice, uint32_t set, uint32_t tag);
+void push(Env &env, int port, const TxnPtr &txn);
+void random_traffic(Env &env, int count, uint64_t base, uint64_t span, int max_beats = 64);
+void check_resp(const Txn &txn, int expected, const char *what);
+bool wait_all(Env &env, const std::vector<TxnPtr> &txns, uint64_t limit, const char *what);
+void measure(const char *name, double value, const char *unit, const char *relation, double target);
