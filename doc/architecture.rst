@@ -58,7 +58,7 @@ Units
 
 Not built yet: the prefetcher, the maintenance engine, the scrubber, quotas
 and set dueling, the poison table, the counters, trim walks and power-down.
-The exclusive monitor is built and tested alone but not yet connected. They are described below as they will be built.
+They are described below as they will be built.
 
 Common cells sit beside the units: FIFOs, skid buffers, the aging round-robin
 arbiter, SECDED encode and decode, and the RAM wrappers ``mxl_ram_sp`` and
@@ -152,22 +152,24 @@ mirrors this with a queue per destination port at each slice output. Both
 the request and the response networks have a register stage at their
 midpoint because a slice can be about 2 mm from a port.
 
+The crossbar queues are flops. Up to four ports can push into the queues of
+one slice input in a cycle, and up to eight slices into those of one port
+output, while the ``fakeregfile`` macros have a single write port. Queues
+built from RAMs also came out larger than flops once the macro halos were
+counted. The flop count is a known cost (see Area below).
+
 Exclusive monitor
 ~~~~~~~~~~~~~~~~~
 
 Every line belongs to one slice, and the slice input fixes the order of that
 line's requests. Each slice input sends a registered tap of every write and
-every exclusive it admits to one central monitor, which works through each
-slice's taps in arrival order. The monitor holds 16 reservations by port and
-ID at line granularity and replaces the oldest when full. An exclusive write
-waits in the replay queue for its verdict, and later requests to its line
-follow it there. The slice keeps each verdict until the exclusive write it
-belongs to has taken it from the replay queue, because a verdict can return
-before its request has left S3. A failing exclusive write clears the
-reservation of its own port and ID. Replacement is settled once per cycle
-after all of that cycle's taps, which keeps a chain of up to eight
-count-and-select steps out of one cycle. The exclusive-monitor note
-describes the unit in full.
+every exclusive it admits to one central monitor, which answers every
+exclusive write with a verdict three cycles after its tap. An exclusive
+write waits in the replay queue for its verdict, and later requests to its
+line follow it there. The slice keeps each verdict until the exclusive write
+it belongs to has taken it from the replay queue, because a verdict can
+return before its request has left S3. The exclusive-monitor note describes
+the unit and its rules.
 
 Slice
 -----
@@ -200,6 +202,16 @@ Pipeline
 Sources in priority order: MSHR completion work, replay queue, maintenance,
 new requests from the crossbar (demand, then prefetch), scrubber.
 
+Write data
+~~~~~~~~~~
+
+Write flits wait in the write-data buffer until their request is decided.
+The buffer gives every source port its own ``XbarWdataDepth`` line slots. A
+flit that finds no free slot of its port is refused, and it can only be
+waiting for slots held by requests the slice has already taken from that
+port. One port's data therefore never waits behind another's, and the ports
+cannot deadlock through the buffer.
+
 Hazards
 ~~~~~~~
 
@@ -221,18 +233,20 @@ loop from S3 back into S2 in the same cycle. We keep that with these rules:
   the last request that matched it leaves S3. That request, if it replays to
   wait for the B, is woken by the release instead of waiting for a B that
   has already come.
-- A read reaching S3 after its MSHR began forwarding the fill replays and
-  then hits.
-- An MSHR closes to write merging when its merge buffer is first read for
-  the install, which is when the first fill half arrives. A write reaching
-  S3 after that replays and then hits, because merged bytes that miss the
-  install would be lost.
+- An MSHR closes to merging when the first fill beat arrives, which is
+  when its merge buffer is first read for the install. A read or write
+  reaching S3 after that replays, then hits, or fetches again if the fill
+  did not install. Merged bytes that miss the install would otherwise be
+  lost.
 - Quota, MSHR-threshold and free-entry checks count an older allocation
   still in S3 as taken, whether or not it allocates.
 - A younger write to a line waits in S0 while an older read of that line has
   not finished its SECDED check, because that check may invalidate the line.
 - A younger request to a line waits while an older write to it has not
   updated the data store.
+- Every request to a set waits while a partial write to a clean line of that
+  set has not passed its data check, or while a write retry of that set is
+  pending (see ECC below).
 - Every data-store access to one half of one way of one set is booked after
   all older accesses to it, victim reads, fills and stash writes included.
   Without this a victim read booked into an earlier free slot could
@@ -368,15 +382,20 @@ A correctable error is corrected on the way out, and a scrub pass is queued
 to rewrite the word. Every error action returns through the pipeline as an
 operation of its own, which reads the tag again and acts only if the way
 still holds the same line in the same state. An uncorrectable error on a
-clean line invalidates it and the request replays as a miss. On a dirty line
-a read gets SLVERR and a partial write to that half is dropped with SLVERR.
+clean line invalidates it and the request replays as a miss. A partial write
+whose merge read finds an uncorrectable half of a clean line is dropped
+without a response, the invalidating pass re-checks the tag, and the write
+is retried as a miss that completes with OKAY. Meanwhile every other request
+to the set waits, as the hazard rules state. On a dirty line a read gets
+SLVERR and a partial write to that half is dropped with SLVERR.
 A dirty victim with an uncorrectable half is written back with that half's
 strobes clear, and the line and half enter an 8-entry poison table. The
 write-back entry carries the same poison bits. A read of a poisoned half
 gets SLVERR, and a write of the whole half or an invalidate clears the
-entry. A full table is logged as an uncontained error. A tag parity error
-drops the way from the compare, and the way is rewritten invalid at the next
-write of the set.
+entry. A full table is logged as an uncontained error. Tag parity is checked
+on every pass that reads a set. A bad entry drops out of the compare, and
+the pass logs one record for the set and rewrites the row with every bad
+entry cleared.
 
 The scrubber visits the valid ways of every set at the programmed interval as
 the lowest-priority source and skips ways reserved by MSHRs. A scrub rewrite
@@ -391,9 +410,13 @@ first. Writes (write-backs and write-throughs) wait in a queue per slice and
 drain from the high watermark down to the low one, whenever no read waits,
 when the oldest has waited past the write age, and at once while maintenance
 waits on write-backs. IDs are ``{slice, source, index}`` and unique per
-outstanding transaction, so memory may answer in any order. R and B are
-always accepted, because fill data lands in the MSHR merge buffer and B only
-frees a table entry.
+outstanding transaction, so memory may answer in any order. A write's age
+and the watermark count run from the cycle the port accepts the write from
+its slice. R and B are always accepted, because fill data lands in the MSHR
+merge buffer and B only frees a table entry. The return path to a slice
+takes one R beat or one B per cycle, so a B that arrives with an R beat for
+the same slice waits in a per-slice queue and goes one cycle later, or later
+still behind further R beats.
 
 Prefetcher
 ----------
@@ -431,6 +454,20 @@ only when both are off. A partition-table write that shrinks a mask or a
 quota starts a trim walk, which cleans and invalidates the partition's lines
 outside the new mask and, per slice, past the new quota.
 
+Events and error records
+------------------------
+
+Every slice sends hit, miss, eviction and prefetch events with their
+partition to the control unit, which ignores them until the counters are
+built. Hit events of reads and of partial writes to clean lines are sent
+after the data check, some cycles after the lookup, because the check can
+still turn the hit into a miss and the piece must count once.
+
+Error records leave a slice through a short queue per source, lowest source
+first. A record that finds its queue full is owed by kind, with the fields
+of the latest record of that kind, and is sent once the queues are empty.
+The interface specification gives what software sees of this.
+
 Errors and responses
 --------------------
 
@@ -463,6 +500,15 @@ Errors and responses
 
 Interrupts are enabled per error kind in the control unit, so "interrupt"
 above is the recommended setting rather than a fixed one.
+
+Control
+-------
+
+The control unit answers every APB access with one wait state. It registers
+its configuration again before broadcasting it, so ``cfg_o`` follows a
+register write one cycle after the edge that completes the access.
+Allocations see a new partition table or way-disable value from the fourth
+cycle after the access.
 
 Reset
 -----
@@ -508,8 +554,10 @@ The target is 16 cycles from AR handshake to first R beat.
    * - 13
      - First beat valid
 
-That is 13 cycles, leaving three. A change that spends any of them needs a
-new count.
+The table is the plan, 13 cycles. ``make test-top_perf_latency`` measures
+14 cycles, and we have not yet placed the extra cycle from the port timing.
+Two cycles are left of the 16 allowed, and a change that spends either needs
+a new count.
 
 Hit bandwidth
 ~~~~~~~~~~~~~
@@ -520,6 +568,8 @@ per cycle load the eight slices to about half their rate on average, and each
 port's response input to its full rate. The R channel and the response
 network input of a port must therefore sustain one beat per cycle across
 piece and burst boundaries, and the ROB bypass must not insert bubbles.
+``make test-top_perf_hit_bw`` measures 127.4 bytes per cycle from four ports
+and ``make test-top_perf_hit_bw_one`` 31.9 from one.
 
 Miss bandwidth
 ~~~~~~~~~~~~~~
@@ -531,7 +581,9 @@ lines in flight per memory port, that is 38 MSHRs in each of its two slices
 out of 48. Demand reads cannot supply that because each port has 32 ROB
 slots, so prefetches must, about 76 lines ahead of demand per port. The
 defaults are a prefetch distance of 96 lines and an MSHR threshold of 44. A
-demand read that merges into an in-flight prefetch counts as a miss.
+demand read that merges into an in-flight prefetch counts as a miss. Without
+the prefetcher, ``make test-top_perf_miss_bw`` measures the memory ports 34%
+busy, which is the ROB limit above.
 
 Per missed line the tag RAM sees a lookup and an allocation write for the
 prefetch and a lookup for the demand hit, about 0.64 accesses per cycle. With
@@ -549,6 +601,11 @@ for 266) by 8 deep, and the 1,024 by 448-bit tag array onto eight
 allows about 80,000 um2 of cells. The MSHR merge buffers, write-back data and
 NRU bits are therefore RAMs, not flops.
 
+The crossbar queues stay in flops for the reasons given under Crossbar.
+They come to about 186,000 flops in the full build (``make synth-xbar
+SYNTH_MEMORY_MAX_BITS=8192``), about seven times the cell area of one
+slice. This is a known cost of the block, outside the slice area target.
+
 The layout build keeps the slice geometry at 64 sets and cuts the other
 counts until the block fits the layout flow's limit of about 40,000 cells.
 The README lists the reduced counts.
@@ -560,8 +617,10 @@ A C++ Verilator harness drives the AXI4 and APB ports, models four memory
 controllers with latency, bandwidth, backpressure and error responses, and
 flips bits in the SRAM models. A C++ transaction model written from the
 interface specification checks every response, and invariant checkers run
-at the end of every test. The slice has a testbench of its own, and
-SymbiYosys proves the ROB ordering and the MSHR hazard logic at small sizes.
+at the end of every test. The slice, the exclusive monitor, the crossbar,
+the memory port, the control unit, the ingress with its ROB and the common
+cells have testbenches of their own. SymbiYosys proofs of the ROB ordering
+and the MSHR hazard logic are planned and not yet written.
 The slice's ordering and replay protocol is model-checked in Murphi. The
 ordering-model note gives the models, their results, what they leave out and
 the rules they settled, all of which this note follows. The test plan lists every test.

@@ -5,9 +5,10 @@ The plan was worked through case by case before design: ordinary operation,
 limits, errors and mode changes, and the budgets. Each fault below was shown
 with a concrete failing case, and the plan was changed before any RTL was
 written. The architecture note and the interface specification describe the
-fixed design. The last column names the test or run that covers each fault.
-Tests are listed in the test plan, and "not yet run" means that no passing
-run exists yet.
+fixed design. The last column names the make target of each test or run
+that covers the fault. A test marked "known failure" stands in the
+known-failure list of its testbench with its reason. The other tests named
+are in ``make test``, and the test plan lists them all.
 
 Findings
 --------
@@ -28,8 +29,8 @@ Findings
      - Data corruption
      - Same-set interlock: no request leaves S0 while an older one to its
        set is in S1 to S3.
-     - ``make model``, pipeline model (passes). ``top_victim_reread``,
-       ``top_same_set_random`` (not yet run)
+     - ``make model``, pipeline model (passes). ``test-top_victim_reread``,
+       ``test-top_victim_read``, ``test-slice_victim_just_moved_to_wbb``
    * - R2
      - Two misses of one partition to one set within three cycles both
        reserve the same way, and two allocations one below quota both
@@ -37,7 +38,9 @@ Findings
      - Data corruption, invariant
      - Same-set interlock. Quota, threshold and free-entry checks count an
        allocation in S3 as taken.
-     - ``top_same_set_collide``, ``top_quota_edge`` (not yet run)
+     - ``test-top_same_set_collide``, ``test-slice_two_misses_one_set``.
+       ``test-top_same_set_random`` is a known failure (hang at seeds 1
+       and 2). The quota half waits for quotas, which are not built.
    * - R3
      - A demand read matches a prefetch MSHR that forwards its fill to no
        one, frees and is reused for another line before the read reaches
@@ -45,22 +48,26 @@ Findings
      - Data corruption, hang
      - A matched MSHR or write-back entry is held until the request leaves
        S3. A read reaching S3 after forwarding began replays.
-     - ``make model``, message model (passes). ``top_prefetch_fill_race``,
-       ``formal_mshr_hazard`` (not yet run)
+     - ``make model``, message model (passes).
+       ``test-slice_read_races_prefetch_fill``,
+       ``test-slice_read_races_failed_fill``. The formal proof of the MSHR
+       hazard logic is not yet written.
    * - R4
      - Three ports keep a memory port busy with reads, and a lone 4-byte
        write miss below the high watermark never drains.
      - Hang
      - Writes drain past a programmed age, and at once while maintenance
        waits on them.
-     - ``top_write_starvation`` (not yet run)
+     - ``test-mem_port``. ``test-top_write_starvation`` is a known failure,
+       because ``WR_AGE`` has no effect at the top.
    * - R5
      - A 4-beat WRAP of 32 bytes at 0x20 spans two lines. Splitting by line
        touched returns all of line 0 first, out of beat order.
      - Data corruption
      - Split bursts in beat order into line pieces, each with its own ROB
        slot.
-     - ``top_burst_forms``, ``unit_burst_split`` (not yet run)
+     - ``test-top_burst_forms``, ``test-top_wrap_midline``,
+       ``test-burst_split``
    * - L1
      - A full clean finds nothing of a dirty line already in the write-back
        buffer below the watermark and completes. Memory differs from the
@@ -69,21 +76,21 @@ Findings
      - Each slice records occupied write-back and write-pending entries at
        the start, and the clean completes when they and its own write-backs
        have their B. Writes drain while maintenance waits.
-     - ``top_clean_with_wbb_pending`` (not yet run)
+     - None yet. Needs the maintenance engine, which is not built.
    * - L2
      - The scrubber reads a way reserved by a pending miss and rewrites old
        data after the fill, or invalidates the way under the MSHR.
      - Data corruption
      - Scrubber and walks skip reserved ways. A scrub rewrite is one
        read-correct-write ordered as a write, dropped if the tag changed.
-     - ``top_scrub_under_miss`` (not yet run)
+     - None yet. Needs the scrubber, which is not built.
    * - L3
      - Partition P shrinks its mask and quota but keeps its lines, because
        hits keep them and its misses replace its own lines.
      - Missed requirement
      - A shrinking write starts a trim walk with a status bit. The
        invariant holds from the end of the trim.
-     - ``top_trim_shrink`` (not yet run)
+     - None yet. Needs the trim walk, which is not built.
    * - L4
      - A dirty line with a double-bit error in half 1 is written back with
        that half's strobes clear, and a later read gets the older memory
@@ -92,7 +99,9 @@ Findings
      - Poison bits in the write-back entry and an 8-entry poison table per
        slice. A read of a poisoned half gets SLVERR. Overflow is logged as
        uncontained.
-     - ``top_dirty_victim_double_bit`` (not yet run)
+     - ``test-slice_ecc_dirty_victim``. The poison table is not built, so a
+       read after the write-back returns the older memory data with OKAY.
+       This is known data loss.
    * - L5
      - A read finds a double-bit error on a clean line after D2, while a
        younger full-line write has hit and been acknowledged. Invalidating
@@ -101,34 +110,38 @@ Findings
      - Error actions return through the pipeline and recheck tag and
        state. A younger write waits in S0 until an older read of its line
        has passed its SECDED check.
-     - ``top_clean_uncorr_write_behind`` (not yet run)
+     - ``test-slice_clean_uncorrectable_write_behind``
    * - B1
      - A read stream evicting dirty lines needs 36 write-back entries per
        slice if each is held to its B, and 16 cap memory at 38% busy.
      - Missed target
      - An entry frees when its W beats are accepted, and a 32-entry
        address-only write-pending table tracks the line until its B.
-     - ``top_miss_bandwidth_dirty`` (not yet run)
+     - ``test-slice_wbb_freed_at_w_accept``. ``test-top_perf_miss_bw`` is a
+       known failure (34% busy without the prefetcher).
    * - B2
      - Excluding a way taken by an older allocation in S3 puts the S3
        decision and the S2 victim choice in one cycle.
      - Missed clock
      - Same-set interlock and registered conservative counts.
-     - ``make synth`` (not yet run)
+     - ``make synth``. The slice does not yet meet 600 MHz in synthesis (see
+       the README results).
    * - B3
      - S0's tag read would depend on S3's tag write in the same cycle, and
        S3 would also drive 56 macros per half.
      - Missed clock
      - S2 registers that S3 writes the row and S0 idles. Data access starts
        from a register in D0. Idle-hit latency becomes 13 cycles.
-     - ``make synth``, ``top_idle_hit_latency`` (not yet run)
+     - ``make synth``, as for B2. ``test-top_perf_latency`` measures 14
+       cycles against the 16 allowed.
    * - B4
      - One exclusive monitor checked by eight slices in one cycle needs 128
        compares and a grant back to eight FIFOs across a 2 mm die.
      - Missed clock
      - Registered taps from each slice input in arrival order, verdicts
        returned later, exclusive writes wait in the replay queue.
-     - ``make synth``, ``top_excl_race`` (not yet run)
+     - ``make synth-excl`` (+370 ps of setup slack). ``test-top_excl_race``,
+       ``test-excl``
    * - B5
      - The layout build at full counts is about 160,000 cells, far past
        what the flow routes, and its tag is 27 bits, not 21.
@@ -136,10 +149,11 @@ Findings
      - Every width follows from the configuration struct, and the layout
        build cuts counts other than the slice geometry to about 40,000
        cells.
-     - ``make pnr`` (not yet run)
+     - ``make pnr``, not run
 
 A register stage was also added at the midpoint of the request and response
-networks, which brought the idle-hit count to 13 of the 16 cycles allowed.
+networks, which brought the planned idle-hit count to 13 of the 16 cycles
+allowed.
 
 Further cases
 -------------
@@ -169,7 +183,8 @@ read.
      - Each slice records its occupied write-back and write-pending entries
        again after its last set pass, and the operation completes only when
        these also have their B.
-     - ``top_clean_walk_evict_race`` (not yet run)
+     - None yet. The maintenance engine is not built, and the rule stands
+       in the interface specification.
    * - 2
      - A partial write to both halves of A has its reads booked late behind
        busy read slots. A same-set miss picks A as victim and its victim
@@ -179,17 +194,18 @@ read.
      - Every data-store access to a set, way and half is booked after all
        older accesses to it, victim reads, fills and stash writes included.
      - ``make model``, pipeline model and its two booking variants (the
-       variants fail as expected). ``victim_read_after_partial_write``,
-       ``victim_read_after_fill``, ``top_victim_read_order`` (not yet run)
+       variants fail as expected).
+       ``test-slice_victim_read_after_partial_write``,
+       ``test-slice_victim_read_after_fill``
    * - 3
      - A partial write matches a pending allocating miss in S0. The fill
        arrives and half 0 is copied to the array. The write then merges in
        S3 into a buffer already read, is acknowledged, and is lost.
      - Data corruption
-     - An MSHR closes to write merging before its merge buffer is first read
-       for the install. A later write replays and then hits.
+     - An MSHR closes to merging when the first fill beat arrives. A later
+       read or write replays, then hits or fetches again.
      - ``make model``, pipeline model and its merge variant.
-       ``write_merge_after_install``, ``top_write_merge_late`` (not yet run)
+       ``test-slice_write_merge_after_install``
    * - 4
      - A read of L matches a write-pending entry in S0, the B arrives in
        S1 and frees the entry, and in S3 the read waits for a B that never
@@ -198,9 +214,9 @@ read.
      - Hang
      - A matched write-pending entry is held until the request leaves S3,
        and each exclusive verdict is kept until its request has used it.
-     - ``make model``, pipeline model and its write-pending variant (the
-       exclusive half is not modelled). ``write_pending_b_during_lookup``,
-       ``top_wpt_b_race``, ``top_excl_verdict_race`` (not yet run)
+     - ``make model``, pipeline model and its write-pending variant.
+       ``test-slice_write_pending_b_during_lookup``. The exclusive half is
+       not modelled and is covered by ``test-slice_exclusive_verdicts``.
    * - 5
      - Low-priority insertion fills a prefetched stream line with its
        reference bit clear, and the stream's single demand hit sets it. After
@@ -210,7 +226,8 @@ read.
      - A prefetched bit beside each NRU bit. The first demand hit of a
        prefetched line clears it and leaves the reference bit clear. Later
        hits set the reference bit.
-     - ``top_lowpri_prefetch_hit``, ``unit_nru_prefetched`` (not yet run)
+     - None yet. The prefetcher is not built. The prefetched bit beside
+       each NRU bit is already in the slice.
    * - 6
      - Each data macro holds 2,048 words and a way needs 1,024, so no macro
        belongs to one way. Powering down disabled way 5 also powers down
@@ -218,7 +235,10 @@ read.
        holds all 16 ways.
      - Data loss in silicon
      - The data arrays are addressed by way and then set, so a macro holds
-       a pair of ways. There is one power-down output per pair, asserted
-       only when both ways are disabled and their walks and write-backs are
-       complete.
-     - ``top_pwr_group_pair``, ``make synth`` macro map check (not yet run)
+       one power group (two ways, four in the layout build). There is one
+       power-down output per group, asserted only when its ways are disabled
+       and their walks and write-backs are complete.
+     - Built as the ``{way, set}`` addressing, with a check that stops
+       elaboration of any build whose data macros and power groups
+       disagree. The power-down outputs exist and are driven low until way
+       disable is built.

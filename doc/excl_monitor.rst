@@ -1,9 +1,10 @@
 Exclusive monitor
------------------
+=================
 
 ``mxl_excl_monitor`` holds the exclusive reservations of the whole block. It
-sits beside the crossbar and sees every write and every exclusive request in
-the order each slice admits them, through one registered tap per slice. It
+sits beside the crossbar in ``mxl_top`` and sees every write and every
+exclusive request in the order each slice input admits them, through one
+registered tap per slice from the crossbar. It
 answers each exclusive write with a pass or fail verdict, which the slice
 holds the write for in its replay queue. Exclusive reads need no answer, and
 the slice returns EXOKAY for them on its own.
@@ -11,10 +12,12 @@ the slice returns EXOKAY for them on its own.
 Every line belongs to exactly one slice, so the admission order at a slice
 input is the order that matters for that line. Taps of different slices in
 one cycle are for different lines, but they share the table and can concern
-the same port and ID.
+the same port and ID. The monitor assumes that lines do not move between
+slices while reservations live. The hash mode may change only while the
+block is empty, as the interface specification requires.
 
 Ports
-~~~~~
+-----
 
 .. list-table::
    :header-rows: 1
@@ -43,7 +46,7 @@ There is no backpressure in either direction. The monitor takes one tap per
 slice in every cycle, on all slices at once.
 
 Rules
-~~~~~
+-----
 
 A reservation is a (port, AXI ID) pair and one line. A pair holds at most one
 reservation, and the table holds at most ``NumExcl`` (16 in the full build).
@@ -76,7 +79,7 @@ reservation alive a little longer, never let a write pass after another
 write to its line.
 
 Pipeline
-~~~~~~~~
+--------
 
 .. list-table::
    :header-rows: 1
@@ -110,7 +113,7 @@ loop through the table is the update logic alone. No line comparison sits in
 that loop.
 
 Table
-~~~~~
+-----
 
 The table has ``NumExcl + NumSlices`` slots. Each slot holds a valid bit, the
 pair and the line. An age matrix over the slots (one flop per slot pair)
@@ -131,7 +134,7 @@ back to themselves contains the verdict, the clears, one 24-bit population
 count and the replacement compare.
 
 Assertions
-~~~~~~~~~~
+----------
 
 The module carries these concurrent assertions.
 
@@ -142,7 +145,7 @@ The module carries these concurrent assertions.
 - Same-cycle taps of different slices never carry the same line.
 
 Verification
-~~~~~~~~~~~~
+------------
 
 The testbench drives the monitor alone and checks every verdict, and its
 cycle, against a C++ model that keeps the reservations as an age-ordered
@@ -174,9 +177,13 @@ age update, the slot allocation or the replacement threshold is caught by
 the seed-1 run. These faults were tried by hand and are not part of the
 mutant table.
 
+In the block, ``top_excl_basic`` and ``top_excl_race`` run exclusives
+through the ports against the reference model, and
+``slice_exclusive_verdicts`` checks that a slice keeps each verdict until
+its exclusive write has used it. ``make synth-excl`` gives +370.1 ps of setup
+slack at 600 MHz before placement.
+
 Not yet run on this unit:
 
-- ASAP7 synthesis and timing. A generic Yosys mapping to two-input gates
-  gives 40 levels on the valid-bit loop. That figure is not a timing result.
 - A SymbiYosys proof of the occupancy and pair rules.
 - Coverage collection.

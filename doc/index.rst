@@ -6,7 +6,8 @@ mixite-llc
 
    interface
    architecture
-   ordering_models
    excl_monitor
+   ordering_models
+   synthesis
    design_review
    test_plan

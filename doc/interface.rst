@@ -20,7 +20,7 @@ Build state
 The block is being built in steps. The table says which features exist in
 the current RTL. Register fields carry the same information in their own
 Built column. A feature that is not built behaves as stated in the last
-column, and tests of it are listed as not yet runnable in the test plan.
+column, and its tests are marked as not written in the test plan.
 
 .. list-table::
    :header-rows: 1
@@ -61,10 +61,8 @@ column, and tests of it are listed as not yet runnable in the test plan.
      - built
      -
    * - Exclusive monitor
-     - unit only
-     - The monitor is built and tested alone but not yet connected. Every
-       exclusive access is carried out as a normal access and gets OKAY,
-       which tells the master that exclusives are not supported.
+     - built
+     -
    * - Stream prefetcher
      - not built
      - No prefetch is issued.
@@ -174,7 +172,8 @@ Power group g holds ways ``PWR_GROUP_WAYS * g`` to ``PWR_GROUP_WAYS * g +
 PWR_GROUP_WAYS - 1``. In the full build a group is a pair of ways, because the
 data macros are addressed by way and then set and each macro holds two ways.
 In the layout build a data half of 1,024 words maps onto macros 256 words
-deep, so a group is four ways.
+deep, so a group is four ways. Elaboration fails if the ways held by one data
+macro and ``PWR_GROUP_WAYS`` disagree.
 
 Subordinate ports
 ~~~~~~~~~~~~~~~~~
@@ -615,7 +614,7 @@ APB
    * - ``paddr``
      - 53:42
      - 12
-     - Byte address, bits 1:0 ignored
+     - Byte address
    * - ``pprot``
      - 41:39
      - 3
@@ -843,6 +842,9 @@ Cache attributes and user bits
   or the quota) behaves as without the hint.
 - Hits are served from the cache whatever the hints. A write hit makes the
   line dirty.
+- A hit never changes the partition of its line. The line keeps the
+  partition it was allocated with, even when the request that hits it comes
+  from another partition.
 - ``cache[0]``, ``prot``, ``qos`` and ``region`` are ignored.
   Every address behind the block is treated as normal memory, so device
   regions must not be routed to it.
@@ -856,12 +858,19 @@ Exclusive access
 
 The block keeps up to 16 reservations (``NUM_EXCL``), each for one port and
 ID at line granularity. The line piece's arrival order at its slice decides
-every exclusive outcome.
+every exclusive outcome. Pieces that arrive at different slices in the same
+cycle take effect in slice order, slice 0 first, so each sees what the
+pieces at lower-numbered slices did.
 
 - An exclusive read that is one line piece sets a reservation for its port
   and ID on that line, replacing any earlier reservation of the same port and
-  ID, and returns EXOKAY. The reservation becomes the youngest. When more
-  than 16 would be held, the oldest is dropped.
+  ID, and returns EXOKAY. The reservation becomes the youngest.
+- An exclusive read that the slice answers with SLVERR or DECERR still sets
+  its reservation, because the monitor acts when the piece arrives at the
+  slice, before its data is known. Its beats carry the error.
+- At the end of every cycle, after all of that cycle's pieces, the oldest
+  reservations beyond 16 are dropped. A reservation dropped this way still
+  counts for the pieces of its last cycle.
 - An exclusive write that is one line piece passes if its port and ID hold a
   reservation on that line that no write has cleared since it was set. It
   then writes its data and gets EXOKAY. Otherwise it fails, changes nothing
@@ -871,13 +880,10 @@ every exclusive outcome.
   exclusive write clears only the reservation of its own port and ID.
 - Exclusive reads that reach different slices in the same cycle are all
   younger than every older reservation, so replacement never drops one of
-  them. Which older reservation is dropped in such a cycle is free among the
-  oldest.
+  them.
 - An exclusive burst of more than one line piece is carried out as a normal
   access and gets OKAY, meaning exclusives of that size are not supported.
   Being normal, its write pieces clear reservations.
-
-Until the monitor is built, every exclusive access takes the last rule.
 
 Memory-side behaviour
 ---------------------
@@ -939,8 +945,9 @@ build, 140 in the layout build). ``STATUS.INIT_DONE`` rises at the same time.
 The first AR or AW presented is accepted in the first cycle that the ready
 rises and is served normally. The APB port accepts accesses as soon as the
 internal reset ends, including during tag initialisation. An access started
-earlier waits with ``pready`` low and then completes. The data arrays are not
-cleared, because nothing reads an invalid line.
+earlier waits with ``pready`` low and completes within 6 cycles after
+``rst_ni`` rises. The data arrays are not cleared, because nothing reads an
+invalid line.
 
 A reset in mid-traffic abandons every transaction in flight. The block does
 not complete them, and a memory response that arrives after the reset would
@@ -1000,6 +1007,8 @@ register is 32 bits wide and word aligned. We use these access types:
 APB rules:
 
 - ``pstrb`` and ``pprot`` are ignored. Every write writes the whole register.
+- ``paddr[1:0]`` is ignored, so any byte address inside a register's word
+  reaches that register.
 - An access to an address that holds no register (any address not listed
   below) completes with ``pslverr`` asserted. A read of it returns 0 and a
   write changes nothing.
@@ -1318,7 +1327,8 @@ Global control
      - 44
      - not built
      - A slice drops a prefetch when at least ``VALUE`` of its MSHRs are
-       busy.
+       busy. The field is 6 bits in both builds. In the layout build (16
+       MSHRs) a value above 16 is never reached.
    * - ``WR_WATERMARK``
      - 7:0
      - ``HIGH``
@@ -1360,8 +1370,9 @@ Global control
        checks one valid way of one set. 0 acts as 1.
 
 The watermarks and the age count writes at one memory port, from both of its
-slices. A write waits at a port from the cycle its slice offers it until its
-AW handshake.
+slices. A write waits at a port from the cycle the port accepts it from its
+slice until its AW handshake, and both its age and the watermark count run
+over that time only.
 
 **Hash mode.** The hash decides which slice holds a line, so the mode may
 change only while the block holds no valid line and has no request in flight.
@@ -1466,6 +1477,8 @@ Maintenance
      - 0
      - not built
      - Starts the operation given by ``OP`` and ``SCOPE`` of the same write.
+       A write with ``START`` set and ``OP`` 0 or ``SCOPE`` above 3 is
+       ignored whole. Nothing is stored and no error is given.
    * - ``MAINT_STATUS``
      - 0
      - ``BUSY``
@@ -1524,7 +1537,7 @@ Maintenance
      - not built
      - Partition of scope 1.
    * - ``MAINT_SET_WAY``
-     - 9:0
+     - 9:0 (layout 5:0)
      - ``SET``
      - RW
      - 0
@@ -1538,7 +1551,7 @@ Maintenance
      - not built
      - Way of scope 2.
    * - ``MAINT_SET_WAY``
-     - 26:24
+     - 26:24 (layout 24)
      - ``SLICE``
      - RW
      - 0
@@ -1625,9 +1638,23 @@ Error log
 ~~~~~~~~~
 
 The log keeps the first error since it was last cleared, and a saturating
-count of every kind. Errors from all slices and memory ports are logged in
-the order they are detected. When two are detected in one cycle, the one from
-the lower-numbered slice is the first.
+count of every kind. Errors reach the log in the order they are detected,
+and of two that arrive in one cycle the one from the lower-numbered slice is
+the first. A slice can hold only a few records at a time. When more errors
+are detected than it holds, the extra ones are counted by kind and sent once
+its queues are empty, each with the fields of the latest error of its kind.
+Counts therefore stay exact, but such a record can reach the log after
+errors detected later, and its fields can be those of a later error.
+
+With no other error waiting in its slice, an error is in ``ERR_COUNT``,
+``IRQ_STATUS`` and, if ``VALID`` was 0, the record within 32 cycles of the
+transfer that shows it at a port: the R beat or B of the request that found
+it, or for a write-back the memory B handshake.
+
+Only ``VALID`` is defined after a clear. The other record fields are
+unspecified until the next error is captured, so software reads them only
+while ``VALID`` is 1. An error that arrives in the cycle of the clear is
+captured.
 
 .. list-table::
    :header-rows: 1
@@ -1676,7 +1703,7 @@ the lower-numbered slice is the first.
      - built
      - Address bits 39:32.
    * - ``ERR_LOC``
-     - 9:0
+     - 9:0 (layout 5:0)
      - ``SET``
      - RO
      - 0
@@ -1690,7 +1717,7 @@ the lower-numbered slice is the first.
      - built
      - Way.
    * - ``ERR_LOC``
-     - 26:24
+     - 26:24 (layout 24)
      - ``SLICE``
      - RO
      - 0
@@ -1751,7 +1778,7 @@ Which record fields are meaningful depends on the kind. The others read 0.
      - address of the half that could not be entered, slice, set, half
    * - 5
      - ``TAG_PARITY``
-     - slice, set, way (the address is not known)
+     - slice, set, lowest bad way (the address is not known)
    * - 6
      - ``FILL_RESP``
      - line address (bit 5 clear), slice, set, response
@@ -1837,8 +1864,9 @@ RO, reset to 0 and not built.
      - Prefetches of the partition that allocated and were sent to memory.
 
 A line piece is counted once, at its final decision, however often it
-replays. Each demand piece therefore adds exactly one to ``HIT`` or ``MISS``.
-Maintenance, scrub and trim actions are not counted.
+replays. Each demand piece, a failed exclusive write included, therefore
+adds exactly one to ``HIT`` or ``MISS``. Maintenance, scrub and trim actions
+are not counted.
 
 A 64-bit value is read as ``CNT_LO`` then ``CNT_HI`` of the same counter. The
 read of ``CNT_LO`` captures all 64 bits, and the following read of
@@ -1906,15 +1934,14 @@ walks and trim walks. These writes complete with ``pslverr`` and change
 nothing:
 
 - ``MAINT_CTRL`` with ``START`` set while ``MAINT_STATUS.BUSY`` is 1.
-- ``MAINT_CTRL`` with ``START`` set and ``OP`` 0 or ``SCOPE`` above 3.
 - ``MAINT_CTRL`` with ``START`` set, scope 2, and ``SET`` or ``SLICE`` beyond
   the build's sets or slices.
 - Any write to ``WAY_DISABLE`` while ``MAINT_STATUS.BUSY`` is 1.
 - A write to ``PART_WAYS[p]`` that clears a set bit, or to ``PART_CFG[p]``
   that lowers ``QUOTA``, while ``MAINT_STATUS.BUSY`` is 1.
 
-Until the engine is built, ``BUSY`` never rises, so none of these is
-refused except the malformed ``START``, which is ignored without error.
+Until the engine is built, ``BUSY`` never rises and ``START`` does nothing,
+so none of these is refused.
 
 Ordering with traffic
 ~~~~~~~~~~~~~~~~~~~~~
@@ -2004,8 +2031,9 @@ uncorrectable.
      - The corrected data is used. The response is unchanged.
      - 0
    * - Uncorrectable, clean line
-     - The line is invalidated and the request is retried as a miss, so a
-       read gets the memory data with OKAY and a write proceeds as a miss.
+     - The line is invalidated and the request is retried as a miss. A read
+       gets the memory data with OKAY. A write, partial ones included, is
+       carried out as a miss and gets OKAY.
      - 1
    * - Uncorrectable, dirty line, read
      - The beats of that half get SLVERR. The line stays valid and dirty.
@@ -2037,11 +2065,13 @@ back with its strobes clear and nothing more is recorded.
 Tag parity
 ~~~~~~~~~~
 
-Each tag entry has one parity bit. An entry with bad parity takes no part in
-hit compare and is treated as invalid, and it is rewritten invalid at the
-next write of its set. If it held a dirty line, that data is lost, and reads
-of the line return the memory value. The error is logged as kind 5 with its
-slice, set and way.
+Each tag entry has one parity bit, checked on every pipeline pass that reads
+its set. An entry with bad parity takes no part in hit compare and is
+treated as invalid. The pass logs one kind-5 record naming the lowest bad way
+of the set and rewrites the row with every bad entry cleared, so one pass
+adds one to ``ERR_COUNT[5]`` however many entries were bad. If a bad entry
+held a dirty line, that data is lost, and reads of the line return the
+memory value.
 
 Memory responses
 ~~~~~~~~~~~~~~~~
@@ -2099,12 +2129,14 @@ resource, or says that the order is free.
        does not allocate. A write to the line, or any request that finds the
        line waiting for its B, waits for that B.
    * - Read while a fill of the same line is pending
-     - The read merges into the miss and gets the filled data, unless a write
-       has already merged, in which case it waits and then hits.
+     - The read merges into the miss and gets the filled data. If a write
+       has already merged, or the first fill beat has already arrived, the
+       read waits for the fill to finish and then hits, or fetches again if
+       the fill did not install.
    * - Write while a fill of the same line is pending
      - The write merges and is acknowledged when the line installs, dirty.
-       A write that arrives after the first fill half has reached the block
-       waits until the line is installed and then hits.
+       A write that arrives after the first fill beat waits for the fill to
+       finish and then hits, or misses again if the fill did not install.
    * - Partial write merged into a fill that returns SLVERR
      - The fill's readers get SLVERR. The write goes to memory as a
        write-through and its B carries that write-through's response.
@@ -2175,3 +2207,81 @@ At the end of every test:
   model.
 - No line is valid in two ways or owned by two MSHRs.
 - No partition exceeds its way mask or its quota (from the end of any trim).
+
+Array formats
+-------------
+
+The harness reads the SRAM models and flips bits in them, so it needs the
+formats below. None of this is visible at the ports. Instances are under
+``g_slice[s].u_slice`` of ``mxl_top``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Array
+     - Instance
+   * - Tags, one set per word
+     - ``u_pipe.u_tags.u_ram``
+   * - NRU bits, one set per word
+     - ``u_pipe.u_nru.u_ram``
+   * - Data, line half h
+     - ``u_data.g_half[h].u_ram``
+   * - MSHR fill data
+     - ``u_mshrs.u_fill_ram``
+   * - MSHR merge buffer
+     - ``u_mshrs.u_merge_ram``
+   * - Write-back buffer data
+     - ``u_wbb.u_ram``
+   * - Write-data buffer
+     - ``u_wdata_buf.u_ram``
+
+Tags
+~~~~
+
+A tag entry is ``{valid, dirty, partition, tag, parity}``, most significant
+bit first. A set is one row, and way w occupies bits ``[E*w+E-1:E*w]`` for an
+entry of E bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Field
+     - Full build (28 bits)
+     - Layout build (34 bits)
+   * - ``valid``
+     - 27
+     - 33
+   * - ``dirty``
+     - 26
+     - 32
+   * - ``partition``
+     - 25:22
+     - 31:28
+   * - ``tag``
+     - 21:1
+     - 27:1
+   * - ``parity``
+     - 0
+     - 0
+
+Parity is even. The parity bit is the XOR of the other bits, so the XOR of a
+good entry is 0, and an all-zero entry is invalid with good parity.
+
+Data
+~~~~
+
+Each half has its own array of 266-bit words, with data in bits 255:0 and
+check bits in 265:256. The word address is ``{way, set}``, that is
+``way * NumSets + set``.
+
+Check bit j is the XOR of the data bits selected by row j of ``CheckRow``,
+the generated table of ``mxl_secded_pkg``. On a read the syndrome is the
+recomputed check XOR the stored check:
+
+- 0 means no error.
+- A flipped data bit i gives column i of ``CheckRow`` (bit j of the syndrome
+  is bit i of row j).
+- A flipped check bit j gives ``1 << j``.
+- Any other nonzero syndrome is uncorrectable.

@@ -2,8 +2,8 @@ Slice ordering models
 =====================
 
 The slice orders same-line requests, owns each line in exactly one place and
-replays what it cannot finish. We check these rules in two Murphi models before
-the slice RTL is written. The message model follows requests, fills and
+replays what it cannot finish. We checked these rules in two Murphi models
+before the slice RTL was written. The message model follows requests, fills and
 write-backs as messages between the slice, two requesters and memory. The
 pipeline model follows one set through S0 to S3 and the data stages cycle by
 cycle. Both run under rumur with ``make model``, which is not part of CI.
@@ -195,8 +195,8 @@ With all four constants true the model passes.
 Counterexamples
 ---------------
 
-Each counterexample below is a directed test for the slice testbench. Cycle
-numbers are those of the model's trace. A request that enters S0 in cycle n is
+Each counterexample below is a directed test of the slice testbench, run as
+``make test-slice_NAME``. Cycle numbers are those of the model's trace. A request that enters S0 in cycle n is
 in S3 in cycle n+3 when it issues at once.
 
 ``victim_read_after_partial_write``
@@ -254,6 +254,7 @@ in S3 in cycle n+3 when it issues at once.
 The exclusive write that waits for its monitor verdict has the same exposure if
 the verdict returns before the write reaches the replay queue. The model does
 not contain exclusives, so that half of the last case is not checked here.
+``slice_exclusive_verdicts`` covers it in the slice testbench.
 
 Rules settled by the models
 ---------------------------
@@ -283,7 +284,8 @@ and the specification takes them over.
   SECDED in D2.
 * An MSHR closes to write merging when its merge buffer is first read for the
   install, which is when the first fill half arrives. A write that reaches S3
-  later replays and then hits.
+  later replays and then hits. The slice closes it to read merging at the same
+  point.
 * A write-pending entry whose B has returned is held until every request that
   matched it has left S3, and is released at the end of that cycle.
 * A read that matches a WBB entry whose victim data is not complete is served

@@ -3,12 +3,6 @@
 
 #include <stdint.h>
 
-/*
- * Byte offsets from the base of the APB window, and field positions of the
- * full build. Fields sized by the configuration (quota, set, way) are
- * narrower in the layout build; the CFG registers give the sizes.
- */
-
 #define MXL_FIELD(value, name) (((uint32_t)(value) >> name##_SHIFT) & name##_MASK)
 #define MXL_PUT(value, name) (((uint32_t)(value) & name##_MASK) << name##_SHIFT)
 
@@ -89,7 +83,7 @@
 
 #define MXL_MSHR_THRESHOLD                0x02Cu
 #define MXL_MSHR_THRESHOLD_VALUE_SHIFT    0u
-#define MXL_MSHR_THRESHOLD_VALUE_MASK     0x3Fu
+#define MXL_MSHR_THRESHOLD_VALUE_MASK     0x3Fu /* both builds */
 
 #define MXL_WR_WATERMARK                  0x030u
 #define MXL_WR_WATERMARK_HIGH_SHIFT       0u
@@ -167,11 +161,11 @@
 
 #define MXL_MAINT_SET_WAY                 0x06Cu
 #define MXL_MAINT_SET_WAY_SET_SHIFT       0u
-#define MXL_MAINT_SET_WAY_SET_MASK        0x3FFu
+#define MXL_MAINT_SET_WAY_SET_MASK        0x3FFu /* 0x3F in the layout build */
 #define MXL_MAINT_SET_WAY_WAY_SHIFT       16u
 #define MXL_MAINT_SET_WAY_WAY_MASK        0xFu
 #define MXL_MAINT_SET_WAY_SLICE_SHIFT     24u
-#define MXL_MAINT_SET_WAY_SLICE_MASK      0x7u
+#define MXL_MAINT_SET_WAY_SLICE_MASK      0x7u /* 0x1 in the layout build */
 
 /* INTERRUPTS */
 #define MXL_IRQ_STATUS                    0x080u
@@ -210,11 +204,11 @@
 
 #define MXL_ERR_LOC                       0x09Cu
 #define MXL_ERR_LOC_SET_SHIFT             0u
-#define MXL_ERR_LOC_SET_MASK              0x3FFu
+#define MXL_ERR_LOC_SET_MASK              0x3FFu /* 0x3F in the layout build */
 #define MXL_ERR_LOC_WAY_SHIFT             16u
 #define MXL_ERR_LOC_WAY_MASK              0xFu
 #define MXL_ERR_LOC_SLICE_SHIFT           24u
-#define MXL_ERR_LOC_SLICE_MASK            0x7u
+#define MXL_ERR_LOC_SLICE_MASK            0x7u /* 0x1 in the layout build */
 #define MXL_ERR_LOC_HALF_SHIFT            28u
 #define MXL_ERR_LOC_HALF_MASK             0x1u
 
@@ -248,7 +242,7 @@
 
 #define MXL_PART_CFG(part)                (0x104u + 8u * (uint32_t)(part))
 #define MXL_PART_CFG_QUOTA_SHIFT          0u
-#define MXL_PART_CFG_QUOTA_MASK           0x7FFFu
+#define MXL_PART_CFG_QUOTA_MASK           0x7FFFu /* 0x7FF in the layout build */
 #define MXL_PART_CFG_INSERT_SHIFT         16u
 #define MXL_PART_CFG_INSERT_MASK          0x3u
 

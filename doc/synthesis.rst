@@ -1,0 +1,254 @@
+Synthesis and timing
+====================
+
+We synthesize and time the RTL with the stock OpenROAD flow scripts on the
+ASAP7 PDK and its SRAM macros, at 600 MHz (1,667 ps). Every run uses the same
+design config (``syn/config.mk``), the same constraints
+(``syn/constraints.sdc``) and the configuration struct chosen by the file list,
+so a unit synthesized alone sees exactly the widths it has in the block.
+
+The whole 8 MB block is not synthesized in one run. One full-size slice comes
+to about 145,000 cells and took 9 minutes, and the crossbar alone to about a
+million cells and 14 minutes. Eight slices with the crossbar would be well
+over two million cells, which would take hours and more memory than a build
+may use on this machine. ``make synth``
+therefore builds one full-size ``mxl_slice``, which is the unit the area
+requirement is stated for, and then every other unit of the full
+configuration on its own. Wiring between units is left out, so paths that
+cross a unit boundary are covered only by the port budgets below.
+
+Running
+-------
+
+The flow is found through ``FLOW_HOME``. Results, reports and logs go to
+``$(BUILD)/syn`` (``build/syn`` by default), one flow variant per unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Target
+     - Result
+   * - ``make synth``
+     - Full-size slice and every other unit, then the summary table with the
+       area ratio of the slice
+   * - ``make synth-UNIT``
+     - One unit (``slice``, ``ingress``, ``xbar``, ``mem_port``, ``ctrl``,
+       ``excl``, and for early checks ``rob`` and ``secded``)
+   * - ``make synth-layout``
+     - Synthesis of the layout build (``rtl/mxl_layout.f``) for its cell count
+   * - ``make pnr``
+     - The layout build through the stock flow to the final report
+
+Each synthesis run writes ``$(BUILD)/syn/UNIT.rpt``. ``syn/summary.py`` reads
+it and fails if a section is missing or a line does not parse. It exits with
+status 2 when a unit has negative setup slack or the slice is over its area
+limit. A unit target lets that pass so that the next unit still runs, and the
+summary at the end of ``make synth`` then fails. A unit that the flow refuses
+stops ``make synth``, and ``make -k synth`` goes on with the others. The worst
+paths in full are in ``$(BUILD)/syn/logs/asap7/mxl/UNIT/mxl_report.log``.
+
+``make pnr`` checks the routed layout in ``syn/signoff.tcl`` and
+``syn/summary.py --signoff``: every net routed, no router DRC violation, and no
+negative setup or hold slack at either corner.
+
+Settings
+--------
+
+* The frontend is slang (``SYNTH_HDL_FRONTEND = slang``) with
+  ``SYNTH_ARGS = -noabc``. The flow defines ``SYNTHESIS``, so the RAM
+  wrappers tile every array over 4,096 bits onto ``fakeram7_*`` and
+  ``fakeregfile_*`` macros. The macros are taken from their Liberty files as
+  blackboxes.
+* Timing is reported at the slow corner (``CORNER = WC``, 0.63 V, 100 C). The
+  fast corner is loaded as well (``CORNERS = WC BC``) for hold in layout.
+* Before timing, the report step buffers and sizes nets for slew and
+  capacitance (``repair_design``), as the flow does after placement. Without
+  it a fan-out to a row of macros reads as several nanoseconds.
+* Synthesis timing has no wires, so its slack is optimistic. It is still the
+  right place to find paths with too many logic levels.
+* Macro area is the LEF outline of each macro. Cell area is every other
+  instance, including flops.
+
+Constraints
+-----------
+
+One clock, ``clk``, is defined on ``clk_i`` with a period of 1,667 ps. Every
+other port gets the same budget, because a unit taken alone does not know
+which of its ports are registered on the far side.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Constraint
+     - Value
+     - Reason
+   * - Input delay, maximum
+     - 500 ps
+     - 30% of the cycle on the driving side
+   * - Input delay, minimum
+     - 40 ps
+     - Fastest driving flop at the fast corner
+   * - Output delay, maximum
+     - 500 ps
+     - 30% of the cycle on the receiving side
+   * - Output delay, minimum
+     - -20 ps
+     - Hold time of the receiving flop
+   * - Input driver, output load
+     - ``BUFx2``, 4 fF
+     - A small driver and a few gate inputs on the far side
+   * - ``rst_ni``
+     - false path
+     - Asserted asynchronously and released through ``mxl_rst_sync``
+
+The reset net has no buffers until placement, so before placement we time data
+pins only. ``syn/data_pins_only.tcl`` turns recovery and removal checks off
+for the synthesis report and for the floorplan and global placement steps of
+the layout. They are back on from the resizing step, where the reset net is
+buffered.
+
+Results
+-------
+
+Figures are at the slow corner, before placement. A unit whose worst path
+starts at an input port is limited by the 500 ps input budget, so the worst
+register-to-register slack is given as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Target
+     - Figure
+     - Make target
+   * - Slice cell area at most 20% of its macro area
+     - 4.6% (18,885 um2 of cells, 407,789 um2 in 150 macros)
+     - ``make synth-slice``
+   * - Slice setup slack at 1,667 ps
+     - -874.5 ps (register to register)
+     - ``make synth-slice``
+   * - Ingress with its ROB, setup slack
+     - -468.9 ps (register to register +43.9 ps)
+     - ``make synth-ingress``
+   * - ROB alone, setup slack
+     - -398.2 ps (register to register +103.1 ps)
+     - ``make synth-rob``
+   * - Memory port, setup slack
+     - +405.4 ps
+     - ``make synth-mem_port``
+   * - Control, setup slack
+     - +397.0 ps
+     - ``make synth-ctrl``
+   * - Exclusive monitor, setup slack
+     - +370.1 ps
+     - ``make synth-excl``
+   * - SECDED decoder between registers, setup slack
+     - +756.0 ps
+     - ``make synth-secded``
+   * - Crossbar, setup slack
+     - Not measured, refused at the memory limit (see below)
+     - ``make synth-xbar``
+   * - Whole block in one run
+     - Not run
+     - None
+   * - Layout build, cells after synthesis (flow limit about 40,000)
+     - 496,887 cells with 224 macros and 85,092 flops, with the memory limit
+       raised to 8,192 bits for the crossbar FIFOs
+     - ``make synth-layout SYNTH_MEMORY_MAX_BITS=8192``
+   * - Layout build, setup slack
+     - -837.7 ps (register to register)
+     - ``make synth-layout SYNTH_MEMORY_MAX_BITS=8192``
+   * - Layout routed with no DRC and no negative slack at WC and BC
+     - Not run
+     - ``make pnr``
+
+The slice has 112 ``fakeram7_2048x39`` macros for the data halves, 8
+``fakeram7_256x256`` for the tags and 30 register-file macros. Its 144,628
+cells are counted after ``repair_design``. Synthesis of the slice
+took 9 minutes with a peak of 0.7 GB, and synthesis of the layout build 15
+minutes with a peak of 1.8 GB.
+
+The layout build is more than twelve times the flow's limit of about 40,000
+cells, so ``make pnr`` has not been started. Its counts must come down before
+a layout run is worth its time.
+
+The flow refuses the crossbar, because each write-data FIFO at a slice input
+holds 16 flits of 292 bits (4,672 bits) in flops, over the flow's limit of
+4,096 bits. With the limit raised to 8,192 bits for one trial
+(``make synth-xbar SYNTH_MEMORY_MAX_BITS=8192``), the crossbar came to 996,096
+cells and 137,084 um2, with 186,256 flops. That is seven times the cell area of
+a slice. Its timing report did not finish within the memory a build may use
+here.
+
+Known failing paths
+-------------------
+
+These are the worst path families at the slow corner. Each must be fixed in
+the RTL. Register names are those of the flattened netlist.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 22 10 36
+
+   * - Unit
+     - Start
+     - End
+     - Slack
+     - Logic on the path
+   * - Slice
+     - ``u_pipe.verdict_valid_q``
+     - ``u_pipe.u_replay.fired_q``
+     - -874.5 ps
+     - Replay-queue eligibility and 16-way rotating pick, the picked entry's
+       set against S1 to S3 and the ECC queue, the S0 source choice, then the
+       take back into the queue (52 levels). The same cone ends at the tag RAM
+       address (-668.5 ps), the MSHR and write-pending allocation
+       (-648.8 ps, -675.6 ps) and ``req_ready_o`` (-575.7 ps).
+   * - Slice
+     - ``u_mshrs.u_done.rd_ptr_q``
+     - ``u_pipe.u_replay.fired_q``
+     - -748.0 ps
+     - MSHR completion queue head into the S0 source choice, then the same
+       cone as above.
+   * - Slice
+     - ``u_pipe.mshr_pass_idx_o``, ``u_pipe.s3_look_q``
+     - ``u_sched.queue_q``
+     - -405.5 ps
+     - S3 decision and MSHR lookup by index, then booking into the data-store
+       reservation queue (44 levels).
+   * - Slice
+     - ``u_mem.fetch_last_q``
+     - ``u_mem.mem_req_o``
+     - -310.6 ps
+     - 48-way round-robin pick of a pending fetch, the MSHR line read by that
+       index, then the request register.
+   * - Slice
+     - ``u_data.rd_half_q``
+     - ``rsp_valid_o``
+     - -281.1 ps
+     - Half select of the macro output, SECDED decode and the response valid,
+       straight to the port.
+   * - Slice
+     - ``u_sched.ds_wr_half_o``
+     - data macro ``addr_in``
+     - -48.3 ps
+     - Read or write address mux after the register, fanned out to 56 macros
+       per half. Wires will add to it after placement.
+   * - Ingress, ROB
+     - ``rsp_i`` (response tag)
+     - ``u_rob.ram_pipe_q``, ROB RAM ``ren_in``
+     - -468.9 ps
+     - Arriving tag compared with every slot, 32-way start arbiter, 32:1
+       piece mux, bypass compare, ``take``, then the RAM read enable
+       (31 levels). The ROB uses about 1.6 ns of the cycle from its input, so
+       little is left for the crossbar's response arbiter that drives
+       ``rsp_i`` in the same cycle.
+   * - Layout build
+     - ``u_xbar...u_rsp_fifo.count_o``
+     - ``u_ingress.u_rob.ram_pipe_q``
+     - -516.0 ps
+     - The case above seen whole: response FIFO state, the crossbar's
+       port-side arbiter and the ROB arrival logic in one cycle (39 levels).
+
