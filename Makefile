@@ -24,8 +24,13 @@ TOP_TESTS  :=
 .PHONY: all ci lint lint-verilator lint-slang test elab clean
 all: lint test elab
 
-# The CI command: every check of a landing
-ci: lint test elab mutants
+# The CI command: every check of a landing, one after the other, each
+# running its own targets in parallel under the caller's -j
+ci:
+	$(MAKE) lint
+	$(MAKE) test
+	$(MAKE) elab
+	$(MAKE) mutants
 
 include $(sort $(wildcard dv/unit/*/unit.mk))
 include $(wildcard dv/top/top.mk)
