@@ -8,13 +8,12 @@ design config (``syn/config.mk``), the same constraints
 so a unit synthesized alone sees exactly the widths it has in the block.
 
 The whole 8 MB block is not synthesized in one run. One full-size slice comes
-to about 145,000 cells and took 9 minutes, and the crossbar alone to about a
+to about 150,000 cells and took 7 minutes, and the crossbar alone to about a
 million cells and 14 minutes. Eight slices with the crossbar would be well
 over two million cells, which would take hours and more memory than a build
-may use on this machine. ``make synth``
-therefore builds one full-size ``mxl_slice``, which is the unit the area
-requirement is stated for, and then every other unit of the full
-configuration on its own. Wiring between units is left out, so paths that
+may use on this machine. ``make synth`` therefore builds one full-size
+``mxl_slice``, which is the unit the area requirement is stated for, and then
+every other unit of the full configuration on its own. Wiring between units is left out, so paths that
 cross a unit boundary are covered only by the port budgets below.
 
 Running
@@ -124,10 +123,10 @@ register-to-register slack is given as well.
      - Figure
      - Make target
    * - Slice cell area at most 20% of its macro area
-     - 4.6% (18,885 um2 of cells, 407,789 um2 in 150 macros)
+     - 4.8% (19,706 um2 of cells, 408,478 um2 in 148 macros)
      - ``make synth-slice``
    * - Slice setup slack at 1,667 ps
-     - -874.5 ps (register to register)
+     - -100.4 ps (register to register -50.8 ps)
      - ``make synth-slice``
    * - Ingress with its ROB, setup slack
      - -468.9 ps (register to register +43.9 ps)
@@ -136,10 +135,10 @@ register-to-register slack is given as well.
      - -398.2 ps (register to register +103.1 ps)
      - ``make synth-rob``
    * - Memory port, setup slack
-     - +405.4 ps
+     - +389.5 ps
      - ``make synth-mem_port``
    * - Control, setup slack
-     - +397.0 ps
+     - +404.4 ps
      - ``make synth-ctrl``
    * - Exclusive monitor, setup slack
      - +370.1 ps
@@ -148,8 +147,9 @@ register-to-register slack is given as well.
      - +756.0 ps
      - ``make synth-secded``
    * - Crossbar, setup slack
-     - Not measured, refused at the memory limit (see below)
-     - ``make synth-xbar``
+     - +260.3 ps (register to register +847.1 ps), with the memory limit
+       raised to 8,192 bits (see below)
+     - ``make synth-xbar SYNTH_MEMORY_MAX_BITS=8192``
    * - Whole block in one run
      - Not run
      - None
@@ -165,10 +165,11 @@ register-to-register slack is given as well.
      - ``make pnr``
 
 The slice has 112 ``fakeram7_2048x39`` macros for the data halves, 8
-``fakeram7_256x256`` for the tags and 30 register-file macros. Its 144,628
-cells are counted after ``repair_design``. Synthesis of the slice
-took 9 minutes with a peak of 0.7 GB, and synthesis of the layout build 15
-minutes with a peak of 1.8 GB.
+``fakeram7_256x256`` for the tags and 28 register-file macros. Its 151,361
+cells are counted after ``repair_design``. Synthesis of the slice took 7
+minutes with a peak of 0.6 GB, and synthesis of the layout build 15 minutes
+with a peak of 1.8 GB. The layout build figures were taken from an earlier
+revision of the slice and memory port than the other figures.
 
 The layout build is more than twelve times the flow's limit of about 40,000
 cells, so ``make pnr`` has not been started. Its counts must come down before
@@ -179,8 +180,8 @@ holds 16 flits of 292 bits (4,672 bits) in flops, over the flow's limit of
 4,096 bits. With the limit raised to 8,192 bits for one trial
 (``make synth-xbar SYNTH_MEMORY_MAX_BITS=8192``), the crossbar came to 996,096
 cells and 137,084 um2, with 186,256 flops. That is seven times the cell area of
-a slice. Its timing report did not finish within the memory a build may use
-here.
+a slice. Its worst path is the response arbiter output ``rsp_o``, which the
+ROB uses in the same cycle (see the layout build case below).
 
 Known failing paths
 -------------------
@@ -198,44 +199,17 @@ the RTL. Register names are those of the flattened netlist.
      - Slack
      - Logic on the path
    * - Slice
-     - ``u_pipe.verdict_valid_q``
-     - ``u_pipe.u_replay.fired_q``
-     - -874.5 ps
-     - Replay-queue eligibility and 16-way rotating pick, the picked entry's
-       set against S1 to S3 and the ECC queue, the S0 source choice, then the
-       take back into the queue (52 levels). The same cone ends at the tag RAM
-       address (-668.5 ps), the MSHR and write-pending allocation
-       (-648.8 ps, -675.6 ps) and ``req_ready_o`` (-575.7 ps).
-   * - Slice
-     - ``u_mshrs.u_done.rd_ptr_q``
-     - ``u_pipe.u_replay.fired_q``
-     - -748.0 ps
-     - MSHR completion queue head into the S0 source choice, then the same
-       cone as above.
-   * - Slice
-     - ``u_pipe.mshr_pass_idx_o``, ``u_pipe.s3_look_q``
-     - ``u_sched.queue_q``
-     - -405.5 ps
-     - S3 decision and MSHR lookup by index, then booking into the data-store
-       reservation queue (44 levels).
-   * - Slice
-     - ``u_mem.fetch_last_q``
-     - ``u_mem.mem_req_o``
-     - -310.6 ps
-     - 48-way round-robin pick of a pending fetch, the MSHR line read by that
-       index, then the request register.
-   * - Slice
      - ``u_data.rd_half_q``
-     - ``rsp_valid_o``
-     - -281.1 ps
-     - Half select of the macro output, SECDED decode and the response valid,
-       straight to the port.
+     - ``rsp_o``
+     - -100.4 ps
+     - Half select of the macro outputs, SECDED decode and correction, then
+       the response data straight to the port with no register (25 levels).
    * - Slice
      - ``u_sched.ds_wr_half_o``
      - data macro ``addr_in``
-     - -48.3 ps
+     - -50.8 ps
      - Read or write address mux after the register, fanned out to 56 macros
-       per half. Wires will add to it after placement.
+       per half (7 levels). Wires will add to it after placement.
    * - Ingress, ROB
      - ``rsp_i`` (response tag)
      - ``u_rob.ram_pipe_q``, ROB RAM ``ren_in``

@@ -1,0 +1,42 @@
+# RTL
+# The file list gives sources, include folders and defines, with paths from
+# the repository root in MXL_ROOT.
+ifeq ($(MXL_ROOT),)
+  $(error MXL_ROOT must name the repository root)
+endif
+MXL_FLIST ?= $(MXL_ROOT)/rtl/mxl_full.f
+MXL_FLIST_WORDS := $(shell sed -e 's://.*::' $(MXL_FLIST))
+
+export PLATFORM             = asap7
+export DESIGN_NAME         ?= mxl_top
+export DESIGN_NICKNAME     ?= $(DESIGN_NAME)
+export VERILOG_FILES        = $(addprefix $(MXL_ROOT)/,$(filter %.sv %.v,$(MXL_FLIST_WORDS))) \
+                              $(MXL_EXTRA_FILES)
+export VERILOG_INCLUDE_DIRS = $(addprefix $(MXL_ROOT)/,$(patsubst +incdir+%,%,$(filter +incdir+%,$(MXL_FLIST_WORDS))))
+export VERILOG_DEFINES      = $(patsubst +define+%,-D%,$(filter +define+%,$(MXL_FLIST_WORDS)))
+export SDC_FILE             = $(MXL_ROOT)/syn/constraints.sdc
+
+# SYNTHESIS
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE     =
+
+# CORNERS
+export CORNER       = WC
+export CORNERS      = WC BC
+include $(MXL_ROOT)/syn/macros.mk
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# LAYOUT
+export MACRO_PLACE_HALO   = 2 2
+export GDS_ALLOW_EMPTY    = fake.*
+export CORE_UTILIZATION  ?= 40
+export PLACE_DENSITY     ?= 0.60
+
+# Reset recovery is left out until the reset net has been buffered.
+export PRE_FLOORPLAN_TCL    = $(MXL_ROOT)/syn/data_pins_only.tcl
+export PRE_GLOBAL_PLACE_TCL = $(MXL_ROOT)/syn/data_pins_only.tcl
+
+# SIGN-OFF
+export POST_FINAL_REPORT_TCL = $(MXL_ROOT)/syn/signoff.tcl

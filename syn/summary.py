@@ -1,0 +1,195 @@
+#!/usr/bin/env python3
+
+import argparse
+import re
+import sys
+
+CLOCK_PERIOD_PS = 1667
+CELL_TO_MACRO_LIMIT = 0.20
+
+LINE_FORMS = {
+    "AREA": [
+        ("macro", re.compile(r"macro (\d+) (\d+\.\d+)$")),
+        ("cell", re.compile(r"cell (\d+) (\d+\.\d+)$")),
+        ("macro_type", re.compile(r"macro_type (\S+) (\d+)$")),
+    ],
+    "SLACK": [
+        ("worst", re.compile(r"worst (-?\d+\.\d+)$")),
+        ("tns", re.compile(r"tns (-?\d+\.\d+)$")),
+    ],
+    "GROUPS": [
+        ("group", re.compile(r"group (reg2reg|in2reg|reg2out|in2out) (none|-?\d+\.\d+)$")),
+    ],
+    "PATHS": [
+        ("path", re.compile(r"path (-?\d+\.\d+) (\d+) (\S+) (\S+)$")),
+    ],
+}
+GROUPS = ["reg2reg", "in2reg", "reg2out", "in2out"]
+SECTIONS = ["AREA", "SLACK", "PATHS", "GROUPS", "END"]
+
+
+def family(name):
+    """Name of a register or port with its bit indices and cell suffix removed."""
+    name = re.sub(r"\$_[A-Z0-9_]+_", "", name)
+    return re.sub(r"\[\d+\]", "[*]", name)
+
+
+class ReportError(Exception):
+    pass
+
+
+def parse(path):
+    try:
+        with open(path, encoding="utf-8") as report:
+            lines = [line.rstrip("\n") for line in report]
+    except OSError as error:
+        raise ReportError(f"{path}: {error.strerror}") from error
+
+    found = {"macro_type": [], "group": [], "path": []}
+    seen = []
+    section = None
+    for number, line in enumerate(lines, 1):
+        if line in SECTIONS:
+            seen.append(line)
+            section = line
+            continue
+        forms = LINE_FORMS.get(section, [])
+        for key, form in forms:
+            match = form.match(line)
+            if match:
+                if key in ("macro_type", "group", "path"):
+                    found[key].append(match.groups())
+                else:
+                    found[key] = match.groups()
+                break
+        else:
+            raise ReportError(f"{path}:{number}: line does not parse: {line!r}")
+
+    if seen != SECTIONS:
+        raise ReportError(f"{path}: sections {seen}, expected {SECTIONS}")
+    groups = [name for name, _ in found["group"]]
+    if sorted(groups) != sorted(GROUPS):
+        raise ReportError(f"{path}: path groups {groups}, expected {GROUPS}")
+    for key in ("macro", "cell", "worst", "tns"):
+        if key not in found:
+            raise ReportError(f"{path}: no '{key}' line")
+    return found
+
+
+SIGNOFF_FORMS = [
+    ("setup", re.compile(r"setup (WC|BC) (-?\d+\.\d+)$")),
+    ("hold", re.compile(r"hold (WC|BC) (-?\d+\.\d+)$")),
+    ("unrouted", re.compile(r"unrouted (\d+)$")),
+    ("drc", re.compile(r"drc (\d+)$")),
+]
+
+
+def signoff(path):
+    """Check the routed layout: every net routed, no DRC, no negative slack."""
+    try:
+        with open(path, encoding="utf-8") as report:
+            lines = [line.rstrip("\n") for line in report]
+    except OSError as error:
+        print(f"error: {path}: {error.strerror}", file=sys.stderr)
+        return 1
+    if len(lines) < 2 or lines[0] != "SIGNOFF" or lines[-1] != "END":
+        print(f"error: {path}: no SIGNOFF ... END block", file=sys.stderr)
+        return 1
+
+    found = {}
+    for number, line in enumerate(lines[1:-1], 2):
+        for key, form in SIGNOFF_FORMS:
+            match = form.match(line)
+            if match:
+                found[(key,) + match.groups()[:-1]] = float(match.groups()[-1])
+                break
+        else:
+            print(f"error: {path}:{number}: line does not parse: {line!r}", file=sys.stderr)
+            return 1
+    expected = [(check, corner) for check in ("setup", "hold") for corner in ("WC", "BC")]
+    expected += [("unrouted",), ("drc",)]
+    missing = [" ".join(key) for key in expected if key not in found]
+    if missing:
+        print(f"error: {path}: missing {', '.join(missing)}", file=sys.stderr)
+        return 1
+
+    failed = []
+    for key in expected:
+        value = found[key]
+        name = " ".join(key)
+        bad = value < 0 if key[0] in ("setup", "hold") else value > 0
+        print(f"{name:<10} {value:>10.1f}  {'FAIL' if bad else 'ok'}")
+        if bad:
+            failed.append(name)
+    return 2 if failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--area", help="unit held to the cell-to-macro area limit")
+    parser.add_argument("--signoff", help="sign-off report of a routed layout")
+    parser.add_argument("reports", nargs="*", metavar="UNIT=REPORT")
+    args = parser.parse_args()
+
+    if args.signoff:
+        return signoff(args.signoff)
+    if not args.reports:
+        parser.error("no reports given")
+
+    missed = []
+    print(f"{'unit':<10} {'cells':>8} {'cell um2':>10} {'macros':>6} "
+          f"{'macro um2':>11} {'WNS ps':>8} {'TNS ps':>11} {'reg2reg':>8}")
+    results = {}
+    for item in args.reports:
+        unit, _, path = item.partition("=")
+        if not path:
+            print(f"bad argument {item!r}, expected UNIT=REPORT", file=sys.stderr)
+            return 1
+        try:
+            report = parse(path)
+        except ReportError as error:
+            print(f"error: {error}", file=sys.stderr)
+            return 1
+        results[unit] = report
+        cells, cell_area = int(report["cell"][0]), float(report["cell"][1])
+        macros, macro_area = int(report["macro"][0]), float(report["macro"][1])
+        worst, tns = float(report["worst"][0]), float(report["tns"][0])
+        reg2reg = dict(report["group"])["reg2reg"]
+        print(f"{unit:<10} {cells:>8} {cell_area:>10.0f} {macros:>6} "
+              f"{macro_area:>11.0f} {worst:>8.1f} {tns:>11.1f} {reg2reg:>8}")
+        if worst < 0:
+            missed.append(f"{unit}: setup slack {worst:.1f} ps at {CLOCK_PERIOD_PS} ps")
+
+    for unit, report in results.items():
+        print(f"\nworst setup paths of {unit} (WC)")
+        for name, slack in report["group"]:
+            print(f"  {name:<8} {slack}")
+        families = {}
+        for slack, levels, start, end in report["path"]:
+            families.setdefault((family(start), family(end)), (slack, levels))
+        for (start, end), (slack, levels) in list(families.items())[:12]:
+            print(f"  {float(slack):>8.1f} {int(levels):>3} levels  {start}  ->  {end}")
+
+    if args.area:
+        if args.area not in results:
+            print(f"error: no report for {args.area}", file=sys.stderr)
+            return 1
+        report = results[args.area]
+        cell_area, macro_area = float(report["cell"][1]), float(report["macro"][1])
+        if macro_area <= 0:
+            print(f"error: {args.area} has no macro area", file=sys.stderr)
+            return 1
+        ratio = cell_area / macro_area
+        print(f"\n{args.area}: cell area {cell_area:.0f} um2, macro area {macro_area:.0f} um2, "
+              f"ratio {100 * ratio:.1f}% (limit {100 * CELL_TO_MACRO_LIMIT:.0f}%)")
+        if ratio > CELL_TO_MACRO_LIMIT:
+            missed.append(f"{args.area}: cell area {100 * ratio:.1f}% of macro area")
+
+    sys.stdout.flush()
+    for line in missed:
+        print(f"missed: {line}", file=sys.stderr)
+    return 2 if missed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

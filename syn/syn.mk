@@ -1,0 +1,53 @@
+# FLOW
+SYN_WORK   := $(abspath $(BUILD))/syn
+SYN_CONFIG := $(abspath syn/config.mk)
+SYN_FLOW    = env TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+              DESIGN_CONFIG=$(SYN_CONFIG) WORK_HOME=$(SYN_WORK) NUM_CORES=2 \
+              DESIGN_NICKNAME=mxl MXL_ROOT=$(CURDIR)
+SYN_LAYOUT  = FLOW_VARIANT=layout DESIGN_NAME=mxl_top MXL_FLIST=$(CURDIR)/$(LAYOUT_F)
+
+# Units as variant:top[:extra source]. The block is too large to synthesize
+# here in one run, so make synth takes the slice at full size and every other
+# unit on its own. The ROB and the SECDED decoder can also be timed alone.
+SYN_UNITS := slice:mxl_slice \
+             ingress:mxl_ingress \
+             xbar:mxl_xbar \
+             mem_port:mxl_mem_port \
+             ctrl:mxl_ctrl \
+             excl:mxl_excl_monitor \
+             rob:mxl_rob \
+             secded:mxl_secded_dec_regs:syn/mxl_secded_dec_regs.sv
+SYN_BLOCK := slice ingress xbar mem_port ctrl excl
+
+syn_variants = $(foreach unit,$(SYN_UNITS),$(firstword $(subst :, ,$(unit))))
+syn_field    = $(word $(2),$(subst :, ,$(filter $(1):%,$(SYN_UNITS))))
+syn_unit     = FLOW_VARIANT=$(1) DESIGN_NAME=$(call syn_field,$(1),2) \
+               MXL_EXTRA_FILES="$(addprefix $(CURDIR)/,$(call syn_field,$(1),3))"
+syn_report   = MXL_REPORT=$(SYN_WORK)/$(1).rpt RUN_SCRIPT=$(CURDIR)/syn/report.tcl \
+               RUN_LOG_NAME_STEM=mxl_report run
+
+.PHONY: synth synth-layout pnr $(addprefix synth-,$(syn_variants))
+.NOTPARALLEL: synth synth-layout pnr
+
+synth: $(addprefix synth-,$(SYN_BLOCK))
+	python3 syn/summary.py --area slice \
+	  $(foreach variant,$(SYN_BLOCK),$(variant)=$(SYN_WORK)/$(variant).rpt)
+
+# A missed target (exit status 2) lets the other units run, and the summary of
+# make synth then fails. A report that does not parse stops at once.
+$(addprefix synth-,$(syn_variants)): synth-%:
+	rm -f $(SYN_WORK)/$*.rpt
+	$(SYN_FLOW) $(call syn_unit,$*) clean_synth synth
+	$(SYN_FLOW) $(call syn_unit,$*) $(call syn_report,$*)
+	python3 syn/summary.py $*=$(SYN_WORK)/$*.rpt || test $$? -eq 2
+
+synth-layout:
+	rm -f $(SYN_WORK)/layout.rpt
+	$(SYN_FLOW) $(SYN_LAYOUT) clean_synth synth
+	$(SYN_FLOW) $(SYN_LAYOUT) $(call syn_report,layout)
+	python3 syn/summary.py layout=$(SYN_WORK)/layout.rpt || test $$? -eq 2
+
+pnr:
+	rm -f $(SYN_WORK)/reports/asap7/mxl/layout/mxl_signoff.rpt
+	$(SYN_FLOW) $(SYN_LAYOUT) finish
+	python3 syn/summary.py --signoff $(SYN_WORK)/reports/asap7/mxl/layout/mxl_signoff.rpt
