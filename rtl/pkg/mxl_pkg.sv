@@ -24,6 +24,7 @@ package mxl_pkg;
     int unsigned ReplayDepth;     // replay-queue entries per slice
     int unsigned XbarReqDepth;    // per-source request FIFO at a slice input
     int unsigned XbarWdataDepth;  // per-source write-data FIFO at a slice input, in flits
+    int unsigned WdataPortLines;  // slice write-data lines per source port, see mxl_slice
     int unsigned XbarRspDepth;    // per-destination response queue at a slice output
     int unsigned MemWrDepth;      // writes a memory port holds per slice
     int unsigned PwrGroupWays;    // ways that share data macros, one power-down output each
@@ -50,7 +51,8 @@ package mxl_pkg;
       NumPoison: 8,
       ReplayDepth: 16,
       XbarReqDepth: 8,
-      XbarWdataDepth: 16,
+      XbarWdataDepth: 8,
+      WdataPortLines: 16,
       XbarRspDepth: 8,
       MemWrDepth: 32,
       PwrGroupWays: 2
@@ -79,7 +81,8 @@ package mxl_pkg;
       NumPoison: 8,
       ReplayDepth: 8,
       XbarReqDepth: 8,
-      XbarWdataDepth: 16,
+      XbarWdataDepth: 8,
+      WdataPortLines: 16,
       XbarRspDepth: 8,
       MemWrDepth: 16,
       PwrGroupWays: 4

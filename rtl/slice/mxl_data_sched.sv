@@ -18,77 +18,76 @@ module mxl_data_sched #(
     localparam int unsigned QueueDepth = mxl_slice_pkg::OpQueueDepth,
     localparam int unsigned RoomW = $clog2(QueueDepth + 1)
 ) (
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
     // BOOKING FROM S3
-    input  logic                                        op_valid_i,
-    input  op_t                                         op_i,
-    output logic           [       RoomW-1:0]           op_room_o,
+    input  logic                                           op_valid_i,
+    input  op_t                                            op_i,
+    output logic           [       RoomW-1:0]              op_room_o,
     // READS STILL TO BE CHECKED, PER SET
-    input  logic           [             1:0][SetW-1:0] query_set_i,
-    output logic           [             1:0]           query_hit_o,
-    output logic           [             1:0]           query_all_o,
+    input  logic           [             1:0][   SetW-1:0] query_set_i,
+    output logic           [             1:0]              query_hit_o,
+    output logic           [             1:0]              query_all_o,
     // FILL WORK, AHEAD OF BOOKED WORK
-    input  logic                                        fill_valid_i,
-    input  micro_t                                      fill_micro_i,
-    output logic                                        fill_ready_o,
+    input  logic                                           fill_valid_i,
+    input  micro_t                                         fill_micro_i,
+    output logic                                           fill_ready_o,
     // RESPONSE CREDITS AND ERROR-RETRY ROOM
-    input  logic           [Cfg.NumPorts-1:0]           rsp_credit_i,
-    input  logic           [             2:0]           ecc_room_i,
+    input  logic           [Cfg.NumPorts-1:0]              rsp_credit_i,
+    input  logic           [             2:0]              ecc_room_i,
     // READS FROM D0
-    output logic                                        ds_rd_o,
-    output logic                                        ds_rd_half_o,
-    output logic           [     DsAddrW-1:0]           ds_rd_addr_o,
-    output logic                                        wbuf_rd_o,
-    output logic           [       SlotW-1:0]           wbuf_rd_slot_o,
-    output logic                                        wbuf_rd_half_o,
-    output logic                                        fill_rd_o,
-    output logic                                        mb_rd_o,
-    output logic           [    MshrIdxW-1:0]           mshr_rd_idx_o,
-    output logic                                        mshr_rd_half_o,
-    output logic                                        wbb_rd_o,
-    output logic           [     WbbIdxW-1:0]           wbb_rd_idx_o,
-    output logic                                        wbb_rd_half_o,
-    output logic                                        wbb_rd_done_o,
-    input  logic           [             1:0]           wbb_rd_poison_i,
+    output logic                                           ds_rd_o,
+    output logic                                           ds_rd_half_o,
+    output logic                                           wbuf_rd_o,
+    output logic           [       SlotW-1:0]              wbuf_rd_slot_o,
+    output logic                                           wbuf_rd_half_o,
+    output logic                                           fill_rd_o,
+    output logic                                           mb_rd_o,
+    output logic           [    MshrIdxW-1:0]              mshr_rd_idx_o,
+    output logic                                           mshr_rd_half_o,
+    output logic                                           wbb_rd_o,
+    output logic           [     WbbIdxW-1:0]              wbb_rd_idx_o,
+    output logic                                           wbb_rd_half_o,
+    output logic                                           wbb_rd_done_o,
+    input  logic           [             1:0]              wbb_rd_poison_i,
     // DATA IN D2
-    input  logic           [       DataW-1:0]           ds_data_i,
-    input  logic           [        EccW-1:0]           ds_syndrome_i,
-    input  logic                                        ds_corr_i,
-    input  logic                                        ds_uncorr_i,
-    input  logic           [       DataW-1:0]           wbuf_data_i,
-    input  logic           [       StrbW-1:0]           wbuf_strb_i,
-    input  logic           [       DataW-1:0]           fill_data_i,
-    input  logic           [       DataW-1:0]           mb_data_i,
-    input  logic           [       StrbW-1:0]           mb_mask_i,
-    input  logic           [       DataW-1:0]           wbb_data_i,
+    input  logic           [       DataW-1:0]              ds_data_i,
+    input  logic           [        EccW-1:0]              ds_syndrome_i,
+    input  logic                                           ds_corr_i,
+    input  logic                                           ds_uncorr_i,
+    input  logic           [       DataW-1:0]              wbuf_data_i,
+    input  logic           [       StrbW-1:0]              wbuf_strb_i,
+    input  logic           [       DataW-1:0]              fill_data_i,
+    input  logic           [       DataW-1:0]              mb_data_i,
+    input  logic           [       StrbW-1:0]              mb_mask_i,
+    input  logic           [       DataW-1:0]              wbb_data_i,
     // WRITE REGISTER
-    output logic                                        ds_wr_o,
-    output logic                                        ds_wr_half_o,
-    output logic           [     DsAddrW-1:0]           ds_wr_addr_o,
-    output logic           [       DataW-1:0]           wr_data_o,
-    output logic                                        wbb_wr_o,
-    output logic           [     WbbIdxW-1:0]           wbb_wr_idx_o,
-    output logic                                        wbb_wr_half_o,
-    output logic                                        wbb_wr_poison_o,
-    output logic                                        mb_wr_o,
-    output logic           [    MshrIdxW-1:0]           mb_wr_idx_o,
-    output logic                                        mb_wr_half_o,
-    output logic           [       StrbW-1:0]           mb_wr_mask_o,
-    output logic                                        mb_wr_last_o,
+    output logic                                           ds_wr_o,
+    output logic                                           ds_wr_half_o,
+    output logic           [             1:0][DsAddrW-1:0] ds_addr_o,
+    output logic           [       DataW-1:0]              wr_data_o,
+    output logic                                           wbb_wr_o,
+    output logic           [     WbbIdxW-1:0]              wbb_wr_idx_o,
+    output logic                                           wbb_wr_half_o,
+    output logic                                           wbb_wr_poison_o,
+    output logic                                           mb_wr_o,
+    output logic           [    MshrIdxW-1:0]              mb_wr_idx_o,
+    output logic                                           mb_wr_half_o,
+    output logic           [       StrbW-1:0]              mb_wr_mask_o,
+    output logic                                           mb_wr_last_o,
     // RESULTS
-    output logic                                        rsp_valid_o,
-    output xbar_rsp_t                                   rsp_o,
-    output logic                                        wslot_free_o,
-    output logic           [       SlotW-1:0]           wslot_free_idx_o,
-    output logic                                        ecc_retry_o,
-    output line_req_t                                   ecc_retry_req_o,
-    output logic           [        WayW-1:0]           ecc_retry_way_o,
-    output logic           [       SlotW-1:0]           ecc_retry_wslot_o,
-    output logic                                        hit_event_o,
-    output mxl_pkg::part_t                              hit_event_part_o,
-    output logic                                        err_valid_o,
-    output err_t                                        err_o
+    output logic                                           rsp_valid_o,
+    output xbar_rsp_t                                      rsp_o,
+    output logic                                           wslot_free_o,
+    output logic           [       SlotW-1:0]              wslot_free_idx_o,
+    output logic                                           ecc_retry_o,
+    output line_req_t                                      ecc_retry_req_o,
+    output logic           [        WayW-1:0]              ecc_retry_way_o,
+    output logic           [       SlotW-1:0]              ecc_retry_wslot_o,
+    output logic                                           hit_event_o,
+    output mxl_pkg::part_t                                 hit_event_part_o,
+    output logic                                           err_valid_o,
+    output err_t                                           err_o
 );
 
   import mxl_pkg::*;
@@ -399,7 +398,6 @@ module mxl_data_sched #(
   assign ds_rd_o        = stage_valid_q[0] &&
       (d0.kind == MicroDsRead || d0.kind == MicroDsRmw || d0.kind == MicroVictim);
   assign ds_rd_half_o = d0.half;
-  assign ds_rd_addr_o = {d0.op.way, d0.op.set};
   assign wbuf_rd_o      = stage_valid_q[0] &&
       (d0.kind == MicroDsWrite || d0.kind == MicroDsRmw || d0.kind == MicroMerge);
   assign wbuf_rd_slot_o = d0.op.wslot;
@@ -608,7 +606,6 @@ module mxl_data_sched #(
 
   assign ds_wr_o         = w_ds_q;
   assign ds_wr_half_o    = w_half_q;
-  assign ds_wr_addr_o    = w_addr_q;
   assign wr_data_o       = w_data_q;
   assign wbb_wr_o        = w_wbb_q;
   assign wbb_wr_idx_o    = WbbIdxW'(w_addr_q);
@@ -619,6 +616,28 @@ module mxl_data_sched #(
   assign mb_wr_half_o    = w_half_q;
   assign mb_wr_mask_o    = w_mask_q;
   assign mb_wr_last_o    = w_last_q;
+
+  // MACRO ADDRESSES
+  // Each half is addressed from a register loaded with the next write or the
+  // next D0 read. A read never meets the write register on its half, and a
+  // write dropped after its check leaves that half idle.
+  logic                    d2_ds_write;
+  logic [1:0][DsAddrW-1:0] ds_addr_q;
+
+  assign d2_ds_write = d2_valid &&
+      (d2.kind == MicroDsWrite || d2.kind == MicroFill || d2.kind == MicroDsRmw);
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned half = 0; half < 2; half++) begin
+      if (d2_ds_write && d2.half == 1'(half)) begin
+        ds_addr_q[half] <= {d2.op.way, d2.op.set};
+      end else begin
+        ds_addr_q[half] <= {issue_micro.op.way, issue_micro.op.set};
+      end
+    end
+  end
+
+  assign ds_addr_o = ds_addr_q;
 
   // STAGES
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -686,6 +705,10 @@ module mxl_data_sched #(
   assert property (issue && issue_micro.rsp |-> credit_q[issue_micro.op.port] != '0);
   a_ds_port :
   assert property (!(ds_rd_o && ds_wr_o && ds_rd_half_o == ds_wr_half_o));
+  a_read_address :
+  assert property (ds_rd_o |-> ds_addr_o[ds_rd_half_o] == {d0.op.way, d0.op.set});
+  a_write_address :
+  assert property (ds_wr_o |-> ds_addr_o[ds_wr_half_o] == w_addr_q);
   a_fill_hazard_free :
   assert property (fill_ready_o |-> fill_valid_i);
 

@@ -6,22 +6,22 @@ module mxl_data_store #(
     localparam int unsigned AddrW = $clog2(Cfg.NumWays) + $clog2(Cfg.NumSets),
     localparam int unsigned Depth = Cfg.NumWays * Cfg.NumSets
 ) (
-    input  logic             clk_i,
-    input  logic             rst_ni,
-    // READ, ADDRESSED FROM D0
-    input  logic             rd_i,
-    input  logic             rd_half_i,
-    input  logic [AddrW-1:0] rd_addr_i,
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    // ADDRESS OF EACH HALF, FROM A REGISTER
+    input  logic [      1:0][AddrW-1:0] addr_i,
+    // READ IN D0
+    input  logic                        rd_i,
+    input  logic                        rd_half_i,
     // CORRECTED WORD IN D2
-    output logic [DataW-1:0] rd_data_o,
-    output logic [ EccW-1:0] rd_syndrome_o,
-    output logic             rd_corr_o,
-    output logic             rd_uncorr_o,
+    output logic [DataW-1:0]            rd_data_o,
+    output logic [ EccW-1:0]            rd_syndrome_o,
+    output logic                        rd_corr_o,
+    output logic                        rd_uncorr_o,
     // WRITE FROM THE WRITE REGISTER
-    input  logic             wr_i,
-    input  logic             wr_half_i,
-    input  logic [AddrW-1:0] wr_addr_i,
-    input  logic [DataW-1:0] wr_data_i
+    input  logic                        wr_i,
+    input  logic                        wr_half_i,
+    input  logic [DataW-1:0]            wr_data_i
 );
 
   localparam int unsigned WordW = DataW + EccW;
@@ -29,7 +29,6 @@ module mxl_data_store #(
   logic [ EccW-1:0] wr_check;
   logic [WordW-1:0] half_rdata[2];
   logic [      1:0] rd_half_q;
-  logic [WordW-1:0] word;
 
   // ENCODE
   mxl_secded_enc u_enc (
@@ -52,7 +51,7 @@ module mxl_data_store #(
         .rst_ni (rst_ni),
         .req_i  (req),
         .we_i   (we),
-        .addr_i (we ? wr_addr_i : rd_addr_i),
+        .addr_i (addr_i[half]),
         .wdata_i({wr_check, wr_data_i}),
         .rdata_o(half_rdata[half])
     );
@@ -83,16 +82,28 @@ module mxl_data_store #(
   end
 
   // DECODE
-  assign word = half_rdata[rd_half_q[1]];
+  // Each half has its own decoder and the half is chosen after it, so the
+  // select fan-out does not sit in front of the check.
+  logic [DataW-1:0] half_data    [2];
+  logic [ EccW-1:0] half_syndrome[2];
+  logic [      1:0] half_corr;
+  logic [      1:0] half_uncorr;
 
-  mxl_secded_dec u_dec (
-      .data_i      (word[DataW-1:0]),
-      .check_i     (word[WordW-1:DataW]),
-      .data_o      (rd_data_o),
-      .syndrome_o  (rd_syndrome_o),
-      .err_corr_o  (rd_corr_o),
-      .err_uncorr_o(rd_uncorr_o)
-  );
+  for (genvar half = 0; half < 2; half++) begin : g_dec
+    mxl_secded_dec u_dec (
+        .data_i      (half_rdata[half][DataW-1:0]),
+        .check_i     (half_rdata[half][WordW-1:DataW]),
+        .data_o      (half_data[half]),
+        .syndrome_o  (half_syndrome[half]),
+        .err_corr_o  (half_corr[half]),
+        .err_uncorr_o(half_uncorr[half])
+    );
+  end
+
+  assign rd_data_o     = half_data[rd_half_q[1]];
+  assign rd_syndrome_o = half_syndrome[rd_half_q[1]];
+  assign rd_corr_o     = half_corr[rd_half_q[1]];
+  assign rd_uncorr_o   = half_uncorr[rd_half_q[1]];
 
   // ASSERTIONS
 `ifndef SYNTHESIS

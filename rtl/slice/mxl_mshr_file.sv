@@ -23,9 +23,7 @@ module mxl_mshr_file #(
     output logic [Cfg.NumWays-1:0] reserved_ways_o,
     output logic [NumMshrs-1:0] busy_o,
     output logic [CountW-1:0] busy_count_o,
-    // ENTRY VIEW FOR S0 AND S3
-    input logic [IdxW-1:0] done_view_idx_i,
-    output logic [LineW-1:0] done_view_line_o,
+    // ENTRY VIEW FOR S3, NAMED FROM S2
     input logic [IdxW-1:0] view_idx_i,
     output mxl_slice_pkg::mshr_kind_e view_kind_o,
     output logic view_closed_o,
@@ -58,6 +56,7 @@ module mxl_mshr_file #(
     // TAG PASSES WAITING FOR S0
     output logic done_valid_o,
     output logic [IdxW-1:0] done_idx_o,
+    output logic [LineW-1:0] done_line_o,
     input logic done_take_i,
     // MERGE-BUFFER WRITE FROM THE DATA PIPELINE
     input logic mb_wr_i,
@@ -144,7 +143,7 @@ module mxl_mshr_file #(
     cam_idx_o       = '0;
     reserved_ways_o = '0;
     for (int unsigned idx = 0; idx < NumMshrs; idx++) begin
-      if (valid_q[idx] && line_q[idx] == cam_line_i) begin
+      if (valid_q[idx] && !free_o[idx] && line_q[idx] == cam_line_i) begin
         cam_hit_o = 1'b1;
         cam_idx_o = IdxW'(idx);
       end
@@ -158,16 +157,6 @@ module mxl_mshr_file #(
   assign busy_count_o = CountW'(unsigned'($countones(valid_q)));
 
   // VIEWS
-  assign done_view_line_o = line_q[done_view_idx_i];
-  assign view_kind_o = kind_q[view_idx_i];
-  assign view_closed_o = closed_q[view_idx_i];
-  assign view_wmerged_o = wmerged_q[view_idx_i];
-  assign view_targets_full_o = &tvalid_q[view_idx_i];
-  assign view_has_way_o = has_way_q[view_idx_i];
-  assign view_way_o = way_q[view_idx_i];
-  assign view_fill_err_o = (half_resp_q[view_idx_i][0] != RespOkay) ||
-      (half_resp_q[view_idx_i][1] != RespOkay);
-  assign view_wtarget_o = wtarget_q[view_idx_i];
   assign mem_view_line_o = line_q[mem_view_idx_i];
   assign mem_view_crit_o = crit_q[mem_view_idx_i];
 
@@ -212,6 +201,41 @@ module mxl_mshr_file #(
       .wr_addr_i({rsp_idx, rbeat_half}),
       .wr_data_i(mem_rsp_i.data)
   );
+
+  // S3 VIEW
+  // The entry is read a cycle ahead and registered. The same-set interlock
+  // keeps S3 from changing the entry of the request behind it, so only a fill
+  // beat arriving in that cycle needs to be folded in.
+  logic            view_beat;
+  logic [IdxW-1:0] view_idx_q;
+
+  assign view_beat = rbeat && rsp_idx == view_idx_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      view_idx_q          <= '0;
+      view_kind_o         <= MshrRead;
+      view_closed_o       <= 1'b0;
+      view_wmerged_o      <= 1'b0;
+      view_targets_full_o <= 1'b0;
+      view_has_way_o      <= 1'b0;
+      view_way_o          <= '0;
+      view_fill_err_o     <= 1'b0;
+      view_wtarget_o      <= '0;
+    end else begin
+      view_idx_q <= view_idx_i;
+      view_kind_o <= kind_q[view_idx_i];
+      view_closed_o <= closed_q[view_idx_i] || view_beat;
+      view_wmerged_o <= wmerged_q[view_idx_i];
+      view_targets_full_o <= &tvalid_q[view_idx_i];
+      view_has_way_o <= has_way_q[view_idx_i];
+      view_way_o <= way_q[view_idx_i];
+      view_fill_err_o     <= (half_resp_q[view_idx_i][0] != RespOkay) ||
+          (half_resp_q[view_idx_i][1] != RespOkay) ||
+          (view_beat && mem_rsp_i.resp != RespOkay);
+      view_wtarget_o <= wtarget_q[view_idx_i];
+    end
+  end
 
   // MERGE BUFFER
   logic [DataW+StrbW-1:0] mb_rd_word;
@@ -433,6 +457,10 @@ module mxl_mshr_file #(
       (wmerged_q[cur_idx] || half_resp_q[cur_idx][0] != RespOkay ||
        half_resp_q[cur_idx][1] != RespOkay);
 
+  logic            done_fifo_valid;
+  logic [IdxW-1:0] done_fifo_idx;
+  logic            done_load;
+
   mxl_fifo #(
       .T    (logic [IdxW-1:0]),
       .Depth(NumMshrs)
@@ -443,11 +471,31 @@ module mxl_mshr_file #(
       .in_valid_i (finish_fill && need_pass),
       .in_ready_o (done_in_ready),
       .in_data_i  (cur_idx),
-      .out_valid_o(done_valid_o),
-      .out_ready_i(done_take_i),
-      .out_data_o (done_idx_o),
+      .out_valid_o(done_fifo_valid),
+      .out_ready_i(done_load),
+      .out_data_o (done_fifo_idx),
       .count_o    (done_count)
   );
+
+  // The head pass and its line are offered to S0 from registers. An entry
+  // waiting for its pass is never freed, so its line stays put.
+  assign done_load = done_fifo_valid && (!done_valid_o || done_take_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_valid_o <= 1'b0;
+      done_idx_o   <= '0;
+    end else if (!done_valid_o || done_take_i) begin
+      done_valid_o <= done_fifo_valid;
+      done_idx_o   <= done_fifo_idx;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (done_load) begin
+      done_line_o <= line_q[done_fifo_idx];
+    end
+  end
 
   // A pass converts a failed fill with merged write data into a write-through.
   logic pass_to_wthru;
@@ -606,6 +654,14 @@ module mxl_mshr_file #(
                    !(&tvalid_q[target_idx_i]));
   a_pinned_not_freed :
   assert property ((free_o & pin_i) == '0);
+  a_done_line :
+  assert property (done_valid_o |-> valid_q[done_idx_o] && done_line_o == line_q[done_idx_o]);
+  a_view_current :
+  assert property (s3_match_i && s3_match_idx_i == view_idx_q |->
+                   view_closed_o == closed_q[view_idx_q] && view_wmerged_o == wmerged_q[view_idx_q] &&
+                   view_kind_o == kind_q[view_idx_q] && view_has_way_o == has_way_q[view_idx_q] &&
+                   view_targets_full_o == (&tvalid_q[view_idx_q]) &&
+                   view_way_o == way_q[view_idx_q] && view_wtarget_o == wtarget_q[view_idx_q]);
 
   // One owner per line and per reserved way.
   for (genvar i = 0; i < NumMshrs; i++) begin : g_unique

@@ -97,23 +97,44 @@ module mxl_replay_queue #(
   end
 
   // ISSUE
-  // Rotating priority from the slot after the last one issued.
+  // The offer to S0 is registered. An offered entry stays eligible until S0
+  // takes it, because its event and its older entries only move towards it.
+  logic              pick_valid;
+  logic  [SlotW-1:0] pick_slot;
+  logic  [Depth-1:0] candidates;
+  logic  [Depth-1:0] after_last;
+  logic              head_valid_q;
+  logic  [SlotW-1:0] head_slot_q;
+  sreq_t             head_sreq_q;
+  logic              head_load;
+
+  // Rotating priority from the slot after the last one offered
   always_comb begin
-    out_valid_o = 1'b0;
-    out_slot_o  = '0;
-    for (int offset = Depth - 1; offset >= 0; offset--) begin
-      logic [  SlotW:0] sum;
-      logic [SlotW-1:0] slot;
-      sum  = {1'b0, rr_q} + (SlotW + 1)'(unsigned'(offset)) + 1'b1;
-      slot = (sum >= (SlotW + 1)'(Depth)) ? SlotW'(sum - (SlotW + 1)'(Depth)) : SlotW'(sum);
-      if (eligible[slot]) begin
-        out_valid_o = 1'b1;
-        out_slot_o  = slot;
+    candidates = eligible;
+    if (head_valid_q) begin
+      candidates[head_slot_q] = 1'b0;
+    end
+    for (int unsigned slot = 0; slot < Depth; slot++) begin
+      after_last[slot] = candidates[slot] && SlotW'(slot) > rr_q;
+    end
+    pick_valid = |candidates;
+    pick_slot  = '0;
+    for (int slot = Depth - 1; slot >= 0; slot--) begin
+      if (candidates[slot]) begin
+        pick_slot = SlotW'(unsigned'(slot));
+      end
+    end
+    for (int slot = Depth - 1; slot >= 0; slot--) begin
+      if (after_last[slot]) begin
+        pick_slot = SlotW'(unsigned'(slot));
       end
     end
   end
 
-  assign out_sreq_o = sreq_q[out_slot_o];
+  assign head_load   = !head_valid_q || out_take_i;
+  assign out_valid_o = head_valid_q;
+  assign out_slot_o  = head_slot_q;
+  assign out_sreq_o  = head_sreq_q;
 
   // STATE
   logic [SlotW-1:0] ins_slot;
@@ -122,20 +143,28 @@ module mxl_replay_queue #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q  <= '0;
-      flight_q <= '0;
-      fired_q  <= '0;
-      older_q  <= '0;
-      rr_q     <= '0;
+      valid_q      <= '0;
+      flight_q     <= '0;
+      fired_q      <= '0;
+      older_q      <= '0;
+      rr_q         <= '0;
+      head_valid_q <= 1'b0;
+      head_slot_q  <= '0;
       for (int unsigned slot = 0; slot < Depth; slot++) begin
         wait_q[slot] <= '0;
       end
     end else begin
       fired_q <= fired_q | fire_now;
 
-      if (out_valid_o && out_take_i) begin
-        flight_q[out_slot_o] <= 1'b1;
-        rr_q                 <= out_slot_o;
+      if (out_take_i) begin
+        flight_q[head_slot_q] <= 1'b1;
+      end
+      if (head_load) begin
+        head_valid_q <= pick_valid;
+        if (pick_valid) begin
+          head_slot_q <= pick_slot;
+          rr_q        <= pick_slot;
+        end
       end
 
       if (retire_valid_i) begin
@@ -162,6 +191,9 @@ module mxl_replay_queue #(
     if (ins_valid_i) begin
       sreq_q[ins_slot] <= ins_sreq_i;
     end
+    if (head_load && pick_valid) begin
+      head_sreq_q <= sreq_q[pick_slot];
+    end
   end
 
   // ASSERTIONS
@@ -184,6 +216,8 @@ module mxl_replay_queue #(
   assert property (out_take_i |-> out_valid_o);
   a_flight_subset :
   assert property ((flight_q & ~valid_q) == '0);
+  a_offer_eligible :
+  assert property (head_valid_q |-> eligible[head_slot_q] && sreq_q[head_slot_q] == head_sreq_q);
 `endif
 
 endmodule

@@ -75,8 +75,14 @@ module mxl_slice #(
   if (Cfg.NumSets != MxlCfg.NumSets || Cfg.NumWays != MxlCfg.NumWays ||
       Cfg.NumMshrs != MxlCfg.NumMshrs || Cfg.NumWbb != MxlCfg.NumWbb ||
       Cfg.NumWpt != MxlCfg.NumWpt || Cfg.ReplayDepth != MxlCfg.ReplayDepth ||
-      Cfg.XbarWdataDepth != MxlCfg.XbarWdataDepth || Cfg.NumPorts != MxlCfg.NumPorts) begin : g_cfg_check
+      Cfg.WdataPortLines != MxlCfg.WdataPortLines || Cfg.NumPorts != MxlCfg.NumPorts) begin : g_cfg_check
     $error("mxl_slice: Cfg must match the package build");
+  end
+  // A port's data can reach the slice ahead of every write request still
+  // between the ingress and the slice input: the crossbar's request credits
+  // and the ingress's two-entry request queue and output skid.
+  if (Cfg.WdataPortLines < Cfg.XbarReqDepth + 4) begin : g_wdata_check
+    $error("mxl_slice: too few write-data lines per port for the request credits");
   end
   if (WptW > MemIdxW) begin : g_idx_check
     $error("mxl_slice: write-pending index does not fit the memory index");
@@ -346,8 +352,6 @@ module mxl_slice #(
       .reserved_ways_o    (mshr_reserved),
       .busy_o             (mshr_busy),
       .busy_count_o       (mshr_busy_count),
-      .done_view_idx_i    (done_idx),
-      .done_view_line_o   (done_line),
       .view_idx_i         (view_idx),
       .view_kind_o        (view_kind),
       .view_closed_o      (view_closed),
@@ -378,6 +382,7 @@ module mxl_slice #(
       .pin_i              (mshr_pin),
       .done_valid_o       (done_valid),
       .done_idx_o         (done_idx),
+      .done_line_o        (done_line),
       .done_take_i        (done_take),
       .mb_wr_i            (mb_wr),
       .mb_wr_idx_i        (mb_wr_idx),
@@ -516,16 +521,15 @@ module mxl_slice #(
   );
 
   // DATA STORE
-  logic               ds_rd;
-  logic               ds_rd_half;
-  logic [DsAddrW-1:0] ds_rd_addr;
-  logic [  DataW-1:0] ds_data;
-  logic [   EccW-1:0] ds_syndrome;
-  logic               ds_corr;
-  logic               ds_uncorr;
-  logic               ds_wr;
-  logic               ds_wr_half;
-  logic [DsAddrW-1:0] ds_wr_addr;
+  logic                          ds_rd;
+  logic                          ds_rd_half;
+  logic [DataW-1:0]              ds_data;
+  logic [ EccW-1:0]              ds_syndrome;
+  logic                          ds_corr;
+  logic                          ds_uncorr;
+  logic                          ds_wr;
+  logic                          ds_wr_half;
+  logic [      1:0][DsAddrW-1:0] ds_addr;
 
   mxl_data_store #(
       .Cfg(Cfg)
@@ -534,14 +538,13 @@ module mxl_slice #(
       .rst_ni       (rst_ni),
       .rd_i         (ds_rd),
       .rd_half_i    (ds_rd_half),
-      .rd_addr_i    (ds_rd_addr),
       .rd_data_o    (ds_data),
       .rd_syndrome_o(ds_syndrome),
       .rd_corr_o    (ds_corr),
       .rd_uncorr_o  (ds_uncorr),
       .wr_i         (ds_wr),
       .wr_half_i    (ds_wr_half),
-      .wr_addr_i    (ds_wr_addr),
+      .addr_i       (ds_addr),
       .wr_data_i    (wr_data)
   );
 
@@ -573,7 +576,6 @@ module mxl_slice #(
       .ecc_room_i       (ecc_room),
       .ds_rd_o          (ds_rd),
       .ds_rd_half_o     (ds_rd_half),
-      .ds_rd_addr_o     (ds_rd_addr),
       .wbuf_rd_o        (wbuf_rd),
       .wbuf_rd_slot_o   (wbuf_rd_slot),
       .wbuf_rd_half_o   (wbuf_rd_half),
@@ -598,7 +600,7 @@ module mxl_slice #(
       .wbb_data_i       (wbb_data),
       .ds_wr_o          (ds_wr),
       .ds_wr_half_o     (ds_wr_half),
-      .ds_wr_addr_o     (ds_wr_addr),
+      .ds_addr_o        (ds_addr),
       .wr_data_o        (wr_data),
       .wbb_wr_o         (wbb_vic_wr),
       .wbb_wr_idx_o     (wbb_vic_idx),
@@ -744,9 +746,11 @@ module mxl_slice #(
     err_in[1] = sched_err;
     err_in[2].kind = mshr_err_kind;
     err_in[2].line = mshr_err_line;
+    err_in[2].set = mxl_set_of(mshr_err_line);
     err_in[2].resp = mshr_err_resp;
     err_in[3].kind = ErrWriteBackResp;
     err_in[3].line = wpt_b_line;
+    err_in[3].set = mxl_set_of(wpt_b_line);
     err_in[3].resp = mem_rsp_i.resp;
   end
 

@@ -31,8 +31,6 @@ module mxl_slice_decide #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                  mshr_any_free_i,
     input  logic                                  wbb_any_free_i,
-    input  logic                                  verdict_valid_i,
-    input  logic                                  verdict_pass_i,
     // TAG AND NRU WRITES
     output logic                                  tag_wr_o,
     output mxl_slice_pkg::tag_row_t               tag_row_o,
@@ -88,6 +86,7 @@ module mxl_slice_decide #(
   tag_entry_t           entry;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                 victim_dirty;
+  logic                 hit_dirty;
   logic                 follow;
   logic                 ecc_retry;
   logic                 verdict_known;
@@ -111,15 +110,16 @@ module mxl_slice_decide #(
   // The MSHR of a line takes precedence over the tag, which holds the new tag
   // from allocation on.
   assign hit = look_i.hit && !stage_i.mshr_hit;
-  assign victim = look_i.row[look_i.victim_way];
-  assign victim_dirty = victim.valid && victim.dirty && !look_i.parity_err[look_i.victim_way];
+  assign victim = look_i.victim;
+  assign victim_dirty = look_i.victim_dirty;
+  assign hit_dirty = look_i.hit_dirty;
   assign follow = stage_i.src != SrcReplay && (|stage_i.rq_match);
   assign ok_resp = req.excl ? RespExokay : RespOkay;
   // An exclusive write retried after an ECC error used its passing verdict on
   // its first pass, so the retry neither waits for nor consumes a verdict.
   assign ecc_retry = stage_i.src == SrcEccRetry;
-  assign verdict_known = ecc_retry || verdict_valid_i;
-  assign verdict_pass = ecc_retry || verdict_pass_i;
+  assign verdict_known = ecc_retry || look_i.verdict_valid;
+  assign verdict_pass = ecc_retry || look_i.verdict_pass;
   // A failed exclusive write waits like any write, so that it still completes
   // after every older request to its line.
   assign excl_fail = req.excl && !verdict_pass;
@@ -272,7 +272,7 @@ module mxl_slice_decide #(
       tag_wr_o                     = 1'b1;
       tag_row_o[look_i.victim_way] = tag_entry(1'b1, action == ActStash, req.part, tag);
     end
-    if (action == ActWriteHit && !look_i.row[look_i.hit_way].dirty) begin
+    if (action == ActWriteHit && !hit_dirty) begin
       entry                     = look_i.row[look_i.hit_way];
       tag_wr_o                  = 1'b1;
       tag_row_o[look_i.hit_way] = tag_entry(1'b1, 1'b1, entry.part, entry.tag);
@@ -351,7 +351,7 @@ module mxl_slice_decide #(
   // DATA-STORE WORK
   // A hit that reads a clean line may still turn into a miss when the data
   // check fails, so the data store counts it after the check.
-  assign checked_hit = !look_i.row[look_i.hit_way].dirty &&
+  assign checked_hit = !hit_dirty &&
       (action == ActReadHit || (action == ActWriteHit && (halves & ~full) != '0));
 
   always_comb begin
@@ -372,7 +372,7 @@ module mxl_slice_decide #(
     op_o.excl      = req.excl;
     op_o.axi_id    = req.axi_id;
     op_o.way       = look_i.hit_way;
-    op_o.dirty     = look_i.row[look_i.hit_way].dirty;
+    op_o.dirty     = hit_dirty;
     op_o.hit_event = checked_hit;
     op_valid_o     = 1'b0;
     unique case (action)
@@ -444,7 +444,7 @@ module mxl_slice_decide #(
   assign rq_ready_now_o    = (wait_for.kind == WaitFreeMshr && mshr_any_free_i) ||
       (wait_for.kind == WaitFreeWbb && wbb_any_free_i);
   assign rq_retire_o = valid_i && stage_i.src == SrcReplay && action != ActReplay;
-  assign verdict_consume_o = is_write && req.excl && !ecc_retry && verdict_valid_i &&
+  assign verdict_consume_o = is_write && req.excl && !ecc_retry && look_i.verdict_valid &&
       action != ActReplay;
 
   // EVENTS

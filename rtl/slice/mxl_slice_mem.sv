@@ -104,18 +104,19 @@ module mxl_slice_mem #(
   endfunction
 
   // ROTATING PICKS
+  // The first ready entry above the last one served, else the first overall
   function automatic logic [MshrIdxW-1:0] pick_mshr(logic [NumMshrs-1:0] vec,
                                                     logic [MshrIdxW-1:0] after);
     logic [MshrIdxW-1:0] pick;
     pick = '0;
-    for (int offset = NumMshrs; offset >= 1; offset--) begin
-      logic [MshrIdxW:0] sum;
-      sum = {1'b0, after} + (MshrIdxW + 1)'(unsigned'(offset));
-      if (sum >= (MshrIdxW + 1)'(NumMshrs)) begin
-        sum = sum - (MshrIdxW + 1)'(NumMshrs);
+    for (int idx = NumMshrs - 1; idx >= 0; idx--) begin
+      if (vec[idx]) begin
+        pick = MshrIdxW'(unsigned'(idx));
       end
-      if (vec[MshrIdxW'(sum)]) begin
-        pick = MshrIdxW'(sum);
+    end
+    for (int idx = NumMshrs - 1; idx >= 0; idx--) begin
+      if (vec[idx] && MshrIdxW'(unsigned'(idx)) > after) begin
+        pick = MshrIdxW'(unsigned'(idx));
       end
     end
     return pick;
@@ -125,14 +126,14 @@ module mxl_slice_mem #(
                                                   logic [WbbIdxW-1:0] after);
     logic [WbbIdxW-1:0] pick;
     pick = '0;
-    for (int offset = NumWbb; offset >= 1; offset--) begin
-      logic [WbbIdxW:0] sum;
-      sum = {1'b0, after} + (WbbIdxW + 1)'(unsigned'(offset));
-      if (sum >= (WbbIdxW + 1)'(NumWbb)) begin
-        sum = sum - (WbbIdxW + 1)'(NumWbb);
+    for (int idx = NumWbb - 1; idx >= 0; idx--) begin
+      if (vec[idx]) begin
+        pick = WbbIdxW'(unsigned'(idx));
       end
-      if (vec[WbbIdxW'(sum)]) begin
-        pick = WbbIdxW'(sum);
+    end
+    for (int idx = NumWbb - 1; idx >= 0; idx--) begin
+      if (vec[idx] && WbbIdxW'(unsigned'(idx)) > after) begin
+        pick = WbbIdxW'(unsigned'(idx));
       end
     end
     return pick;
@@ -151,8 +152,14 @@ module mxl_slice_mem #(
   logic                    load;
   logic                    pick_valid;
   class_e                  pick_class;
-  logic                    out_valid_q;
-  mem_req_t                out_q;
+  logic                    rd_valid_q;
+  mem_req_t                rd_q;
+  logic                    wr_valid_q;
+  mem_req_t                wr_q;
+  logic                    offer_write;
+  logic                    offer_write_q;  // the last offer was the write
+  logic                    rd_taken;
+  logic                    wr_taken;
   logic                    pull_in_ready;
 
   assign fetch_any  = |fetch_pending_i;
@@ -162,10 +169,16 @@ module mxl_slice_mem #(
   assign wthru_pick = pick_mshr(wthru_pending_i, wthru_last_q);
   assign wbb_pick   = pick_wbb(wbb_ready_i, wbb_last_q);
 
-  // Classes take turns after the one served last.
+  // Classes take turns after the one served last. A read and a write are
+  // held in registers of their own, and a class is picked only while its
+  // register is empty, so a read the port cannot take never holds up a write.
   always_comb begin
     logic [2:0] any;
-    any        = {wbb_any, wthru_any, fetch_any};
+    any = {
+      wbb_any && !wr_valid_q && pull_in_ready,
+      wthru_any && !wr_valid_q && pull_in_ready,
+      fetch_any && !rd_valid_q
+    };
     pick_valid = |any;
     pick_class = ClassFetch;
     for (int offset = 3; offset >= 1; offset--) begin
@@ -180,9 +193,7 @@ module mxl_slice_mem #(
     end
   end
 
-  // The output register loads only when the pull order has room for a write.
-  assign load = pick_valid && (!out_valid_q || mem_req_ready_i) &&
-      (pick_class == ClassFetch || pull_in_ready);
+  assign load = pick_valid;
 
   assign mshr_idx_o = (pick_class == ClassFetch) ? fetch_pick : wthru_pick;
   assign wbb_idx_o = wbb_pick;
@@ -193,51 +204,75 @@ module mxl_slice_mem #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_valid_q  <= 1'b0;
-      out_q        <= '0;
+      rd_valid_q   <= 1'b0;
+      rd_q         <= '0;
+      wr_valid_q   <= 1'b0;
+      wr_q         <= '0;
       fetch_last_q <= '0;
       wthru_last_q <= '0;
       wbb_last_q   <= '0;
       class_last_q <= ClassWbb;
     end else begin
+      if (rd_taken) begin
+        rd_valid_q <= 1'b0;
+      end
+      if (wr_taken) begin
+        wr_valid_q <= 1'b0;
+      end
       if (load) begin
-        out_valid_q  <= 1'b1;
         class_last_q <= pick_class;
         unique case (pick_class)
           ClassFetch: begin
-            out_q.write     <= 1'b0;
-            out_q.line      <= mshr_line_i;
-            out_q.crit_half <= mshr_crit_i;
-            out_q.src       <= MemSrcMshr;
-            out_q.idx       <= mem_idx(fetch_pick);
-            fetch_last_q    <= fetch_pick;
+            rd_valid_q     <= 1'b1;
+            rd_q.write     <= 1'b0;
+            rd_q.line      <= mshr_line_i;
+            rd_q.crit_half <= mshr_crit_i;
+            rd_q.src       <= MemSrcMshr;
+            rd_q.idx       <= mem_idx(fetch_pick);
+            fetch_last_q   <= fetch_pick;
           end
           ClassWthru: begin
-            out_q.write     <= 1'b1;
-            out_q.line      <= mshr_line_i;
-            out_q.crit_half <= 1'b0;
-            out_q.src       <= MemSrcMshr;
-            out_q.idx       <= mem_idx(wthru_pick);
-            wthru_last_q    <= wthru_pick;
+            wr_valid_q     <= 1'b1;
+            wr_q.write     <= 1'b1;
+            wr_q.line      <= mshr_line_i;
+            wr_q.crit_half <= 1'b0;
+            wr_q.src       <= MemSrcMshr;
+            wr_q.idx       <= mem_idx(wthru_pick);
+            wthru_last_q   <= wthru_pick;
           end
           ClassWbb: begin
             // A write-back is named by its write-pending entry, which lives until the B.
-            out_q.write     <= 1'b1;
-            out_q.line      <= wbb_line_i;
-            out_q.crit_half <= 1'b0;
-            out_q.src       <= MemSrcWbb;
-            out_q.idx       <= wpt_mem_idx(wpt_free_idx_i);
-            wbb_last_q      <= wbb_pick;
+            wr_valid_q     <= 1'b1;
+            wr_q.write     <= 1'b1;
+            wr_q.line      <= wbb_line_i;
+            wr_q.crit_half <= 1'b0;
+            wr_q.src       <= MemSrcWbb;
+            wr_q.idx       <= wpt_mem_idx(wpt_free_idx_i);
+            wbb_last_q     <= wbb_pick;
           end
         endcase
-      end else if (mem_req_ready_i) begin
-        out_valid_q <= 1'b0;
       end
     end
   end
 
-  assign mem_req_valid_o = out_valid_q;
-  assign mem_req_o       = out_q;
+  // OFFER TO THE MEMORY PORT
+  // The port queues reads and writes apart and its ready follows the kind
+  // offered, so the offer may switch between a waiting read and a waiting
+  // write. They take turns while both wait.
+  assign offer_write = wr_valid_q && (!rd_valid_q || !offer_write_q);
+  assign rd_taken = rd_valid_q && !offer_write && mem_req_ready_i;
+  assign wr_taken = offer_write && mem_req_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_write_q <= 1'b0;
+    end else begin
+      offer_write_q <= offer_write;
+    end
+  end
+
+  assign mem_req_valid_o = rd_valid_q || wr_valid_q;
+  assign mem_req_o       = offer_write ? wr_q : rd_q;
 
   // PULL ORDER
   // Pull-order occupancy is not needed beyond its ready.
@@ -372,8 +407,15 @@ module mxl_slice_mem #(
   default disable iff (!rst_ni);
   // verilog_format: on
 
-  a_req_held :
-  assert property (mem_req_valid_o && !mem_req_ready_i |=> mem_req_valid_o && $stable(mem_req_o));
+  a_read_held :
+  assert property (rd_valid_q && !rd_taken |=> rd_valid_q && $stable(rd_q));
+  a_write_held :
+  assert property (wr_valid_q && !wr_taken |=> wr_valid_q && $stable(wr_q));
+  // A waiting write is offered at least every other cycle, whatever the reads do
+  a_write_turn :
+  assert property (wr_valid_q && !offer_write |=> offer_write);
+  a_read_turn :
+  assert property (rd_valid_q && offer_write |=> !offer_write);
   a_beat_room :
   assert property (rd_pipe_valid_q[1] |-> beat_in_ready);
   a_pull_known :

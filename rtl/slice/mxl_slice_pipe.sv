@@ -160,6 +160,7 @@ module mxl_slice_pipe #(
       .rd_set_i       (tag_rd_set),
       .rd_row_o       (tag_row),
       .rd_parity_err_o(tag_parity_err),
+      .wr_slot_i      (s3_valid_q && s3_look_q.tag_write),
       .wr_req_i       (tag_wr),
       .wr_set_i       (set_of(s3_q.sreq.req.line)),
       .wr_row_i       (tag_wr_row)
@@ -376,15 +377,13 @@ module mxl_slice_pipe #(
   end
 
   // PINS
-  // Entries matched by a request leaving S0, or in S1 to S3, stay until it
-  // leaves S3. A request that waits in S0 looks them up again.
+  // Entries matched in S1 to S3 stay until their request leaves S3. An entry
+  // that frees in this cycle is hidden from the S0 lookup rather than pinned,
+  // which keeps the lookup out of the free path.
   always_comb begin
     mshr_pin_o = '0;
     wbb_pin_o  = '0;
     wpt_pin_o  = '0;
-    if (go && mshr_cam_hit_i) mshr_pin_o[mshr_cam_idx_i] = 1'b1;
-    if (go && wbb_cam_hit_i) wbb_pin_o[wbb_cam_idx_i] = 1'b1;
-    if (go && wpt_cam_hit_i) wpt_pin_o[wpt_cam_idx_i] = 1'b1;
     if (s1_valid_q && s1_q.mshr_hit) mshr_pin_o[s1_q.mshr_idx] = 1'b1;
     if (s2_valid_q && s2_q.mshr_hit) mshr_pin_o[s2_q.mshr_idx] = 1'b1;
     if (s3_valid_q && s3_q.mshr_hit) mshr_pin_o[s3_q.mshr_idx] = 1'b1;
@@ -478,12 +477,28 @@ module mxl_slice_pipe #(
 
 
 
-  lookup_t s2_look_full;
+  // S3 INPUTS READ IN S2
+  // A verdict arriving in this cycle is counted. No other open exclusive write
+  // holds the same verdict number, so S3 cannot consume it meanwhile.
+  logic                   s2_verdict_arrives;
+  lookup_t                s2_look_full;
+  logic    [VerdictW-1:0] s2_verdict;
+
+  assign s2_verdict = s2_q.sreq.verdict;
+  assign s2_verdict_arrives = excl_verdict_valid_i && verdict_in_q == s2_verdict;
+
   always_comb begin
-    s2_look_full              = s2_look;
+    s2_look_full = s2_look;
     s2_look_full.victim_found = s2_victim_found;
-    s2_look_full.victim_way   = s2_victim_way;
-    s2_look_full.clear_refs   = s2_clear_refs;
+    s2_look_full.victim_way = s2_victim_way;
+    s2_look_full.clear_refs = s2_clear_refs;
+    s2_look_full.victim = tag_row[s2_victim_way];
+    s2_look_full.victim_dirty  = tag_row[s2_victim_way].valid && tag_row[s2_victim_way].dirty &&
+        !tag_parity_err[s2_victim_way];
+    s2_look_full.hit_dirty = tag_row[s2_look.hit_way].dirty;
+    s2_look_full.verdict_valid = verdict_valid_q[s2_verdict] || s2_verdict_arrives;
+    s2_look_full.verdict_pass  = s2_verdict_arrives ? excl_verdict_i.pass :
+        verdict_pass_q[s2_verdict];
   end
 
   // PIPELINE
@@ -514,7 +529,7 @@ module mxl_slice_pipe #(
   target_t target;
   logic    op_valid;
 
-  assign mshr_view_idx_o = s3_q.mshr_idx;
+  assign mshr_view_idx_o = s2_q.mshr_idx;
 
   mxl_slice_decide #(
       .Cfg        (Cfg),
@@ -542,8 +557,6 @@ module mxl_slice_pipe #(
       .mshr_wtarget_i     (mshr_view_wtarget_i),
       .mshr_any_free_i    (!(&mshr_busy_i)),
       .wbb_any_free_i     (!(&wbb_busy_i)),
-      .verdict_valid_i    (verdict_valid_q[s3_q.sreq.verdict]),
-      .verdict_pass_i     (verdict_pass_q[s3_q.sreq.verdict]),
       .tag_wr_o           (tag_wr),
       .tag_row_o          (tag_wr_row),
       .nru_wr_o           (nru_wr),
@@ -663,6 +676,13 @@ module mxl_slice_pipe #(
   assert property (rq_insert && !rq_requeue |-> rq_free != '0);
   a_op_room :
   assert property (op_valid_o |-> op_room_i != '0);
+
+  a_verdict_registered :
+  assert property (s3_valid_q && s3_q.src != SrcEccRetry && s3_q.sreq.req.op == ReqWrite &&
+                   s3_q.sreq.req.excl |->
+                   s3_look_q.verdict_valid == verdict_valid_q[s3_q.sreq.verdict] &&
+                   (!s3_look_q.verdict_valid ||
+                    s3_look_q.verdict_pass == verdict_pass_q[s3_q.sreq.verdict]));
 
   // No line is valid in two ways of a set.
   for (genvar i = 0; i < Cfg.NumWays; i++) begin : g_way

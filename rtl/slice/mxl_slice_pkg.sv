@@ -5,7 +5,7 @@ package mxl_slice_pkg;
 
   // SIZES
   localparam int unsigned RqW = $clog2(MxlCfg.ReplayDepth);
-  localparam int unsigned WdataPortLines = MxlCfg.XbarWdataDepth;  // write-data lines per port
+  localparam int unsigned WdataPortLines = MxlCfg.WdataPortLines;
   localparam int unsigned WdataLines = MxlCfg.NumPorts * WdataPortLines;
   localparam int unsigned WslotW = $clog2(WdataLines);
   localparam int unsigned NumVerdicts = 16;  // exclusive writes awaiting a verdict
@@ -89,6 +89,9 @@ package mxl_slice_pkg;
     way_t                      hit_way;
     logic                      victim_found;
     way_t                      victim_way;
+    tag_entry_t                victim;
+    logic                      victim_dirty;
+    logic                      hit_dirty;
     logic                      clear_refs;
     logic [MxlCfg.NumWays-1:0] allowed;
     logic                      mshr_free;
@@ -97,6 +100,8 @@ package mxl_slice_pkg;
     logic [WbbW-1:0]           wbb_free_idx;
     logic                      over_threshold;
     logic                      tag_write;       // S3 may write the tag row
+    logic                      verdict_valid;
+    logic                      verdict_pass;
   } lookup_t;
 
   // MSHR

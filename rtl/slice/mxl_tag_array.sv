@@ -12,6 +12,7 @@ module mxl_tag_array #(
     input  logic     [       SetW-1:0] rd_set_i,
     output tag_row_t                   rd_row_o,
     output logic     [Cfg.NumWays-1:0] rd_parity_err_o,
+    input  logic                       wr_slot_i,        // the cycle is kept for a write
     input  logic                       wr_req_i,
     input  logic     [       SetW-1:0] wr_set_i,
     input  tag_row_t                   wr_row_i
@@ -43,11 +44,13 @@ module mxl_tag_array #(
   assign init_done_o = !init_q;
 
   // PORT
-  // An all-zero entry is invalid and has even parity.
+  // An all-zero entry is invalid and has even parity. The address follows the
+  // registered write slot rather than the write itself, so the S3 decision
+  // reaches only the write enable.
   always_comb begin
     ram_req   = rd_req_i || wr_req_i;
     ram_we    = wr_req_i;
-    ram_addr  = wr_req_i ? wr_set_i : rd_set_i;
+    ram_addr  = wr_slot_i ? wr_set_i : rd_set_i;
     ram_wdata = RowW'(wr_row_i);
     if (init_q) begin
       ram_req   = 1'b1;
@@ -89,6 +92,10 @@ module mxl_tag_array #(
 
   a_one_access :
   assert property (!(rd_req_i && wr_req_i));
+  a_write_in_slot :
+  assert property (wr_req_i |-> wr_slot_i);
+  a_no_read_in_slot :
+  assert property (wr_slot_i |-> !rd_req_i);
   a_idle_in_init :
   assert property (init_q |-> !rd_req_i && !wr_req_i);
 `endif

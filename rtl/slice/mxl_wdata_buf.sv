@@ -2,7 +2,7 @@
 module mxl_wdata_buf #(
     parameter mxl_pkg::mxl_cfg_t Cfg = mxl_pkg::MxlCfg,
     parameter type wdata_t = mxl_pkg::wdata_t,
-    localparam int unsigned PortLines = Cfg.XbarWdataDepth,
+    localparam int unsigned PortLines = Cfg.WdataPortLines,
     localparam int unsigned NumLines = Cfg.NumPorts * PortLines,
     localparam int unsigned SlotW = $clog2(NumLines),
     localparam int unsigned StrbW = Cfg.DataWidth / 8

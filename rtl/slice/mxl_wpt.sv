@@ -36,7 +36,7 @@ module mxl_wpt #(
     cam_hit_o = 1'b0;
     cam_idx_o = '0;
     for (int unsigned idx = 0; idx < NumWpt; idx++) begin
-      if (valid_q[idx] && line_q[idx] == cam_line_i) begin
+      if (valid_q[idx] && !free_o[idx] && line_q[idx] == cam_line_i) begin
         cam_hit_o = 1'b1;
         cam_idx_o = IdxW'(idx);
       end
