@@ -62,6 +62,16 @@ module mxl_mem_port #(
   } wr_entry_t;
 
   typedef struct packed {
+    slice_idx_t slice;
+    stamp_t     stamp;
+  } worder_t;
+
+  typedef struct packed {
+    mem_wbeat_t beat;
+    stamp_t     stamp;
+  } wout_t;
+
+  typedef struct packed {
     mxl_pkg::mem_src_e src;
     logic [mxl_pkg::MemIdxW-1:0] idx;
     mxl_pkg::axi_resp_e resp;
@@ -169,6 +179,8 @@ module mxl_mem_port #(
   end
 
   // READ ISSUE
+  logic                    read_hold;
+  logic       [Slices-1:0] rd_requests;
   logic       [Slices-1:0] rd_grant;
   slice_idx_t              rd_grant_idx;
   logic                    rd_grant_valid;
@@ -178,13 +190,18 @@ module mxl_mem_port #(
   axi_m_ax_t               ar_out;
   logic                    ar_valid;
 
+  // No read is issued while an aged write still has data to send. A memory
+  // that gives R the shared data path would otherwise hold its W beats off for
+  // as long as reads keep arriving.
+  assign rd_requests = read_hold ? '0 : rd_head_valid;
+
   mxl_rr_arb #(
       .N       (Slices),
       .AgeWidth(1)
   ) u_rd_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (rd_head_valid),
+      .req_i        (rd_requests),
       .age_limit_i  (1'b0),
       .ack_i        (rd_accept),
       .grant_o      (rd_grant),
@@ -334,21 +351,25 @@ module mxl_mem_port #(
   // WRITE DATA
   // W beats follow the order of the AW bursts, so the slice of every issued
   // write is queued until its last beat is sent.
-  slice_idx_t                             worder_head;
-  logic                                   worder_valid;
-  logic                                   worder_pop;
-  logic                                   w_room;
-  logic                                   w_in_valid;
-  mem_wbeat_t                             w_in;
-  mem_wbeat_t                             w_out;
-  logic                                   w_valid;
+  worder_t                             worder_new;
+  worder_t                             worder_head;
+  logic                                worder_valid;
+  logic                                worder_pop;
+  logic                                w_room;
+  logic                                w_in_valid;
+  wout_t                               w_in;
+  wout_t                               w_out;
+  logic                                w_valid;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  logic       [$clog2(WorderDepth+1)-1:0] worder_count;
+  logic    [$clog2(WorderDepth+1)-1:0] worder_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  assign worder_new.slice = wr_grant_idx;
+  assign worder_new.stamp = wr_head[wr_grant_idx].stamp;
+
   mxl_fifo #(
-      .T    (slice_idx_t),
+      .T    (worder_t),
       .Depth(WorderDepth)
   ) u_worder_fifo (
       .clk_i      (clk_i),
@@ -356,23 +377,24 @@ module mxl_mem_port #(
       .flush_i    (1'b0),
       .in_valid_i (wr_accept),
       .in_ready_o (worder_room),
-      .in_data_i  (wr_grant_idx),
+      .in_data_i  (worder_new),
       .out_valid_o(worder_valid),
       .out_ready_i(worder_pop),
       .out_data_o (worder_head),
       .count_o    (worder_count)
   );
 
-  assign w_in_valid = worder_valid && slice_wbeat_valid_i[worder_head];
-  assign w_in       = slice_wbeat_i[worder_head];
-  assign worder_pop = w_in_valid && w_room && w_in.last;
+  assign w_in_valid = worder_valid && slice_wbeat_valid_i[worder_head.slice];
+  assign w_in.beat  = slice_wbeat_i[worder_head.slice];
+  assign w_in.stamp = worder_head.stamp;
+  assign worder_pop = w_in_valid && w_room && w_in.beat.last;
 
   for (genvar s = 0; s < Slices; s++) begin : g_wbeat_ready
-    assign slice_wbeat_ready_o[s] = worder_valid && (worder_head == slice_idx_t'(s)) && w_room;
+    assign slice_wbeat_ready_o[s] = worder_valid && (worder_head.slice == slice_idx_t'(s)) && w_room;
   end
 
   mxl_skid #(
-      .T(mem_wbeat_t)
+      .T(wout_t)
   ) u_w_out (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -384,6 +406,31 @@ module mxl_mem_port #(
       .out_data_o (w_out)
   );
 
+  // ISSUED WRITE AGE
+  // A write keeps its age until memory takes its last beat, and the oldest
+  // issued write is either in the W register or at the head of the AW order.
+  stamp_t worder_wait;
+  stamp_t wout_wait;
+  logic   worder_aged;
+  logic   wout_aged;
+  logic   issued_aged_q;
+
+  assign worder_wait = now_q - worder_head.stamp;
+  assign wout_wait = now_q - w_out.stamp;
+  assign worder_aged = worder_valid && !worder_pop && (worder_wait >= StampW'(cfg_i.wr_age));
+  assign wout_aged = w_valid && !(axi_rsp_i.w_ready && w_out.beat.last) &&
+      (wout_wait >= StampW'(cfg_i.wr_age));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issued_aged_q <= 1'b0;
+    end else begin
+      issued_aged_q <= worder_aged || wout_aged;
+    end
+  end
+
+  assign read_hold = issued_aged_q || ((wr_aged_q & wr_ready) != '0);
+
   // AXI REQUEST
   always_comb begin
     axi_req_o          = '0;
@@ -391,9 +438,9 @@ module mxl_mem_port #(
     axi_req_o.ar_valid = ar_valid;
     axi_req_o.aw       = aw_out;
     axi_req_o.aw_valid = aw_valid;
-    axi_req_o.w.data   = w_out.data;
-    axi_req_o.w.strb   = w_out.strb;
-    axi_req_o.w.last   = w_out.last;
+    axi_req_o.w.data   = w_out.beat.data;
+    axi_req_o.w.strb   = w_out.beat.strb;
+    axi_req_o.w.last   = w_out.beat.last;
     axi_req_o.w_valid  = w_valid;
     axi_req_o.r_ready  = ready_q;
     axi_req_o.b_ready  = ready_q;
@@ -586,6 +633,10 @@ module mxl_mem_port #(
   assert property (axi_rsp_i.r_valid |-> id_busy_q[axi_rsp_i.r.id]);
   a_b_expected :
   assert property (axi_rsp_i.b_valid |-> id_busy_q[axi_rsp_i.b.id]);
+
+  // Aged writes go ahead of reads
+  a_read_held :
+  assert property (read_hold |-> !rd_accept);
 
   // Slice handshakes
   for (genvar s = 0; s < Slices; s++) begin : g_assert_slice
