@@ -410,9 +410,14 @@ first. Writes (write-backs and write-throughs) wait in a queue per slice and
 drain from the high watermark down to the low one, whenever no read waits,
 when the oldest has waited past the write age, and at once while maintenance
 waits on write-backs. IDs are ``{slice, source, index}`` and unique per
-outstanding transaction, so memory may answer in any order. A write's age
-and the watermark count run from the cycle the port accepts the write from
-its slice. R and B are always accepted, because fill data lands in the MSHR
+outstanding transaction, so memory may answer in any order. The watermark
+count runs from the cycle the port accepts a write from its slice, and a
+write's age runs from then until memory takes its last W beat. Once the
+oldest write is past the write age, the port holds new reads until that
+write's data is accepted, which also covers a memory that serves R ahead of
+W on a shared data path. On the slice side, reads and writes wait for the
+port in separate registers and are offered in turn, so a read the port
+cannot take never blocks a write behind it. R and B are always accepted, because fill data lands in the MSHR
 merge buffer and B only frees a table entry. The return path to a slice
 takes one R beat or one B per cycle, so a B that arrives with an R beat for
 the same slice waits in a per-slice queue and goes one cycle later, or later

@@ -914,8 +914,12 @@ AXI4, so W may be presented before, with or after its AW.
 Writes wait at each memory port while reads go first. A port starts draining
 writes when ``WR_WATERMARK.HIGH`` or more wait and goes on until
 ``WR_WATERMARK.LOW`` or fewer wait. It also sends a write whenever no read
-waits, sends a write that has waited ``WR_AGE.CYCLES`` ahead of reads, and
-drains at once while a maintenance operation waits on write-backs.
+waits, and drains at once while a maintenance operation waits on
+write-backs. A write's wait is counted from its arrival at the memory port
+until memory accepts its last W beat. Once the oldest waiting write has
+waited ``WR_AGE.CYCLES``, the port issues no read until that write's data has
+been accepted, so a write is never held back by reads for longer than the
+write age plus the reads already issued.
 
 Reset and initialisation
 ------------------------

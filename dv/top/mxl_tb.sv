@@ -13,101 +13,101 @@ module mxl_tb
     input logic rst_ni,
 
     // SUBORDINATE PORTS
-    input  logic             s_aw_valid [NumPorts],
-    output logic             s_aw_ready [NumPorts],
-    input  logic [IdW-1:0]   s_aw_id    [NumPorts],
-    input  logic [AddrW-1:0] s_aw_addr  [NumPorts],
-    input  logic [7:0]       s_aw_len   [NumPorts],
-    input  logic [2:0]       s_aw_size  [NumPorts],
-    input  logic [1:0]       s_aw_burst [NumPorts],
-    input  logic             s_aw_lock  [NumPorts],
-    input  logic [3:0]       s_aw_cache [NumPorts],
-    input  logic [2:0]       s_aw_prot  [NumPorts],
-    input  logic [UserW-1:0] s_aw_user  [NumPorts],
-    input  logic             s_w_valid  [NumPorts],
-    output logic             s_w_ready  [NumPorts],
-    input  logic [DataW-1:0] s_w_data   [NumPorts],
-    input  logic [StrbW-1:0] s_w_strb   [NumPorts],
-    input  logic             s_w_last   [NumPorts],
-    output logic             s_b_valid  [NumPorts],
-    input  logic             s_b_ready  [NumPorts],
-    output logic [IdW-1:0]   s_b_id     [NumPorts],
-    output logic [1:0]       s_b_resp   [NumPorts],
-    input  logic             s_ar_valid [NumPorts],
-    output logic             s_ar_ready [NumPorts],
-    input  logic [IdW-1:0]   s_ar_id    [NumPorts],
-    input  logic [AddrW-1:0] s_ar_addr  [NumPorts],
-    input  logic [7:0]       s_ar_len   [NumPorts],
-    input  logic [2:0]       s_ar_size  [NumPorts],
-    input  logic [1:0]       s_ar_burst [NumPorts],
-    input  logic             s_ar_lock  [NumPorts],
-    input  logic [3:0]       s_ar_cache [NumPorts],
-    input  logic [2:0]       s_ar_prot  [NumPorts],
-    input  logic [UserW-1:0] s_ar_user  [NumPorts],
-    output logic             s_r_valid  [NumPorts],
-    input  logic             s_r_ready  [NumPorts],
-    output logic [IdW-1:0]   s_r_id     [NumPorts],
-    output logic [DataW-1:0] s_r_data   [NumPorts],
-    output logic [1:0]       s_r_resp   [NumPorts],
-    output logic             s_r_last   [NumPorts],
+    input  logic             s_aw_valid[NumPorts],
+    output logic             s_aw_ready[NumPorts],
+    input  logic [  IdW-1:0] s_aw_id   [NumPorts],
+    input  logic [AddrW-1:0] s_aw_addr [NumPorts],
+    input  logic [      7:0] s_aw_len  [NumPorts],
+    input  logic [      2:0] s_aw_size [NumPorts],
+    input  logic [      1:0] s_aw_burst[NumPorts],
+    input  logic             s_aw_lock [NumPorts],
+    input  logic [      3:0] s_aw_cache[NumPorts],
+    input  logic [      2:0] s_aw_prot [NumPorts],
+    input  logic [UserW-1:0] s_aw_user [NumPorts],
+    input  logic             s_w_valid [NumPorts],
+    output logic             s_w_ready [NumPorts],
+    input  logic [DataW-1:0] s_w_data  [NumPorts],
+    input  logic [StrbW-1:0] s_w_strb  [NumPorts],
+    input  logic             s_w_last  [NumPorts],
+    output logic             s_b_valid [NumPorts],
+    input  logic             s_b_ready [NumPorts],
+    output logic [  IdW-1:0] s_b_id    [NumPorts],
+    output logic [      1:0] s_b_resp  [NumPorts],
+    input  logic             s_ar_valid[NumPorts],
+    output logic             s_ar_ready[NumPorts],
+    input  logic [  IdW-1:0] s_ar_id   [NumPorts],
+    input  logic [AddrW-1:0] s_ar_addr [NumPorts],
+    input  logic [      7:0] s_ar_len  [NumPorts],
+    input  logic [      2:0] s_ar_size [NumPorts],
+    input  logic [      1:0] s_ar_burst[NumPorts],
+    input  logic             s_ar_lock [NumPorts],
+    input  logic [      3:0] s_ar_cache[NumPorts],
+    input  logic [      2:0] s_ar_prot [NumPorts],
+    input  logic [UserW-1:0] s_ar_user [NumPorts],
+    output logic             s_r_valid [NumPorts],
+    input  logic             s_r_ready [NumPorts],
+    output logic [  IdW-1:0] s_r_id    [NumPorts],
+    output logic [DataW-1:0] s_r_data  [NumPorts],
+    output logic [      1:0] s_r_resp  [NumPorts],
+    output logic             s_r_last  [NumPorts],
 
     // MANAGER PORTS
-    output logic              m_aw_valid [NumMemPorts],
-    input  logic              m_aw_ready [NumMemPorts],
-    output logic [MemIdW-1:0] m_aw_id    [NumMemPorts],
-    output logic [AddrW-1:0]  m_aw_addr  [NumMemPorts],
-    output logic [7:0]        m_aw_len   [NumMemPorts],
-    output logic [2:0]        m_aw_size  [NumMemPorts],
-    output logic [1:0]        m_aw_burst [NumMemPorts],
-    output logic              m_aw_lock  [NumMemPorts],
-    output logic [3:0]        m_aw_cache [NumMemPorts],
-    output logic [14:0]       m_aw_misc  [NumMemPorts],  // prot, qos, region, user
-    output logic              m_w_valid  [NumMemPorts],
-    input  logic              m_w_ready  [NumMemPorts],
-    output logic [DataW-1:0]  m_w_data   [NumMemPorts],
-    output logic [StrbW-1:0]  m_w_strb   [NumMemPorts],
-    output logic              m_w_last   [NumMemPorts],
-    input  logic              m_b_valid  [NumMemPorts],
-    output logic              m_b_ready  [NumMemPorts],
-    input  logic [MemIdW-1:0] m_b_id     [NumMemPorts],
-    input  logic [1:0]        m_b_resp   [NumMemPorts],
-    output logic              m_ar_valid [NumMemPorts],
-    input  logic              m_ar_ready [NumMemPorts],
-    output logic [MemIdW-1:0] m_ar_id    [NumMemPorts],
-    output logic [AddrW-1:0]  m_ar_addr  [NumMemPorts],
-    output logic [7:0]        m_ar_len   [NumMemPorts],
-    output logic [2:0]        m_ar_size  [NumMemPorts],
-    output logic [1:0]        m_ar_burst [NumMemPorts],
-    output logic              m_ar_lock  [NumMemPorts],
-    output logic [3:0]        m_ar_cache [NumMemPorts],
-    output logic [14:0]       m_ar_misc  [NumMemPorts],
-    input  logic              m_r_valid  [NumMemPorts],
-    output logic              m_r_ready  [NumMemPorts],
-    input  logic [MemIdW-1:0] m_r_id     [NumMemPorts],
-    input  logic [DataW-1:0]  m_r_data   [NumMemPorts],
-    input  logic [1:0]        m_r_resp   [NumMemPorts],
-    input  logic              m_r_last   [NumMemPorts],
+    output logic              m_aw_valid[NumMemPorts],
+    input  logic              m_aw_ready[NumMemPorts],
+    output logic [MemIdW-1:0] m_aw_id   [NumMemPorts],
+    output logic [ AddrW-1:0] m_aw_addr [NumMemPorts],
+    output logic [       7:0] m_aw_len  [NumMemPorts],
+    output logic [       2:0] m_aw_size [NumMemPorts],
+    output logic [       1:0] m_aw_burst[NumMemPorts],
+    output logic              m_aw_lock [NumMemPorts],
+    output logic [       3:0] m_aw_cache[NumMemPorts],
+    output logic [      14:0] m_aw_misc [NumMemPorts],  // prot, qos, region, user
+    output logic              m_w_valid [NumMemPorts],
+    input  logic              m_w_ready [NumMemPorts],
+    output logic [ DataW-1:0] m_w_data  [NumMemPorts],
+    output logic [ StrbW-1:0] m_w_strb  [NumMemPorts],
+    output logic              m_w_last  [NumMemPorts],
+    input  logic              m_b_valid [NumMemPorts],
+    output logic              m_b_ready [NumMemPorts],
+    input  logic [MemIdW-1:0] m_b_id    [NumMemPorts],
+    input  logic [       1:0] m_b_resp  [NumMemPorts],
+    output logic              m_ar_valid[NumMemPorts],
+    input  logic              m_ar_ready[NumMemPorts],
+    output logic [MemIdW-1:0] m_ar_id   [NumMemPorts],
+    output logic [ AddrW-1:0] m_ar_addr [NumMemPorts],
+    output logic [       7:0] m_ar_len  [NumMemPorts],
+    output logic [       2:0] m_ar_size [NumMemPorts],
+    output logic [       1:0] m_ar_burst[NumMemPorts],
+    output logic              m_ar_lock [NumMemPorts],
+    output logic [       3:0] m_ar_cache[NumMemPorts],
+    output logic [      14:0] m_ar_misc [NumMemPorts],
+    input  logic              m_r_valid [NumMemPorts],
+    output logic              m_r_ready [NumMemPorts],
+    input  logic [MemIdW-1:0] m_r_id    [NumMemPorts],
+    input  logic [ DataW-1:0] m_r_data  [NumMemPorts],
+    input  logic [       1:0] m_r_resp  [NumMemPorts],
+    input  logic              m_r_last  [NumMemPorts],
 
     // APB AND SIDEBAND
-    input  logic [ApbAddrW-1:0] apb_paddr,
-    input  logic                apb_psel,
-    input  logic                apb_penable,
-    input  logic                apb_pwrite,
-    input  logic [ApbDataW-1:0] apb_pwdata,
-    input  logic [3:0]          apb_pstrb,
-    output logic                apb_pready,
-    output logic [ApbDataW-1:0] apb_prdata,
-    output logic                apb_pslverr,
-    output logic                irq_o,
+    input  logic [ ApbAddrW-1:0] apb_paddr,
+    input  logic                 apb_psel,
+    input  logic                 apb_penable,
+    input  logic                 apb_pwrite,
+    input  logic [ ApbDataW-1:0] apb_pwdata,
+    input  logic [          3:0] apb_pstrb,
+    output logic                 apb_pready,
+    output logic [ ApbDataW-1:0] apb_prdata,
+    output logic                 apb_pslverr,
+    output logic                 irq_o,
     output logic [PwrGroups-1:0] pwr_down_o
 );
 
-  axi_s_req_t s_req [NumPorts];
-  axi_s_rsp_t s_rsp [NumPorts];
-  axi_m_req_t m_req [NumMemPorts];
-  axi_m_rsp_t m_rsp [NumMemPorts];
-  apb_req_t   apb_req;
-  apb_rsp_t   apb_rsp;
+  axi_s_req_t s_req[NumPorts];
+  axi_s_rsp_t s_rsp[NumPorts];
+  axi_m_req_t m_req[NumMemPorts];
+  axi_m_rsp_t m_rsp[NumMemPorts];
+  apb_req_t apb_req;
+  apb_rsp_t apb_rsp;
 
   // SUBORDINATE SIDE
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
@@ -157,29 +157,33 @@ module mxl_tb
   // MANAGER SIDE
   for (genvar m = 0; m < NumMemPorts; m++) begin : g_mem
     assign m_aw_valid[m] = m_req[m].aw_valid;
-    assign m_aw_id[m]    = m_req[m].aw.id;
-    assign m_aw_addr[m]  = m_req[m].aw.addr;
-    assign m_aw_len[m]   = m_req[m].aw.len;
-    assign m_aw_size[m]  = m_req[m].aw.size;
+    assign m_aw_id[m] = m_req[m].aw.id;
+    assign m_aw_addr[m] = m_req[m].aw.addr;
+    assign m_aw_len[m] = m_req[m].aw.len;
+    assign m_aw_size[m] = m_req[m].aw.size;
     assign m_aw_burst[m] = m_req[m].aw.burst;
-    assign m_aw_lock[m]  = m_req[m].aw.lock;
+    assign m_aw_lock[m] = m_req[m].aw.lock;
     assign m_aw_cache[m] = m_req[m].aw.cache;
-    assign m_aw_misc[m]  = 15'({m_req[m].aw.prot, m_req[m].aw.qos, m_req[m].aw.region, m_req[m].aw.user});
-    assign m_w_valid[m]  = m_req[m].w_valid;
-    assign m_w_data[m]   = m_req[m].w.data;
-    assign m_w_strb[m]   = m_req[m].w.strb;
-    assign m_w_last[m]   = m_req[m].w.last;
-    assign m_b_ready[m]  = m_req[m].b_ready;
+    assign m_aw_misc[m] = 15'({
+      m_req[m].aw.prot, m_req[m].aw.qos, m_req[m].aw.region, m_req[m].aw.user
+    });
+    assign m_w_valid[m] = m_req[m].w_valid;
+    assign m_w_data[m] = m_req[m].w.data;
+    assign m_w_strb[m] = m_req[m].w.strb;
+    assign m_w_last[m] = m_req[m].w.last;
+    assign m_b_ready[m] = m_req[m].b_ready;
     assign m_ar_valid[m] = m_req[m].ar_valid;
-    assign m_ar_id[m]    = m_req[m].ar.id;
-    assign m_ar_addr[m]  = m_req[m].ar.addr;
-    assign m_ar_len[m]   = m_req[m].ar.len;
-    assign m_ar_size[m]  = m_req[m].ar.size;
+    assign m_ar_id[m] = m_req[m].ar.id;
+    assign m_ar_addr[m] = m_req[m].ar.addr;
+    assign m_ar_len[m] = m_req[m].ar.len;
+    assign m_ar_size[m] = m_req[m].ar.size;
     assign m_ar_burst[m] = m_req[m].ar.burst;
-    assign m_ar_lock[m]  = m_req[m].ar.lock;
+    assign m_ar_lock[m] = m_req[m].ar.lock;
     assign m_ar_cache[m] = m_req[m].ar.cache;
-    assign m_ar_misc[m]  = 15'({m_req[m].ar.prot, m_req[m].ar.qos, m_req[m].ar.region, m_req[m].ar.user});
-    assign m_r_ready[m]  = m_req[m].r_ready;
+    assign m_ar_misc[m] = 15'({
+      m_req[m].ar.prot, m_req[m].ar.qos, m_req[m].ar.region, m_req[m].ar.user
+    });
+    assign m_r_ready[m] = m_req[m].r_ready;
 
     always_comb begin
       m_rsp[m] = '0;

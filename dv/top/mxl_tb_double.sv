@@ -11,16 +11,16 @@ module mxl_tb_double
     parameter type apb_rsp_t = mxl_pkg::apb_rsp_t,
     parameter int unsigned InitCycles = 1024
 ) (
-    input  logic       clk_i,
-    input  logic       rst_ni,
-    input  axi_s_req_t s_axi_req_i[Cfg.NumPorts],
-    output axi_s_rsp_t s_axi_rsp_o[Cfg.NumPorts],
-    output axi_m_req_t m_axi_req_o[Cfg.NumMemPorts],
-    input  axi_m_rsp_t m_axi_rsp_i[Cfg.NumMemPorts],
-    input  apb_req_t   apb_req_i,
-    output apb_rsp_t   apb_rsp_o,
-    output logic       irq_o,
-    output logic [PwrGroups-1:0] pwr_down_o
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  axi_s_req_t                 s_axi_req_i[   Cfg.NumPorts],
+    output axi_s_rsp_t                 s_axi_rsp_o[   Cfg.NumPorts],
+    output axi_m_req_t                 m_axi_req_o[Cfg.NumMemPorts],
+    input  axi_m_rsp_t                 m_axi_rsp_i[Cfg.NumMemPorts],
+    input  apb_req_t                   apb_req_i,
+    output apb_rsp_t                   apb_rsp_o,
+    output logic                       irq_o,
+    output logic       [PwrGroups-1:0] pwr_down_o
 );
 
   logic rst_n;
