@@ -206,10 +206,13 @@ Write data
 ~~~~~~~~~~
 
 Write flits wait in the write-data buffer until their request is decided.
-The buffer gives every source port its own ``XbarWdataDepth`` line slots. A
-flit that finds no free slot of its port is refused, and it can only be
-waiting for slots held by requests the slice has already taken from that
-port. One port's data therefore never waits behind another's, and the ports
+The buffer gives every source port its own ``WdataPortLines`` line slots
+(16). That covers every write request of the port that can still be between
+the ingress and the slice input (the crossbar's request credits plus the
+ingress's two-entry request queue and output skid), and an elaboration check
+holds it there. A flit that finds no free slot of its port is refused, and it
+can only be waiting for slots held by requests the slice has already taken
+from that port. One port's data therefore never waits behind another's, and the ports
 cannot deadlock through the buffer.
 
 Hazards
@@ -607,9 +610,10 @@ allows about 80,000 um2 of cells. The MSHR merge buffers, write-back data and
 NRU bits are therefore RAMs, not flops.
 
 The crossbar queues stay in flops for the reasons given under Crossbar.
-They come to about 186,000 flops in the full build (``make synth-xbar
-SYNTH_MEMORY_MAX_BITS=8192``), about seven times the cell area of one
-slice. This is a known cost of the block, outside the slice area target.
+They came to about 186,000 flops in the full build with write-data queues
+of 16 flits (``make synth-xbar SYNTH_MEMORY_MAX_BITS=8192``), about seven
+times the cell area of one slice. The queues now hold 8 flits, the credit
+round trip, which has not been synthesized yet. This is a known cost of the block, outside the slice area target.
 
 The layout build keeps the slice geometry at 64 sets and cuts the other
 counts until the block fits the layout flow's limit of about 40,000 cells.

@@ -38,9 +38,9 @@ Findings
      - Data corruption, invariant
      - Same-set interlock. Quota, threshold and free-entry checks count an
        allocation in S3 as taken.
-     - ``test-top_same_set_collide``, ``test-slice_two_misses_one_set``.
-       ``test-top_same_set_random`` is a known failure (hang at seeds 1
-       and 2). The quota half waits for quotas, which are not built.
+     - ``test-top_same_set_collide``, ``test-top_same_set_random``,
+       ``test-slice_two_misses_one_set``. The quota half waits for quotas,
+       which are not built.
    * - R3
      - A demand read matches a prefetch MSHR that forwards its fill to no
        one, frees and is reused for another line before the read reaches
@@ -58,8 +58,8 @@ Findings
      - Hang
      - Writes drain past a programmed age, and at once while maintenance
        waits on them.
-     - ``test-mem_port``. ``test-top_write_starvation`` is a known failure,
-       because ``WR_AGE`` has no effect at the top.
+     - ``test-mem_port``, ``test-top_write_starvation`` (B within the
+       bound at ``WR_AGE`` 512 and 64).
    * - R5
      - A 4-beat WRAP of 32 bytes at 0x20 spans two lines. Splitting by line
        touched returns all of line 0 first, out of beat order.

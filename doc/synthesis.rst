@@ -126,7 +126,9 @@ register-to-register slack is given as well.
      - 4.8% (19,706 um2 of cells, 408,478 um2 in 148 macros)
      - ``make synth-slice``
    * - Slice setup slack at 1,667 ps
-     - -100.4 ps (register to register -50.8 ps)
+     - -231.0 ps on the current RTL, all but one endpoint the data-macro
+       chip enables driven through one gate. The best figure, -100.4 ps
+       (register to register -50.8 ps), came from an earlier revision.
      - ``make synth-slice``
    * - Ingress with its ROB, setup slack
      - -468.9 ps (register to register +43.9 ps)
@@ -175,9 +177,10 @@ The layout build is more than twelve times the flow's limit of about 40,000
 cells, so ``make pnr`` has not been started. Its counts must come down before
 a layout run is worth its time.
 
-The flow refuses the crossbar, because each write-data FIFO at a slice input
-holds 16 flits of 292 bits (4,672 bits) in flops, over the flow's limit of
-4,096 bits. With the limit raised to 8,192 bits for one trial
+The flow refused the crossbar while each write-data FIFO at a slice input
+held 16 flits of 292 bits (4,672 bits) in flops, over the flow's limit of
+4,096 bits. The FIFOs now hold 8 flits (2,336 bits), and the crossbar has not
+been synthesized since. With the limit raised to 8,192 bits for one trial
 (``make synth-xbar SYNTH_MEMORY_MAX_BITS=8192``), the crossbar came to 996,096
 cells and 137,084 um2, with 186,256 flops. That is seven times the cell area of
 a slice. Its worst path is the response arbiter output ``rsp_o``, which the

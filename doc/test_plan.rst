@@ -51,7 +51,7 @@ test that cannot find the arrays logs that the check did not run, and
      - written
    * - ``top_bursts``
      - Every burst form written and read back, WRAP from mid-line included.
-     - known failure (hang at seed 2)
+     - written
    * - ``top_wrap_midline``
      - WRAP bursts that leave a line and wrap back into it.
      - written
@@ -62,7 +62,7 @@ test that cannot find the arrays logs that the check did not run, and
      - written
    * - ``top_collide``
      - A handful of lines written and read by every port at once.
-     - known failure (hang)
+     - written
    * - ``top_rw_same_line``
      - Reads and writes of one line on one port.
      - written
@@ -85,7 +85,7 @@ test that cannot find the arrays logs that the check did not run, and
    * - ``top_same_set_random``
      - Random traffic from every port in four sets of one slice, with
        overlapping way masks.
-     - known failure (hang at seeds 1 and 2)
+     - written
    * - ``top_mshr_full_same_id``
      - Same-ID reads over slices while one slice has every MSHR busy.
      - written
@@ -103,15 +103,15 @@ test that cannot find the arrays logs that the check did not run, and
      - written
    * - ``top_memory_errors``
      - SLVERR and DECERR on fills, write-throughs and write-backs.
-     - known failure (hang in the random phase)
+     - written
    * - ``top_write_starvation``
      - A 4-byte write miss under read misses that keep its memory port busy,
        with a bound on its B. Repeated with a short ``WR_AGE``.
-     - known failure (``WR_AGE`` has no effect)
+     - written
    * - ``top_backpressure``
      - Stalls on R, B and every memory channel under random traffic, then
        one port stalling R while the others go on.
-     - known failure (hang at seeds 2 and 3)
+     - written
    * - ``top_backpressure_one_port``
      - Port 0 holds R and B low while the other ports use the same lines.
      - written
@@ -143,10 +143,10 @@ test that cannot find the arrays logs that the check did not run, and
      - Fold placement of the specification's examples, then plain mode set
        before traffic. Placement checked through memory IDs and
        ``ERR_LOC``.
-     - known failure (``ERR_LOC.SET`` reads 0 for a fill error)
+     - written
    * - ``top_reset_mid_traffic``
      - Reset during random traffic, agents and memory reset alongside.
-     - known failure (hang at seeds 1 and 3)
+     - written
    * - ``top_first_cycle``
      - AR and AW in the first cycle that ready rises.
      - written
@@ -164,10 +164,10 @@ test that cannot find the arrays logs that the check did not run, and
      - written
    * - ``top_random``
      - Random bursts, IDs, partitions and hints on every port.
-     - known failure (hang)
+     - written
    * - ``top_invariants``
      - Random traffic with the end-of-test array checks required.
-     - known failure (hang at seed 2)
+     - written
 
 The hangs listed above all stop with memory idle and W held on every port
 after its AW was accepted.
