@@ -156,6 +156,7 @@ void Bench::mid_reset(int cycles) {
   second_beats.clear();
   errors_injected.clear();
   errors_logged.clear();
+  for (int& count : kind_logged) count = 0;
   had_mid_reset = true;
   mem_mshr_reads = mem_wbb_unwritten = mem_wbb_in_flight = 0;
   verdicts.clear();
@@ -534,6 +535,13 @@ void Bench::drive() {
         if (txn.ready <= cycle && (txn.write || new_read)) options.push_back(static_cast<int>(index));
       }
     }
+    if (knobs.writes_first) {
+      std::vector<int> writes;
+      for (int option : options) {
+        if (option >= 0 && mem_txns[return_queue[static_cast<size_t>(option)]].write) writes.push_back(option);
+      }
+      if (!writes.empty()) options = writes;
+    }
     if (!options.empty()) {
       int pick = knobs.reorder ? options[rng() % options.size()] : options.front();
       if (pick < 0) {
@@ -638,6 +646,17 @@ void Bench::on_error() {
   }
   if (kind > ErrWriteBackResp) {
     fail("error log of unknown kind " + std::to_string(kind));
+    return;
+  }
+
+  // A record sent after its queue was full carries the fields of the latest
+  // error of its kind, so only its kind and a line of that kind are checked.
+  if (count_by_kind) {
+    kind_logged[kind]++;
+    if (!errors_injected.count({kind, line})) {
+      fail("error log of kind " + std::to_string(kind) + " names line " + hex(line) +
+           ", which had no error of that kind");
+    }
     return;
   }
   errors_logged[{kind, line}]++;
@@ -1039,6 +1058,8 @@ void Bench::on_mem_request() {
       read_error_once.erase(once);
     } else if (fixed != read_error_lines.end()) {
       txn.resp[0] = txn.resp[1] = fixed->second;
+    } else if (read_error_half_lines.count(txn.line)) {
+      txn.resp[read_error_half_lines[txn.line]] = RespSlverr;
     } else if (rand_range(0, 999) < knobs.rd_err_permille) {
       int error = chance(50) ? RespSlverr : RespDecerr;
       int halves = rand_range(0, 2);
@@ -1217,6 +1238,7 @@ void Bench::readback() {
   knobs.wr_err_permille = 0;
   read_error_lines.clear();
   read_error_once.clear();
+  read_error_half_lines.clear();
   write_error_lines.clear();
   std::vector<uint64_t> touched;
   for (auto& [line, entry] : lines) touched.push_back(line);
@@ -1244,18 +1266,30 @@ void Bench::finish() {
   }
   // A failed fill is logged only when a demand read waited on it, and a
   // design may log each failed half, so fill records are bounded both ways.
-  for (auto& [key, count] : errors_injected) {
-    int logged = errors_logged.count(key) ? errors_logged[key] : 0;
-    if (key.first == ErrFillResp) {
-      int reported = static_cast<int>(state(key.second).fills_reported.size());
-      if (logged < reported || logged > 2 * count) {
-        fail("line " + hex(key.second) + ": " + std::to_string(count) + " failed fills, " +
-             std::to_string(reported) + " of them seen by reads, " + std::to_string(logged) +
-             " logged");
+  // Under count_by_kind, every error gives exactly one record of its kind.
+  if (count_by_kind) {
+    int injected[ErrWriteBackResp + 1] = {};
+    for (auto& [key, count] : errors_injected) injected[key.first] += count;
+    for (int kind = ErrFillResp; kind <= ErrWriteBackResp; kind++) {
+      if (kind_logged[kind] != injected[kind]) {
+        fail(std::to_string(injected[kind]) + " errors of kind " + std::to_string(kind) + " injected, " +
+             std::to_string(kind_logged[kind]) + " records logged");
       }
-    } else if (logged != count) {
-      fail("line " + hex(key.second) + ": " + std::to_string(count) + " errors of kind " +
-           std::to_string(key.first) + " injected, " + std::to_string(logged) + " logged");
+    }
+  } else {
+    for (auto& [key, count] : errors_injected) {
+      int logged = errors_logged.count(key) ? errors_logged[key] : 0;
+      if (key.first == ErrFillResp) {
+        int reported = static_cast<int>(state(key.second).fills_reported.size());
+        if (logged < reported || logged > 2 * count) {
+          fail("line " + hex(key.second) + ": " + std::to_string(count) + " failed fills, " +
+               std::to_string(reported) + " of them seen by reads, " + std::to_string(logged) +
+               " logged");
+        }
+      } else if (logged != count) {
+        fail("line " + hex(key.second) + ": " + std::to_string(count) + " errors of kind " +
+             std::to_string(key.first) + " injected, " + std::to_string(logged) + " logged");
+      }
     }
   }
   if (!mem_txns.empty()) fail(std::to_string(mem_txns.size()) + " memory transactions never completed");

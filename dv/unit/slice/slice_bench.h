@@ -173,6 +173,7 @@ struct Knobs {
   int b_lat_max = 60;
   bool reorder = true;
   bool interleave = true;
+  bool writes_first = false;  // every ready B goes ahead of R beats
   int rsp_rate = 90;
   int credit_lat_min = 1;
   int credit_lat_max = 6;
@@ -268,11 +269,13 @@ class Bench {
   std::map<uint64_t, int> read_error_once;  // line to resp of its next memory read
   std::map<uint64_t, int> read_error_lines;
   std::map<uint64_t, int> write_error_lines;
+  std::map<uint64_t, int> read_error_half_lines;  // line to the one half whose fill fails with SLVERR
   std::vector<ErrRecord> ecc_log;  // ECC and tag parity records not yet examined by the test
   EventCounts events;
   uint64_t demand[kParts] = {};  // accepted reads and writes per partition
   bool check_events = false;     // every demand piece gives exactly one hit or miss event
   bool check_tags = true;        // end-of-test scan of the tag array
+  bool count_by_kind = false;    // memory error records checked per kind, not per line
   bool had_mid_reset = false;
 
   // SETUP AND RUN
@@ -360,6 +363,7 @@ class Bench {
 
   std::map<std::pair<int, uint64_t>, int> errors_injected;
   std::map<std::pair<int, uint64_t>, int> errors_logged;
+  int kind_logged[ErrWriteBackResp + 1] = {};
 
   void drive();
   void sample();

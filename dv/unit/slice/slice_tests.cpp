@@ -2,6 +2,7 @@
 #include <cstdlib>
 #include <cstring>
 #include <map>
+#include <set>
 #include <string>
 
 #include "slice_bench.h"
@@ -1212,6 +1213,111 @@ void partition_way_mask(Bench& bench) {
   if (probe(none) == 0) bench.fail("partition 4 with an empty mask allocated");
 }
 
+// ERROR LOG UNDER LOAD
+// Every corrected error must give one kind-0 record. A record sent after its
+// queue was full names the latest line of its kind, so only the kind and the
+// group of lines are checked.
+void expect_corrected(Bench& bench, const std::set<uint64_t>& group, int count, const std::string& what) {
+  bench.run(500);
+  int seen = 0;
+  for (const ErrRecord& record : bench.take_errors()) {
+    if (record.kind != ErrEccCorrected || !group.count(record.line)) {
+      bench.fail(what + ": logged kind " + std::to_string(record.kind) + " line " + hex(record.line) +
+                 ", expected kind 0 for a line with a flipped bit");
+    } else {
+      seen++;
+    }
+  }
+  if (seen != count) {
+    bench.fail(what + ": " + std::to_string(count) + " corrected errors, " + std::to_string(seen) +
+               " kind-0 records");
+  }
+}
+
+// Each round holds memory until its misses are all out, then returns every B
+// back to back, with SLVERR, while words with a flipped bit are read, and the
+// failed fills after them. Errors of kinds 0, 6, 7 and 8 are then detected
+// faster than one record a cycle.
+void error_flood(Bench& bench) {
+  constexpr int kRounds = 4;
+  constexpr int kPerRound = 14;
+  constexpr int kLines = kRounds * kPerRound;
+  fixed_memory(bench, 20, 20);
+  one_way(bench, 1, 3);
+  bench.count_by_kind = true;
+
+  std::vector<uint64_t> corrected;
+  std::vector<uint64_t> victims;
+  std::vector<uint64_t> evicting;
+  std::vector<uint64_t> failing;
+  std::vector<uint64_t> through;
+  for (int index = 0; index < kLines; index++) {
+    corrected.push_back(bench.make_line(600 + index, 0x61));
+    victims.push_back(bench.make_line(700 + index, 0x71));
+    evicting.push_back(bench.make_line(700 + index, 0x72));
+    failing.push_back(bench.make_line(800 + index, 0x81));
+    through.push_back(bench.make_line(900 + index, 0x91));
+  }
+
+  // Clean and dirty lines
+  fill_clean(bench, corrected);
+  fill_dirty(bench, victims, 1);
+  for (uint64_t victim : victims) expect_way(bench, victim, 3);
+
+  // Single-bit flips
+  std::vector<int> halves;
+  for (uint64_t line : corrected) {
+    halves.push_back(bench.rand_range(0, 1));
+    bench.flip_data(line, halves.back(), {bench.rand_range(0, 8 * kHalfBytes + kEccBits - 1)});
+  }
+
+  // Memory errors
+  for (int index = 0; index < kLines; index++) {
+    bench.read_error_half_lines[failing[index]] = index % 2;
+    bench.write_error_lines[through[index]] = RespSlverr;
+    bench.write_error_lines[victims[index]] = RespSlverr;
+  }
+
+  bench.knobs.writes_first = true;
+  for (int round = 0; round < kRounds; round++) {
+    // Misses with memory held
+    bench.knobs.rsp_rate = 0;
+    for (int index = round * kPerRound; index < (round + 1) * kPerRound; index++) {
+      ReqPtr write = bench.write(through[index], index, full_mask(), 0, false);
+      write->expect_resp = RespSlverr;
+      bench.issue(write);
+      bench.issue(bench.read(failing[index], index + 1));
+    }
+    for (int index = round * kPerRound; index < (round + 1) * kPerRound; index++) {
+      ReqPtr read = bench.read(evicting[index], index + 2, 1);
+      read->expect_resp = RespOkay;
+      bench.issue(read);
+    }
+    bench.run(300);
+
+    // Hits, then release
+    for (int pass = 0; pass < 2; pass++) {
+      for (int index = round * kPerRound; index < (round + 1) * kPerRound; index++) {
+        read_okay(bench, corrected[index], index + pass);
+      }
+    }
+    bench.run(2);
+    bench.knobs.rsp_rate = 100;
+    bench.drain();
+  }
+  std::set<uint64_t> group(corrected.begin(), corrected.end());
+  expect_corrected(bench, group, 2 * kLines, "reads of corrected words");
+
+  // Rewrite flipped halves
+  for (int index = 0; index < kLines; index++) {
+    ReqPtr write = bench.write(corrected[index], index, partial_of_half(bench, halves[index]));
+    write->expect_resp = RespOkay;
+    bench.issue(write);
+  }
+  bench.drain();
+  expect_corrected(bench, group, kLines, "partial writes over corrected words");
+}
+
 // RESET
 void reset_mid_traffic(Bench& bench) {
   use_partitions(bench);
@@ -1268,6 +1374,7 @@ const TestCase kTests[] = {
     {"clean_uncorrectable_write_behind", clean_uncorrectable_write_behind, false},
     {"events_hit_miss_evict", events_hit_miss_evict, false},
     {"random_checked", random_checked, false},
+    {"error_flood", error_flood, false},
 };
 
 const char* plus_arg(int argc, char** argv, const char* prefix) {
