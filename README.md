@@ -124,4 +124,4 @@ unit on its own.
 - Mutant M09 survives and is waived without a proof, because by reading the RTL the reset value it changes is never read.
 - The error-log latency bound of the specification (32 cycles) is not checked by any test.
 - The hardware does not check that the block is empty when the hash mode changes; the specification leaves that to software.
-- A full CI run takes about 30 minutes on eight cores, against the aim of ten; the top-level build and the mutants take most of it.
+- A full CI run (`bash .ci/run`) took 35 minutes on eight cores, against the aim of ten; the unit and top-level builds and the mutant runs take most of it.
