@@ -431,6 +431,40 @@ package mxl_pkg;
     logic [MxlCfg.NumWays-1:0] ways;
   } maint_cmd_t;
 
+  // Operation started from the registers, control to engine
+  typedef struct packed {
+    maint_op_e    op;
+    maint_scope_e scope;
+    line_addr_t   first;
+    line_addr_t   last;
+    part_t        part;
+    slice_t       slice;
+    set_t         set;
+    way_t         way;
+  } maint_req_t;
+
+  typedef struct packed {
+    logic                      busy;
+    logic                      done;         // one cycle at completion
+    logic                      wb_error;     // one cycle: a write-back of the operation failed
+    logic                      trim_busy;
+    logic [MxlCfg.NumWays-1:0] ways_walked;  // disabled ways whose walk has completed
+    logic [PwrGroups-1:0]      pwr_down;
+  } maint_status_t;
+
+  // PREFETCH
+  // Demand read line of an ingress port, after the split and before the hash
+  typedef struct packed {
+    line_addr_t     line;
+    part_t          part;
+    logic [IdW-1:0] axi_id;
+  } pf_train_t;
+
+  typedef struct packed {
+    line_addr_t line;
+    part_t      part;
+  } pf_req_t;
+
   // CONFIGURATION BROADCAST
   typedef enum logic [1:0] {
     InsertDuel   = 2'd0,
@@ -457,6 +491,7 @@ package mxl_pkg;
     logic                                 scrub_enable;
     logic [19:0]                          scrub_interval;
     logic [3:0]                           age_limit;
+    logic [15:0]                          pwr_wake;   // cycles from power-up to allocation
   } cfg_bcast_t;
 
   // EVENTS AND ERRORS
@@ -467,6 +502,7 @@ package mxl_pkg;
     part_t part;
     logic  evict;
     part_t evict_part;
+    logic  pf_hit;      // demand read that found a prefetched line
   } event_t;
 
   typedef enum logic [3:0] {
