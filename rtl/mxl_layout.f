@@ -29,6 +29,8 @@ rtl/slice/mxl_nru.sv
 rtl/slice/mxl_replay_queue.sv
 rtl/slice/mxl_slice.sv
 rtl/slice/mxl_slice_decide.sv
+rtl/slice/mxl_slice_err_log.sv
+rtl/slice/mxl_slice_events.sv
 rtl/slice/mxl_slice_mem.sv
 rtl/slice/mxl_slice_pipe.sv
 rtl/slice/mxl_tag_array.sv

@@ -67,8 +67,6 @@ module mxl_slice #(
   localparam int unsigned RoomW = $clog2(OpQueueDepth + 1);
   localparam int unsigned NumErrSources = 4;
   localparam int unsigned ErrDepth = 4;
-  localparam int unsigned NumErrKinds = 32'(ErrWriteBackResp) + 1;
-  localparam int unsigned OwedW = 16;  // as wide as the log's saturating counts
   localparam int unsigned HitQueueDepth = 16;
 
   // The slice's internal structs are sized by the package build.
@@ -626,45 +624,17 @@ module mxl_slice #(
   );
 
   // EVENTS
-  // Hits checked in D2 wait in a queue for a cycle in which S3 gives no hit,
-  // miss or prefetch. Every piece makes one event and S3 takes one piece a
-  // cycle, so the queue holds at most the checked ops in flight, plus one.
-  logic pipe_demand;
-  logic hit_have;
-  logic hit_room;
-  logic hit_pop;
-  part_t hit_part;
-  // Queue occupancy is not needed beyond its ready.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(HitQueueDepth+1)-1:0] hit_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign pipe_demand = pipe_event.hit || pipe_event.miss || pipe_event.prefetch;
-  assign hit_pop     = hit_have && !pipe_demand;
-
-  mxl_fifo #(
-      .T    (part_t),
-      .Depth(HitQueueDepth)
-  ) u_hit_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (sched_hit),
-      .in_ready_o (hit_room),
-      .in_data_i  (sched_hit_part),
-      .out_valid_o(hit_have),
-      .out_ready_i(hit_pop),
-      .out_data_o (hit_part),
-      .count_o    (hit_count)
+  mxl_slice_events #(
+      .event_t(event_t),
+      .Depth  (HitQueueDepth)
+  ) u_events (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .pipe_event_i(pipe_event),
+      .hit_i       (sched_hit),
+      .hit_part_i  (sched_hit_part),
+      .event_o     (event_o)
   );
-
-  always_comb begin
-    event_o = pipe_event;
-    if (hit_pop) begin
-      event_o.hit  = 1'b1;
-      event_o.part = hit_part;
-    end
-  end
 
   // MEMORY SIDE
   mxl_slice_mem #(
@@ -715,27 +685,8 @@ module mxl_slice #(
   );
 
   // ERROR LOG
-  // Each source has a short queue, and the lowest-numbered source with a
-  // record goes first. A record that finds its queue full is counted by kind
-  // and sent once every queue is empty, carrying the fields of the latest
-  // record of its kind, so the log counts every error.
-  err_t [     NumErrSources-1:0]                    err_in;
-  logic [     NumErrSources-1:0]                    err_push;
-  logic [     NumErrSources-1:0]                    err_have;
-  logic [     NumErrSources-1:0]                    err_pop;
-  err_t                                             err_head     [NumErrSources];
-  logic [     NumErrSources-1:0]                    err_room;
-  logic [     NumErrSources-1:0]                    err_spill;
-  logic [       NumErrKinds-1:0][NumErrSources-1:0] spill_source;
-  logic [       NumErrKinds-1:0]                    spill;
-  logic [       NumErrKinds-1:0]                    owed_send;
-  logic [       NumErrKinds-1:0][        OwedW-1:0] owed_q;
-  err_t [       NumErrKinds-1:0]                    owed_err_q;
-  err_t                                             spill_err    [  NumErrKinds];
-  // Queue occupancy is not needed beyond its ready.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(ErrDepth+1)-1:0]                    err_count    [NumErrSources];
-  /* verilator lint_on UNUSEDSIGNAL */
+  err_t [NumErrSources-1:0] err_in;
+  logic [NumErrSources-1:0] err_push;
 
   always_comb begin
     err_in = '0;
@@ -754,86 +705,18 @@ module mxl_slice #(
     err_in[3].resp = mem_rsp_i.resp;
   end
 
-  for (genvar source = 0; source < NumErrSources; source++) begin : g_err
-    mxl_fifo #(
-        .T    (err_t),
-        .Depth(ErrDepth)
-    ) u_queue (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .flush_i    (1'b0),
-        .in_valid_i (err_push[source]),
-        .in_ready_o (err_room[source]),
-        .in_data_i  (err_in[source]),
-        .out_valid_o(err_have[source]),
-        .out_ready_i(err_pop[source]),
-        .out_data_o (err_head[source]),
-        .count_o    (err_count[source])
-    );
-  end
-
-  assign err_spill = err_push & ~err_room;
-
-  // Sources log disjoint kinds, so at most one record of a kind spills per cycle.
-  always_comb begin
-    for (int unsigned kind = 0; kind < NumErrKinds; kind++) begin
-      spill_err[kind] = '0;
-      for (int unsigned source = 0; source < NumErrSources; source++) begin
-        spill_source[kind][source] = err_spill[source] && 32'(err_in[source].kind) == kind;
-        if (spill_source[kind][source]) begin
-          spill_err[kind] = err_in[source];
-        end
-      end
-      spill[kind] = |spill_source[kind];
-    end
-  end
-
-  // Queued records first, then one owed record of the lowest kind.
-  always_comb begin
-    err_pop     = '0;
-    owed_send   = '0;
-    err_valid_o = 1'b0;
-    err_o       = '0;
-    for (int kind = NumErrKinds - 1; kind >= 0; kind--) begin
-      if (owed_q[kind] != '0) begin
-        owed_send       = '0;
-        owed_send[kind] = 1'b1;
-        err_valid_o     = 1'b1;
-        err_o           = owed_err_q[kind];
-      end
-    end
-    for (int source = NumErrSources - 1; source >= 0; source--) begin
-      if (err_have[source]) begin
-        err_pop         = '0;
-        err_pop[source] = 1'b1;
-        owed_send       = '0;
-        err_valid_o     = 1'b1;
-        err_o           = err_head[source];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      owed_q <= '0;
-    end else begin
-      for (int unsigned kind = 0; kind < NumErrKinds; kind++) begin
-        if (spill[kind] && owed_q[kind] != '1) begin
-          owed_q[kind] <= owed_q[kind] + 1'b1;
-        end else if (owed_send[kind]) begin
-          owed_q[kind] <= owed_q[kind] - 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned kind = 0; kind < NumErrKinds; kind++) begin
-      if (spill[kind]) begin
-        owed_err_q[kind] <= spill_err[kind];
-      end
-    end
-  end
+  mxl_slice_err_log #(
+      .err_t     (err_t),
+      .NumSources(NumErrSources),
+      .Depth     (ErrDepth)
+  ) u_err_log (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (err_push),
+      .err_i      (err_in),
+      .err_valid_o(err_valid_o),
+      .err_o      (err_o)
+  );
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -847,23 +730,11 @@ module mxl_slice #(
   assert property (!init_done_o |-> !req_ready_o && !wdata_ready_o);
   a_mem_req_after_init :
   assert property (!init_done_o |-> !mem_req_valid_o);
-  a_hit_queue_room :
-  assert property (sched_hit |-> hit_room);
 
   // At most one memory transaction per line: MSHR, WBB and write-pending
   // lines are disjoint, checked on the line every lookup searches.
   a_one_owner :
   assert property ($onehot0({mshr_cam_hit, wbb_cam_hit, wpt_cam_hit}));
-  // An owed record is sent only while every queue is empty, so a kind never
-  // spills and sends in one cycle.
-  for (genvar kind = 0; kind < NumErrKinds; kind++) begin : g_owed
-    a_spill_one_source :
-    assert property ($onehot0(spill_source[kind]));
-    a_spill_counted :
-    assert property (spill[kind] |=> owed_q[kind] != '0);
-    a_spill_not_sent :
-    assert property (!(spill[kind] && owed_send[kind]));
-  end
 `endif
 
 endmodule

@@ -28,6 +28,8 @@ SLICE_SMOKE_SRCS := rtl/pkg/mxl_pkg.sv \
                     rtl/slice/mxl_data_store.sv \
                     rtl/slice/mxl_data_sched.sv \
                     rtl/slice/mxl_slice_decide.sv \
+                    rtl/slice/mxl_slice_err_log.sv \
+                    rtl/slice/mxl_slice_events.sv \
                     rtl/slice/mxl_slice_pipe.sv \
                     rtl/slice/mxl_slice.sv
 
