@@ -56,8 +56,9 @@ column, and its tests are marked as not written in the test plan.
    * - Memory ports, watermarks, write age
      - built
      -
-   * - Control: identification, global control, hash mode, partition way
-       masks, error log, interrupts for memory and ECC errors
+   * - Control: identification, global control, hash mode, partition table,
+       error log, interrupts, maintenance and trim requests, per-partition
+       counters
      - built
      -
    * - Exclusive monitor
@@ -68,7 +69,9 @@ column, and its tests are marked as not written in the test plan.
      - No prefetch is issued.
    * - Maintenance engine
      - not built
-     - ``MAINT_CTRL.START`` is ignored and ``MAINT_STATUS`` reads 0.
+     - A ``START``, a ``WAY_DISABLE`` write that sets a bit, or a shrinking
+       partition-table write is accepted, but no operation completes, so
+       ``MAINT_STATUS.BUSY`` stays 1 until reset.
    * - Way-disable walk and power-down
      - not built
      - A disabled way leaves allocation but keeps its lines, which still hit
@@ -93,8 +96,8 @@ column, and its tests are marked as not written in the test plan.
      - Corrected data is returned, but the stored word keeps its error until
        the half is next written.
    * - Per-partition counters
-     - not built
-     - Counters read 0.
+     - built
+     -
 
 Ports
 -----
@@ -1092,7 +1095,7 @@ Summary
      - Ways walked and power-down outputs
    * - 0x048
      - ``TRIM_STATUS``
-     - Trim walk running
+     - Trim walk pending or running
    * - 0x050
      - ``MAINT_CTRL``
      - Maintenance operation, scope, start
@@ -1111,6 +1114,9 @@ Summary
    * - 0x06C
      - ``MAINT_SET_WAY``
      - Slice, set and way of a set-and-way operation
+   * - 0x074
+     - ``PWR_WAKE``
+     - Wake time of a powered-down way group
    * - 0x080
      - ``IRQ_STATUS``
      - Interrupt causes
@@ -1141,12 +1147,12 @@ Summary
    * - 0x104 + 8p
      - ``PART_CFG[p]``
      - Quota and insertion policy of partition p
-   * - 0x400 + 32p + 8c
+   * - 0x400 + 64p + 8c
      - ``CNT_LO[p][c]``
-     - Counter c of partition p, bits 31:0
-   * - 0x404 + 32p + 8c
+     - Counter c of partition p, bits 31:0, c = 0 to 4
+   * - 0x404 + 64p + 8c
      - ``CNT_HI[p][c]``
-     - Counter c of partition p, bits 63:32
+     - Counter c of partition p, bits 47:32
 
 Identification and configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1423,7 +1429,7 @@ Way disable and power
      - 0
      - not built
      - Bit w is set once way w is disabled and its walk and write-backs are
-       complete.
+       complete. It reads 0 while ``WAY_DISABLE`` bit w is 0.
    * - ``PWR_STATUS``
      - 23:16
      - ``PWR_DOWN``
@@ -1436,15 +1442,23 @@ Way disable and power
      - ``BUSY``
      - RO
      - 0
-     - not built
-     - A trim walk is running.
+     - built
+     - A trim walk is pending or running.
    * - ``TRIM_STATUS``
      - 7:4
      - ``PART``
      - RO
      - 0
+     - built
+     - Partition of the trim walk issued last, valid while ``BUSY``.
+   * - ``PWR_WAKE``
+     - 15:0
+     - ``CYCLES``
+     - RW
+     - 16
      - not built
-     - Partition being trimmed, valid while ``BUSY``.
+     - Cycles from the fall of a group's ``pwr_down_o`` until its ways
+       return to allocation.
 
 Maintenance
 ~~~~~~~~~~~
@@ -1488,8 +1502,9 @@ Maintenance
      - ``BUSY``
      - RO
      - 0
-     - not built
-     - A maintenance operation, way-disable walk or trim walk is running.
+     - built
+     - A maintenance operation, way-disable walk or trim walk is pending or
+       running.
    * - ``MAINT_STATUS``
      - 1
      - ``DONE``
@@ -1601,12 +1616,12 @@ within two cycles.
    * - 3
      - ``POISON_READ``
      - 0
-     - not built
+     - built
      - kind 3, read of a poisoned half
    * - 4
      - ``POISON_FULL``
      - 0
-     - not built
+     - built
      - kind 4, poison table full (uncontained error)
    * - 5
      - ``TAG_PARITY``
@@ -1631,12 +1646,18 @@ within two cycles.
    * - 16
      - ``MAINT_DONE``
      - 0
-     - not built
+     - built
      - ``MAINT_STATUS.DONE`` being set
 
 ``IRQ_STATUS`` bits are W1C. ``IRQ_ENABLE`` bits are RW with reset 0, so
 ``irq_o`` is low after reset until software enables a cause. Reserved bits of
-both read 0.
+both read 0. An event that arrives in the cycle of a clear of its bit sets
+the bit again.
+
+A cause can be raised only when its source exists. Kinds 3 and 4 come from
+the poison table and bit 16 from the maintenance engine, so each of them
+stays 0 until its source is built. A write-back error of a maintenance
+operation sets bit 8 through the error log, not bit 16.
 
 Error log
 ~~~~~~~~~
@@ -1753,7 +1774,7 @@ captured.
      - ``COUNT``
      - RO
      - 0
-     - built for built kinds
+     - built
      - Errors of kind k, saturating at 0xFFFF.
 
 Which record fields are meaningful depends on the kind. The others read 0.
@@ -1841,8 +1862,11 @@ access completes.
 Per-partition counters
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Every partition has four 64-bit counters summed over all slices. They are
-RO, reset to 0 and not built.
+Every partition has five 48-bit counters summed over all slices. They are
+RO and reset to 0. Counter c of partition p is read at ``CNT_LO`` (bits
+31:0) and ``CNT_HI`` (bits 47:32 in bits 15:0, the rest 0), at the offsets
+of the summary. Offsets 0x28 to 0x3C within the 64-byte block of each
+partition hold no register.
 
 .. list-table::
    :header-rows: 1
@@ -1862,22 +1886,37 @@ RO, reset to 0 and not built.
    * - 2
      - ``EVICT``
      - Valid lines of the partition replaced by an allocation, clean or
-       dirty.
+       dirty. The partition is the one of the line that leaves.
    * - 3
      - ``PREFETCH``
      - Prefetches of the partition that allocated and were sent to memory.
+   * - 4
+     - ``PF_HIT``
+     - Demand reads of the partition that were the first demand access to
+       hit a line filled by a prefetch. Each is also counted in ``HIT``.
 
 A line piece is counted once, at its final decision, however often it
 replays. Each demand piece, a failed exclusive write included, therefore
 adds exactly one to ``HIT`` or ``MISS``. Maintenance, scrub and trim actions
 are not counted.
 
-A 64-bit value is read as ``CNT_LO`` then ``CNT_HI`` of the same counter. The
-read of ``CNT_LO`` captures all 64 bits, and the following read of
-``CNT_HI`` of that counter returns the captured upper word. A read of
-``CNT_HI`` that does not follow the read of its own ``CNT_LO`` returns the
-live upper word. Writing 1 to ``CNT_CTRL.CLEAR`` (bit 0, W1S, not built)
-clears every counter. Counters wrap at 2^64.
+Every slice can report one event of each kind in every cycle, and all eight
+can report for one partition in the same cycle. No event is lost. At 600 MHz
+a counter that all slices step in every cycle wraps after about 16 hours.
+Counters wrap at 2^48.
+
+We read a 48-bit value as ``CNT_LO`` then ``CNT_HI`` of the same counter.
+The read of ``CNT_LO`` captures all 48 bits. The capture is kept until the
+next ``CNT_LO`` read of any counter or the next clear. A read of ``CNT_HI``
+returns the captured upper bits if the latest ``CNT_LO`` read was of the
+same counter, and the live upper bits otherwise. A counter read takes two
+wait states.
+
+Writing 1 to ``CNT_CTRL.CLEAR`` (bit 0, W1S, built) clears every counter and
+drops the capture. Counts lag the pipeline decisions by a few cycles, so
+events decided within 8 cycles before the clear may or may not be counted.
+Once every R and B has completed and no prefetch, fill or write-back has
+been in flight for 32 cycles, every counter is exact.
 
 Maintenance, way disable and trim
 ---------------------------------
@@ -1941,11 +1980,9 @@ nothing:
 - ``MAINT_CTRL`` with ``START`` set, scope 2, and ``SET`` or ``SLICE`` beyond
   the build's sets or slices.
 - Any write to ``WAY_DISABLE`` while ``MAINT_STATUS.BUSY`` is 1.
-- A write to ``PART_WAYS[p]`` that clears a set bit, or to ``PART_CFG[p]``
-  that lowers ``QUOTA``, while ``MAINT_STATUS.BUSY`` is 1.
 
-Until the engine is built, ``BUSY`` never rises and ``START`` does nothing,
-so none of these is refused.
+A partition-table write is never refused. A shrinking one while ``BUSY`` is 1
+leaves its trim walk pending, as described under `Trim`_.
 
 Ordering with traffic
 ~~~~~~~~~~~~~~~~~~~~~
@@ -2003,8 +2040,11 @@ Trim
 ~~~~
 
 A partition-table write that clears a bit of ``PART_WAYS[p]`` or lowers
-``PART_CFG[p].QUOTA`` starts a trim walk of partition p.
-``TRIM_STATUS.BUSY`` and ``MAINT_STATUS.BUSY`` are set while it runs. The
+``PART_CFG[p].QUOTA`` makes a trim walk of partition p pending.
+``TRIM_STATUS.BUSY`` and ``MAINT_STATUS.BUSY`` are set from the write until
+no trim is pending or running. A pending trim starts when no other
+operation runs, lowest partition first. Another shrinking write to p while
+its trim runs makes a second trim of p pending. The
 walk cleans and invalidates the lines of p that lie in ways outside its new
 mask, and in each slice enough further lines of p to bring it within its new
 quota. Which lines go is free. A trim does not set ``DONE`` or raise an

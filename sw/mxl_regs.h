@@ -120,6 +120,10 @@
 #define MXL_TRIM_STATUS_PART_SHIFT        4u
 #define MXL_TRIM_STATUS_PART_MASK         0xFu
 
+#define MXL_PWR_WAKE                      0x074u
+#define MXL_PWR_WAKE_CYCLES_SHIFT         0u
+#define MXL_PWR_WAKE_CYCLES_MASK          0xFFFFu
+
 /* MAINTENANCE */
 #define MXL_MAINT_CTRL                    0x050u
 #define MXL_MAINT_CTRL_OP_SHIFT           0u
@@ -255,9 +259,13 @@
 #define MXL_CNT_MISS                      1u
 #define MXL_CNT_EVICT                     2u
 #define MXL_CNT_PREFETCH                  3u
+#define MXL_CNT_PF_HIT                    4u
+#define MXL_CNT_KINDS                     5u
+#define MXL_CNT_WIDTH                     48u
 
-/* Read LO first: it captures all 64 bits, and HI then returns the captured upper word. */
-#define MXL_CNT_LO(part, kind)            (0x400u + 0x20u * (uint32_t)(part) + 8u * (uint32_t)(kind))
+/* Read LO first: it captures all 48 bits, and HI then returns the captured bits 47:32. */
+#define MXL_CNT_LO(part, kind)            (0x400u + 0x40u * (uint32_t)(part) + 8u * (uint32_t)(kind))
 #define MXL_CNT_HI(part, kind)            (MXL_CNT_LO(part, kind) + 4u)
+#define MXL_CNT_HI_MASK                   0xFFFFu
 
 #endif

@@ -433,14 +433,15 @@ package mxl_pkg;
 
   // Operation started from the registers, control to engine
   typedef struct packed {
-    maint_op_e    op;
-    maint_scope_e scope;
-    line_addr_t   first;
-    line_addr_t   last;
-    part_t        part;
-    slice_t       slice;
-    set_t         set;
-    way_t         way;
+    maint_op_e                 op;
+    maint_scope_e              scope;
+    line_addr_t                first;
+    line_addr_t                last;
+    part_t                     part;
+    slice_t                    slice;
+    set_t                      set;
+    way_t                      way;
+    logic [MxlCfg.NumWays-1:0] ways;   // ways newly disabled, for ScopeWayDisable
   } maint_req_t;
 
   typedef struct packed {
