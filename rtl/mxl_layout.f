@@ -4,6 +4,7 @@
 rtl/pkg/mxl_pkg.sv
 rtl/common/mxl_ram_pkg.sv
 rtl/common/mxl_secded_pkg.sv
+rtl/ctrl/mxl_ctrl_pkg.sv
 rtl/common/mxl_fifo.sv
 rtl/common/mxl_ram_1r1w.sv
 rtl/common/mxl_ram_1r1w_macro.sv
@@ -39,5 +40,9 @@ rtl/slice/mxl_wpt.sv
 rtl/excl/mxl_excl_monitor.sv
 rtl/xbar/mxl_xbar.sv
 rtl/mem/mxl_mem_port.sv
+rtl/ctrl/mxl_ctrl_counters.sv
+rtl/ctrl/mxl_ctrl_errlog.sv
+rtl/ctrl/mxl_ctrl_maint.sv
+rtl/ctrl/mxl_ctrl_regs.sv
 rtl/ctrl/mxl_ctrl.sv
 rtl/top/mxl_top.sv

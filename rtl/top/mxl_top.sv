@@ -23,6 +23,8 @@ module mxl_top #(
     parameter type excl_tap_t = mxl_pkg::excl_tap_t,
     parameter type excl_verdict_t = mxl_pkg::excl_verdict_t,
     parameter type maint_cmd_t = mxl_pkg::maint_cmd_t,
+    parameter type maint_req_t = mxl_pkg::maint_req_t,
+    parameter type maint_status_t = mxl_pkg::maint_status_t,
     parameter type cfg_bcast_t = mxl_pkg::cfg_bcast_t,
     parameter type event_t = mxl_pkg::event_t,
     parameter type err_t = mxl_pkg::err_t,
@@ -62,32 +64,52 @@ module mxl_top #(
   );
 
   // CONTROL
-  cfg_bcast_t                 cfg;
-  logic       [NumSlices-1:0] init_done;
-  logic                       enable_q;
-  event_t                     slice_event     [NumSlices];
-  logic       [NumSlices-1:0] slice_err_valid;
-  err_t                       slice_err       [NumSlices];
+  cfg_bcast_t                    cfg;
+  logic          [NumSlices-1:0] init_done;
+  logic                          enable_q;
+  event_t                        slice_event     [NumSlices];
+  logic          [NumSlices-1:0] slice_err_valid;
+  err_t                          slice_err       [NumSlices];
+
+  // Read by the engine, which the tie-off below stands in for
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                          maint_req_valid;
+  maint_req_t                    maint_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                          maint_req_ready;
+  maint_status_t                 maint_status;
 
   mxl_ctrl #(
-      .Cfg        (Cfg),
-      .apb_req_t  (apb_req_t),
-      .apb_rsp_t  (apb_rsp_t),
-      .cfg_bcast_t(cfg_bcast_t),
-      .event_t    (event_t),
-      .err_t      (err_t)
+      .Cfg           (Cfg),
+      .apb_req_t     (apb_req_t),
+      .apb_rsp_t     (apb_rsp_t),
+      .cfg_bcast_t   (cfg_bcast_t),
+      .event_t       (event_t),
+      .err_t         (err_t),
+      .maint_req_t   (maint_req_t),
+      .maint_status_t(maint_status_t)
   ) u_ctrl (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_n),
-      .apb_req_i  (apb_req_i),
-      .apb_rsp_o  (apb_rsp_o),
-      .cfg_o      (cfg),
-      .init_done_i(enable_q),
-      .event_i    (slice_event),
-      .err_valid_i(slice_err_valid),
-      .err_i      (slice_err),
-      .irq_o      (irq_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .apb_req_i        (apb_req_i),
+      .apb_rsp_o        (apb_rsp_o),
+      .cfg_o            (cfg),
+      .init_done_i      (enable_q),
+      .event_i          (slice_event),
+      .err_valid_i      (slice_err_valid),
+      .err_i            (slice_err),
+      .irq_o            (irq_o),
+      .maint_req_valid_o(maint_req_valid),
+      .maint_req_o      (maint_req),
+      .maint_req_ready_i(maint_req_ready),
+      .maint_status_i   (maint_status)
   );
+
+  // MAINTENANCE ENGINE TIE-OFF
+  // No engine is built yet, so a request is never taken and the status reads
+  // idle. The engine replaces this block.
+  assign maint_req_ready = 1'b0;
+  assign maint_status    = '0;
 
   // Ingress opens once every slice has cleared its tags
   always_ff @(posedge clk_i or negedge rst_n) begin

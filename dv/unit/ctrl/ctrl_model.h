@@ -2,7 +2,10 @@
 
 #include <array>
 #include <cstdint>
+#include <cstdio>
+#include <deque>
 #include <map>
+#include <string>
 #include <vector>
 
 #include "mxl_regs.h"
@@ -20,6 +23,7 @@ struct Build {
   unsigned set_width = 10;
   unsigned way_width = 4;
   unsigned slice_width = 3;
+  unsigned pwr_groups = 8;
 };
 
 inline uint32_t low_mask(unsigned width) { return width >= 32 ? 0xFFFFFFFFu : (1u << width) - 1u; }
@@ -51,6 +55,141 @@ struct Broadcast {
   bool scrub_enable = false;
   uint32_t scrub_interval = 0;
   uint32_t age_limit = 0;
+  uint32_t pwr_wake = 0;
+};
+
+// One maintenance request as the engine sees it
+struct MaintRequest {
+  uint32_t op = 0;
+  uint32_t scope = 0;
+  uint64_t first = 0;
+  uint64_t last = 0;
+  uint32_t part = 0;
+  uint32_t slice = 0;
+  uint32_t set = 0;
+  uint32_t way = 0;
+  uint32_t ways = 0;
+
+  bool operator==(const MaintRequest& other) const {
+    return op == other.op && scope == other.scope && first == other.first && last == other.last &&
+           part == other.part && slice == other.slice && set == other.set && way == other.way && ways == other.ways;
+  }
+  std::string text() const {
+    char buffer[160];
+    std::snprintf(buffer, sizeof buffer, "op %u scope %u first 0x%llx last 0x%llx part %u slice %u set %u way %u ways 0x%x",
+                  op, scope, static_cast<unsigned long long>(first), static_cast<unsigned long long>(last), part,
+                  slice, set, way, ways);
+    return buffer;
+  }
+};
+
+constexpr uint32_t kScopeWayDisable = 4;
+constexpr uint32_t kScopeTrim = 5;
+
+// Engine state that the bench drives and the registers show
+struct EngineState {
+  bool active = false;  // from the handshake until busy falls
+  bool trim = false;
+  uint32_t ways_walked = 0;
+  uint32_t pwr_down = 0;
+};
+
+// Per-partition counters. Events of the last kLag cycles may or may not be in a read value, and
+// events of the kLag cycles before a clear may or may not survive it.
+class CounterModel {
+ public:
+  static constexpr unsigned kCounters = MXL_PARTITIONS * MXL_CNT_KINDS;
+  static constexpr unsigned kLag = 8;
+  static constexpr uint64_t kMask = (1ull << MXL_CNT_WIDTH) - 1;
+  using Incs = std::array<uint8_t, kCounters>;
+
+  CounterModel() { reset(); }
+
+  void reset() {
+    certain_.fill(0);
+    possible_.fill(0);
+    history_.assign(kLag + 1, certain_);
+    recent_.assign(kLag, Incs{});
+    capture_valid_ = false;
+  }
+
+  // Events reported in one cycle
+  void events(const Incs& incs) {
+    for (unsigned i = 0; i < kCounters; ++i) {
+      certain_[i] += incs[i];
+      possible_[i] += incs[i];
+    }
+    recent_.push_back(incs);
+    recent_.pop_front();
+    history_.push_back(certain_);
+    history_.pop_front();
+  }
+
+  void clear() {
+    certain_.fill(0);
+    for (auto& entry : history_) entry.fill(0);
+    possible_.fill(0);
+    for (const Incs& incs : recent_) {
+      for (unsigned i = 0; i < kCounters; ++i) possible_[i] += incs[i];
+    }
+    capture_valid_ = false;
+  }
+
+  static unsigned index(uint32_t part, uint32_t kind) { return part * MXL_CNT_KINDS + kind; }
+
+  // Checks one read and returns an empty string or the fault
+  std::string read(uint32_t offset, uint32_t data) {
+    const uint32_t part = (offset - MXL_CNT_LO(0, 0)) / 0x40u;
+    const uint32_t kind = ((offset - MXL_CNT_LO(0, 0)) % 0x40u) / 8u;
+    const bool high = offset & 4u;
+    const unsigned i = index(part, kind);
+    const uint64_t lower = history_.front()[i];
+    const uint64_t upper = possible_[i];
+    char text[200];
+
+    if (!high) {
+      std::vector<uint32_t> highs;
+      for (uint64_t value = lower; value <= upper; ++value) {
+        if (static_cast<uint32_t>(value & kMask) == data) highs.push_back(static_cast<uint32_t>((value & kMask) >> 32));
+      }
+      if (highs.empty()) {
+        std::snprintf(text, sizeof text, "CNT_LO[%u][%u] read 0x%08X, expected a count in %llu..%llu", part, kind,
+                      data, static_cast<unsigned long long>(lower), static_cast<unsigned long long>(upper));
+        return text;
+      }
+      capture_valid_ = true;
+      capture_index_ = i;
+      capture_highs_ = highs;
+      return "";
+    }
+
+    if (data >> 16) return "CNT_HI reserved bits set";
+    if (capture_valid_ && capture_index_ == i) {
+      for (uint32_t expected : capture_highs_) {
+        if (expected == data) return "";
+      }
+      std::snprintf(text, sizeof text, "CNT_HI[%u][%u] read 0x%04X, not the upper bits captured by CNT_LO (0x%04X)",
+                    part, kind, data, capture_highs_.front());
+      return text;
+    }
+    for (uint64_t value = lower; value <= upper; ++value) {
+      if (((value & kMask) >> 32) == data) return "";
+    }
+    std::snprintf(text, sizeof text, "CNT_HI[%u][%u] read 0x%04X, expected the upper bits of %llu..%llu", part, kind,
+                  data, static_cast<unsigned long long>(lower), static_cast<unsigned long long>(upper));
+    return text;
+  }
+
+  uint64_t certain(uint32_t part, uint32_t kind) const { return certain_[index(part, kind)]; }
+
+ private:
+  std::array<uint64_t, kCounters> certain_{};
+  std::array<uint64_t, kCounters> possible_{};
+  std::deque<std::array<uint64_t, kCounters>> history_;
+  std::deque<Incs> recent_;
+  bool capture_valid_ = false;
+  unsigned capture_index_ = 0;
+  std::vector<uint32_t> capture_highs_;
 };
 
 // Register map and error log of one build
@@ -61,7 +200,7 @@ class RegModel {
     uint32_t care;  // bits whose value the specification fixes
   };
 
-  static constexpr uint32_t kBuiltKinds = 0x1E7u;  // kinds 0, 1, 2, 5, 6, 7, 8
+  static constexpr uint32_t kBuiltKinds = 0x1FFu;
   static constexpr uint32_t kIrqBits = 0x101FFu;
   static constexpr uint32_t kCountMax = 0xFFFFu;
 
@@ -83,6 +222,7 @@ class RegModel {
     add_rw(MXL_MAINT_PART, 0xFu, 0);
     add_rw(MXL_MAINT_SET_WAY, 0x070F03FFu, 0);
     add_rw(MXL_IRQ_ENABLE, kIrqBits, 0);
+    add_rw(MXL_PWR_WAKE, 0xFFFFu, 16);
     const uint32_t quota_reset = build.layout ? 1024u : 16384u;
     for (uint32_t part = 0; part < MXL_PARTITIONS; ++part) {
       add_rw(MXL_PART_WAYS(part), low_mask(build.ways), low_mask(build.ways));
@@ -106,16 +246,15 @@ class RegModel {
       constants_[MXL_CFG_MISC] = pack4(16, 2, 40, 0);
     }
 
-    // Status of features not built, and action registers, read 0
-    for (uint32_t offset : {MXL_PWR_STATUS, MXL_TRIM_STATUS, MXL_MAINT_STATUS, MXL_CNT_CTRL}) {
-      constants_[offset] = 0;
-    }
+    // Action registers read 0
+    constants_[MXL_CNT_CTRL] = 0;
     for (uint32_t part = 0; part < MXL_PARTITIONS; ++part) {
-      for (uint32_t counter = 0; counter < 4; ++counter) {
-        constants_[MXL_CNT_LO(part, counter)] = 0;
-        constants_[MXL_CNT_HI(part, counter)] = 0;
+      for (uint32_t counter = 0; counter < MXL_CNT_KINDS; ++counter) {
+        special_.push_back(MXL_CNT_LO(part, counter));
+        special_.push_back(MXL_CNT_HI(part, counter));
       }
     }
+    for (uint32_t offset : {MXL_PWR_STATUS, MXL_TRIM_STATUS, MXL_MAINT_STATUS}) special_.push_back(offset);
     for (uint32_t kind = 0; kind < MXL_ERR_KINDS; ++kind) {
       special_.push_back(MXL_ERR_COUNT(kind));
     }
@@ -135,6 +274,14 @@ class RegModel {
     record_known_ = true;
     counts_.fill(0);
     init_done_ = false;
+    counters_.reset();
+    engine_ = {};
+    pending_ = 0;
+    outstanding_ = false;
+    expected_ = {};
+    done_ = false;
+    wb_error_ = false;
+    trim_part_ = 0;
   }
 
   bool mapped(uint32_t addr) const {
@@ -144,6 +291,25 @@ class RegModel {
       if (special == offset) return true;
     }
     return false;
+  }
+
+  static bool counter_register(uint32_t addr) {
+    const uint32_t offset = addr & 0xFFCu;
+    return offset >= MXL_CNT_LO(0, 0) && offset < MXL_CNT_LO(MXL_PARTITIONS, 0) &&
+           (offset & 0x3Fu) < 8u * MXL_CNT_KINDS;
+  }
+
+  // Offsets that the engine's status decides
+  static bool maint_register(uint32_t addr) {
+    const uint32_t offset = addr & 0xFFCu;
+    return offset == MXL_MAINT_STATUS || offset == MXL_TRIM_STATUS || offset == MXL_PWR_STATUS ||
+           offset == MXL_IRQ_STATUS;
+  }
+
+  // Writes that BUSY can refuse
+  static bool refusable(uint32_t addr, uint32_t data) {
+    const uint32_t offset = addr & 0xFFCu;
+    return (offset == MXL_MAINT_CTRL && (data >> 31) != 0) || offset == MXL_WAY_DISABLE;
   }
 
   // Offsets that the error log and interrupt status decide
@@ -167,6 +333,15 @@ class RegModel {
     }
     if (auto it = constants_.find(offset); it != constants_.end()) return {it->second, ~0u};
     if (offset == MXL_STATUS) return {init_done_ ? 1u : 0u, ~0u};
+    if (offset == MXL_MAINT_STATUS) return {(busy() ? 1u : 0u) | (done_ ? 2u : 0u) | (wb_error_ ? 4u : 0u), ~0u};
+    if (offset == MXL_TRIM_STATUS) {
+      const bool trim_busy = pending_ != 0 || (outstanding_ && expected_.scope == kScopeTrim) || engine_.trim;
+      return {(trim_busy ? 1u : 0u) | (trim_part_ << 4), trim_busy ? ~0u : ~0xF0u};
+    }
+    if (offset == MXL_PWR_STATUS) {
+      return {(engine_.ways_walked & reg(MXL_WAY_DISABLE)) | (engine_.pwr_down << 16), ~0u};
+    }
+    if (counter_register(offset)) return {0, 0};
     if (offset == MXL_IRQ_STATUS) return {irq_status_, ~0u};
     if (offset >= MXL_ERR_COUNT(0) && offset <= MXL_ERR_COUNT(MXL_ERR_KINDS - 1)) {
       return {counts_[(offset - MXL_ERR_COUNT(0)) / 4], ~0u};
@@ -190,12 +365,39 @@ class RegModel {
     }
   }
 
+  bool refused(uint32_t addr, uint32_t data) const { return refusable(addr, data) && busy(); }
+
   void write(uint32_t addr, uint32_t data) {
     const uint32_t offset = addr & 0xFFCu;
+    if (refused(addr, data)) return;
     if (offset == MXL_MAINT_CTRL && (data >> 31) != 0) {
       const uint32_t op = data & 0x3u;
       const uint32_t scope = (data >> 4) & 0x7u;
       if (op == 0 || scope > 3) return;  // malformed START is ignored
+      start_request(op, scope);
+    }
+    if (offset == MXL_WAY_DISABLE) {
+      const uint32_t added = data & low_mask(build_.ways) & ~reg(MXL_WAY_DISABLE);
+      if (added != 0) {
+        MaintRequest request;
+        request.op = MXL_MAINT_OP_CLEAN_INVALIDATE;
+        request.scope = kScopeWayDisable;
+        request.ways = added;
+        outstanding_ = true;
+        expected_ = request;
+      }
+    }
+    for (uint32_t part = 0; part < MXL_PARTITIONS; ++part) {
+      const uint32_t quota_mask = low_mask(build_.quota_width);
+      if (offset == MXL_PART_WAYS(part) && (reg(offset) & ~data & low_mask(build_.ways)) != 0) {
+        pending_ |= 1u << part;
+      }
+      if (offset == MXL_PART_CFG(part) && (data & quota_mask) < (reg(offset) & quota_mask)) pending_ |= 1u << part;
+    }
+    if (offset == MXL_CNT_CTRL && (data & 1u)) counters_.clear();
+    if (offset == MXL_MAINT_STATUS) {
+      if (data & 2u) done_ = false;
+      if (data & 4u) wb_error_ = false;
     }
     if (auto it = rw_.find(offset); it != rw_.end()) {
       it->second.value = data & it->second.mask;
@@ -225,6 +427,57 @@ class RegModel {
 
   void set_init_done(bool done) { init_done_ = done; }
 
+  // MAINTENANCE
+  bool busy() const { return pending_ != 0 || outstanding_ || engine_.active; }
+  EngineState& engine() { return engine_; }
+  uint32_t pending() const { return pending_; }
+  bool outstanding() const { return outstanding_; }
+
+  // A request the design issued. Returns an empty string or the fault.
+  std::string issued(const MaintRequest& request, uint32_t new_pending) {
+    if (request.scope == kScopeTrim) {
+      const uint32_t part = request.part;
+      const uint32_t older = pending_ & ~new_pending;
+      if (outstanding_) return "trim issued while another request waits: " + request.text();
+      if (engine_.active) return "trim issued while the engine is busy: " + request.text();
+      if (!((pending_ >> part) & 1u)) return "trim of a partition without a pending trim: " + request.text();
+      if ((older & ((1u << part) - 1u)) != 0) return "trim issued ahead of a lower pending partition: " + request.text();
+      MaintRequest expected;
+      expected.op = MXL_MAINT_OP_CLEAN_INVALIDATE;
+      expected.scope = kScopeTrim;
+      expected.part = part;
+      if (!(request == expected)) return "malformed trim request: " + request.text();
+      pending_ &= ~(1u << part);
+      trim_part_ = part;
+      expected_ = request;
+      outstanding_ = true;
+      return "";
+    }
+    if (!outstanding_) return "request issued without a START or way-disable write: " + request.text();
+    if (!(request == expected_)) return "request " + request.text() + ", expected " + expected_.text();
+    return "";
+  }
+
+  // Handshake: the engine has the request
+  void taken() {
+    outstanding_ = false;
+    engine_.active = true;
+    engine_.trim = expected_.scope == kScopeTrim;
+  }
+  const MaintRequest& expected_request() const { return expected_; }
+
+  void engine_done(bool pulse_done) {
+    engine_.active = false;
+    engine_.trim = false;
+    if (pulse_done) {
+      done_ = true;
+      irq_status_ |= 1u << MXL_IRQ_MAINT_DONE_BIT;
+    }
+  }
+  void engine_wb_error() { wb_error_ = true; }
+
+  CounterModel& counters() { return counters_; }
+
   bool irq() const { return (irq_status_ & rw_.at(MXL_IRQ_ENABLE).value) != 0; }
   uint32_t irq_status() const { return irq_status_; }
   uint32_t count(unsigned kind) const { return counts_[kind]; }
@@ -248,6 +501,7 @@ class RegModel {
     cfg.scrub_enable = reg(MXL_SCRUB_CTRL) & 1u;
     cfg.scrub_interval = reg(MXL_SCRUB_INTERVAL);
     cfg.age_limit = reg(MXL_XBAR_CTRL);
+    cfg.pwr_wake = reg(MXL_PWR_WAKE);
     return cfg;
   }
 
@@ -319,7 +573,31 @@ class RegModel {
     if (has_resp) record_.info |= (report.resp & 0x3u) << 16;
   }
 
+  static constexpr unsigned MXL_IRQ_MAINT_DONE_BIT = 16;
+
+  void start_request(uint32_t op, uint32_t scope) {
+    MaintRequest request;
+    request.op = op;
+    request.scope = scope;
+    request.first = (static_cast<uint64_t>(reg(MXL_MAINT_FIRST_HI)) << 26) | (reg(MXL_MAINT_FIRST_LO) >> 6);
+    request.last = (static_cast<uint64_t>(reg(MXL_MAINT_LAST_HI)) << 26) | (reg(MXL_MAINT_LAST_LO) >> 6);
+    request.part = reg(MXL_MAINT_PART);
+    request.set = reg(MXL_MAINT_SET_WAY) & low_mask(build_.set_width);
+    request.way = (reg(MXL_MAINT_SET_WAY) >> 16) & 0xFu;
+    request.slice = (reg(MXL_MAINT_SET_WAY) >> 24) & low_mask(build_.slice_width);
+    outstanding_ = true;
+    expected_ = request;
+  }
+
   Build build_;
+  CounterModel counters_;
+  EngineState engine_;
+  uint32_t pending_ = 0;
+  bool outstanding_ = false;
+  MaintRequest expected_;
+  bool done_ = false;
+  bool wb_error_ = false;
+  uint32_t trim_part_ = 0;
   std::map<uint32_t, Rw> rw_;
   std::map<uint32_t, uint32_t> constants_;
   std::vector<uint32_t> special_;

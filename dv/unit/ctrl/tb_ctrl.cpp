@@ -16,7 +16,9 @@
 namespace {
 
 using ctrl::Broadcast;
+using ctrl::CounterModel;
 using ctrl::ErrorReport;
+using ctrl::MaintRequest;
 using ctrl::RegModel;
 using Reports = std::vector<std::pair<unsigned, ErrorReport>>;
 
@@ -25,6 +27,19 @@ constexpr unsigned kIrqDelay = 2;   // cycles from a register change until irq_o
 constexpr uint64_t kSettle = 8;     // quiet cycles after a report or init_done_i change before a read
 constexpr unsigned kMaxWaits = 2;   // APB wait states
 constexpr unsigned kStuckAccess = 64;
+constexpr uint64_t kMaintSettle = 4;  // quiet cycles after an engine or request change before a sensitive access
+
+// Event fields, from the least significant bit
+constexpr unsigned kEvPfHit = 0;
+constexpr unsigned kEvEvictPart = 1;
+constexpr unsigned kEvEvict = 5;
+constexpr unsigned kEvPart = 6;
+constexpr unsigned kEvPrefetch = 10;
+constexpr unsigned kEvMiss = 11;
+constexpr unsigned kEvHit = 12;
+constexpr unsigned kEventWidth = 13;
+
+enum class Events { kOff, kRandom, kFlood };
 
 // WIDE PORT ACCESS
 uint64_t mask64(unsigned width) { return width >= 64 ? ~0ull : (1ull << width) - 1; }
@@ -73,7 +88,9 @@ struct ApbResult {
 class Bench {
  public:
   Bench(int argc, char** argv)
-      : h_(argc, argv, "ctrl", 400000), dut_(new Vtb_ctrl(h_.context())), model_(read_build()) {}
+      : h_(argc, argv, "ctrl", 1500000), dut_(new Vtb_ctrl(h_.context())), model_(read_build()) {
+    event_width_ = dut_->event_width_o;
+  }
 
   tb::Harness& harness() { return h_; }
   RegModel& model() { return model_; }
@@ -100,7 +117,10 @@ class Bench {
       error_queue_.pop_front();
     }
     drive_errors(reports);
-    drive_events();
+    const CounterModel::Incs incs = drive_events();
+    const bool engine_finish = drive_engine(in_reset);
+    const bool handshake = dut_->maint_req_valid_o && dut_->maint_req_ready_i;
+    const bool engine_wb_error = dut_->maint_wb_error_i;
     dut_->clk_i = 0;
     dut_->eval();
 
@@ -126,15 +146,59 @@ class Bench {
     // Model state after the edge
     if (in_reset) {
       model_.reset();
+      engine_ = {};
       if (dut_->init_done_i) h_.error("bench fault: init_done_i high during reset");
     } else {
-      if (completes && dut_->pwrite_i) model_.write(dut_->paddr_i, dut_->pwdata_i);
+      model_.counters().events(incs);
+      if (handshake) {
+        model_.taken();
+        engine_.busy = true;
+        engine_.trim = model_.expected_request().scope == ctrl::kScopeTrim;
+        engine_.ways = model_.expected_request().ways;
+        engine_.left = 1 + static_cast<unsigned>(h_.below(h_.chance(0.2) ? 60 : 12));
+        maint_changed();
+      }
+      if (engine_finish) {
+        model_.engine_done(!engine_.trim);
+        engine_.busy = false;
+        engine_.trim = false;
+        engine_.walked |= engine_.ways;
+        maint_changed();
+      }
+      if (engine_wb_error) {
+        model_.engine_wb_error();
+        maint_changed();
+      }
+
+      // A trim is decided before the write of the same edge, any other request after it
+      const bool issued = dut_->maint_req_valid_o && !valid_was_high_;
+      const MaintRequest request = seen_request();
+      if (issued && request.scope == ctrl::kScopeTrim) check_issue(request);
+      if (completes && dut_->pwrite_i) {
+        if (RegModel::maint_register(dut_->paddr_i) || RegModel::refusable(dut_->paddr_i, dut_->pwdata_i)) {
+          maint_changed();
+        }
+        model_.write(dut_->paddr_i, dut_->pwdata_i);
+      }
+      if (issued && request.scope != ctrl::kScopeTrim) check_issue(request);
+      if (issued) maint_changed();
+
+      // Ways whose disable bit is cleared leave the walked set
+      const uint32_t disabled = model_.read(MXL_WAY_DISABLE).data;
+      if ((engine_.walked & ~disabled) != 0) {
+        engine_.walked &= disabled;
+        maint_changed();
+      }
+      model_.engine().ways_walked = engine_.walked;
+      model_.engine().pwr_down = power_groups(engine_.walked);
+
       if (!reports.empty()) {
         model_.errors(reports);
         settle_until_ = h_.cycle() + kSettle;
       }
       model_.set_init_done(dut_->init_done_i);
     }
+    valid_was_high_ = dut_->maint_req_valid_o;
 
     // Nothing is defined for the broadcast during reset, so it is not checked there. After reset only the
     // reset values are accepted.
@@ -176,7 +240,9 @@ class Bench {
   }
   bool in_reset() const { return reset_cycles_ > 0; }
 
+  // Initialisation cannot finish inside a reset
   void set_init_done(bool done) {
+    if (done && in_reset()) return;
     if (dut_->init_done_i != done) status_settle_until_ = h_.cycle() + kSettle;
     dut_->init_done_i = done;
   }
@@ -193,6 +259,11 @@ class Bench {
       while (!stopped_ && h_.cycle() < status_settle_until_) idle(1);
     }
     idle(gap);
+    const bool sensitive = RegModel::maint_register(addr) || (write && RegModel::refusable(addr, data));
+    if (sensitive) {
+      while (!stopped_ && !maint_settled()) idle(1);
+      frozen_ = true;
+    }
 
     dut_->psel_i = 1;
     dut_->penable_i = 0;
@@ -216,6 +287,7 @@ class Bench {
     }
     dut_->psel_i = 0;
     dut_->penable_i = 0;
+    frozen_ = false;
 
     // Errors stay off the log for two cycles after a write that clears it
     if (write && log) hold_errors_until_ = h_.cycle() + 2;
@@ -236,12 +308,14 @@ class Bench {
     dut_->pprot_i = 0;
     waits_ = 0;
     last_ = {};
+    frozen_ = true;
   }
   void enter_access_phase() { dut_->penable_i = 1; }
   const ApbResult& last() const { return last_; }
   void end_access() {
     dut_->psel_i = 0;
     dut_->penable_i = 0;
+    frozen_ = false;
   }
 
   unsigned pick_gap() {
@@ -295,8 +369,7 @@ class Bench {
   }
 
   unsigned random_kind() {
-    static const unsigned kinds[] = {0, 1, 2, 5, 6, 7, 8};
-    return kinds[h_.below(7)];
+    return static_cast<unsigned>(h_.below(MXL_ERR_KINDS));
   }
 
   // Several slices in one cycle, random kinds
@@ -308,8 +381,27 @@ class Bench {
     return reports;
   }
 
+  // EVENTS
+  void set_events(Events mode, uint32_t part = 0) {
+    events_ = mode;
+    flood_part_ = part;
+  }
+
+  // MAINTENANCE ENGINE
+  bool maint_settled() const {
+    const bool will_issue = model_.pending() != 0 && !model_.outstanding() && !engine_.busy;
+    return h_.cycle() >= maint_settle_until_ && !will_issue;
+  }
+  void wait_maint_idle() {
+    for (int i = 0; i < 20000 && !stopped_ && (model_.busy() || !maint_settled()); ++i) idle(1);
+    h_.check(!model_.busy(), "maintenance never went idle");
+  }
+  void set_engine_stall(bool stall) { engine_stall_ = stall; }
+  unsigned requests_seen() const { return requests_seen_; }
+
   unsigned max_cfg_delay() const { return max_cfg_delay_; }
   unsigned irq_rises() const { return irq_rises_; }
+  unsigned refusals() const { return refusals_; }
   bool stopped() const { return stopped_; }
 
   static std::string hex(uint32_t value) {
@@ -347,7 +439,8 @@ class Bench {
     build.set_width = dut_->set_width_o;
     build.way_width = dut_->way_width_o;
     build.slice_width = dut_->slice_width_o;
-    event_width_ = dut_->event_width_o;
+    build.pwr_groups = dut_->pwr_groups_o;
+    if (dut_->event_width_o != kEventWidth) h_.error("build has an unexpected event width");
     if (build.parts != MXL_PARTITIONS) h_.error("build has an unexpected partition count");
     return build;
   }
@@ -387,11 +480,86 @@ class Bench {
     }
   }
 
-  void drive_events() {
+  // Drives one cycle of events and returns what each counter must add
+  CounterModel::Incs drive_events() {
+    CounterModel::Incs incs{};
     for (unsigned slice = 0; slice < build().slices; ++slice) {
-      const uint64_t bits = h_.rng()();
+      uint32_t bits = 0;
+      if (events_ == Events::kRandom) {
+        bits = static_cast<uint32_t>(h_.rng()()) & ((1u << kEventWidth) - 1);
+      } else if (events_ == Events::kFlood) {
+        bits = (1u << kEvHit) | (1u << kEvMiss) | (1u << kEvPrefetch) | (1u << kEvEvict) | (1u << kEvPfHit) |
+               (flood_part_ << kEvPart) | (flood_part_ << kEvEvictPart);
+      }
       set_bits(dut_->event_i, slice * event_width_, event_width_, bits);
+
+      const uint32_t part = (bits >> kEvPart) & 0xFu;
+      const uint32_t evict_part = (bits >> kEvEvictPart) & 0xFu;
+      if ((bits >> kEvHit) & 1u) ++incs[CounterModel::index(part, MXL_CNT_HIT)];
+      if ((bits >> kEvMiss) & 1u) ++incs[CounterModel::index(part, MXL_CNT_MISS)];
+      if ((bits >> kEvEvict) & 1u) ++incs[CounterModel::index(evict_part, MXL_CNT_EVICT)];
+      if ((bits >> kEvPrefetch) & 1u) ++incs[CounterModel::index(part, MXL_CNT_PREFETCH)];
+      if ((bits >> kEvPfHit) & 1u) ++incs[CounterModel::index(part, MXL_CNT_PF_HIT)];
     }
+    return incs;
+  }
+
+  // Stand-in for the maintenance engine. It takes a request after a few cycles, stays busy for a while,
+  // pulses done in its last busy cycle (not for a trim), and holds still during a sensitive access.
+  bool drive_engine(bool in_reset) {
+    dut_->maint_req_ready_i = 0;
+    dut_->maint_done_i = 0;
+    dut_->maint_wb_error_i = 0;
+    dut_->maint_busy_i = engine_.busy;
+    dut_->maint_trim_busy_i = engine_.busy && engine_.trim;
+    dut_->maint_ways_walked_i = engine_.walked;
+    dut_->maint_pwr_down_i = power_groups(engine_.walked);
+    if (in_reset || frozen_ || engine_stall_) return false;
+
+    if (!engine_.busy && dut_->maint_req_valid_o) {
+      if (engine_.accept_wait == 0) engine_.accept_wait = 1 + static_cast<unsigned>(h_.below(6));
+      if (--engine_.accept_wait == 0) dut_->maint_req_ready_i = 1;
+    } else if (engine_.busy) {
+      if (h_.chance(0.03)) dut_->maint_wb_error_i = 1;
+      if (--engine_.left == 0) {
+        dut_->maint_done_i = !engine_.trim;
+        return true;
+      }
+    }
+    return false;
+  }
+
+  uint32_t power_groups(uint32_t walked) const {
+    const unsigned groups = build().pwr_groups;
+    const unsigned size = build().ways / groups;
+    uint32_t down = 0;
+    for (unsigned group = 0; group < groups; ++group) {
+      const uint32_t mask = ((1u << size) - 1u) << (group * size);
+      if ((walked & mask) == mask) down |= 1u << group;
+    }
+    return down;
+  }
+
+  void maint_changed() { maint_settle_until_ = h_.cycle() + kMaintSettle; }
+
+  MaintRequest seen_request() const {
+    MaintRequest request;
+    request.op = dut_->maint_req_op_o;
+    request.scope = dut_->maint_req_scope_o;
+    request.first = dut_->maint_req_first_o;
+    request.last = dut_->maint_req_last_o;
+    request.part = dut_->maint_req_part_o;
+    request.slice = dut_->maint_req_slice_o;
+    request.set = dut_->maint_req_set_o;
+    request.way = dut_->maint_req_way_o;
+    request.ways = dut_->maint_req_ways_o;
+    return request;
+  }
+
+  void check_issue(const MaintRequest& request) {
+    ++requests_seen_;
+    const std::string fault = model_.issued(request, 0);
+    if (!fault.empty()) h_.error(fault);
   }
 
   void complete_access() {
@@ -404,8 +572,26 @@ class Bench {
 
     const std::string what = std::string(dut_->pwrite_i ? "write " : "read ") + hex(addr);
     h_.check(waits_ <= kMaxWaits, what + " took " + std::to_string(waits_) + " wait states");
-    h_.check(last_.slverr == !mapped, what + (mapped ? " got pslverr" : " (unmapped) got no pslverr"));
+    const bool refused = dut_->pwrite_i && model_.refused(addr, dut_->pwdata_i);
+    if (!mapped) {
+      h_.check(last_.slverr, what + " (unmapped) got no pslverr");
+    } else if (refused) {
+      h_.check(last_.slverr, what + " while busy was not refused");
+      ++refusals_;
+    } else {
+      h_.check(!last_.slverr, what + " got pslverr");
+    }
     if (dut_->pwrite_i) return;
+
+    if (RegModel::counter_register(addr)) {
+      const std::string fault = model_.counters().read(addr & 0xFFCu, last_.rdata);
+      if (!fault.empty()) h_.error(fault);
+      return;
+    }
+    if (RegModel::maint_register(addr) && !maint_settled() && !frozen_) {
+      h_.error("bench fault: " + what + " issued before the maintenance state settled");
+      return;
+    }
 
     const RegModel::Value expected = model_.read(addr);
     const uint32_t offset = addr & 0xFFCu;
@@ -479,6 +665,7 @@ class Bench {
     check_field("scrub_interval", dut_->scrub_interval_o, [](const Broadcast& b) { return b.scrub_interval; },
                 0, 1);
     check_field("age_limit", dut_->age_limit_o, [](const Broadcast& b) { return b.age_limit; });
+    check_field("pwr_wake", dut_->pwr_wake_o, [](const Broadcast& b) { return b.pwr_wake; });
   }
 
   void check_irq() {
@@ -496,6 +683,22 @@ class Bench {
   std::unique_ptr<Vtb_ctrl> dut_;
   RegModel model_;
   unsigned event_width_ = 0;
+  Events events_ = Events::kRandom;
+  uint32_t flood_part_ = 0;
+  struct Engine {
+    bool busy = false;
+    bool trim = false;
+    uint32_t ways = 0;
+    uint32_t walked = 0;
+    unsigned accept_wait = 0;
+    unsigned left = 0;
+  } engine_;
+  bool frozen_ = false;
+  bool engine_stall_ = false;
+  bool valid_was_high_ = false;
+  uint64_t maint_settle_until_ = 0;
+  unsigned requests_seen_ = 0;
+  unsigned refusals_ = 0;
   bool stopped_ = false;
   unsigned reset_cycles_ = 0;
   unsigned waits_ = 0;
@@ -661,7 +864,7 @@ void test_err_first_capture(Bench& bench) {
   tb::Harness& h = bench.harness();
 
   // Each kind alone, from each slice
-  for (unsigned kind : {0u, 1u, 2u, 5u, 6u, 7u, 8u}) {
+  for (unsigned kind : {0u, 1u, 2u, 3u, 4u, 5u, 6u, 7u, 8u}) {
     for (unsigned slice = 0; slice < bench.build().slices; ++slice) {
       clear_log(bench);
       bench.queue_errors({{slice, bench.random_report(kind, false)}});
@@ -746,7 +949,7 @@ void test_err_counts(Bench& bench) {
 
 void test_err_unused_fields(Bench& bench) {
   start(bench);
-  for (unsigned kind : {0u, 1u, 2u, 5u, 6u, 7u, 8u}) {
+  for (unsigned kind : {0u, 1u, 2u, 3u, 4u, 5u, 6u, 7u, 8u}) {
     for (int i = 0; i < 8 && !bench.stopped(); ++i) {
       clear_log(bench);
       const unsigned slice = static_cast<unsigned>(bench.harness().below(bench.build().slices));
@@ -761,7 +964,7 @@ void test_irq(Bench& bench) {
   start(bench);
   tb::Harness& h = bench.harness();
 
-  for (unsigned kind : {0u, 1u, 2u, 5u, 6u, 7u, 8u}) {
+  for (unsigned kind : {0u, 1u, 2u, 3u, 4u, 5u, 6u, 7u, 8u}) {
     const uint32_t bit = 1u << kind;
     bench.write(MXL_IRQ_ENABLE, 0);
     clear_log(bench);
@@ -821,19 +1024,112 @@ void test_irq(Bench& bench) {
   std::printf("ctrl: irq_o rose %u times\n", bench.irq_rises());
 }
 
-void test_events_ignored(Bench& bench) {
-  start(bench);
-  bench.idle(500);
+// COUNTERS
+void read_counter(Bench& bench, uint32_t part, uint32_t kind) {
+  bench.read(MXL_CNT_LO(part, kind));
+  bench.read(MXL_CNT_HI(part, kind));
+}
+
+void read_all_counters(Bench& bench) {
   for (uint32_t part = 0; part < MXL_PARTITIONS; ++part) {
-    for (uint32_t counter = 0; counter < 4; ++counter) {
-      bench.read(MXL_CNT_LO(part, counter));
-      bench.read(MXL_CNT_HI(part, counter));
-    }
+    for (uint32_t kind = 0; kind < MXL_CNT_KINDS; ++kind) read_counter(bench, part, kind);
   }
-  bench.write(MXL_CNT_CTRL, 1);
-  bench.read(MXL_CNT_CTRL);
-  bench.idle(100);
-  bench.check_all_registers("after counter events");
+}
+
+// Counters are exact once no event has arrived for the model's lag
+void settle_counters(Bench& bench) {
+  bench.set_events(Events::kOff);
+  bench.idle(CounterModel::kLag + 2);
+}
+
+void test_cnt_all_slices(Bench& bench) {
+  start(bench);
+  tb::Harness& h = bench.harness();
+  for (int round = 0; round < 6 && !bench.stopped(); ++round) {
+    bench.set_events(Events::kRandom);
+    bench.idle(200 + h.below(400));
+    for (int i = 0; i < 40; ++i) {
+      read_counter(bench, static_cast<uint32_t>(h.below(MXL_PARTITIONS)), static_cast<uint32_t>(h.below(MXL_CNT_KINDS)));
+    }
+
+    // Every slice reports every kind for one partition in every cycle
+    const uint32_t part = static_cast<uint32_t>(h.below(MXL_PARTITIONS));
+    bench.set_events(Events::kFlood, part);
+    bench.idle(100 + h.below(200));
+    for (uint32_t kind = 0; kind < MXL_CNT_KINDS; ++kind) read_counter(bench, part, kind);
+    settle_counters(bench);
+    read_all_counters(bench);
+  }
+  h.check(bench.model().counters().certain(0, MXL_CNT_HIT) > 0 || bench.stopped(), "no hit was counted");
+}
+
+// Each partition is flooded past 2^16 events, so every counter carries from its low part into its high part
+void test_cnt_carry(Bench& bench) {
+  start(bench);
+  tb::Harness& h = bench.harness();
+  const uint64_t per_cycle = bench.build().slices;
+  const uint64_t target = (1ull << 16) + 500 + h.below(2000);
+  for (uint32_t part = 0; part < MXL_PARTITIONS && !bench.stopped(); ++part) {
+    bench.set_events(Events::kFlood, part);
+    while (!bench.stopped() && bench.model().counters().certain(part, MXL_CNT_HIT) < target) {
+      bench.idle(target / per_cycle / 8);
+      const uint32_t kind = static_cast<uint32_t>(h.below(MXL_CNT_KINDS));
+      read_counter(bench, part, kind);
+    }
+    settle_counters(bench);
+    for (uint32_t kind = 0; kind < MXL_CNT_KINDS; ++kind) read_counter(bench, part, kind);
+  }
+  read_all_counters(bench);
+  std::printf("ctrl: every counter passed %llu events\n", static_cast<unsigned long long>(target));
+}
+
+void test_cnt_clear(Bench& bench) {
+  start(bench);
+  tb::Harness& h = bench.harness();
+  for (int round = 0; round < 30 && !bench.stopped(); ++round) {
+    bench.set_events(h.chance(0.5) ? Events::kRandom : Events::kFlood, static_cast<uint32_t>(h.below(MXL_PARTITIONS)));
+    bench.idle(h.below(300));
+
+    // A clear under traffic, then one with the counters quiet
+    bench.write(MXL_CNT_CTRL, 1);
+    for (int i = 0; i < 10; ++i) {
+      read_counter(bench, static_cast<uint32_t>(h.below(MXL_PARTITIONS)), static_cast<uint32_t>(h.below(MXL_CNT_KINDS)));
+    }
+    bench.write(MXL_CNT_CTRL, h.chance(0.5) ? 0u : 0xFFFFFFFEu);
+    settle_counters(bench);
+    if (h.chance(0.5)) bench.write(MXL_CNT_CTRL, 1);
+    read_all_counters(bench);
+  }
+}
+
+// A CNT_HI read returns the capture only after a CNT_LO read of its own counter
+void test_cnt_capture(Bench& bench) {
+  start(bench);
+  tb::Harness& h = bench.harness();
+  for (int i = 0; i < 300 && !bench.stopped(); ++i) {
+    const uint32_t part = static_cast<uint32_t>(h.below(MXL_PARTITIONS));
+    const uint32_t kind = static_cast<uint32_t>(h.below(MXL_CNT_KINDS));
+    bench.set_events(Events::kFlood, h.chance(0.7) ? part : static_cast<uint32_t>(h.below(MXL_PARTITIONS)));
+    bench.read(MXL_CNT_LO(part, kind));
+    bench.idle(h.below(20));
+    switch (h.below(4)) {
+      case 0:
+        bench.read(MXL_CNT_HI(part ^ 1u, kind));
+        break;
+      case 1:
+        bench.read(MXL_CNT_LO(part, (kind + 1) % MXL_CNT_KINDS));
+        break;
+      case 2:
+        bench.write(MXL_CNT_CTRL, 1);
+        break;
+      default:
+        break;
+    }
+    bench.read(MXL_CNT_HI(part, kind));
+    bench.read(MXL_CNT_HI(part, kind));
+  }
+  settle_counters(bench);
+  read_all_counters(bench);
 }
 
 void test_maint_start(Bench& bench) {
@@ -846,6 +1142,139 @@ void test_maint_start(Bench& bench) {
     bench.read(MXL_MAINT_STATUS);
   }
   bench.check_all_registers("after maintenance starts");
+}
+
+// MAINTENANCE
+void write_operands(Bench& bench) {
+  tb::Harness& h = bench.harness();
+  for (uint32_t offset : {MXL_MAINT_FIRST_LO, MXL_MAINT_FIRST_HI, MXL_MAINT_LAST_LO, MXL_MAINT_LAST_HI, MXL_MAINT_PART,
+                          MXL_MAINT_SET_WAY}) {
+    if (h.chance(0.7)) bench.write(offset, static_cast<uint32_t>(h.rng()()));
+  }
+}
+
+uint32_t start_word(tb::Harness& h) {
+  const uint32_t op = 1 + static_cast<uint32_t>(h.below(3));
+  const uint32_t scope = static_cast<uint32_t>(h.below(4));
+  return (1u << 31) | (scope << 4) | op;
+}
+
+void read_maint_status(Bench& bench) {
+  for (uint32_t offset : {MXL_MAINT_STATUS, MXL_TRIM_STATUS, MXL_PWR_STATUS, MXL_IRQ_STATUS}) bench.read(offset);
+}
+
+void test_maint_requests(Bench& bench) {
+  start(bench);
+  tb::Harness& h = bench.harness();
+  const uint32_t ways = (1u << bench.build().ways) - 1u;
+  for (int round = 0; round < 80 && !bench.stopped(); ++round) {
+    switch (h.below(4)) {
+      case 0: {
+        // A start, and while it is held every refusable write
+        write_operands(bench);
+        const bool stall = h.chance(0.5);
+        bench.set_engine_stall(stall);
+        bench.write(MXL_MAINT_CTRL, start_word(h));
+        read_maint_status(bench);
+        if (stall) {
+          write_operands(bench);
+          bench.write(MXL_MAINT_CTRL, start_word(h));
+          bench.write(MXL_MAINT_CTRL, 1u << 31);
+          bench.write(MXL_WAY_DISABLE, static_cast<uint32_t>(h.rng()()));
+          bench.read(MXL_MAINT_CTRL);
+          bench.read(MXL_WAY_DISABLE);
+          read_maint_status(bench);
+          bench.set_engine_stall(false);
+        }
+        break;
+      }
+      case 1:
+        // Disable and enable ways, one or several at a time
+        bench.write(MXL_WAY_DISABLE, h.chance(0.3) ? 0u : static_cast<uint32_t>(h.rng()()) & ways);
+        break;
+      case 2:
+        // Malformed starts are ignored without error
+        bench.write(MXL_MAINT_CTRL, (1u << 31) | (h.chance(0.5) ? 0x30u : 0x51u + (static_cast<uint32_t>(h.below(3)) << 4)));
+        bench.read(MXL_MAINT_CTRL);
+        break;
+      default:
+        bench.wait_maint_idle();
+        read_maint_status(bench);
+        bench.write(MXL_MAINT_STATUS, static_cast<uint32_t>(h.rng()()));
+        read_maint_status(bench);
+        break;
+    }
+  }
+  bench.wait_maint_idle();
+  read_maint_status(bench);
+  bench.check_all_registers("after maintenance requests");
+  h.check(bench.requests_seen() > 20 || bench.stopped(), "too few maintenance requests");
+  h.check(bench.refusals() > 5 || bench.stopped(), "too few refused writes");
+  std::printf("ctrl: %u maintenance requests, %u refused writes\n", bench.requests_seen(), bench.refusals());
+}
+
+void test_maint_trims(Bench& bench) {
+  start(bench);
+  tb::Harness& h = bench.harness();
+  const uint32_t ways = (1u << bench.build().ways) - 1u;
+  for (int round = 0; round < 40 && !bench.stopped(); ++round) {
+    // Shrinks queue up while the engine holds, then drain lowest partition first
+    bench.set_engine_stall(h.chance(0.6));
+    for (int i = 0; i < 1 + static_cast<int>(h.below(6)); ++i) {
+      const uint32_t part = static_cast<uint32_t>(h.below(MXL_PARTITIONS));
+      if (h.chance(0.5)) {
+        bench.write(MXL_PART_WAYS(part), static_cast<uint32_t>(h.rng()()) & ways);
+      } else {
+        bench.write(MXL_PART_CFG(part), static_cast<uint32_t>(h.rng()()));
+      }
+      if (h.chance(0.3)) bench.write(MXL_MAINT_CTRL, start_word(h));
+      if (h.chance(0.3)) read_maint_status(bench);
+    }
+    bench.set_engine_stall(false);
+
+    // Another shrink of a partition while trims run
+    bench.idle(h.below(40));
+    const uint32_t part = static_cast<uint32_t>(h.below(MXL_PARTITIONS));
+    bench.write(MXL_PART_WAYS(part), static_cast<uint32_t>(h.rng()()) & ways);
+    read_maint_status(bench);
+    if (h.chance(0.3)) {
+      bench.write(MXL_PART_WAYS(part), ways);
+      bench.write(MXL_PART_CFG(part), 0xFFFFu);
+    }
+    bench.wait_maint_idle();
+    read_maint_status(bench);
+  }
+  bench.check_all_registers("after trims");
+  std::printf("ctrl: %u maintenance requests, %u refused writes\n", bench.requests_seen(), bench.refusals());
+}
+
+// Maintenance done raises bit 16, whether or not it is enabled; a trim does not
+void test_irq_maint(Bench& bench) {
+  start(bench);
+  tb::Harness& h = bench.harness();
+  for (int round = 0; round < 30 && !bench.stopped(); ++round) {
+    bench.write(MXL_IRQ_ENABLE, h.chance(0.5) ? MXL_IRQ_MAINT_DONE : 0u);
+    bench.write(MXL_MAINT_CTRL, start_word(h));
+    bench.wait_maint_idle();
+    read_maint_status(bench);
+    bench.write(MXL_IRQ_ENABLE, MXL_IRQ_MAINT_DONE);
+    bench.idle(4);
+    bench.write(MXL_IRQ_ENABLE, h.chance(0.5) ? 0u : MXL_IRQ_ECC_CORRECTED);
+    bench.idle(4);
+    bench.write(MXL_IRQ_ENABLE, MXL_IRQ_MAINT_DONE);
+    bench.write(MXL_IRQ_STATUS, ~MXL_IRQ_MAINT_DONE);
+    bench.read(MXL_IRQ_STATUS);
+    bench.write(MXL_IRQ_STATUS, MXL_IRQ_MAINT_DONE);
+    bench.read(MXL_IRQ_STATUS);
+    bench.write(MXL_MAINT_STATUS, 0x6u);
+
+    // A trim leaves the bit alone
+    bench.write(MXL_PART_CFG(static_cast<uint32_t>(h.below(MXL_PARTITIONS))), 0);
+    bench.wait_maint_idle();
+    read_maint_status(bench);
+    for (uint32_t part = 0; part < MXL_PARTITIONS; ++part) bench.write(MXL_PART_CFG(part), 0xFFFFu);
+  }
+  h.check(bench.irq_rises() > 0, "irq_o never rose");
 }
 
 // Random accesses over the whole window, with error bursts that run under them
@@ -962,7 +1391,13 @@ int main(int argc, char** argv) {
       {"err_counts", test_err_counts},
       {"err_unused_fields", test_err_unused_fields},
       {"irq", test_irq},
-      {"events_ignored", test_events_ignored},
+      {"cnt_all_slices", test_cnt_all_slices},
+      {"cnt_carry", test_cnt_carry},
+      {"cnt_clear", test_cnt_clear},
+      {"cnt_capture", test_cnt_capture},
+      {"maint_requests", test_maint_requests},
+      {"maint_trims", test_maint_trims},
+      {"irq_maint", test_irq_maint},
       {"maint_start", test_maint_start},
       {"random", test_random},
       {"reset_mid_traffic", test_reset_mid_traffic},

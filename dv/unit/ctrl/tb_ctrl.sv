@@ -22,6 +22,7 @@ module tb_ctrl
     output logic [7:0] way_width_o,
     output logic [7:0] slice_width_o,
     output logic [7:0] event_width_o,
+    output logic [7:0] pwr_groups_o,
 
     // APB
     input  logic [ApbAddrW-1:0] paddr_i,
@@ -50,6 +51,26 @@ module tb_ctrl
     output logic                        scrub_enable_o,
     output logic [                19:0] scrub_interval_o,
     output logic [                 3:0] age_limit_o,
+    output logic [                15:0] pwr_wake_o,
+
+    // MAINTENANCE ENGINE
+    output logic                 maint_req_valid_o,
+    output logic [          1:0] maint_req_op_o,
+    output logic [          2:0] maint_req_scope_o,
+    output logic [    LineW-1:0] maint_req_first_o,
+    output logic [    LineW-1:0] maint_req_last_o,
+    output logic [    PartW-1:0] maint_req_part_o,
+    output logic [   SliceW-1:0] maint_req_slice_o,
+    output logic [     SetW-1:0] maint_req_set_o,
+    output logic [     WayW-1:0] maint_req_way_o,
+    output logic [  NumWays-1:0] maint_req_ways_o,
+    input  logic                 maint_req_ready_i,
+    input  logic                 maint_busy_i,
+    input  logic                 maint_done_i,
+    input  logic                 maint_wb_error_i,
+    input  logic                 maint_trim_busy_i,
+    input  logic [  NumWays-1:0] maint_ways_walked_i,
+    input  logic [PwrGroups-1:0] maint_pwr_down_i,
 
     // STATUS, EVENTS AND ERRORS
     input  logic                             init_done_i,
@@ -65,9 +86,11 @@ module tb_ctrl
     output logic                             irq_o
 );
 
-  apb_req_t   apb_req;
-  apb_rsp_t   apb_rsp;
-  cfg_bcast_t cfg;
+  apb_req_t      apb_req;
+  apb_rsp_t      apb_rsp;
+  cfg_bcast_t    cfg;
+  maint_req_t    maint_req;
+  maint_status_t maint_status;
   event_t     event_in[NumSlices];
   err_t       err     [NumSlices];
 
@@ -86,6 +109,7 @@ module tb_ctrl
   assign way_width_o        = 8'(WayW);
   assign slice_width_o      = 8'(SliceW);
   assign event_width_o      = 8'(EventW);
+  assign pwr_groups_o       = 8'(PwrGroups);
 
   // APB PACKING
   assign apb_req.paddr      = paddr_i;
@@ -111,6 +135,25 @@ module tb_ctrl
   assign scrub_enable_o     = cfg.scrub_enable;
   assign scrub_interval_o   = cfg.scrub_interval;
   assign age_limit_o        = cfg.age_limit;
+  assign pwr_wake_o         = cfg.pwr_wake;
+
+  // MAINTENANCE PACKING
+  assign maint_req_op_o     = maint_req.op;
+  assign maint_req_scope_o  = maint_req.scope;
+  assign maint_req_first_o  = maint_req.first;
+  assign maint_req_last_o   = maint_req.last;
+  assign maint_req_part_o   = maint_req.part;
+  assign maint_req_slice_o  = maint_req.slice;
+  assign maint_req_set_o    = maint_req.set;
+  assign maint_req_way_o    = maint_req.way;
+  assign maint_req_ways_o   = maint_req.ways;
+
+  assign maint_status.busy        = maint_busy_i;
+  assign maint_status.done        = maint_done_i;
+  assign maint_status.wb_error    = maint_wb_error_i;
+  assign maint_status.trim_busy   = maint_trim_busy_i;
+  assign maint_status.ways_walked = maint_ways_walked_i;
+  assign maint_status.pwr_down    = maint_pwr_down_i;
 
   for (genvar p = 0; p < NumParts; p++) begin : g_part
     assign part_way_mask_o[p*NumWays+:NumWays] = cfg.part[p].way_mask;
@@ -131,23 +174,29 @@ module tb_ctrl
   end
 
   mxl_ctrl #(
-      .Cfg        (MxlCfg),
-      .apb_req_t  (apb_req_t),
-      .apb_rsp_t  (apb_rsp_t),
-      .cfg_bcast_t(cfg_bcast_t),
-      .event_t    (event_t),
-      .err_t      (err_t)
+      .Cfg           (MxlCfg),
+      .apb_req_t     (apb_req_t),
+      .apb_rsp_t     (apb_rsp_t),
+      .cfg_bcast_t   (cfg_bcast_t),
+      .event_t       (event_t),
+      .err_t         (err_t),
+      .maint_req_t   (maint_req_t),
+      .maint_status_t(maint_status_t)
   ) u_dut (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .apb_req_i  (apb_req),
-      .apb_rsp_o  (apb_rsp),
-      .cfg_o      (cfg),
-      .init_done_i(init_done_i),
-      .event_i    (event_in),
-      .err_valid_i(err_valid_i),
-      .err_i      (err),
-      .irq_o      (irq_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .apb_req_i        (apb_req),
+      .apb_rsp_o        (apb_rsp),
+      .cfg_o            (cfg),
+      .init_done_i      (init_done_i),
+      .event_i          (event_in),
+      .err_valid_i      (err_valid_i),
+      .err_i            (err),
+      .irq_o            (irq_o),
+      .maint_req_valid_o(maint_req_valid_o),
+      .maint_req_o      (maint_req),
+      .maint_req_ready_i(maint_req_ready_i),
+      .maint_status_i   (maint_status)
   );
 
   // ASSERTIONS
@@ -197,7 +246,7 @@ module tb_ctrl
   else $error("APB access took more than two wait states");
 
   a_reset_outputs :
-  assert property (@(posedge clk_i) !rst_ni |-> !pready_o && !irq_o)
-  else $error("pready or irq_o high during reset");
+  assert property (@(posedge clk_i) !rst_ni |-> !pready_o && !irq_o && !maint_req_valid_o)
+  else $error("pready, irq_o or a maintenance request high during reset");
 
 endmodule
