@@ -57,7 +57,7 @@ Units
      - Reset synchronizer.
 
 Not built yet: the prefetcher, the maintenance engine, the scrubber, quotas
-and set dueling, the poison table, the counters, trim walks and power-down.
+and set dueling, the poison table, trim walks and power-down.
 They are described below as they will be built.
 
 Common cells sit beside the units: FIFOs, skid buffers, the aging round-robin
@@ -101,6 +101,11 @@ All of these are structs of ``mxl_pkg``.
    * - ``maint_cmd_t``
      - engine to slice
      - Line operation or set walk, with its operands.
+   * - ``maint_req_t``, ``maint_status_t``
+     - control and engine
+     - One operation at a time with a valid and ready handshake (a start,
+       a way-disable walk with its new ways, or a trim of one partition),
+       and the engine's busy, done, write-back error, trim and power state.
    * - ``cfg_bcast_t``
      - control to all
      - Registered copy of every configuration field.
@@ -462,14 +467,31 @@ only when both are off. A partition-table write that shrinks a mask or a
 quota starts a trim walk, which cleans and invalidates the partition's lines
 outside the new mask and, per slice, past the new quota.
 
+The control unit issues operations to the engine one at a time. A start is
+held until the engine takes it, and a shrinking partition-table write sets a
+pending bit for its partition, which is issued as a trim once the engine is
+idle, lowest partition first. The engine raises busy in the cycle after it
+takes an operation and keeps it at least one cycle. It pulses done in the
+last busy cycle of an operation or way-disable walk, and never for a trim.
+Control registers the engine's status once, and ``MAINT_STATUS.BUSY`` covers
+the pending bits, the held request and the cycles until busy is seen.
+
 Events and error records
 ------------------------
 
-Every slice sends hit, miss, eviction and prefetch events with their
-partition to the control unit, which ignores them until the counters are
-built. Hit events of reads and of partial writes to clean lines are sent
-after the data check, some cycles after the lookup, because the check can
-still turn the hit into a miss and the piece must count once.
+Every slice sends hit, miss, eviction, prefetch and prefetch-hit events with
+their partition to the control unit. Hit events of reads and of partial
+writes to clean lines are sent after the data check, some cycles after the
+lookup, because the check can still turn the hit into a miss and the piece
+must count once.
+
+The control unit registers the events of all slices, then sums them per
+partition and kind (0 to 8 in a cycle) into a register, and adds each sum to
+its counter. A counter is a 16-bit low part and a 32-bit high part, and the
+low part's carry reaches the high part one cycle later, so no add in the
+path is wider than 32 bits. A counter read picks the counter in its first
+cycle and adds the pending carry in its second, which is why it takes two
+wait states.
 
 Error records leave a slice through a short queue per source, lowest source
 first. A record that finds its queue full is owed by kind, with the fields

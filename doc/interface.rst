@@ -1976,7 +1976,8 @@ One operation runs at a time, counting maintenance operations, way-disable
 walks and trim walks. These writes complete with ``pslverr`` and change
 nothing:
 
-- ``MAINT_CTRL`` with ``START`` set while ``MAINT_STATUS.BUSY`` is 1.
+- ``MAINT_CTRL`` with ``START`` set while ``MAINT_STATUS.BUSY`` is 1, whatever
+  its ``OP`` and ``SCOPE``.
 - ``MAINT_CTRL`` with ``START`` set, scope 2, and ``SET`` or ``SLICE`` beyond
   the build's sets or slices.
 - Any write to ``WAY_DISABLE`` while ``MAINT_STATUS.BUSY`` is 1.

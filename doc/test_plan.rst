@@ -338,7 +338,10 @@ Units
    * - ``ctrl``
      - Control unit in both builds: reset values, access types, ignored
        address bits, unmapped words, broadcast timing, error log and
-       counts, interrupts, maintenance start, resets around accesses
+       counts, every interrupt source, counters with all slices reporting
+       at once, their carry, clear and LO/HI capture, maintenance, way-disable
+       and trim requests against a stand-in engine, refused writes, resets
+       around accesses
      - written
    * - ``secded``
      - SECDED code properties, every single error and 200,000 random double
@@ -396,7 +399,7 @@ Not written
        overflow
      - poison table
    * - ``top_counters``
-     - Hit plus miss per demand piece, 64-bit read across a carry, clear
+     - Hit plus miss per demand piece, 48-bit read across a carry, clear
      - counters
    * - ``top_lowpri_prefetch_hit``
      - A demand hit on a prefetched line under low-priority insertion
