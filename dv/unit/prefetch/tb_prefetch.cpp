@@ -1,0 +1,348 @@
+// Stream prefetcher against the specification model: directed cases, then random streams.
+#include <algorithm>
+#include <cstdio>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "Vtb_prefetch.h"
+#include "prefetch_model.h"
+#include "tb_util.h"
+
+namespace {
+
+constexpr uint32_t kDefaultDistance = 96;
+constexpr uint64_t kLateWindow = 64;  // cycles a raced prefetch stays acceptable
+constexpr int kSettle = 400;          // quiet cycles for every stream to reach its distance
+
+struct Train {
+  uint64_t line;
+  uint32_t part;
+  uint32_t id;
+};
+
+class Bench {
+ public:
+  Bench(int argc, char** argv)
+      : h_(argc, argv, "prefetch", 3000000), dut_(new Vtb_prefetch(h_.context())), model_(1, 1) {
+    dut_->clk_i = 0;
+    dut_->rst_ni = 0;
+    dut_->pf_enable_i = 1;
+    dut_->pf_distance_i = kDefaultDistance;
+    dut_->pf_ready_i = 1;
+    dut_->eval();
+    streams_ = dut_->num_streams_o;
+    line_bits_ = dut_->line_width_o;
+    partitions_ = dut_->num_partitions_o;
+    model_ = pf::Model(streams_, line_bits_);
+  }
+
+  tb::Harness& harness() { return h_; }
+  pf::Model& model() { return model_; }
+  int streams() const { return streams_; }
+  uint32_t partitions() const { return partitions_; }
+  uint64_t line_max() const { return model_.line_max(); }
+  uint32_t distance() const { return distance_; }
+  const std::vector<uint64_t>& seen() const { return seen_; }
+  void clear_seen() { seen_.clear(); }
+
+  void reset() {
+    dut_->rst_ni = 0;
+    dut_->train_valid_i = 0;
+    for (int i = 0; i < 3; ++i) {
+      clock();
+      h_.check(dut_->pf_valid_o == 0, "prefetch during reset");
+    }
+    dut_->rst_ni = 1;
+    dut_->eval();
+    model_.reset();
+    seen_.clear();
+  }
+
+  void set_distance(uint32_t distance) {
+    distance_ = distance;
+    dut_->pf_distance_i = distance;
+  }
+
+  void set_enable(bool enable) {
+    enabled_ = enable;
+    dut_->pf_enable_i = enable;
+    if (!enable) model_.disable();
+  }
+
+  void set_ready_chance(double chance) { ready_chance_ = chance; }
+
+  // One cycle with an optional training line
+  void step(const Train* train) {
+    dut_->pf_ready_i = h_.chance(ready_chance_);
+    dut_->train_valid_i = train != nullptr;
+    dut_->train_line_i = train ? train->line : h_.rng()() & line_max();
+    dut_->train_part_i = train ? train->part : static_cast<uint32_t>(h_.below(partitions_));
+    dut_->train_id_i = train ? train->id : static_cast<uint32_t>(h_.below(16));
+    dut_->eval();
+    if (dut_->pf_valid_o && dut_->pf_ready_i) {
+      const uint64_t line = dut_->pf_line_o;
+      seen_.push_back(line);
+      if (!enabled_) {
+        h_.error("prefetch of " + std::to_string(line) + " while disabled");
+      } else {
+        const std::string fault = model_.issue(line, dut_->pf_part_o, h_.cycle(), distance_, kLateWindow);
+        h_.check(fault.empty(), fault);
+      }
+    }
+    if (train && enabled_) model_.train(train->line, train->part, h_.cycle());
+    clock();
+  }
+
+  void idle(int cycles) {
+    for (int i = 0; i < cycles; ++i) step(nullptr);
+  }
+
+  void feed(const std::vector<Train>& trains, int gap = 0) {
+    for (const auto& train : trains) {
+      step(&train);
+      idle(gap);
+    }
+  }
+
+  // Waits for the streams to reach their distance, then checks that they did.
+  void settle(const std::string& what) {
+    idle(std::max<int>(kSettle, streams_ * static_cast<int>(distance_) + 64));
+    const std::string fault = model_.settled(distance_);
+    h_.check(fault.empty(), what + ": " + fault);
+  }
+
+  void expect_seen(const std::string& what, const std::vector<uint64_t>& lines) {
+    if (seen_ != lines) {
+      std::string text = what + ": saw";
+      for (size_t i = 0; i < std::min<size_t>(seen_.size(), 8); ++i) text += " " + std::to_string(seen_[i]);
+      text += seen_.size() > 8 ? " ..." : "";
+      h_.error(text + " (" + std::to_string(seen_.size()) + " prefetches, " + std::to_string(lines.size()) +
+               " expected)");
+    }
+    seen_.clear();
+  }
+
+ private:
+  void clock() {
+    dut_->eval();
+    h_.context()->timeInc(1);
+    dut_->clk_i = 1;
+    dut_->eval();
+    h_.context()->timeInc(1);
+    dut_->clk_i = 0;
+    dut_->eval();
+    h_.tick();
+  }
+
+  tb::Harness h_;
+  std::unique_ptr<Vtb_prefetch> dut_;
+  pf::Model model_;
+  int streams_ = 0;
+  int line_bits_ = 0;
+  uint32_t partitions_ = 0;
+  uint32_t distance_ = kDefaultDistance;
+  bool enabled_ = true;
+  double ready_chance_ = 1.0;
+  std::vector<uint64_t> seen_;
+};
+
+std::vector<uint64_t> run_of(uint64_t first, uint32_t count, bool down) {
+  std::vector<uint64_t> lines;
+  for (uint32_t i = 0; i < count; ++i) lines.push_back(down ? first - i : first + i);
+  return lines;
+}
+
+std::vector<Train> trains_of(uint64_t first, uint32_t count, bool down, uint32_t part = 0, uint32_t id = 0) {
+  std::vector<Train> trains;
+  for (uint64_t line : run_of(first, count, down)) trains.push_back({line, part, id});
+  return trains;
+}
+
+void expect_count(Bench& bench, const std::string& what, size_t count) {
+  bench.harness().check(bench.seen().size() == count, what + ": " + std::to_string(bench.seen().size()) +
+                                                          " prefetches, " + std::to_string(count) + " expected");
+  bench.clear_seen();
+}
+
+// DIRECTED CASES
+void directed(Bench& bench) {
+  const uint32_t d = kDefaultDistance;
+
+  // Two adjacent lines confirm an ascending stream
+  bench.reset();
+  bench.feed(trains_of(0x1000, 2, false, 3));
+  bench.settle("ascending");
+  bench.expect_seen("ascending", run_of(0x1002, d, false));
+
+  // Demand behind the front issues only the new lines at the far end
+  bench.feed(trains_of(0x1002, 10, false, 3));
+  bench.settle("advance");
+  bench.expect_seen("advance", run_of(0x1002 + d, 10, false));
+
+  // A repeated line and a step back leave the stream where it is
+  bench.feed({{0x100b, 3, 1}, {0x100a, 3, 1}, {0x100b, 3, 1}});
+  bench.settle("repeat");
+  bench.expect_seen("repeat", {});
+
+  // Descending
+  bench.reset();
+  bench.feed(trains_of(0x2000, 2, true, 5));
+  bench.settle("descending");
+  bench.expect_seen("descending", run_of(0x1ffe, d, true));
+
+  // Lines that are not adjacent confirm nothing
+  bench.reset();
+  bench.feed({{0x3000, 0, 0}, {0x3002, 0, 0}, {0x3004, 0, 0}, {0x3010, 0, 0}, {0x3008, 0, 0}});
+  bench.settle("no stream");
+  bench.expect_seen("no stream", {});
+
+  // Distance, including zero and a change in mid-stream
+  bench.reset();
+  bench.set_distance(5);
+  bench.feed(trains_of(0x4000, 2, false));
+  bench.settle("distance 5");
+  bench.expect_seen("distance 5", run_of(0x4002, 5, false));
+  bench.set_distance(0);
+  bench.feed(trains_of(0x4002, 8, false));
+  bench.settle("distance 0");
+  bench.expect_seen("distance 0", {});
+  bench.set_distance(12);
+  bench.settle("distance 12");
+  bench.expect_seen("distance 12", run_of(0x400a, 12, false));
+  bench.set_distance(d);
+
+  // 4 KB boundaries are crossed, and a stream stops at either end of the
+  // address space
+  bench.reset();
+  bench.feed(trains_of(0x5000 * 64 - 2, 2, false));
+  bench.settle("page crossing");
+  bench.expect_seen("page crossing", run_of(0x5000 * 64, d, false));
+  bench.reset();
+  const uint64_t top = bench.line_max();
+  bench.feed(trains_of(top - 4, 2, false));
+  bench.settle("top of the address space");
+  bench.expect_seen("top of the address space", run_of(top - 2, 3, false));
+  bench.reset();
+  bench.feed(trains_of(3, 2, true));
+  bench.settle("bottom of the address space");
+  bench.expect_seen("bottom of the address space", run_of(1, 2, true));
+
+  // Interleaved IDs keep their own streams and partitions. Each stream runs
+  // two lines past its confirmation, so it prefetches two lines more.
+  bench.reset();
+  std::vector<Train> mixed;
+  for (uint32_t i = 0; i < 4; ++i) {
+    mixed.push_back({0x6000 + i, 1, 2});
+    mixed.push_back({0x9000 - i, 7, 9});
+    mixed.push_back({0xc000 + 4 * i, 4, 2});
+  }
+  bench.feed(mixed);
+  bench.settle("interleaved IDs");
+  expect_count(bench, "interleaved IDs", 2 * (d + 2));
+
+  // Replacement of the least recently used stream
+  bench.reset();
+  const int n = bench.streams();
+  for (int s = 0; s < n; ++s) bench.feed({{0x10000 + 0x100 * uint64_t(s), 0, 0}});
+  bench.feed({{0x10000, 0, 0}});  // stream 0 becomes the most recent
+  bench.feed({{0x20000, 0, 0}});  // replaces stream 1
+  bench.feed({{0x10101, 0, 0}});  // no longer a neighbour of a stream
+  bench.settle("replacement");
+  bench.expect_seen("replacement", {});
+  bench.feed({{0x10001, 0, 0}});  // stream 0 survived
+  bench.settle("replacement survivor");
+  bench.expect_seen("replacement survivor", run_of(0x10002, d, false));
+
+  // Disable drops every stream and stops issue at once
+  bench.reset();
+  bench.set_ready_chance(0.0);
+  bench.feed(trains_of(0x7000, 2, false));
+  bench.idle(10);
+  bench.set_enable(false);
+  bench.set_ready_chance(1.0);
+  bench.idle(20);
+  bench.set_enable(true);
+  bench.feed(trains_of(0x7002, 1, false));
+  bench.settle("disabled");
+  bench.expect_seen("disabled", {});
+  bench.feed(trains_of(0x7003, 1, false));
+  bench.settle("re-enabled");
+  bench.expect_seen("re-enabled", run_of(0x7004, d, false));
+
+  // A stalled request port holds the prefetches back and loses none
+  bench.reset();
+  bench.set_ready_chance(0.2);
+  bench.feed(trains_of(0x8000, 2, true, 2));
+  bench.idle(4 * kSettle);
+  bench.settle("backpressure");
+  bench.expect_seen("backpressure", run_of(0x7ffe, d, true));
+  bench.set_ready_chance(1.0);
+}
+
+// RANDOM STREAMS
+// Up to twice as many demand streams as the table holds, each moving up or
+// down one line at a time with repeats, jumps and new starts, interleaved at
+// random, with random request-port stalls.
+void random_streams(Bench& bench, int rounds) {
+  tb::Harness& h = bench.harness();
+  for (int round = 0; round < rounds; ++round) {
+    bench.reset();
+    const int active = 1 + static_cast<int>(h.below(2 * bench.streams()));
+    bench.set_distance(static_cast<uint32_t>(1 + h.below(round % 2 ? 32 : 128)));
+    bench.set_ready_chance(0.3 + 0.7 * double(h.below(8)) / 7.0);
+    struct Walker {
+      uint64_t line;
+      bool down;
+      uint32_t part;
+    };
+    std::vector<Walker> walkers;
+    for (int w = 0; w < active; ++w) {
+      walkers.push_back({(h.rng()() & (bench.line_max() >> 2)) + 0x10000, h.chance(0.5),
+                         static_cast<uint32_t>(h.below(bench.partitions()))});
+    }
+    const double busy = 0.2 + 0.7 * double(h.below(8)) / 7.0;
+    for (int cycle = 0; cycle < 6000; ++cycle) {
+      if (!h.chance(busy)) {
+        bench.step(nullptr);
+        continue;
+      }
+      Walker& w = walkers[h.below(walkers.size())];
+      const double kind = std::uniform_real_distribution<double>(0.0, 1.0)(h.rng());
+      if (kind < 0.85) {
+        w.line = w.down ? w.line - 1 : w.line + 1;
+      } else if (kind < 0.92) {
+        // repeat of the same line
+      } else if (kind < 0.97) {
+        // Far enough that the new stream's prefetches never overlap the
+        // old one's, so that every prefetch names one stream
+        w.line += w.down ? -uint64_t(300 + h.below(300)) : uint64_t(300 + h.below(300));
+      } else {
+        w.line = (h.rng()() & (bench.line_max() >> 2)) + 0x10000;
+        w.down = h.chance(0.5);
+      }
+      const Train train{w.line, w.part, static_cast<uint32_t>(h.below(16))};
+      bench.step(&train);
+    }
+    bench.set_ready_chance(1.0);
+    bench.settle("random round " + std::to_string(round));
+    bench.clear_seen();
+  }
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Bench bench(argc, argv);
+  tb::Harness& h = bench.harness();
+  std::printf("prefetch: %d streams, %u partitions\n", bench.streams(), bench.partitions());
+  directed(bench);
+  random_streams(bench, 24);
+  std::printf("prefetch: %llu prefetches checked, %llu raced with demand or replacement, %llu streams, %llu confirmed\n",
+              static_cast<unsigned long long>(bench.model().issued()),
+              static_cast<unsigned long long>(bench.model().late()),
+              static_cast<unsigned long long>(bench.model().allocated()),
+              static_cast<unsigned long long>(bench.model().confirmed()));
+  h.check(bench.model().late() > 0, "no prefetch ever raced with demand or replacement");
+  return h.finish();
+}
