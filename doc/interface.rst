@@ -64,8 +64,8 @@ column, and its tests are marked as not written in the test plan.
      - built
      -
    * - Stream prefetcher
-     - not built
-     - No prefetch is issued.
+     - built
+     -
    * - Maintenance engine
      - not built
      - ``MAINT_CTRL.START`` is ignored and ``MAINT_STATUS`` reads 0.
@@ -921,6 +921,79 @@ waited ``WR_AGE.CYCLES``, the port issues no read until that write's data has
 been accepted, so a write is never held back by reads for longer than the
 write age plus the reads already issued.
 
+Stream prefetcher
+-----------------
+
+Every subordinate port has a prefetcher of its own with ``NumStreams``
+stream entries (16, and 4 in the layout build). It learns from the read line
+pieces that the port sends to the slices and sends prefetch requests on the
+same path. A prefetch never changes data or any response. It is seen only as
+memory reads of lines that no agent has asked for yet, as later hits, and in
+the ``PREFETCH`` counter. It takes no ROB line and no transaction slot.
+
+Training
+~~~~~~~~
+
+Every read line piece that the port sends trains that port's streams, in the
+order sent. Write pieces, prefetches and other ports' reads do not train, so a
+write to a line of a stream does not disturb it.
+
+- A piece matches a stream when its line is the stream's last line, or the
+  line just above or just below it. Only the line address is compared, so
+  one stream carries on across bursts and AXI IDs, and streams of different
+  IDs stay apart because their addresses differ.
+- When several streams match, the lowest-numbered entry takes the piece.
+- An unconfirmed stream matched by the line above or below its last line is
+  confirmed, as ascending or descending, and that line becomes its last
+  line.
+- A confirmed stream matched by the next line in its direction takes that
+  line as its last line. A repeat of the last line, or the line one step
+  back, changes neither (a WRAP burst of two lines gives both).
+- A piece that matches no stream starts an unconfirmed stream in the first
+  empty entry, or else in the least recently used entry, which is lost.
+- The piece makes its stream the most recently used, and the stream takes
+  the piece's partition.
+
+Issue
+~~~~~
+
+A confirmed stream with last line ``L`` prefetches ``L+1``, ``L+2`` and so on
+when ascending, or ``L-1``, ``L-2`` and so on when descending, in that order,
+while fewer than ``PF_CTRL.DISTANCE`` of its prefetched lines lie beyond
+``L``. Demand that reaches a line already prefetched does not send it again,
+and the stream may then send one more line at its far end. Demand that
+reaches the next line before it was prefetched moves the stream on to the
+line after it.
+
+- A port sends at most one prefetch per cycle, and only in a cycle in which
+  it sends no demand piece. A prefetch also needs a request credit for its
+  slice, like any piece. The order among streams is free.
+- A prefetch is a line request with the prefetch opcode, the stream's
+  partition, a full byte mask and the allocate hint.
+- Streams cross 4 KB boundaries. The block sees physical addresses with only
+  memory behind it, and the long streams it is built for come from buffers
+  that are allocated physically contiguous, where stopping at each 4 KB
+  boundary would leave the first lines of every page uncovered. A line
+  beyond either end of the address space is never prefetched.
+- A demand piece that skips ahead into the prefetched range starts a new
+  stream, which sends some of those lines again. The slice drops them.
+- While ``PF_CTRL.ENABLE`` is 0 no prefetch is sent and every stream is
+  dropped, so streams train afresh after it returns to 1. A ``DISTANCE`` of 0
+  sends nothing, and a smaller ``DISTANCE`` applies to lines not yet sent.
+- Reset empties every stream.
+
+In the slice
+~~~~~~~~~~~~
+
+A slice drops a prefetch, with no effect and no response, when its line is in
+a valid way, an MSHR, the write-back buffer or the write-pending table, or
+waits in the replay queue, and also when ``MSHR_THRESHOLD.VALUE`` or more of
+the slice's MSHRs are busy, when no way of the partition can take it, or when
+it finds no free MSHR, or no free write-back entry for a dirty victim. A
+prefetch that is not dropped allocates like a read miss and fetches the line.
+A demand read that merges into a prefetch still in flight counts as a
+``MISS``, and one that finds the filled line counts as a ``HIT``.
+
 Reset and initialisation
 ------------------------
 
@@ -1314,14 +1387,14 @@ Global control
      - ``ENABLE``
      - RW
      - 1
-     - not built
+     - built
      - Prefetcher enable, all ports.
    * - ``PF_CTRL``
      - 15:8
      - ``DISTANCE``
      - RW
      - 96
-     - not built
+     - built
      - Lines ahead of the demand stream that a confirmed stream may
        prefetch. 0 issues no prefetch.
    * - ``MSHR_THRESHOLD``
@@ -1329,7 +1402,7 @@ Global control
      - ``VALUE``
      - RW
      - 44
-     - not built
+     - built
      - A slice drops a prefetch when at least ``VALUE`` of its MSHRs are
        busy. The field is 6 bits in both builds. In the layout build (16
        MSHRs) a value above 16 is never reached.

@@ -12,7 +12,9 @@ module mxl_ingress #(
     parameter type xbar_req_t = mxl_pkg::xbar_req_t,
     parameter type xbar_wdata_t = mxl_pkg::xbar_wdata_t,
     parameter type rsp_t = mxl_pkg::rsp_t,
-    parameter type cfg_bcast_t = mxl_pkg::cfg_bcast_t
+    parameter type cfg_bcast_t = mxl_pkg::cfg_bcast_t,
+    parameter type pf_train_t = mxl_pkg::pf_train_t,
+    parameter type pf_req_t = mxl_pkg::pf_req_t
 ) (
     input  logic                            clk_i,
     // Assertions disable on the reset that also clears the flops
@@ -33,7 +35,12 @@ module mxl_ingress #(
     output xbar_wdata_t                     xbar_wdata_o,
     input  logic        [Cfg.NumSlices-1:0] xbar_wdata_credit_i,
     input  logic                            rsp_valid_i,
-    input  rsp_t                            rsp_i
+    input  rsp_t                            rsp_i,
+    output logic                            pf_train_valid_o,
+    output pf_train_t                       pf_train_o,
+    input  logic                            pf_valid_i,
+    input  pf_req_t                         pf_i,
+    output logic                            pf_ready_o
 );
 
   localparam int unsigned NumSlices = Cfg.NumSlices;
@@ -544,17 +551,25 @@ module mxl_ingress #(
 
   // REQUEST ISSUE
   // Reads and writes take turns when both are ready. A read also needs its
-  // ROB slot, which is reserved in the cycle it issues.
+  // ROB slot, which is reserved in the cycle it issues. A prefetch goes only
+  // in a cycle in which neither can go.
   logic      prefer_wr_q;
   logic      xbar_req_valid_q;
   xbar_req_t xbar_req_q;
   xbar_req_t rd_req;
+  xbar_req_t pf_req;
+  slice_t    pf_slice;
+  logic      pf_grant;
+
+  assign pf_slice   = mxl_pkg::mxl_slice_of(pf_i.line, cfg_i.hash_plain);
+  assign pf_ready_o = !rd_ready && !wreq_ready && req_credit_ok[pf_slice];
+  assign pf_grant   = pf_valid_i && pf_ready_o;
 
   assign wreq_ready = wreq_valid && req_credit_ok[wreq_head.slice];
   assign rd_grant   = rd_ready && (!wreq_ready || !prefer_wr_q);
   assign wr_grant   = wreq_ready && (!rd_ready || prefer_wr_q);
-  assign req_issue  = rd_grant || wr_grant;
-  assign req_slice  = rd_grant ? rd_slice : wreq_head.slice;
+  assign req_issue  = rd_grant || wr_grant || pf_grant;
+  assign req_slice  = rd_grant ? rd_slice : wr_grant ? wreq_head.slice : pf_slice;
 
   always_comb begin
     rd_req                            = '0;
@@ -571,6 +586,17 @@ module mxl_ingress #(
     rd_req.req.axi_id                 = ar_head.id;
   end
 
+  always_comb begin
+    pf_req           = '0;
+    pf_req.slice     = pf_slice;
+    pf_req.req.op    = mxl_pkg::ReqPrefetch;
+    pf_req.req.line  = pf_i.line;
+    pf_req.req.port  = mxl_pkg::PortW'(PortIdx);
+    pf_req.req.mask  = '1;
+    pf_req.req.part  = pf_i.part;
+    pf_req.req.alloc = 1'b1;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prefer_wr_q      <= 1'b0;
@@ -585,12 +611,21 @@ module mxl_ingress #(
 
   always_ff @(posedge clk_i) begin
     if (req_issue) begin
-      xbar_req_q <= rd_grant ? rd_req : wreq_head;
+      xbar_req_q <= rd_grant ? rd_req : wr_grant ? wreq_head : pf_req;
     end
   end
 
   assign xbar_req_valid_o = xbar_req_valid_q;
   assign xbar_req_o       = xbar_req_q;
+
+  // Every demand read line trains the prefetcher once it has issued
+  assign pf_train_valid_o = xbar_req_valid_q && (xbar_req_q.req.op == mxl_pkg::ReqRead);
+  always_comb begin
+    pf_train_o        = '0;
+    pf_train_o.line   = xbar_req_q.req.line;
+    pf_train_o.part   = xbar_req_q.req.part;
+    pf_train_o.axi_id = xbar_req_q.req.axi_id;
+  end
 
   // REORDER BUFFER
   mxl_rob #(
@@ -689,7 +724,9 @@ module mxl_ingress #(
   a_wr_strb_in_mask :
   assert property (w_fire && !piece_open |-> (piece_strb & ~wr_mask) == '0);
   a_one_grant :
-  assert property (!(rd_grant && wr_grant));
+  assert property ($onehot0({rd_grant, wr_grant, pf_grant}));
+  a_pf_idle_slot :
+  assert property (pf_grant |-> !rd_ready && !wreq_ready);
   for (genvar slice = 0; slice < NumSlices; slice++) begin : g_credit
     a_req_credit_max :
     assert property (req_credit_q[slice] <= ReqCreditWidth'(Cfg.XbarReqDepth));

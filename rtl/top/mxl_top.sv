@@ -26,6 +26,8 @@ module mxl_top #(
     parameter type cfg_bcast_t = mxl_pkg::cfg_bcast_t,
     parameter type event_t = mxl_pkg::event_t,
     parameter type err_t = mxl_pkg::err_t,
+    parameter type pf_train_t = mxl_pkg::pf_train_t,
+    parameter type pf_req_t = mxl_pkg::pf_req_t,
     localparam int unsigned PwrGroups = Cfg.NumWays / Cfg.PwrGroupWays
 ) (
     input  logic                       clk_i,
@@ -112,6 +114,12 @@ module mxl_top #(
   rsp_t                        port_rsp         [NumPorts];
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_ingress
+    logic      pf_train_valid;
+    pf_train_t pf_train;
+    logic      pf_valid;
+    pf_req_t   pf;
+    logic      pf_ready;
+
     mxl_ingress #(
         .Cfg         (Cfg),
         .PortIdx     (p),
@@ -125,7 +133,9 @@ module mxl_top #(
         .xbar_req_t  (xbar_req_t),
         .xbar_wdata_t(xbar_wdata_t),
         .rsp_t       (rsp_t),
-        .cfg_bcast_t (cfg_bcast_t)
+        .cfg_bcast_t (cfg_bcast_t),
+        .pf_train_t  (pf_train_t),
+        .pf_req_t    (pf_req_t)
     ) u_ingress (
         .clk_i              (clk_i),
         .rst_ni             (rst_n),
@@ -140,7 +150,28 @@ module mxl_top #(
         .xbar_wdata_o       (xbar_wdata[p]),
         .xbar_wdata_credit_i(xbar_wdata_credit[p]),
         .rsp_valid_i        (port_rsp_valid[p]),
-        .rsp_i              (port_rsp[p])
+        .rsp_i              (port_rsp[p]),
+        .pf_train_valid_o   (pf_train_valid),
+        .pf_train_o         (pf_train),
+        .pf_valid_i         (pf_valid),
+        .pf_i               (pf),
+        .pf_ready_o         (pf_ready)
+    );
+
+    mxl_prefetch #(
+        .Cfg        (Cfg),
+        .pf_train_t (pf_train_t),
+        .pf_req_t   (pf_req_t),
+        .cfg_bcast_t(cfg_bcast_t)
+    ) u_prefetch (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_n),
+        .cfg_i        (cfg),
+        .train_valid_i(pf_train_valid),
+        .train_i      (pf_train),
+        .pf_valid_o   (pf_valid),
+        .pf_o         (pf),
+        .pf_ready_i   (pf_ready)
     );
   end
 

@@ -135,7 +135,12 @@ module tb_ingress
       .xbar_wdata_o       (xbar_wdata),
       .xbar_wdata_credit_i(wdata_credit_i),
       .rsp_valid_i        (rsp_valid_i),
-      .rsp_i              (rsp)
+      .rsp_i              (rsp),
+      .pf_train_valid_o   (),
+      .pf_train_o         (),
+      .pf_valid_i         (1'b0),
+      .pf_i               ('0),
+      .pf_ready_o         ()
   );
 
   assign aw_ready_o    = axi_rsp.aw_ready;
