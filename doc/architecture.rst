@@ -270,6 +270,13 @@ or fill, and an entry that joins the queue in the cycle of that release is
 woken too. S0 admits a new request only while the queue has room for every
 request in S0 to S3, so the pipeline never stalls on a full queue.
 
+An ECC retry never takes a replay slot. It stays at the head of the retry
+queue until one of its passes completes, and goes again if it must wait.
+Replayed writes to its set wait for it, so a retry that needed room in a full
+queue could deadlock the slice (slice test ``replay_full_behind_ecc_retry``).
+An assertion checks that an offered replay entry is taken within 256 cycles
+while no MSHR or write-back entry waits on memory.
+
 Tags and replacement
 ~~~~~~~~~~~~~~~~~~~~
 

@@ -57,6 +57,7 @@ module mxl_slice_decide #(
     output wait_t                                 rq_wait_o,
     output logic                                  rq_ready_now_o,
     output logic                                  rq_retire_o,
+    output logic                                  ecc_keep_o,
     output logic                                  verdict_consume_o,
     // EVENTS AND ERRORS
     output event_t                                event_o,
@@ -113,7 +114,9 @@ module mxl_slice_decide #(
   assign victim = look_i.victim;
   assign victim_dirty = look_i.victim_dirty;
   assign hit_dirty = look_i.hit_dirty;
-  assign follow = stage_i.src != SrcReplay && (|stage_i.rq_match);
+  // An ECC retry is older than every replay entry of its line, because its
+  // first pass found none.
+  assign follow = stage_i.src == SrcNew && (|stage_i.rq_match);
   assign ok_resp = req.excl ? RespExokay : RespOkay;
   // An exclusive write retried after an ECC error used its passing verdict on
   // its first pass, so the retry neither waits for nor consumes a verdict.
@@ -438,7 +441,8 @@ module mxl_slice_decide #(
   end
 
   // REPLAY
-  assign rq_insert_o = action == ActReplay;
+  assign rq_insert_o = action == ActReplay && stage_i.src != SrcEccRetry;
+  assign ecc_keep_o = action == ActReplay && stage_i.src == SrcEccRetry;
   assign rq_requeue_o = stage_i.src == SrcReplay;
   assign rq_wait_o = wait_for;
   assign rq_ready_now_o    = (wait_for.kind == WaitFreeMshr && mshr_any_free_i) ||

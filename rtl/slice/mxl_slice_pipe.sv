@@ -192,13 +192,15 @@ module mxl_slice_pipe #(
   logic                        verdict_consume;
 
   // ECC RETRY QUEUE
-  line_req_t                   ecc_req_q                                 [EccDepth];
-  logic      [       WayW-1:0] ecc_way_q                                 [EccDepth];
-  logic      [      SlotW-1:0] ecc_wslot_q                               [EccDepth];
+  line_req_t                   ecc_req_q                                    [EccDepth];
+  logic      [       WayW-1:0] ecc_way_q                                    [EccDepth];
+  logic      [      SlotW-1:0] ecc_wslot_q                                  [EccDepth];
   logic      [   EccDepth-1:0] ecc_valid_q;
   logic      [    EccPtrW-1:0] ecc_rd_q;
   logic      [    EccPtrW-1:0] ecc_wr_q;
   logic                        ecc_phase_q;  // head invalidate pass sent
+  logic                        ecc_flight_q;  // head retry pass in S1 to S3
+  logic                        ecc_keep;
 
   assign ecc_room_o = 3'(EccDepth - unsigned'($countones(ecc_valid_q)));
 
@@ -254,7 +256,7 @@ module mxl_slice_pipe #(
   logic       fresh_room;
 
   function automatic logic fresh(src_e src);
-    return src == SrcNew || src == SrcEccRetry;
+    return src == SrcNew;
   endfunction
 
   function automatic logic set_busy(set_t set);
@@ -311,9 +313,10 @@ module mxl_slice_pipe #(
   assign query_set_o[1] = set_of(req_i.line);
 
   assign done_ok = mshr_done_valid_i && !set_busy(set_of(mshr_done_line_i));
-  assign ecc_ok = ecc_valid_q[ecc_rd_q] && !set_busy(
-      set_of(ecc_head.line)
-  ) && (!ecc_phase_q || fresh_room);
+  // A retry that cannot finish stays at the head of the retry queue and goes
+  // again, rather than taking a replay slot. Replayed writes to its set wait
+  // for it, so a retry waiting for replay room could deadlock a full queue.
+  assign ecc_ok = ecc_valid_q[ecc_rd_q] && !ecc_flight_q && !set_busy(set_of(ecc_head.line));
   assign rq_ok = rq_out_valid && !set_busy(
       query_set_o[0]
   ) && !query_all_i[0] && !(rq_write && query_hit_i[0]) && !ecc_set_busy(
@@ -580,6 +583,7 @@ module mxl_slice_pipe #(
       .rq_wait_o          (rq_wait),
       .rq_ready_now_o     (rq_ready_now),
       .rq_retire_o        (rq_retire),
+      .ecc_keep_o         (ecc_keep),
       .verdict_consume_o  (verdict_consume),
       .event_o            (event_o),
       .err_valid_o        (err_valid_o),
@@ -616,6 +620,7 @@ module mxl_slice_pipe #(
       ecc_rd_q         <= '0;
       ecc_wr_q         <= '0;
       ecc_phase_q      <= 1'b0;
+      ecc_flight_q     <= 1'b0;
     end else begin
       if (excl_verdict_valid_i) begin
         verdict_valid_q[verdict_in_q] <= 1'b1;
@@ -639,9 +644,15 @@ module mxl_slice_pipe #(
         ecc_phase_q <= 1'b1;
       end
       if (go && s0.src == SrcEccRetry) begin
-        ecc_phase_q           <= 1'b0;
-        ecc_valid_q[ecc_rd_q] <= 1'b0;
-        ecc_rd_q              <= ecc_rd_q + 1'b1;
+        ecc_flight_q <= 1'b1;
+      end
+      if (s3_valid_q && s3_q.src == SrcEccRetry) begin
+        ecc_flight_q <= 1'b0;
+        if (!ecc_keep) begin
+          ecc_phase_q           <= 1'b0;
+          ecc_valid_q[ecc_rd_q] <= 1'b0;
+          ecc_rd_q              <= ecc_rd_q + 1'b1;
+        end
       end
     end
   end
@@ -683,6 +694,24 @@ module mxl_slice_pipe #(
                    s3_look_q.verdict_valid == verdict_valid_q[s3_q.sreq.verdict] &&
                    (!s3_look_q.verdict_valid ||
                     s3_look_q.verdict_pass == verdict_pass_q[s3_q.sreq.verdict]));
+
+  // An offered replay entry is taken within a bound while no MSHR or WBB entry
+  // waits on memory, because nothing else then holds it back for long.
+  localparam int unsigned ReplayBound = 256;
+  int unsigned rq_stall_cycles;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rq_stall_cycles <= 0;
+    end else if (!rq_out_valid || rq_take || (|mshr_busy_i) || (|wbb_busy_i)) begin
+      rq_stall_cycles <= 0;
+    end else begin
+      rq_stall_cycles <= rq_stall_cycles + 1;
+    end
+  end
+
+  a_replay_progress :
+  assert property (rq_stall_cycles < ReplayBound);
 
   // No line is valid in two ways of a set.
   for (genvar i = 0; i < Cfg.NumWays; i++) begin : g_way

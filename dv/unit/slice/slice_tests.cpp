@@ -1335,6 +1335,45 @@ void reset_mid_traffic(Bench& bench) {
   bench.run_traffic(traffic);
 }
 
+// REPLAY AND ECC RETRY
+// Requests to a line with a write merged into its miss fill the replay queue,
+// the oldest of them a write. A read of another line of the set finds an
+// uncorrectable clean half, and reads behind it take the last replay slots
+// before its retry. Writes to the set wait for that retry.
+void replay_full_behind_ecc_retry(Bench& bench) {
+  fixed_memory(bench, 300, 20);
+  int iteration = 0;
+  for (int before = 12; before <= 15; before++) {
+    for (int gap = 0; gap <= 3; gap++) {
+      int set = 700 + iteration++;
+      uint64_t bad = bench.make_line(set, 0x61);
+      uint64_t busy = bench.make_line(set, 0x62);
+      std::string what = std::to_string(before) + " replays ahead of the read, gap " + std::to_string(gap);
+      bench.issue(bench.read(bad, 0));
+      bench.drain();
+      int way = bench.locate(bad);
+      bench.flip_data(bad, 0, {40, 41});
+
+      bench.issue(bench.read(busy, 0));
+      bench.issue(bench.write(busy, 0, partial_of_half(bench, 0)));
+      for (int index = 0; index < before; index++) {
+        if (index % 2 == 0) {
+          bench.issue(bench.write(busy, 0, partial_of_half(bench, index % 4 == 0)));
+        } else {
+          bench.issue(bench.read(busy, 0));
+        }
+      }
+      ReqPtr read = bench.read_mask(bad, 0, full_mask(), 0);
+      read->expect_resp = RespOkay;
+      bench.issue(read);
+      bench.run(static_cast<uint64_t>(gap));
+      for (int index = 0; index < 4; index++) bench.issue(bench.read(busy, 0));
+      bench.drain(5000);
+      expect_records(bench, ErrEccCleanUncorr, bad, way, 0, 1, 1, what);
+    }
+  }
+}
+
 struct TestCase {
   const char* name;
   void (*body)(Bench&);
@@ -1375,6 +1414,7 @@ const TestCase kTests[] = {
     {"events_hit_miss_evict", events_hit_miss_evict, false},
     {"random_checked", random_checked, false},
     {"error_flood", error_flood, false},
+    {"replay_full_behind_ecc_retry", replay_full_behind_ecc_retry, false},
 };
 
 const char* plus_arg(int argc, char** argv, const char* prefix) {
