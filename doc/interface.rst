@@ -74,8 +74,8 @@ column, and its tests are marked as not written in the test plan.
      - A disabled way leaves allocation but keeps its lines, which still hit
        and can be written. ``pwr_down_o`` stays low.
    * - Quotas
-     - not built
-     - No partition is limited by quota.
+     - built
+     -
    * - Insertion policy and set dueling
      - not built
      - Every fill sets its reference bit (normal insertion).
@@ -1821,7 +1821,7 @@ Partition p is the value of AxUSER on the request. There are 16 partitions.
      - ``QUOTA``
      - RW
      - 16384 (layout 1024)
-     - not built
+     - built
      - Most lines partition p may hold in one slice. The field is QuotaW
        bits wide (15 full, 11 layout).
    * - ``PART_CFG[p]``
@@ -1837,6 +1837,27 @@ A partition whose way mask is 0, or whose quota is 0, never allocates. Its
 reads and writes behave as non-allocating ones. A partition-table write takes
 effect for every allocation decided from the fourth cycle after the APB
 access completes.
+
+Quotas
+~~~~~~
+
+Each slice counts the lines of every partition that it holds. A line counts
+from the decision that allocates it, while its fill is still pending, until
+the decision that replaces or invalidates it, a failed fill included. A
+request finds its partition at quota when the partition's count in the slice
+reaches ``QUOTA``, counting as made every allocation that an older request of
+the partition still in the slice's pipeline may make. A demand request at
+quota may allocate only by replacing one of the partition's own valid lines
+in its set, within its way mask and as the victim rules choose among them.
+With no such line it does not allocate: a read is served from memory without
+install, and a write goes to memory with its strobes as a write-through. A
+prefetch at quota is dropped. A partition therefore never holds more than
+``QUOTA`` lines in a slice, and while several of its misses are decided in
+consecutive cycles it can be refused allocation up to two lines below it.
+
+A tag parity error on a line's valid or partition bit can leave the count of
+a partition wrong by one line until reset, because the line is removed under
+the partition its damaged entry names.
 
 Per-partition counters
 ~~~~~~~~~~~~~~~~~~~~~~

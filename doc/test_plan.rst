@@ -219,7 +219,9 @@ Slice
 The slice testbench drives one ``mxl_slice`` with line requests, write data,
 exclusive verdicts and a memory model, and checks every response against its
 own reference. Every test runs at seed 1, and a few also at the seeds that
-once found a fault. ``slice_layout_random_mixed`` and
+once found a fault. At the end of every test the bench counts each
+partition's valid entries in the tag array and compares them with the
+slice's quota counts, except after a tag parity error (the log says so). ``slice_layout_random_mixed`` and
 ``slice_layout_ecc_single_bit`` run two of them in the layout build.
 ``slice_smoke`` is an older smoke test of one full-size slice with its own
 bench.
@@ -300,6 +302,15 @@ bench.
      - written
    * - ``slice_events_hit_miss_evict``
      - One hit or miss event per demand piece, eviction events
+     - written
+   * - ``slice_replay_full_behind_ecc_retry``
+     - A full replay queue whose oldest entry, a write, waits for the ECC
+       retry of a read of its set
+     - written
+   * - ``slice_quota_own_lines``, ``slice_quota_back_to_back``
+     - Allocation at quota from the partition's own lines only, none
+       without them, prefetch dropped, quota raised and zero. Misses, stashes
+       and failed fills of one partition back to back never pass the quota.
      - written
 
 Units

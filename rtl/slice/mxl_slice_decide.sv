@@ -15,54 +15,57 @@ module mxl_slice_decide #(
 ) (
     // The decision reads only the fields it needs from these.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_bcast_t                            cfg_i,
-    input  logic                                  valid_i,
-    input  stage_t                                stage_i,
-    input  lookup_t                               look_i,
+    input  cfg_bcast_t                                  cfg_i,
+    input  logic                                        valid_i,
+    input  stage_t                                      stage_i,
+    input  lookup_t                                     look_i,
     // STATE OF THE MATCHED MSHR
-    input  mxl_slice_pkg::mshr_kind_e             mshr_kind_i,
-    input  logic                                  mshr_closed_i,
-    input  logic                                  mshr_wmerged_i,
-    input  logic                                  mshr_targets_full_i,
-    input  logic                                  mshr_has_way_i,
-    input  logic                      [ WayW-1:0] mshr_way_i,
-    input  logic                                  mshr_fill_err_i,
-    input  target_t                               mshr_wtarget_i,
+    input  mxl_slice_pkg::mshr_kind_e                   mshr_kind_i,
+    input  logic                                        mshr_closed_i,
+    input  logic                                        mshr_wmerged_i,
+    input  logic                                        mshr_targets_full_i,
+    input  logic                                        mshr_has_way_i,
+    input  logic                      [       WayW-1:0] mshr_way_i,
+    input  logic                                        mshr_fill_err_i,
+    input  target_t                                     mshr_wtarget_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                  mshr_any_free_i,
-    input  logic                                  wbb_any_free_i,
+    input  logic                                        mshr_any_free_i,
+    input  logic                                        wbb_any_free_i,
     // TAG AND NRU WRITES
-    output logic                                  tag_wr_o,
-    output mxl_slice_pkg::tag_row_t               tag_row_o,
-    output logic                                  nru_wr_o,
-    output mxl_slice_pkg::nru_row_t               nru_row_o,
+    output logic                                        tag_wr_o,
+    output mxl_slice_pkg::tag_row_t                     tag_row_o,
+    output logic                                        nru_wr_o,
+    output mxl_slice_pkg::nru_row_t                     nru_row_o,
     // MSHR, WBB AND DATA-STORE WORK
-    output logic                                  mshr_alloc_o,
-    output mxl_slice_pkg::mshr_kind_e             mshr_kind_o,
-    output logic                                  mshr_has_way_o,
-    output logic                      [ WayW-1:0] mshr_way_o,
-    output logic                                  mshr_target_o,
-    output logic                                  mshr_wmerge_o,
-    output target_t                               target_o,
-    output logic                      [      1:0] halves_o,
-    output logic                                  mshr_pass_o,
-    output logic                                  wbb_alloc_o,
-    output logic                      [LineW-1:0] wbb_line_o,
-    output logic                                  wbb_book_o,
-    output logic                                  op_valid_o,
-    output op_t                                   op_o,
+    output logic                                        mshr_alloc_o,
+    output mxl_slice_pkg::mshr_kind_e                   mshr_kind_o,
+    output logic                                        mshr_has_way_o,
+    output logic                      [       WayW-1:0] mshr_way_o,
+    output logic                                        mshr_target_o,
+    output logic                                        mshr_wmerge_o,
+    output target_t                                     target_o,
+    output logic                      [            1:0] halves_o,
+    output logic                                        mshr_pass_o,
+    output logic                                        wbb_alloc_o,
+    output logic                      [      LineW-1:0] wbb_line_o,
+    output logic                                        wbb_book_o,
+    output logic                                        op_valid_o,
+    output op_t                                         op_o,
     // REPLAY
-    output logic                                  rq_insert_o,
-    output logic                                  rq_requeue_o,
-    output wait_t                                 rq_wait_o,
-    output logic                                  rq_ready_now_o,
-    output logic                                  rq_retire_o,
-    output logic                                  ecc_keep_o,
-    output logic                                  verdict_consume_o,
+    output logic                                        rq_insert_o,
+    output logic                                        rq_requeue_o,
+    output wait_t                                       rq_wait_o,
+    output logic                                        rq_ready_now_o,
+    output logic                                        rq_retire_o,
+    output logic                                        ecc_keep_o,
+    // QUOTA COUNTS
+    output logic                                        quota_add_o,
+    output logic                      [Cfg.NumWays-1:0] quota_remove_o,
+    output logic                                        verdict_consume_o,
     // EVENTS AND ERRORS
-    output event_t                                event_o,
-    output logic                                  err_valid_o,
-    output err_t                                  err_o
+    output event_t                                      event_o,
+    output logic                                        err_valid_o,
+    output err_t                                        err_o
 );
 
   import mxl_pkg::*;
@@ -85,6 +88,7 @@ module mxl_slice_decide #(
   /* verilator lint_off UNUSEDSIGNAL */
   tag_entry_t           victim;
   tag_entry_t           entry;
+  tag_entry_t           ecc_entry;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                 victim_dirty;
   logic                 hit_dirty;
@@ -203,7 +207,7 @@ module mxl_slice_decide #(
         action = is_pf ? ActDrop : ActWbbRead;
       end else if (hit) begin
         action = is_pf ? ActDrop : ActReadHit;
-      end else if (is_pf && (look_i.over_threshold || !look_i.victim_found ||
+      end else if (is_pf && (look_i.over_threshold || look_i.at_quota || !look_i.victim_found ||
                              !look_i.mshr_free || (victim_dirty && !look_i.wbb_free))) begin
         action = ActDrop;
       end else if (!look_i.mshr_free) begin
@@ -260,6 +264,16 @@ module mxl_slice_decide #(
   assign alloc_way = (action == ActAllocRead && (is_pf || req.alloc) && look_i.victim_found) ||
       action == ActStash;
 
+  // A write that found the error has marked the line dirty itself, and no
+  // other write reaches the set before this pass. A live MSHR of the line
+  // means the way has been refilled since.
+  logic ecc_clear;
+
+  assign ecc_entry = look_i.row[stage_i.ecc_way];
+  assign ecc_clear = valid_i && stage_i.src == SrcEccInval && ecc_entry.valid &&
+      (!ecc_entry.dirty || req.op == ReqWrite) && ecc_entry.tag == tag &&
+      !look_i.parity_err[stage_i.ecc_way] && !stage_i.mshr_hit;
+
   // TAG ROW
   // Ways with a parity error are dropped whenever the row is written.
   always_comb begin
@@ -289,19 +303,33 @@ module mxl_slice_decide #(
         tag_row_o[mshr_way_i] = tag_entry(entry.valid, 1'b1, entry.part, entry.tag);
       end
     end
-    // A write that found the error has marked the line dirty itself, and no
-    // other write reaches the set before this pass. A live MSHR of the line
-    // means the way has been refilled since.
-    if (valid_i && stage_i.src == SrcEccInval) begin
-      entry = look_i.row[stage_i.ecc_way];
-      if (entry.valid && (!entry.dirty || req.op == ReqWrite) && entry.tag == tag &&
-          !look_i.parity_err[stage_i.ecc_way] && !stage_i.mshr_hit) begin
-        tag_wr_o                   = 1'b1;
-        tag_row_o[stage_i.ecc_way] = '0;
-      end
+    if (ecc_clear) begin
+      tag_wr_o                   = 1'b1;
+      tag_row_o[stage_i.ecc_way] = '0;
     end
     if (valid_i && (|look_i.parity_err)) begin
       tag_wr_o = 1'b1;
+    end
+  end
+
+  // QUOTA COUNTS
+  // Every valid entry that a tag write clears or replaces leaves its
+  // partition's count, whatever cleared it.
+  always_comb begin
+    logic [Cfg.NumWays-1:0] valid;
+    for (int unsigned way = 0; way < Cfg.NumWays; way++) begin
+      valid[way] = look_i.row[way].valid;
+    end
+    quota_add_o = alloc_way;
+    quota_remove_o = valid_i ? (look_i.parity_err & valid) : '0;
+    if (alloc_way) begin
+      quota_remove_o[look_i.victim_way] = valid[look_i.victim_way];
+    end
+    if (valid_i && stage_i.src == SrcDone && mshr_fill_err_i) begin
+      quota_remove_o[mshr_way_i] = valid[mshr_way_i];
+    end
+    if (ecc_clear) begin
+      quota_remove_o[stage_i.ecc_way] = 1'b1;
     end
   end
 

@@ -406,6 +406,38 @@ module mxl_slice_pipe #(
     return bits;
   endfunction
 
+  // QUOTAS
+  logic                   at_quota;
+  logic                   quota_add;
+  logic [Cfg.NumWays-1:0] quota_remove;
+
+  function automatic logic [Cfg.NumWays-1:0][PartW-1:0] row_parts(tag_row_t row);
+    logic [Cfg.NumWays-1:0][PartW-1:0] parts;
+    for (int unsigned way = 0; way < Cfg.NumWays; way++) begin
+      parts[way] = row[way].part;
+    end
+    return parts;
+  endfunction
+
+  mxl_quota #(
+      .Cfg        (Cfg),
+      .cfg_bcast_t(cfg_bcast_t)
+  ) u_quota (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_i        (cfg_i),
+      .query_part_i (s1_q.sreq.req.part),
+      .s2_valid_i   (s2_valid_q),
+      .s2_part_i    (s2_q.sreq.req.part),
+      .s3_valid_i   (s3_valid_q),
+      .s3_part_i    (s3_q.sreq.req.part),
+      .at_quota_o   (at_quota),
+      .add_i        (quota_add),
+      .add_part_i   (s3_q.sreq.req.part),
+      .remove_i     (quota_remove),
+      .remove_part_i(row_parts(s3_look_q.row))
+  );
+
   // S2 LOOKUP
   lookup_t s2_look;
   logic    s2_victim_found;
@@ -420,6 +452,7 @@ module mxl_slice_pipe #(
     logic  [     NumWbb-1:0] wbb_avail;
     logic                    is_write;
     logic                    plain;
+    logic  [Cfg.NumWays-1:0] own;
     tag                = s2_q.sreq.req.line[NumSliceBits+SetW+:TagW];
     part               = s2_q.sreq.req.part;
     s2_look            = '0;
@@ -435,11 +468,21 @@ module mxl_slice_pipe #(
         s2_look.hit_way = WayW'(unsigned'(way));
       end
     end
-    s2_look.allowed = cfg_i.part[part].way_mask & ~cfg_i.way_disable & ~s2_q.reserved;
+    // At its quota a partition replaces only its own lines, and a quota of
+    // zero never allocates.
+    for (int unsigned way = 0; way < Cfg.NumWays; way++) begin
+      own[way] = tag_row[way].valid && !tag_parity_err[way] && tag_row[way].part == part;
+    end
+    s2_look.at_quota = at_quota;
+    s2_look.allowed = cfg_i.part[part].way_mask & ~cfg_i.way_disable & ~s2_q.reserved &
+        (at_quota ? own : '1);
+    if (cfg_i.part[part].quota == '0) begin
+      s2_look.allowed = '0;
+    end
 
     // Conservative counts: an older request in S3 is taken to allocate.
     mshr_avail = ~mshr_busy_i;
-    wbb_avail = ~wbb_busy_i;
+    wbb_avail  = ~wbb_busy_i;
     if (s3_valid_q) begin
       mshr_avail[s3_look_q.mshr_free_idx] = 1'b0;
       wbb_avail[s3_look_q.wbb_free_idx]   = 1'b0;
@@ -584,6 +627,8 @@ module mxl_slice_pipe #(
       .rq_ready_now_o     (rq_ready_now),
       .rq_retire_o        (rq_retire),
       .ecc_keep_o         (ecc_keep),
+      .quota_add_o        (quota_add),
+      .quota_remove_o     (quota_remove),
       .verdict_consume_o  (verdict_consume),
       .event_o            (event_o),
       .err_valid_o        (err_valid_o),

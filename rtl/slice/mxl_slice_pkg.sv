@@ -99,6 +99,7 @@ package mxl_slice_pkg;
     logic                      wbb_free;
     logic [WbbW-1:0]           wbb_free_idx;
     logic                      over_threshold;
+    logic                      at_quota;        // the partition takes only its own lines
     logic                      tag_write;       // S3 may write the tag row
     logic                      verdict_valid;
     logic                      verdict_pass;

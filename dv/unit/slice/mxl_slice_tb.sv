@@ -108,7 +108,10 @@ module mxl_slice_tb
     output logic [ WayW-1:0] err_way_o,
     output logic             err_half_o,
     output logic [      1:0] err_resp_o,
-    output logic [ EccW-1:0] err_syndrome_o
+    output logic [ EccW-1:0] err_syndrome_o,
+
+    // QUOTA COUNTS
+    output logic [MxlCfg.NumPartitions*16-1:0] quota_count_o
 );
 
   cfg_bcast_t cfg;
@@ -260,5 +263,11 @@ module mxl_slice_tb
   assign err_half_o          = err.half;
   assign err_resp_o          = err.resp;
   assign err_syndrome_o      = err.syndrome;
+
+  always_comb begin
+    for (int p = 0; p < MxlCfg.NumPartitions; p++) begin
+      quota_count_o[p*16+:16] = 16'(u_slice.u_pipe.u_quota.count_q[p]);
+    end
+  end
 
 endmodule

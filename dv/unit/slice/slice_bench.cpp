@@ -640,6 +640,7 @@ void Bench::on_error() {
   }
   int kind = record.kind;
   uint64_t line = record.line;
+  if (kind == ErrTagParity) tag_parity_logged = true;
   if (kind <= ErrTagParity) {
     ecc_log.push_back(record);
     return;
@@ -682,6 +683,36 @@ void Bench::on_event() {
                 top->event_hit_o ? " hit" : "", top->event_miss_o ? " miss" : "",
                 top->event_prefetch_o ? " prefetch" : "", part,
                 top->event_evict_o ? (" evict part " + std::to_string(top->event_evict_part_o)).c_str() : "");
+  }
+}
+
+// QUOTA COUNTS
+// Each partition's count must equal its valid entries in the tag array.
+int Bench::quota_count(int part) {
+  return static_cast<int>((top->quota_count_o[part / 2] >> (16 * (part % 2))) & 0xffff);
+}
+
+void Bench::check_quota_counts() {
+  if (tag_parity_logged) {
+    std::printf("quota count check skipped: a tag parity error can hide the partition of the line it removes\n");
+    return;
+  }
+  int held[kParts] = {};
+  for (int set = 0; set < kSets; set++) {
+    for (int way = 0; way < kWays; way++) {
+      TagEntry entry = tag_entry(set, way);
+      if (entry.valid) held[entry.part]++;
+    }
+  }
+  for (int part = 0; part < kParts; part++) {
+    if (held[part] > static_cast<int>(parts[part].quota)) {
+      fail("partition " + std::to_string(part) + " holds " + std::to_string(held[part]) +
+           " lines, over its quota of " + std::to_string(parts[part].quota));
+    }
+    if (quota_count(part) != held[part]) {
+      fail("partition " + std::to_string(part) + " holds " + std::to_string(held[part]) +
+           " lines in the tag array, its quota count is " + std::to_string(quota_count(part)));
+    }
   }
 }
 
@@ -1310,6 +1341,7 @@ void Bench::finish() {
     }
   }
   if (check_tags) scan_tags();
+  check_quota_counts();
   std::printf(
       "cycles %llu, accepted %llu reads %llu writes %llu prefetches, memory %llu reads %llu "
       "writes, peak %d MSHR reads %d write-backs before W %d before B, %zu lines\n",

@@ -275,6 +275,7 @@ class Bench {
   uint64_t demand[kParts] = {};  // accepted reads and writes per partition
   bool check_events = false;     // every demand piece gives exactly one hit or miss event
   bool check_tags = true;        // end-of-test scan of the tag array
+  bool tag_parity_logged = false;  // the quota counts cannot follow a flipped partition or valid bit
   bool count_by_kind = false;    // memory error records checked per kind, not per line
   bool had_mid_reset = false;
 
@@ -320,6 +321,8 @@ class Bench {
   void flip_data(uint64_t line, int half, const std::vector<int>& bits);
   void flip_tag(int set, int way, int bit);
   void scan_tags();
+  void check_quota_counts();
+  int quota_count(int part);
   std::vector<ErrRecord> take_errors();
   void settle();
   static constexpr int kSettleCycles = 64;

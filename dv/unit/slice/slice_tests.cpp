@@ -1374,6 +1374,117 @@ void replay_full_behind_ecc_retry(Bench& bench) {
   }
 }
 
+// QUOTAS
+int lines_of(Bench& bench, int part) {
+  int held = 0;
+  for (int set = 0; set < kSets; set++) {
+    for (int way = 0; way < kWays; way++) {
+      TagEntry entry = bench.tag_entry(set, way);
+      held += entry.valid && entry.part == part;
+    }
+  }
+  return held;
+}
+
+void expect_count(Bench& bench, int part, int count, const std::string& what) {
+  bench.run(8);
+  if (lines_of(bench, part) != count || bench.quota_count(part) != count) {
+    bench.fail(what + ": partition " + std::to_string(part) + " holds " + std::to_string(lines_of(bench, part)) +
+               " lines and counts " + std::to_string(bench.quota_count(part)) + ", expected " +
+               std::to_string(count));
+  }
+}
+
+// A partition at its quota replaces only its own lines of the set. With none
+// there, a read is served without install, a write goes to memory and a
+// prefetch is dropped.
+void quota_own_lines(Bench& bench) {
+  fixed_memory(bench, 30, 20);
+  bench.parts[1].quota = 3;
+  std::vector<uint64_t> held = {bench.make_line(10, 0x81), bench.make_line(11, 0x81), bench.make_line(12, 0x81)};
+  fill_clean(bench, held, 1);
+  expect_count(bench, 1, 3, "three reads under a quota of three");
+
+  uint64_t outside = bench.make_line(13, 0x81);
+  fill_clean(bench, set_lines(bench, 13, 4, 0x90), 0);
+  bench.issue(bench.read(outside, 0, 1));
+  bench.drain();
+  if (bench.find_way(outside) >= 0) bench.fail("a read at quota allocated in a set without own lines");
+  int writes_before = bench.state(outside).mem_writes;
+  bench.issue(bench.write(outside, 1, full_mask(), 1));
+  bench.drain();
+  if (bench.find_way(outside) >= 0) bench.fail("a full write at quota was stashed in a set without own lines");
+  if (bench.state(outside).mem_writes != writes_before + 1) bench.fail("the write at quota did not go to memory");
+  uint64_t fetched = bench.make_line(14, 0x81);
+  int reads_before = bench.state(fetched).mem_reads;
+  bench.issue(bench.prefetch(fetched, 2, 1));
+  bench.drain();
+  bench.run(100);
+  if (bench.state(fetched).mem_reads != reads_before) bench.fail("a prefetch at quota was sent to memory");
+  expect_count(bench, 1, 3, "requests at quota in other sets");
+
+  uint64_t replacing = bench.make_line(10, 0x82);
+  bench.issue(bench.read(replacing, 3, 1));
+  bench.drain();
+  if (bench.find_way(replacing) < 0 || bench.find_way(held[0]) >= 0) {
+    bench.fail("a read at quota did not replace the partition's own line of its set");
+  }
+  expect_count(bench, 1, 3, "a replacement at quota");
+
+  // Other partitions are not limited, and a larger quota allocates again
+  fill_clean(bench, set_lines(bench, 15, 8, 0xa0), 2);
+  expect_count(bench, 2, 8, "partition 2 without a quota");
+  bench.parts[1].quota = 4;
+  bench.run(8);
+  bench.issue(bench.read(outside, 0, 1));
+  bench.drain();
+  if (bench.find_way(outside) < 0) bench.fail("a read below the raised quota did not allocate");
+  expect_count(bench, 1, 4, "a raised quota");
+
+  bench.parts[3].quota = 0;
+  bench.run(8);
+  bench.issue(bench.write(bench.make_line(16, 0x81), 0, full_mask(), 3));
+  bench.issue(bench.read(bench.make_line(17, 0x81), 1, 3));
+  bench.drain();
+  expect_count(bench, 3, 0, "a quota of zero");
+}
+
+// Misses of one partition back to back in different sets, stashes and failed
+// fills among them, never take it past its quota.
+void quota_back_to_back(Bench& bench) {
+  fixed_memory(bench, 40, 20);
+  int set = 200;
+  for (int quota : {1, 2, 5, 9}) {
+    int part = 1 + quota % 3;
+    bench.parts[part].quota = static_cast<uint32_t>(quota);
+    bench.run(8);
+    std::vector<uint64_t> lines;
+    for (int index = 0; index < 24; index++) lines.push_back(bench.make_line(set++, 0xc0));
+    for (size_t index = 0; index < lines.size(); index++) {
+      if (index % 5 == 3) bench.read_error_once[lines[index]] = RespSlverr;
+      if (index % 3 == 1) {
+        bench.issue(bench.write(lines[index], static_cast<int>(index), full_mask(), part));
+      } else {
+        bench.issue(bench.read(lines[index], static_cast<int>(index), part));
+      }
+    }
+    bench.drain();
+    int held = lines_of(bench, part);
+    if (held > quota) {
+      bench.fail("partition " + std::to_string(part) + " holds " + std::to_string(held) + " lines under a quota of " +
+                 std::to_string(quota));
+    }
+    expect_count(bench, part, held, "back-to-back misses");
+    for (uint64_t line : lines) {
+      if (lines_of(bench, part) == quota) break;
+      if (bench.find_way(line) >= 0) continue;
+      bench.issue(bench.read(line, 0, part));
+      bench.drain();
+    }
+    expect_count(bench, part, quota, "single misses up to the quota");
+  }
+}
+
 struct TestCase {
   const char* name;
   void (*body)(Bench&);
@@ -1415,6 +1526,8 @@ const TestCase kTests[] = {
     {"random_checked", random_checked, false},
     {"error_flood", error_flood, false},
     {"replay_full_behind_ecc_retry", replay_full_behind_ecc_retry, false},
+    {"quota_own_lines", quota_own_lines, false},
+    {"quota_back_to_back", quota_back_to_back, false},
 };
 
 const char* plus_arg(int argc, char** argv, const char* prefix) {

@@ -1,0 +1,108 @@
+// Lines held by each partition in one slice, kept from the tag writes of S3.
+module mxl_quota #(
+    parameter mxl_pkg::mxl_cfg_t Cfg = mxl_pkg::MxlCfg,
+    parameter type cfg_bcast_t = mxl_pkg::cfg_bcast_t,
+    localparam int unsigned NumParts = Cfg.NumPartitions,
+    localparam int unsigned PartW = $clog2(Cfg.NumPartitions),
+    localparam int unsigned CountW = $clog2(Cfg.NumSets * Cfg.NumWays + 1)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    // Only the quotas are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_bcast_t cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // QUERY IN S1, ANSWER IN S2
+    input logic [PartW-1:0] query_part_i,
+    input logic s2_valid_i,
+    input logic [PartW-1:0] s2_part_i,
+    input logic s3_valid_i,
+    input logic [PartW-1:0] s3_part_i,
+    output logic at_quota_o,
+    // TAG WRITE IN S3
+    input logic add_i,
+    input logic [PartW-1:0] add_part_i,
+    input logic [Cfg.NumWays-1:0] remove_i,  // valid entries cleared or replaced
+    input logic [Cfg.NumWays-1:0][PartW-1:0] remove_part_i
+);
+
+  // S4 REGISTERS
+  logic                               add_q;
+  logic [      PartW-1:0]             add_part_q;
+  logic [Cfg.NumWays-1:0]             remove_q;
+  logic [Cfg.NumWays-1:0][ PartW-1:0] remove_part_q;
+  logic [   NumParts-1:0][CountW-1:0] count_q;
+  logic                               at_quota_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      add_q    <= 1'b0;
+      remove_q <= '0;
+    end else begin
+      add_q    <= add_i;
+      remove_q <= remove_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    add_part_q    <= add_part_i;
+    remove_part_q <= remove_part_i;
+  end
+
+  // COUNT UPDATE
+  // More than one removal in a write comes only from tag parity errors, so
+  // each partition counts its own removals in one step.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+    end else begin
+      for (int unsigned part = 0; part < NumParts; part++) begin
+        logic [CountW:0] next;
+        logic [CountW:0] removed;
+        removed = '0;
+        for (int unsigned way = 0; way < Cfg.NumWays; way++) begin
+          removed = removed + (CountW + 1)'(remove_q[way] && remove_part_q[way] == PartW'(part));
+        end
+        next = (CountW + 1)'(count_q[part]) + (CountW + 1)'(add_q && add_part_q == PartW'(part));
+        // An entry whose valid bit was flipped can remove a line never counted.
+        count_q[part] <= (next > removed) ? CountW'(next - removed) : '0;
+      end
+    end
+  end
+
+  // QUOTA CHECK
+  // Requests in S2 and S3 of the same partition count as allocations, and the
+  // S4 register holds the last decision not yet in the count.
+  logic [CountW+1:0] taken;
+
+  always_comb begin
+    taken = (CountW + 2)'(count_q[query_part_i]) + (CountW + 2)'(add_q && add_part_q == query_part_i) +
+        (CountW + 2)'(s2_valid_i && s2_part_i == query_part_i) +
+        (CountW + 2)'(s3_valid_i && s3_part_i == query_part_i);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      at_quota_q <= 1'b0;
+    end else begin
+      at_quota_q <= taken >= (CountW + 2)'(cfg_i.part[query_part_i].quota);
+    end
+  end
+
+  assign at_quota_o = at_quota_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking @(posedge clk_i);
+  endclocking
+  // verilog_format: off
+  default disable iff (!rst_ni);
+  // verilog_format: on
+
+  for (genvar part = 0; part < NumParts; part++) begin : g_part
+    a_count_in_range :
+    assert property (count_q[part] <= CountW'(Cfg.NumSets * Cfg.NumWays));
+  end
+`endif
+
+endmodule
