@@ -84,10 +84,8 @@ column, and its tests are marked as not written in the test plan.
      - A shrinking partition-table write affects later allocations only.
        Lines already outside the new mask stay until evicted.
    * - Poison table
-     - not built
-     - A dirty victim with an uncorrectable half is written back with that
-       half's strobes clear, and a later read of the half returns the older
-       memory data with OKAY. This is known data loss.
+     - built
+     -
    * - Scrubber, and the rewrite of a corrected word
      - not built
      - Corrected data is returned, but the stored word keeps its error until
@@ -1601,12 +1599,12 @@ within two cycles.
    * - 3
      - ``POISON_READ``
      - 0
-     - not built
+     - built
      - kind 3, read of a poisoned half
    * - 4
      - ``POISON_FULL``
      - 0
-     - not built
+     - built
      - kind 4, poison table full (uncontained error)
    * - 5
      - ``TAG_PARITY``
@@ -2075,17 +2073,39 @@ uncorrectable.
        poison table.
      - 2
    * - Read of a poisoned half
-     - SLVERR, until a write covers the whole half or the line is
-       invalidated by maintenance, which clears the entry.
+     - SLVERR on the beat of that half, until a write covers the whole half
+       or the line is invalidated by maintenance, which clears the entry.
      - 3
    * - Poison table full
      - The half is not recorded, and a later read returns the older memory
        data with OKAY. This is an uncontained error.
      - 4
 
-Every detection is logged, so one bad half read twice counts twice. Until
-the poison table is built, a dirty victim's uncorrectable half is written
-back with its strobes clear and nothing more is recorded.
+Every detection is logged, so one bad half read twice counts twice.
+
+Poison table
+~~~~~~~~~~~~
+
+Each slice has a poison table of 8 entries. An entry holds a line address
+and which of its halves are poisoned, and a second bad half of a line joins
+the entry of the first. A half enters the table in the cycle that the dirty
+victim's uncorrectable half is read for the write-back, before the write-back
+is sent, so every later request to the line finds it.
+
+A read of a poisoned half gets SLVERR however it is served: from the
+write-back buffer, from memory by a miss, non-allocating or not, by merging
+into a pending fill, or from the line after it has been fetched again. The
+other half is served normally. Each such beat logs one kind-3 record, unless
+the data of that half is also uncorrectable, which logs the ECC kind
+instead.
+
+A write that covers a whole poisoned half clears that half when the slice
+decides it, whether it hits, stashes, merges into a pending fill or goes to
+memory as a write-through. A failed exclusive write clears nothing. A partial
+write to a poisoned half is carried out on the stale data, and the half
+stays poisoned. An entry frees when both halves are clear. With all 8 entries
+in use, a new line's bad half is logged as kind 4 with the address of the
+half, and the data of that half becomes the older memory data.
 
 Tag parity
 ~~~~~~~~~~

@@ -289,8 +289,12 @@ bench.
      - written
    * - ``slice_ecc_dirty_victim``
      - Double-bit error on a dirty victim, written back with that half's
-       strobes clear. The poison half of the case waits for the poison
-       table.
+       strobes clear. SLVERR on later reads of the half from memory and from
+       the refetched line, good data after a write of the half.
+     - written
+   * - ``slice_poison_table_full``
+     - Nine poisoned victims: the ninth is logged as kind 4 and reads as
+       memory, and a write that frees an entry makes room again
      - written
    * - ``slice_ecc_tag_parity``
      - Flips of the parity, tag, partition and dirty bits of clean and dirty

@@ -16,7 +16,8 @@ module mxl_data_sched #(
     localparam int unsigned WbbIdxW = $clog2(Cfg.NumWbb),
     localparam int unsigned SlotW = mxl_slice_pkg::WslotW,
     localparam int unsigned QueueDepth = mxl_slice_pkg::OpQueueDepth,
-    localparam int unsigned RoomW = $clog2(QueueDepth + 1)
+    localparam int unsigned RoomW = $clog2(QueueDepth + 1),
+    localparam int unsigned LineW = Cfg.AddrWidth - unsigned'($clog2(Cfg.LineBytes))
 ) (
     input  logic                                           clk_i,
     input  logic                                           rst_ni,
@@ -84,6 +85,9 @@ module mxl_data_sched #(
     output line_req_t                                      ecc_retry_req_o,
     output logic           [        WayW-1:0]              ecc_retry_way_o,
     output logic           [       SlotW-1:0]              ecc_retry_wslot_o,
+    output logic                                           poison_ins_o,
+    output logic           [       LineW-1:0]              poison_ins_line_o,
+    output logic                                           poison_ins_half_o,
     output logic                                           hit_event_o,
     output mxl_pkg::part_t                                 hit_event_part_o,
     output logic                                           err_valid_o,
@@ -461,8 +465,8 @@ module mxl_data_sched #(
   always_comb begin
     beat_resp = d2.op.resp;
     unique case (d2.kind)
-      MicroDsRead: if (uncorr) beat_resp = RespSlverr;
-      MicroWbbRead: if (wbb_poison_q[1][d2.half]) beat_resp = RespSlverr;
+      MicroDsRead: if (uncorr || d2.op.poison[d2.half]) beat_resp = RespSlverr;
+      MicroWbbRead: if (wbb_poison_q[1][d2.half] || d2.op.poison[d2.half]) beat_resp = RespSlverr;
       MicroDsWrite, MicroDsRmw: begin
         if (wr_err_q || (d2.kind == MicroDsRmw && uncorr)) beat_resp = RespSlverr;
       end
@@ -561,8 +565,24 @@ module mxl_data_sched #(
       err_valid_o = 1'b1;
       err_o.kind  = ErrPoisonRead;
       err_o.resp  = RespSlverr;
+      err_o.way   = '0;
+    end
+    // A poisoned half is logged once, unless its data is also uncorrectable.
+    if (d2_valid && !d2_killed && d2.rsp && d2.op.poison[d2.half] && !uncorr &&
+        (d2.kind == MicroDsRead || d2.kind == MicroWbbRead || d2.kind == MicroFwd)) begin
+      err_valid_o    = 1'b1;
+      err_o.kind     = ErrPoisonRead;
+      err_o.resp     = RespSlverr;
+      err_o.way      = '0;
+      err_o.syndrome = '0;
     end
   end
+
+  // POISON ENTRY
+  // The written-back victim keeps the stale memory copy of its bad half.
+  assign poison_ins_o      = d2_valid && d2.kind == MicroVictim && ds_uncorr_i;
+  assign poison_ins_line_o = d2.op.line;
+  assign poison_ins_half_o = d2.half;
 
   // WRITE REGISTER
   // Partial writes over an uncorrectable half are dropped; the victim of

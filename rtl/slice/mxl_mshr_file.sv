@@ -404,6 +404,9 @@ module mxl_mshr_file #(
       end
       last = !both || (half != first);
       resp = half_resp_q[cur_q.idx][half];
+      if (target.poison[half]) begin
+        resp = RespSlverr;
+      end
       if (resp == RespOkay && target.excl) begin
         resp = RespExokay;
       end
@@ -415,6 +418,7 @@ module mxl_mshr_file #(
       fill_micro_o.op.port    = target.port;
       fill_micro_o.op.rsp_tag = target.rsp_tag;
       fill_micro_o.op.resp    = resp;
+      fill_micro_o.op.poison  = target.poison;
     end
   end
 

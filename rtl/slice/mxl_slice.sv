@@ -65,7 +65,7 @@ module mxl_slice #(
   localparam int unsigned NumWpt = Cfg.NumWpt;
   localparam int unsigned SlotW = WslotW;
   localparam int unsigned RoomW = $clog2(OpQueueDepth + 1);
-  localparam int unsigned NumErrSources = 4;
+  localparam int unsigned NumErrSources = 5;
   localparam int unsigned ErrDepth = 4;
   localparam int unsigned NumErrKinds = 32'(ErrWriteBackResp) + 1;
   localparam int unsigned OwedW = 16;  // as wide as the log's saturating counts
@@ -173,6 +173,11 @@ module mxl_slice #(
   event_t                                   pipe_event;
   logic                                     pipe_err_valid;
   err_t                                     pipe_err;
+  logic                                     poison_ins;
+  line_addr_t                               poison_ins_line;
+  logic                                     poison_ins_half;
+  logic                                     poison_err_valid;
+  err_t                                     poison_err;
 
   // WRITE DATA
   logic                                     wdata_ready_raw;
@@ -297,6 +302,11 @@ module mxl_slice #(
       .ecc_retry_way_i         (ecc_retry_way),
       .ecc_retry_wslot_i       (ecc_retry_wslot),
       .ecc_room_o              (ecc_room),
+      .poison_ins_i            (poison_ins),
+      .poison_ins_line_i       (poison_ins_line),
+      .poison_ins_half_i       (poison_ins_half),
+      .poison_err_valid_o      (poison_err_valid),
+      .poison_err_o            (poison_err),
       .event_o                 (pipe_event),
       .err_valid_o             (pipe_err_valid),
       .err_o                   (pipe_err)
@@ -619,6 +629,9 @@ module mxl_slice #(
       .ecc_retry_req_o  (ecc_retry_req),
       .ecc_retry_way_o  (ecc_retry_way),
       .ecc_retry_wslot_o(ecc_retry_wslot),
+      .poison_ins_o     (poison_ins),
+      .poison_ins_line_o(poison_ins_line),
+      .poison_ins_half_o(poison_ins_half),
       .hit_event_o      (sched_hit),
       .hit_event_part_o (sched_hit_part),
       .err_valid_o      (sched_err_valid),
@@ -740,7 +753,11 @@ module mxl_slice #(
   always_comb begin
     err_in = '0;
     err_push = {
-      wpt_b && mem_rsp_i.resp != RespOkay, mshr_err_valid, sched_err_valid, pipe_err_valid
+      poison_err_valid,
+      wpt_b && mem_rsp_i.resp != RespOkay,
+      mshr_err_valid,
+      sched_err_valid,
+      pipe_err_valid
     };
     err_in[0] = pipe_err;
     err_in[1] = sched_err;
@@ -752,6 +769,7 @@ module mxl_slice #(
     err_in[3].line = wpt_b_line;
     err_in[3].set = mxl_set_of(wpt_b_line);
     err_in[3].resp = mem_rsp_i.resp;
+    err_in[4] = poison_err;
   end
 
   for (genvar source = 0; source < NumErrSources; source++) begin : g_err

@@ -61,6 +61,9 @@ module mxl_slice_decide #(
     // QUOTA COUNTS
     output logic                                        quota_add_o,
     output logic                      [Cfg.NumWays-1:0] quota_remove_o,
+    // POISON TABLE
+    output logic                                        poison_clr_o,
+    output logic                      [            1:0] poison_clr_halves_o,
     output logic                                        verdict_consume_o,
     // EVENTS AND ERRORS
     output event_t                                      event_o,
@@ -364,7 +367,13 @@ module mxl_slice_decide #(
     target_o.halves  = halves;
     target_o.crit    = req.crit_half;
     target_o.excl    = req.excl;
+    target_o.poison  = stage_i.poison;
   end
+
+  // A write that covers a whole half removes that half from the poison table.
+  assign poison_clr_o = action == ActWriteHit || action == ActStash || action == ActWriteThru ||
+      action == ActWriteMerge;
+  assign poison_clr_halves_o = full;
 
   assign mshr_alloc_o = action == ActAllocRead || action == ActWriteThru;
   assign mshr_kind_o = (action == ActWriteThru) ? MshrWriteThru : is_pf ? MshrPrefetch : MshrRead;
@@ -402,6 +411,7 @@ module mxl_slice_decide #(
     op_o.alloc     = req.alloc;
     op_o.excl      = req.excl;
     op_o.axi_id    = req.axi_id;
+    op_o.poison    = stage_i.poison;
     op_o.way       = look_i.hit_way;
     op_o.dirty     = hit_dirty;
     op_o.hit_event = checked_hit;

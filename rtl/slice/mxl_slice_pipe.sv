@@ -103,6 +103,12 @@ module mxl_slice_pipe #(
     input  logic                      [        WayW-1:0]            ecc_retry_way_i,
     input  logic                      [       SlotW-1:0]            ecc_retry_wslot_i,
     output logic                      [             2:0]            ecc_room_o,
+    // POISON TABLE
+    input  logic                                                    poison_ins_i,
+    input  logic                      [       LineW-1:0]            poison_ins_line_i,
+    input  logic                                                    poison_ins_half_i,
+    output logic                                                    poison_err_valid_o,
+    output err_t                                                    poison_err_o,
     // EVENTS AND ERRORS
     output event_t                                                  event_o,
     output logic                                                    err_valid_o,
@@ -249,6 +255,38 @@ module mxl_slice_pipe #(
       .verdict_valid_i(verdict_valid_q)
   );
 
+  // POISON TABLE
+  logic [1:0] poison_halves;
+  logic       poison_full;
+  logic       poison_clr;
+  logic [1:0] poison_clr_halves;
+
+  mxl_poison #(
+      .Cfg(Cfg)
+  ) u_poison (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cam_line_i  (s0_line),
+      .cam_halves_o(poison_halves),
+      .ins_valid_i (poison_ins_i),
+      .ins_line_i  (poison_ins_line_i),
+      .ins_half_i  (poison_ins_half_i),
+      .ins_full_o  (poison_full),
+      .clr_valid_i (poison_clr),
+      .clr_line_i  (s3_q.sreq.req.line),
+      .clr_halves_i(poison_clr_halves)
+  );
+
+  always_comb begin
+    poison_err_valid_o = poison_full;
+    poison_err_o       = '0;
+    poison_err_o.kind  = ErrPoisonFull;
+    poison_err_o.line  = poison_ins_line_i;
+    poison_err_o.set   = set_of(poison_ins_line_i);
+    poison_err_o.half  = poison_ins_half_i;
+    poison_err_o.resp  = RespSlverr;
+  end
+
   // S0 HAZARDS
   logic [1:0] pipe_count;
   logic [1:0] fresh_count;  // requests in S1 to S3 that may take a new replay slot
@@ -359,6 +397,7 @@ module mxl_slice_pipe #(
     s0.wpt_idx  = wpt_cam_idx_i;
     s0.rq_match = rq_cam;
     s0.reserved = mshr_reserved_i;
+    s0.poison   = poison_halves;
   end
 
   assign s0_line          = s0.sreq.req.line;
@@ -629,6 +668,8 @@ module mxl_slice_pipe #(
       .ecc_keep_o         (ecc_keep),
       .quota_add_o        (quota_add),
       .quota_remove_o     (quota_remove),
+      .poison_clr_o       (poison_clr),
+      .poison_clr_halves_o(poison_clr_halves),
       .verdict_consume_o  (verdict_consume),
       .event_o            (event_o),
       .err_valid_o        (err_valid_o),

@@ -78,6 +78,7 @@ package mxl_slice_pkg;
     logic [WptW-1:0]               wpt_idx;
     logic [MxlCfg.ReplayDepth-1:0] rq_match;
     logic [MxlCfg.NumWays-1:0]     reserved;
+    logic [1:0]                    poison;    // halves in the poison table
   } stage_t;
 
   // Lookup results registered at the end of S2.
@@ -118,6 +119,7 @@ package mxl_slice_pkg;
     logic [1:0]         halves;
     logic               crit;
     logic               excl;
+    logic [1:0]         poison;   // halves answered with SLVERR
   } target_t;
 
   // DATA-STORE WORK
@@ -153,6 +155,7 @@ package mxl_slice_pkg;
     logic               alloc;
     logic               excl;
     logic [IdW-1:0]     axi_id;
+    logic [1:0]         poison;      // halves read with SLVERR
   } op_t;
 
   typedef enum logic [3:0] {

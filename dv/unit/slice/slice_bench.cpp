@@ -168,7 +168,9 @@ void Bench::mid_reset(int cycles) {
     entry.mem_busy = false;
     entry.thru_error_owed = false;
     entry.bad_half[0] = entry.bad_half[1] = false;
+    entry.poisoned[0] = entry.poisoned[1] = false;
   }
+  poison_lines.clear();
   for (int count = 0; count < cycles; count++) tick();
   top->rst_ni = 1;
   in_reset = false;
@@ -859,13 +861,18 @@ void Bench::accept_request(const ReqPtr& req) {
   demand[req->part]++;
   if (req->op == OpRead) {
     req->expect = entry.versions.back();
-    req->bad_half[0] = entry.bad_half[0];
-    req->bad_half[1] = entry.bad_half[1];
+    req->bad_half[0] = entry.bad_half[0] || entry.poisoned[0];
+    req->bad_half[1] = entry.bad_half[1] || entry.poisoned[1];
   } else {
     // A write covering a bad half replaces it, and a partial one is dropped
-    // for that half with SLVERR.
+    // for that half with SLVERR. A write covering a poisoned half removes it
+    // from the table, and a partial one merges into the stale data.
     for (int half = 0; half < 2; half++) {
       uint64_t touched = req->mask & half_mask(half);
+      if (entry.poisoned[half] && touched == half_mask(half) && (!req->excl || req->excl_pass)) {
+        entry.poisoned[half] = false;
+        if (!entry.poisoned[half ^ 1]) poison_lines.erase(req->line);
+      }
       if (!entry.bad_half[half] || touched == 0) continue;
       if (touched == half_mask(half)) {
         entry.bad_half[half] = false;
@@ -1204,9 +1211,19 @@ void Bench::check_mem_write(MemTxn& txn) {
   }
   memory[txn.line] = image;
 
-  // Until the poison table is built, a bad half written back with its strobes
-  // clear reads as the older memory data from now on.
+  // A bad half written back with its strobes clear enters the poison table,
+  // and reads of it get SLVERR until a write covers it. With the table full,
+  // it reads as the older memory data from then on.
   if (txn.src == SrcWbb && bad) {
+    for (int half = 0; half < 2; half++) {
+      if (!entry.bad_half[half]) continue;
+      if (poison_lines.count(txn.line) || static_cast<int>(poison_lines.size()) < kPoison) {
+        poison_lines.insert(txn.line);
+        entry.poisoned[half] = true;
+      } else {
+        poison_full++;
+      }
+    }
     entry.bad_half[0] = entry.bad_half[1] = false;
     rebase(txn.line, bad);
   }
@@ -1279,7 +1296,9 @@ void Bench::readback() {
               "a free read tag for the read-back");
     ReqPtr req = read(line, port, 0, chance(50));
     LineState& entry = state(line);
-    if (!entry.bad_half[0] && !entry.bad_half[1]) req->expect_resp = RespOkay;
+    if (!entry.bad_half[0] && !entry.bad_half[1] && !entry.poisoned[0] && !entry.poisoned[1]) {
+      req->expect_resp = RespOkay;
+    }
     issue(req);
   }
   drain();
@@ -1325,6 +1344,8 @@ void Bench::finish() {
   }
   if (!mem_txns.empty()) fail(std::to_string(mem_txns.size()) + " memory transactions never completed");
   for (const ErrRecord& record : ecc_log) {
+    // The read-back of every line reads each poisoned half once more.
+    if (record.kind == ErrPoisonRead && state(record.line).poisoned[record.half]) continue;
     fail("error log of kind " + std::to_string(record.kind) + " for line " + hex(record.line) + " set " +
          std::to_string(record.set) + " way " + std::to_string(record.way) + " at cycle " +
          std::to_string(record.cycle) + " with no error injected");

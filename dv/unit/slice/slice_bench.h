@@ -27,6 +27,7 @@ constexpr int kParts = 16;
 constexpr int kPartBits = 4;
 constexpr int kLineBits = 34;
 constexpr int kEccBits = 10;
+constexpr int kPoison = 8;  // poison-table entries per slice
 #ifdef MXL_LAYOUT
 constexpr int kPorts = 2;
 constexpr int kSets = 64;
@@ -132,6 +133,7 @@ struct LineState {
   std::vector<std::pair<uint64_t, int>> thru_errors;   // cycle, resp
   bool thru_error_owed = false;
   bool bad_half[2] = {false, false};  // dirty half with an uncorrectable error
+  bool poisoned[2] = {false, false};  // half in the slice's poison table
   bool mem_busy = false;
   int mem_reads = 0;
   int mem_writes = 0;
@@ -275,7 +277,9 @@ class Bench {
   uint64_t demand[kParts] = {};  // accepted reads and writes per partition
   bool check_events = false;     // every demand piece gives exactly one hit or miss event
   bool check_tags = true;        // end-of-test scan of the tag array
-  bool tag_parity_logged = false;  // the quota counts cannot follow a flipped partition or valid bit
+  bool tag_parity_logged = false;
+  std::set<uint64_t> poison_lines;  // lines with a poisoned half
+  int poison_full = 0;              // bad halves the full table could not take  // the quota counts cannot follow a flipped partition or valid bit
   bool count_by_kind = false;    // memory error records checked per kind, not per line
   bool had_mid_reset = false;
 

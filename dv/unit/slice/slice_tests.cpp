@@ -908,8 +908,9 @@ void ecc_double_bit_dirty(Bench& bench) {
   }
 }
 
-// The victim's bad half leaves with its strobes clear. Until the poison table
-// is built, a later read of that half returns the older memory data with OKAY.
+// The victim's bad half leaves with its strobes clear and enters the poison
+// table. Later reads of that half get SLVERR, served from memory or from the
+// refetched line, until a write covers the half.
 void ecc_dirty_victim(Bench& bench) {
   fixed_memory(bench, 20, 20);
   one_way(bench, 1, 3);
@@ -941,11 +942,28 @@ void ecc_dirty_victim(Bench& bench) {
         if (bench.find_way(victim) >= 0) bench.fail(what + ": the victim is still valid");
         expect_memory(bench, victim, full_mask(), what.c_str());
 
-        read_okay(bench, victim, 2, 0, false);
+        if (bits == 1) {
+          read_okay(bench, victim, 2, 0, false);
+          bench.drain();
+          read_okay(bench, victim, 3);
+          bench.drain();
+          expect_records(bench, ErrEccDirtyUncorr, victim, 3, half, 0, 0, what + ", reads after the write-back");
+          continue;
+        }
+        bench.issue(bench.read(victim, 2, 0, false));
         bench.drain();
-        read_okay(bench, victim, 3);
+        bench.issue(bench.read(victim, 3));
         bench.drain();
-        expect_records(bench, ErrEccDirtyUncorr, victim, 3, half, 0, 0, what + ", reads after the write-back");
+        bench.issue(bench.read(victim, 1));
+        bench.drain();
+        expect_records(bench, ErrPoisonRead, victim, 0, half, 3, 3, what + ", reads after the write-back");
+        ReqPtr repair = bench.write(victim, 0, half_mask(half));
+        repair->expect_resp = RespOkay;
+        bench.issue(repair);
+        bench.drain();
+        read_okay(bench, victim, 1);
+        bench.drain();
+        expect_records(bench, ErrPoisonRead, victim, 0, half, 0, 0, what + ", read after a write of the half");
       }
     }
   }
@@ -1485,6 +1503,63 @@ void quota_back_to_back(Bench& bench) {
   }
 }
 
+// POISON TABLE
+// Nine dirty victims with a bad half: eight enter the table, the ninth is
+// logged as uncontained and reads as the older memory data. Freeing an entry
+// by a write of its half makes room for the next one.
+void poison_table_full(Bench& bench) {
+  fixed_memory(bench, 20, 20);
+  one_way(bench, 1, 5);
+  std::vector<uint64_t> victims;
+  auto evict_bad = [&](int set, int half) {
+    uint64_t victim = bench.make_line(set, 0x91);
+    bench.issue(bench.write(victim, 0, full_mask(), 1));
+    bench.drain();
+    bench.flip_data(victim, half, {7, 99});
+    bench.state(victim).bad_half[half] = true;
+    int writes_before = bench.state(victim).mem_writes;
+    bench.issue(bench.read(bench.make_line(set, 0x92), 1, 1));
+    bench.drain();
+    wait_written_back(bench, victim, writes_before);
+    bench.run(20);
+    victims.push_back(victim);
+    return victim;
+  };
+  for (int index = 0; index < kPoison + 1; index++) {
+    uint64_t victim = evict_bad(400 + index, index & 1);
+    std::vector<ErrRecord> records = bench.take_errors();
+    int full = 0;
+    for (const ErrRecord& record : records) {
+      if (record.kind == ErrPoisonFull && record.line == victim && record.half == (index & 1)) full++;
+      else if (record.kind != ErrEccDirtyUncorr) bench.fail("victim " + std::to_string(index) + ": unexpected record of kind " + std::to_string(record.kind));
+    }
+    if (full != (index == kPoison ? 1 : 0)) {
+      bench.fail("victim " + std::to_string(index) + ": " + std::to_string(full) + " poison-full records");
+    }
+  }
+  if (bench.poison_full != 1) bench.fail("the bench expected one victim to find the table full");
+
+  // The uncontained half reads as memory with OKAY, the others get SLVERR
+  for (int index = 0; index <= kPoison; index++) {
+    bench.issue(bench.read(victims[static_cast<size_t>(index)], index % kPorts));
+    bench.drain();
+  }
+  bench.take_errors();
+
+  // A write of a whole poisoned half frees its entry for the next victim
+  ReqPtr repair = bench.write(victims[0], 0, half_mask(0));
+  repair->expect_resp = RespOkay;
+  bench.issue(repair);
+  bench.drain();
+  uint64_t next = evict_bad(420, 1);
+  for (const ErrRecord& record : bench.take_errors()) {
+    if (record.kind == ErrPoisonFull) bench.fail("a victim found the table full after an entry was freed");
+  }
+  bench.issue(bench.read(next, 2, 0, false));
+  bench.drain();
+  expect_records(bench, ErrPoisonRead, next, 0, 1, 1, 1, "read of the victim entered after a write freed an entry");
+}
+
 struct TestCase {
   const char* name;
   void (*body)(Bench&);
@@ -1528,6 +1603,7 @@ const TestCase kTests[] = {
     {"replay_full_behind_ecc_retry", replay_full_behind_ecc_retry, false},
     {"quota_own_lines", quota_own_lines, false},
     {"quota_back_to_back", quota_back_to_back, false},
+    {"poison_table_full", poison_table_full, false},
 };
 
 const char* plus_arg(int argc, char** argv, const char* prefix) {
