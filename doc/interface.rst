@@ -77,8 +77,8 @@ column, and its tests are marked as not written in the test plan.
      - built
      -
    * - Insertion policy and set dueling
-     - not built
-     - Every fill sets its reference bit (normal insertion).
+     - built
+     -
    * - Trim walks
      - not built
      - A shrinking partition-table write affects later allocations only.
@@ -1827,7 +1827,7 @@ Partition p is the value of AxUSER on the request. There are 16 partitions.
      - ``INSERT``
      - RW
      - 0
-     - not built
+     - built
      - Insertion policy: 0 set dueling, 1 normal, 2 low priority. 3 acts as
        0.
 
@@ -1836,8 +1836,8 @@ reads and writes behave as non-allocating ones. A partition-table write takes
 effect for every allocation decided from the fourth cycle after the APB
 access completes.
 
-Quotas
-~~~~~~
+Quotas and insertion
+~~~~~~~~~~~~~~~~~~~~
 
 Each slice counts the lines of every partition that it holds. A line counts
 from the decision that allocates it, while its fill is still pending, until
@@ -1852,6 +1852,25 @@ install, and a write goes to memory with its strobes as a write-through. A
 prefetch at quota is dropped. A partition therefore never holds more than
 ``QUOTA`` lines in a slice, and while several of its misses are decided in
 consecutive cycles it can be refused allocation up to two lines below it.
+
+A line filled under normal insertion has its NRU reference bit set, and one
+filled under low-priority insertion has it clear, so it is the first
+candidate for replacement in its set. Under set dueling (``INSERT`` 0 or 3) a
+set leads for normal insertion when bits 9:5 of its index equal bits 4:0, and
+for low-priority insertion when they are their complement (bits 5:3 and 2:0
+in the layout build). That makes 32 leader sets of each kind per slice (8 in
+the layout build). Each slice keeps a 10-bit saturating selector per
+partition, 511 after reset. Every demand piece of the partition counted as a
+miss adds one when its set leads for normal insertion and subtracts one when
+it leads for low priority. The other sets fill at low priority while the
+selector is 512 or more, and normally otherwise.
+
+A prefetch fill also sets the line's prefetched bit. The first demand hit on
+a prefetched line clears that bit and leaves the reference bit as it is, and
+later hits set the reference bit. A demand read that makes that first hit, or
+that merges into a prefetch whose fill is pending, gives one prefetch-hit
+event to its partition. A read that merges counts as that first use, so the
+installed line does not count a second one.
 
 A tag parity error on a line's valid or partition bit can leave the count of
 a partition wrong by one line until reset, because the line is removed under

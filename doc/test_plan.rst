@@ -292,6 +292,12 @@ bench.
        strobes clear. SLVERR on later reads of the half from memory and from
        the refetched line, good data after a write of the half.
      - written
+   * - ``slice_insertion_policies``
+     - Fills under normal, low-priority and dueling insertion, leader and
+       follower sets as the selector moves both ways, first and later demand
+       hits on a prefetched line, a read merged into a prefetch, prefetch-hit
+       events
+     - written
    * - ``slice_poison_table_full``
      - Nine poisoned victims: the ninth is logged as kind 4 and reads as
        memory, and a write that frees an entry makes room again

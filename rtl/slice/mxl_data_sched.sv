@@ -90,6 +90,7 @@ module mxl_data_sched #(
     output logic                                           poison_ins_half_o,
     output logic                                           hit_event_o,
     output mxl_pkg::part_t                                 hit_event_part_o,
+    output logic                                           hit_event_pf_o,
     output logic                                           err_valid_o,
     output err_t                                           err_o
 );
@@ -540,6 +541,7 @@ module mxl_data_sched #(
   // HIT EVENTS
   assign hit_event_o       = d2_valid && d2.count_hit && !d2_killed && !clean_retry;
   assign hit_event_part_o  = d2.op.part;
+  assign hit_event_pf_o    = d2.op.pf_hit;
 
   // ERROR LOG
   always_comb begin

@@ -560,6 +560,7 @@ module mxl_slice #(
   err_t  sched_err;
   logic  sched_hit;
   part_t sched_hit_part;
+  logic  sched_hit_pf;
 
   mxl_data_sched #(
       .Cfg       (Cfg),
@@ -632,6 +633,7 @@ module mxl_slice #(
       .poison_ins_half_o(poison_ins_half),
       .hit_event_o      (sched_hit),
       .hit_event_part_o (sched_hit_part),
+      .hit_event_pf_o   (sched_hit_pf),
       .err_valid_o      (sched_err_valid),
       .err_o            (sched_err)
   );
@@ -646,6 +648,7 @@ module mxl_slice #(
       .pipe_event_i(pipe_event),
       .hit_i       (sched_hit),
       .hit_part_i  (sched_hit_part),
+      .hit_pf_i    (sched_hit_pf),
       .event_o     (event_o)
   );
 

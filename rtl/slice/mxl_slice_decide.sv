@@ -76,33 +76,32 @@ module mxl_slice_decide #(
 
   localparam int unsigned NumSliceBits = $clog2(Cfg.NumSlices);
 
-  line_req_t            req;
-  logic                 is_read;
-  logic                 is_pf;
-  logic                 is_write;
-  logic                 is_request;
-  logic           [1:0] halves;
-  logic           [1:0] full;
-  logic                 first_half;
-  set_t                 set;
-  tag_t                 tag;
-  logic                 hit;
+  line_req_t        req;
+  logic             is_read;
+  logic             is_pf;
+  logic             is_write;
+  logic             is_request;
+  logic       [1:0] halves;
+  logic       [1:0] full;
+  logic             first_half;
+  set_t             set;
+  tag_t             tag;
+  logic             hit;
   // The parity bit of the victim entry is checked in S2.
   /* verilator lint_off UNUSEDSIGNAL */
-  tag_entry_t           victim;
-  tag_entry_t           entry;
-  tag_entry_t           ecc_entry;
+  tag_entry_t       victim;
+  tag_entry_t       entry;
+  tag_entry_t       ecc_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                 victim_dirty;
-  logic                 hit_dirty;
-  logic                 follow;
-  logic                 ecc_retry;
-  logic                 verdict_known;
-  logic                 verdict_pass;
-  logic                 excl_fail;
-  logic                 checked_hit;
-  axi_resp_e            ok_resp;
-  insert_policy_e       insert;
+  logic             victim_dirty;
+  logic             hit_dirty;
+  logic             follow;
+  logic             ecc_retry;
+  logic             verdict_known;
+  logic             verdict_pass;
+  logic             excl_fail;
+  logic             checked_hit;
+  axi_resp_e        ok_resp;
 
   assign req = stage_i.sreq.req;
   assign is_request = valid_i && (stage_i.src == SrcNew || stage_i.src == SrcReplay ||
@@ -133,7 +132,6 @@ module mxl_slice_decide #(
   // A failed exclusive write waits like any write, so that it still completes
   // after every older request to its line.
   assign excl_fail = req.excl && !verdict_pass;
-  assign insert = cfg_i.part[req.part].insert;
 
   // WAIT EVENTS
   function automatic wait_t wait_mshr(logic [MshrW-1:0] idx);
@@ -337,11 +335,22 @@ module mxl_slice_decide #(
   end
 
   // NRU
-  // A first demand hit on a line prefetched under low-priority insertion only
-  // clears its prefetched bit, so a stream read once does not look reused.
+  // The first demand hit on a prefetched line only clears its prefetched bit,
+  // so a stream read once does not look reused. A read that merges into a
+  // prefetch's fill is that first use.
+  logic pf_first_use;
+  logic pf_merge;
+
+  assign pf_first_use = action == ActReadHit && look_i.nru.pf_bits[look_i.hit_way];
+  assign pf_merge = action == ActTarget && mshr_kind_i == MshrPrefetch;
+
   always_comb begin
     nru_row_o = look_i.nru;
     nru_wr_o  = 1'b0;
+    if (pf_merge && mshr_has_way_i) begin
+      nru_wr_o                      = 1'b1;
+      nru_row_o.pf_bits[mshr_way_i] = 1'b0;
+    end
     if (action == ActReadHit || action == ActWriteHit) begin
       nru_wr_o = 1'b1;
       if (look_i.nru.pf_bits[look_i.hit_way]) begin
@@ -355,8 +364,8 @@ module mxl_slice_decide #(
       if (look_i.clear_refs) begin
         nru_row_o.ref_bits = look_i.nru.ref_bits & ~look_i.allowed;
       end
-      nru_row_o.ref_bits[look_i.victim_way] = (insert != InsertLow);
-      nru_row_o.pf_bits[look_i.victim_way]  = is_pf && (insert == InsertLow);
+      nru_row_o.ref_bits[look_i.victim_way] = !look_i.insert_low;
+      nru_row_o.pf_bits[look_i.victim_way]  = is_pf;
     end
   end
 
@@ -412,6 +421,7 @@ module mxl_slice_decide #(
     op_o.excl      = req.excl;
     op_o.axi_id    = req.axi_id;
     op_o.poison    = stage_i.poison;
+    op_o.pf_hit    = pf_first_use && checked_hit;
     op_o.way       = look_i.hit_way;
     op_o.dirty     = hit_dirty;
     op_o.hit_event = checked_hit;
@@ -501,6 +511,8 @@ module mxl_slice_decide #(
         (action == ActTarget || action == ActAllocRead || action == ActStash ||
          action == ActWriteThru || action == ActWriteMerge || (action == ActExclFail && !hit));
     event_o.prefetch = is_pf && action == ActAllocRead;
+    // A checked hit reports its prefetch use with the hit, after the data check.
+    event_o.pf_hit = (pf_first_use && !checked_hit) || (is_read && pf_merge);
     event_o.evict = alloc_way && victim.valid && !look_i.parity_err[look_i.victim_way];
     event_o.evict_part = victim.part;
   end

@@ -8,6 +8,7 @@ module mxl_slice_events #(
     input  event_t         pipe_event_i,
     input  logic           hit_i,
     input  mxl_pkg::part_t hit_part_i,
+    input  logic           hit_pf_i,      // the hit is the first demand use of a prefetched line
     output event_t         event_o
 );
 
@@ -20,7 +21,12 @@ module mxl_slice_events #(
   logic hit_have;
   logic hit_room;
   logic hit_pop;
-  part_t hit_part;
+  typedef struct packed {
+    logic  pf;
+    part_t part;
+  } hit_t;
+
+  hit_t hit_head;
   // Queue occupancy is not needed beyond its ready.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(Depth+1)-1:0] hit_count;
@@ -30,7 +36,7 @@ module mxl_slice_events #(
   assign hit_pop     = hit_have && !pipe_demand;
 
   mxl_fifo #(
-      .T    (part_t),
+      .T    (hit_t),
       .Depth(Depth)
   ) u_hit_queue (
       .clk_i      (clk_i),
@@ -38,18 +44,19 @@ module mxl_slice_events #(
       .flush_i    (1'b0),
       .in_valid_i (hit_i),
       .in_ready_o (hit_room),
-      .in_data_i  (hit_part_i),
+      .in_data_i  (hit_t'{pf: hit_pf_i, part: hit_part_i}),
       .out_valid_o(hit_have),
       .out_ready_i(hit_pop),
-      .out_data_o (hit_part),
+      .out_data_o (hit_head),
       .count_o    (hit_count)
   );
 
   always_comb begin
     event_o = pipe_event_i;
     if (hit_pop) begin
-      event_o.hit  = 1'b1;
-      event_o.part = hit_part;
+      event_o.hit = 1'b1;
+      event_o.part = hit_head.part;
+      event_o.pf_hit = hit_head.pf;
     end
   end
 

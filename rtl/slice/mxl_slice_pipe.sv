@@ -477,6 +477,24 @@ module mxl_slice_pipe #(
       .remove_part_i(row_parts(s3_look_q.row))
   );
 
+  // INSERTION POLICY
+  logic s2_insert_low;
+
+  mxl_duel #(
+      .Cfg        (Cfg),
+      .cfg_bcast_t(cfg_bcast_t)
+  ) u_duel (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cfg_i       (cfg_i),
+      .query_part_i(s2_q.sreq.req.part),
+      .query_set_i (set_of(s2_q.sreq.req.line)),
+      .low_o       (s2_insert_low),
+      .miss_i      (event_o.miss),
+      .miss_part_i (event_o.part),
+      .miss_set_i  (set_of(s3_q.sreq.req.line))
+  );
+
   // S2 LOOKUP
   lookup_t s2_look;
   logic    s2_victim_found;
@@ -513,6 +531,7 @@ module mxl_slice_pipe #(
       own[way] = tag_row[way].valid && !tag_parity_err[way] && tag_row[way].part == part;
     end
     s2_look.at_quota = at_quota;
+    s2_look.insert_low = s2_insert_low;
     s2_look.allowed = cfg_i.part[part].way_mask & ~cfg_i.way_disable & ~s2_q.reserved &
         (at_quota ? own : '1);
     if (cfg_i.part[part].quota == '0) begin

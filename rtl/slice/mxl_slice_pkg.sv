@@ -101,6 +101,7 @@ package mxl_slice_pkg;
     logic [WbbW-1:0]           wbb_free_idx;
     logic                      over_threshold;
     logic                      at_quota;        // the partition takes only its own lines
+    logic                      insert_low;      // a fill leaves its reference bit clear
     logic                      tag_write;       // S3 may write the tag row
     logic                      verdict_valid;
     logic                      verdict_pass;
@@ -156,6 +157,7 @@ package mxl_slice_pkg;
     logic               excl;
     logic [IdW-1:0]     axi_id;
     logic [1:0]         poison;      // halves read with SLVERR
+    logic               pf_hit;      // first demand read of a prefetched line
   } op_t;
 
   typedef enum logic [3:0] {

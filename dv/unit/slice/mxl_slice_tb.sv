@@ -98,6 +98,7 @@ module mxl_slice_tb
     output logic             event_hit_o,
     output logic             event_miss_o,
     output logic             event_prefetch_o,
+    output logic             event_pf_hit_o,
     output logic [PartW-1:0] event_part_o,
     output logic             event_evict_o,
     output logic [PartW-1:0] event_evict_part_o,
@@ -253,6 +254,7 @@ module mxl_slice_tb
   assign event_hit_o         = slice_event.hit;
   assign event_miss_o        = slice_event.miss;
   assign event_prefetch_o    = slice_event.prefetch;
+  assign event_pf_hit_o      = slice_event.pf_hit;
   assign event_part_o        = slice_event.part;
   assign event_evict_o       = slice_event.evict;
   assign event_evict_part_o  = slice_event.evict_part;

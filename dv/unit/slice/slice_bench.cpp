@@ -680,6 +680,7 @@ void Bench::on_event() {
   if (top->event_miss_o) events.miss[part]++;
   if (top->event_prefetch_o) events.prefetch[part]++;
   if (top->event_evict_o) events.evict[top->event_evict_part_o]++;
+  if (top->event_pf_hit_o) events.pf_hit[part]++;
   if (trace && (demand_events || top->event_evict_o)) {
     std::printf("%llu event%s%s%s part %d%s\n", static_cast<unsigned long long>(cycle),
                 top->event_hit_o ? " hit" : "", top->event_miss_o ? " miss" : "",
@@ -731,6 +732,10 @@ void Bench::find_arrays() {
     if (tags && ram.depth == unsigned(kSets) && ram.width == unsigned(kWays * kEntryBits)) {
       tag_ram = &ram;
     }
+    if (ram.name.find("nru") != std::string::npos && ram.depth == unsigned(kSets) &&
+        ram.width == unsigned(2 * kWays)) {
+      nru_ram = &ram;
+    }
     for (int half = 0; half < 2; half++) {
       bool named = ram.name.find("data") != std::string::npos &&
                    ram.name.find("half[" + std::to_string(half) + "]") != std::string::npos;
@@ -739,14 +744,20 @@ void Bench::find_arrays() {
       }
     }
   }
-  if (!tag_ram || !data_ram[0] || !data_ram[1]) {
+  if (!tag_ram || !nru_ram || !data_ram[0] || !data_ram[1]) {
     std::string names;
     for (const mxl::RamInstance& ram : mxl::ram_list()) {
       names += " " + ram.name + " (" + std::to_string(ram.depth) + "x" + std::to_string(ram.width) + ")";
     }
-    fail("cannot find the tag array and both data halves among:" + names);
+    fail("cannot find the tag and NRU arrays and both data halves among:" + names);
     throw TestAbort("arrays");
   }
+}
+
+std::pair<uint32_t, uint32_t> Bench::nru_bits(int set) {
+  find_arrays();
+  std::vector<uint32_t> row = mxl::ram_read(*nru_ram, static_cast<unsigned>(set));
+  return {row[0] >> kWays, row[0] & ((1u << kWays) - 1)};
 }
 
 TagEntry Bench::tag_entry(int set, int way) {

@@ -210,6 +210,7 @@ struct EventCounts {
   int miss[kParts] = {};
   int prefetch[kParts] = {};
   int evict[kParts] = {};
+  int pf_hit[kParts] = {};
 };
 
 // TAG ENTRY AS READ FROM THE TAG ARRAY
@@ -326,6 +327,7 @@ class Bench {
   void flip_tag(int set, int way, int bit);
   void scan_tags();
   void check_quota_counts();
+  std::pair<uint32_t, uint32_t> nru_bits(int set);  // reference and prefetched bits, way 0 lowest
   int quota_count(int part);
   std::vector<ErrRecord> take_errors();
   void settle();
@@ -384,6 +386,7 @@ class Bench {
   void on_event();
   void find_arrays();
   const mxl::RamInstance* tag_ram = nullptr;
+  const mxl::RamInstance* nru_ram = nullptr;
   const mxl::RamInstance* data_ram[2] = {nullptr, nullptr};
   void check_mem_write(MemTxn& txn);
   void release_tag(const ReqPtr& req);

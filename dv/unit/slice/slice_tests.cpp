@@ -1560,6 +1560,121 @@ void poison_table_full(Bench& bench) {
   expect_records(bench, ErrPoisonRead, next, 0, 1, 1, 1, "read of the victim entered after a write freed an entry");
 }
 
+// INSERTION POLICY AND SET DUELING
+constexpr int kLeadBits = kSetBits / 2;
+constexpr int kLeadMask = (1 << kLeadBits) - 1;
+
+bool normal_leader(int set) { return ((set >> kLeadBits) & kLeadMask) == (set & kLeadMask); }
+bool low_leader(int set) { return ((set >> kLeadBits) & kLeadMask) == (~set & kLeadMask); }
+
+int leader_set(bool low, int index) {
+  int lead = index & kLeadMask;
+  return ((low ? ~lead & kLeadMask : lead) << kLeadBits) | lead;
+}
+
+int follower_set(int index) {
+  for (int set = 3 + index;; set++) {
+    if (!normal_leader(set) && !low_leader(set)) return set;
+  }
+}
+
+// Reference and prefetched bits of the way that holds the line
+std::pair<bool, bool> nru_of(Bench& bench, uint64_t line, const std::string& what) {
+  int way = bench.find_way(line);
+  if (way < 0) {
+    bench.fail(what + ": line " + hex(line) + " was not installed");
+    return {false, false};
+  }
+  auto [refs, prefetched] = bench.nru_bits(set_of(line));
+  return {((refs >> way) & 1) != 0, ((prefetched >> way) & 1) != 0};
+}
+
+void expect_nru(Bench& bench, uint64_t line, bool ref, bool prefetched, const std::string& what) {
+  auto [seen_ref, seen_pf] = nru_of(bench, line, what);
+  if (seen_ref != ref || seen_pf != prefetched) {
+    bench.fail(what + ": reference bit " + std::to_string(seen_ref) + " prefetched bit " + std::to_string(seen_pf) +
+               ", expected " + std::to_string(ref) + " and " + std::to_string(prefetched));
+  }
+}
+
+// Fills under each policy, the first and later demand hits of a prefetched
+// line, and a read merged into a prefetch's fill.
+void insertion_policies(Bench& bench) {
+  fixed_memory(bench, 40, 20);
+  bench.parts[1].insert = 1;
+  bench.parts[2].insert = 2;
+  bench.parts[3].insert = 0;
+  bench.parts[4].insert = 3;
+  bench.apply_cfg();
+  int tag = 0x600;
+  auto fresh = [&](int set) { return bench.make_line(set, static_cast<uint64_t>(tag++)); };
+
+  for (int part : {1, 2}) {
+    bool low = part == 2;
+    std::string name = low ? "low-priority insertion" : "normal insertion";
+    uint64_t line = fresh(follower_set(part));
+    fill_clean(bench, {line}, part);
+    expect_nru(bench, line, !low, false, name + ", demand fill");
+
+    uint64_t fetched = fresh(follower_set(part));
+    int pf_hits = bench.events.pf_hit[part];
+    bench.issue(bench.prefetch(fetched, 0, part));
+    bench.drain();
+    bench.run(100);
+    expect_nru(bench, fetched, !low, true, name + ", prefetch fill");
+    bench.issue(bench.read(fetched, 1, part));
+    bench.drain();
+    bench.run(20);
+    expect_nru(bench, fetched, !low, false, name + ", first demand hit on a prefetched line");
+    bench.issue(bench.read(fetched, 2, part));
+    bench.drain();
+    bench.run(20);
+    expect_nru(bench, fetched, true, false, name + ", second demand hit");
+    if (bench.events.pf_hit[part] != pf_hits + 1) {
+      bench.fail(name + ": " + std::to_string(bench.events.pf_hit[part] - pf_hits) +
+                 " prefetch-hit events for one prefetched line read twice");
+    }
+
+    // A read that merges into the prefetch's pending fill is its first use
+    uint64_t merged = fresh(follower_set(part));
+    LineState& entry = bench.state(merged);
+    pf_hits = bench.events.pf_hit[part];
+    bench.issue(bench.prefetch(merged, 0, part));
+    bench.run_until([&] { return entry.mem_reads > 0; }, 2000, "the prefetch's memory read");
+    bench.issue(bench.read(merged, 3, part));
+    bench.drain();
+    bench.run(20);
+    expect_nru(bench, merged, !low, false, name + ", read merged into a prefetch");
+    if (bench.events.pf_hit[part] != pf_hits + 1) {
+      bench.fail(name + ": a read merged into a prefetch gave " +
+                 std::to_string(bench.events.pf_hit[part] - pf_hits) + " prefetch-hit events");
+    }
+  }
+
+  // Dueling: leaders keep their policy, followers follow the selector, which
+  // a miss in a normal leader moves towards low priority and a miss in a low
+  // leader moves back. Policy value 3 duels like 0.
+  for (int part : {3, 4}) {
+    int selector = 511;
+    int index = 0;
+    auto miss = [&](int set, bool expect_low, const std::string& what) {
+      uint64_t line = fresh(set);
+      fill_clean(bench, {line}, part);
+      expect_nru(bench, line, !expect_low, false, what);
+      if (normal_leader(set)) selector = std::min(selector + 1, 1023);
+      if (low_leader(set)) selector = std::max(selector - 1, 0);
+    };
+    std::string name = "partition " + std::to_string(part) + " dueling";
+    miss(follower_set(index++), selector >= 512, name + ", follower at reset");
+    miss(leader_set(true, index++), true, name + ", low leader");
+    miss(leader_set(false, index++), false, name + ", normal leader");
+    for (int count = 0; count < 3; count++) miss(leader_set(false, index++), false, name + ", normal leader");
+    miss(follower_set(index++), selector >= 512, name + ", follower after normal leaders missed");
+    for (int count = 0; count < 4; count++) miss(leader_set(true, index++), true, name + ", low leader");
+    miss(follower_set(index++), selector >= 512, name + ", follower after low leaders missed");
+  }
+}
+
 struct TestCase {
   const char* name;
   void (*body)(Bench&);
@@ -1604,6 +1719,7 @@ const TestCase kTests[] = {
     {"quota_own_lines", quota_own_lines, false},
     {"quota_back_to_back", quota_back_to_back, false},
     {"poison_table_full", poison_table_full, false},
+    {"insertion_policies", insertion_policies, false},
 };
 
 const char* plus_arg(int argc, char** argv, const char* prefix) {
