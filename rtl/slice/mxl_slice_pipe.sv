@@ -103,6 +103,12 @@ module mxl_slice_pipe #(
     input  logic                      [        WayW-1:0]            ecc_retry_way_i,
     input  logic                      [       SlotW-1:0]            ecc_retry_wslot_i,
     output logic                      [             2:0]            ecc_room_o,
+    // POISON TABLE
+    input  logic                                                    poison_ins_i,
+    input  logic                      [       LineW-1:0]            poison_ins_line_i,
+    input  logic                                                    poison_ins_half_i,
+    output logic                                                    poison_err_valid_o,
+    output err_t                                                    poison_err_o,
     // EVENTS AND ERRORS
     output event_t                                                  event_o,
     output logic                                                    err_valid_o,
@@ -192,13 +198,15 @@ module mxl_slice_pipe #(
   logic                        verdict_consume;
 
   // ECC RETRY QUEUE
-  line_req_t                   ecc_req_q                                 [EccDepth];
-  logic      [       WayW-1:0] ecc_way_q                                 [EccDepth];
-  logic      [      SlotW-1:0] ecc_wslot_q                               [EccDepth];
+  line_req_t                   ecc_req_q                                    [EccDepth];
+  logic      [       WayW-1:0] ecc_way_q                                    [EccDepth];
+  logic      [      SlotW-1:0] ecc_wslot_q                                  [EccDepth];
   logic      [   EccDepth-1:0] ecc_valid_q;
   logic      [    EccPtrW-1:0] ecc_rd_q;
   logic      [    EccPtrW-1:0] ecc_wr_q;
   logic                        ecc_phase_q;  // head invalidate pass sent
+  logic                        ecc_flight_q;  // head retry pass in S1 to S3
+  logic                        ecc_keep;
 
   assign ecc_room_o = 3'(EccDepth - unsigned'($countones(ecc_valid_q)));
 
@@ -247,6 +255,38 @@ module mxl_slice_pipe #(
       .verdict_valid_i(verdict_valid_q)
   );
 
+  // POISON TABLE
+  logic [1:0] poison_halves;
+  logic       poison_full;
+  logic       poison_clr;
+  logic [1:0] poison_clr_halves;
+
+  mxl_poison #(
+      .Cfg(Cfg)
+  ) u_poison (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cam_line_i  (s0_line),
+      .cam_halves_o(poison_halves),
+      .ins_valid_i (poison_ins_i),
+      .ins_line_i  (poison_ins_line_i),
+      .ins_half_i  (poison_ins_half_i),
+      .ins_full_o  (poison_full),
+      .clr_valid_i (poison_clr),
+      .clr_line_i  (s3_q.sreq.req.line),
+      .clr_halves_i(poison_clr_halves)
+  );
+
+  always_comb begin
+    poison_err_valid_o = poison_full;
+    poison_err_o       = '0;
+    poison_err_o.kind  = ErrPoisonFull;
+    poison_err_o.line  = poison_ins_line_i;
+    poison_err_o.set   = set_of(poison_ins_line_i);
+    poison_err_o.half  = poison_ins_half_i;
+    poison_err_o.resp  = RespSlverr;
+  end
+
   // S0 HAZARDS
   logic [1:0] pipe_count;
   logic [1:0] fresh_count;  // requests in S1 to S3 that may take a new replay slot
@@ -254,7 +294,7 @@ module mxl_slice_pipe #(
   logic       fresh_room;
 
   function automatic logic fresh(src_e src);
-    return src == SrcNew || src == SrcEccRetry;
+    return src == SrcNew;
   endfunction
 
   function automatic logic set_busy(set_t set);
@@ -311,9 +351,10 @@ module mxl_slice_pipe #(
   assign query_set_o[1] = set_of(req_i.line);
 
   assign done_ok = mshr_done_valid_i && !set_busy(set_of(mshr_done_line_i));
-  assign ecc_ok = ecc_valid_q[ecc_rd_q] && !set_busy(
-      set_of(ecc_head.line)
-  ) && (!ecc_phase_q || fresh_room);
+  // A retry that cannot finish stays at the head of the retry queue and goes
+  // again, rather than taking a replay slot. Replayed writes to its set wait
+  // for it, so a retry waiting for replay room could deadlock a full queue.
+  assign ecc_ok = ecc_valid_q[ecc_rd_q] && !ecc_flight_q && !set_busy(set_of(ecc_head.line));
   assign rq_ok = rq_out_valid && !set_busy(
       query_set_o[0]
   ) && !query_all_i[0] && !(rq_write && query_hit_i[0]) && !ecc_set_busy(
@@ -356,6 +397,7 @@ module mxl_slice_pipe #(
     s0.wpt_idx  = wpt_cam_idx_i;
     s0.rq_match = rq_cam;
     s0.reserved = mshr_reserved_i;
+    s0.poison   = poison_halves;
   end
 
   assign s0_line          = s0.sreq.req.line;
@@ -403,6 +445,56 @@ module mxl_slice_pipe #(
     return bits;
   endfunction
 
+  // QUOTAS
+  logic                   at_quota;
+  logic                   quota_add;
+  logic [Cfg.NumWays-1:0] quota_remove;
+
+  function automatic logic [Cfg.NumWays-1:0][PartW-1:0] row_parts(tag_row_t row);
+    logic [Cfg.NumWays-1:0][PartW-1:0] parts;
+    for (int unsigned way = 0; way < Cfg.NumWays; way++) begin
+      parts[way] = row[way].part;
+    end
+    return parts;
+  endfunction
+
+  mxl_quota #(
+      .Cfg        (Cfg),
+      .cfg_bcast_t(cfg_bcast_t)
+  ) u_quota (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_i        (cfg_i),
+      .query_part_i (s1_q.sreq.req.part),
+      .s2_valid_i   (s2_valid_q),
+      .s2_part_i    (s2_q.sreq.req.part),
+      .s3_valid_i   (s3_valid_q),
+      .s3_part_i    (s3_q.sreq.req.part),
+      .at_quota_o   (at_quota),
+      .add_i        (quota_add),
+      .add_part_i   (s3_q.sreq.req.part),
+      .remove_i     (quota_remove),
+      .remove_part_i(row_parts(s3_look_q.row))
+  );
+
+  // INSERTION POLICY
+  logic s2_insert_low;
+
+  mxl_duel #(
+      .Cfg        (Cfg),
+      .cfg_bcast_t(cfg_bcast_t)
+  ) u_duel (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cfg_i       (cfg_i),
+      .query_part_i(s2_q.sreq.req.part),
+      .query_set_i (set_of(s2_q.sreq.req.line)),
+      .low_o       (s2_insert_low),
+      .miss_i      (event_o.miss),
+      .miss_part_i (event_o.part),
+      .miss_set_i  (set_of(s3_q.sreq.req.line))
+  );
+
   // S2 LOOKUP
   lookup_t s2_look;
   logic    s2_victim_found;
@@ -417,6 +509,7 @@ module mxl_slice_pipe #(
     logic  [     NumWbb-1:0] wbb_avail;
     logic                    is_write;
     logic                    plain;
+    logic  [Cfg.NumWays-1:0] own;
     tag                = s2_q.sreq.req.line[NumSliceBits+SetW+:TagW];
     part               = s2_q.sreq.req.part;
     s2_look            = '0;
@@ -432,11 +525,22 @@ module mxl_slice_pipe #(
         s2_look.hit_way = WayW'(unsigned'(way));
       end
     end
-    s2_look.allowed = cfg_i.part[part].way_mask & ~cfg_i.way_disable & ~s2_q.reserved;
+    // At its quota a partition replaces only its own lines, and a quota of
+    // zero never allocates.
+    for (int unsigned way = 0; way < Cfg.NumWays; way++) begin
+      own[way] = tag_row[way].valid && !tag_parity_err[way] && tag_row[way].part == part;
+    end
+    s2_look.at_quota = at_quota;
+    s2_look.insert_low = s2_insert_low;
+    s2_look.allowed = cfg_i.part[part].way_mask & ~cfg_i.way_disable & ~s2_q.reserved &
+        (at_quota ? own : '1);
+    if (cfg_i.part[part].quota == '0) begin
+      s2_look.allowed = '0;
+    end
 
     // Conservative counts: an older request in S3 is taken to allocate.
     mshr_avail = ~mshr_busy_i;
-    wbb_avail = ~wbb_busy_i;
+    wbb_avail  = ~wbb_busy_i;
     if (s3_valid_q) begin
       mshr_avail[s3_look_q.mshr_free_idx] = 1'b0;
       wbb_avail[s3_look_q.wbb_free_idx]   = 1'b0;
@@ -580,6 +684,11 @@ module mxl_slice_pipe #(
       .rq_wait_o          (rq_wait),
       .rq_ready_now_o     (rq_ready_now),
       .rq_retire_o        (rq_retire),
+      .ecc_keep_o         (ecc_keep),
+      .quota_add_o        (quota_add),
+      .quota_remove_o     (quota_remove),
+      .poison_clr_o       (poison_clr),
+      .poison_clr_halves_o(poison_clr_halves),
       .verdict_consume_o  (verdict_consume),
       .event_o            (event_o),
       .err_valid_o        (err_valid_o),
@@ -616,6 +725,7 @@ module mxl_slice_pipe #(
       ecc_rd_q         <= '0;
       ecc_wr_q         <= '0;
       ecc_phase_q      <= 1'b0;
+      ecc_flight_q     <= 1'b0;
     end else begin
       if (excl_verdict_valid_i) begin
         verdict_valid_q[verdict_in_q] <= 1'b1;
@@ -639,9 +749,15 @@ module mxl_slice_pipe #(
         ecc_phase_q <= 1'b1;
       end
       if (go && s0.src == SrcEccRetry) begin
-        ecc_phase_q           <= 1'b0;
-        ecc_valid_q[ecc_rd_q] <= 1'b0;
-        ecc_rd_q              <= ecc_rd_q + 1'b1;
+        ecc_flight_q <= 1'b1;
+      end
+      if (s3_valid_q && s3_q.src == SrcEccRetry) begin
+        ecc_flight_q <= 1'b0;
+        if (!ecc_keep) begin
+          ecc_phase_q           <= 1'b0;
+          ecc_valid_q[ecc_rd_q] <= 1'b0;
+          ecc_rd_q              <= ecc_rd_q + 1'b1;
+        end
       end
     end
   end
@@ -683,6 +799,24 @@ module mxl_slice_pipe #(
                    s3_look_q.verdict_valid == verdict_valid_q[s3_q.sreq.verdict] &&
                    (!s3_look_q.verdict_valid ||
                     s3_look_q.verdict_pass == verdict_pass_q[s3_q.sreq.verdict]));
+
+  // An offered replay entry is taken within a bound while no MSHR or WBB entry
+  // waits on memory, because nothing else then holds it back for long.
+  localparam int unsigned ReplayBound = 256;
+  int unsigned rq_stall_cycles;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rq_stall_cycles <= 0;
+    end else if (!rq_out_valid || rq_take || (|mshr_busy_i) || (|wbb_busy_i)) begin
+      rq_stall_cycles <= 0;
+    end else begin
+      rq_stall_cycles <= rq_stall_cycles + 1;
+    end
+  end
+
+  a_replay_progress :
+  assert property (rq_stall_cycles < ReplayBound);
 
   // No line is valid in two ways of a set.
   for (genvar i = 0; i < Cfg.NumWays; i++) begin : g_way

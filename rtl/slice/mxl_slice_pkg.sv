@@ -78,6 +78,7 @@ package mxl_slice_pkg;
     logic [WptW-1:0]               wpt_idx;
     logic [MxlCfg.ReplayDepth-1:0] rq_match;
     logic [MxlCfg.NumWays-1:0]     reserved;
+    logic [1:0]                    poison;    // halves in the poison table
   } stage_t;
 
   // Lookup results registered at the end of S2.
@@ -99,6 +100,8 @@ package mxl_slice_pkg;
     logic                      wbb_free;
     logic [WbbW-1:0]           wbb_free_idx;
     logic                      over_threshold;
+    logic                      at_quota;        // the partition takes only its own lines
+    logic                      insert_low;      // a fill leaves its reference bit clear
     logic                      tag_write;       // S3 may write the tag row
     logic                      verdict_valid;
     logic                      verdict_pass;
@@ -117,6 +120,7 @@ package mxl_slice_pkg;
     logic [1:0]         halves;
     logic               crit;
     logic               excl;
+    logic [1:0]         poison;   // halves answered with SLVERR
   } target_t;
 
   // DATA-STORE WORK
@@ -152,6 +156,8 @@ package mxl_slice_pkg;
     logic               alloc;
     logic               excl;
     logic [IdW-1:0]     axi_id;
+    logic [1:0]         poison;      // halves read with SLVERR
+    logic               pf_hit;      // first demand read of a prefetched line
   } op_t;
 
   typedef enum logic [3:0] {
