@@ -29,6 +29,8 @@ rtl/slice/mxl_nru.sv
 rtl/slice/mxl_replay_queue.sv
 rtl/slice/mxl_slice.sv
 rtl/slice/mxl_slice_decide.sv
+rtl/slice/mxl_slice_walk.sv
+rtl/slice/mxl_slice_walk_decide.sv
 rtl/slice/mxl_slice_mem.sv
 rtl/slice/mxl_slice_pipe.sv
 rtl/slice/mxl_tag_array.sv
@@ -40,4 +42,5 @@ rtl/excl/mxl_excl_monitor.sv
 rtl/xbar/mxl_xbar.sv
 rtl/mem/mxl_mem_port.sv
 rtl/ctrl/mxl_ctrl.sv
+rtl/maint/mxl_maint.sv
 rtl/top/mxl_top.sv

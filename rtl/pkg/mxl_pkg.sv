@@ -421,6 +421,14 @@ package mxl_pkg;
     ScopeTrim       = 3'd5
   } maint_scope_e;
 
+  // Steps of one operation as a slice sees them. Begin and End go to every
+  // slice, and Line only to the slice that owns the line.
+  typedef enum logic [1:0] {
+    MaintBegin = 2'd0,  // record the write-backs, and walk the sets of a walk scope
+    MaintLine  = 2'd1,
+    MaintEnd   = 2'd2   // record again, then wait for those write-backs
+  } maint_step_e;
+
   typedef struct packed {
     maint_op_e                 op;
     maint_scope_e              scope;
@@ -429,18 +437,21 @@ package mxl_pkg;
     set_t                      set;
     way_t                      way;
     logic [MxlCfg.NumWays-1:0] ways;
+    maint_step_e               step;
+    slice_t                    slice;  // the one slice of a set-and-way operation
   } maint_cmd_t;
 
   // Operation started from the registers, control to engine
   typedef struct packed {
-    maint_op_e    op;
-    maint_scope_e scope;
-    line_addr_t   first;
-    line_addr_t   last;
-    part_t        part;
-    slice_t       slice;
-    set_t         set;
-    way_t         way;
+    maint_op_e                 op;
+    maint_scope_e              scope;
+    line_addr_t                first;
+    line_addr_t                last;
+    part_t                     part;
+    slice_t                    slice;
+    set_t                      set;
+    way_t                      way;
+    logic [MxlCfg.NumWays-1:0] ways;   // ways newly disabled, for ScopeWayDisable
   } maint_req_t;
 
   typedef struct packed {
@@ -491,7 +502,7 @@ package mxl_pkg;
     logic                                 scrub_enable;
     logic [19:0]                          scrub_interval;
     logic [3:0]                           age_limit;
-    logic [15:0]                          pwr_wake;   // cycles from power-up to allocation
+    logic [15:0]                          pwr_wake;        // cycles from power-up to allocation
   } cfg_bcast_t;
 
   // EVENTS AND ERRORS

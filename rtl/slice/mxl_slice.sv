@@ -51,6 +51,8 @@ module mxl_slice #(
     input  maint_cmd_t                       maint_i,
     output logic                             maint_ready_o,
     output logic                             maint_done_o,
+    output logic                             maint_wb_err_o,
+    output logic                             maint_drain_o,
     // EVENTS AND ERRORS
     output event_t                           event_o,
     output logic                             err_valid_o,
@@ -87,15 +89,6 @@ module mxl_slice #(
   if (WptW > MemIdxW) begin : g_idx_check
     $error("mxl_slice: write-pending index does not fit the memory index");
   end
-
-  // MAINTENANCE
-  // The maintenance engine is not connected to the slice yet, so no command
-  // is ever accepted.
-  assign maint_ready_o = 1'b0;
-  assign maint_done_o  = 1'b0;
-
-  logic maint_unused;
-  assign maint_unused = maint_valid_i ^ (^maint_i);
 
   // WIRES
   logic       [Cfg.NumPorts-1:0]            line_ready;
@@ -146,6 +139,13 @@ module mxl_slice #(
   logic                                     wbb_cam_hit;
   logic       [        WbbW-1:0]            wbb_cam_idx;
   logic       [      NumWbb-1:0]            wbb_busy;
+  logic       [      NumWbb-1:0]            wbb_unsent;
+  logic       [      NumWpt-1:0]            wpt_pending;
+  logic                                     walk_valid;
+  walk_pass_t                               walk_pass;
+  logic                                     walk_take;
+  logic                                     walk_result;
+  logic                                     walk_again;
   logic                                     wbb_alloc;
   logic       [        WbbW-1:0]            wbb_alloc_idx;
   line_addr_t                               wbb_alloc_line;
@@ -297,6 +297,11 @@ module mxl_slice #(
       .ecc_retry_way_i         (ecc_retry_way),
       .ecc_retry_wslot_i       (ecc_retry_wslot),
       .ecc_room_o              (ecc_room),
+      .walk_valid_i            (walk_valid),
+      .walk_pass_i             (walk_pass),
+      .walk_take_o             (walk_take),
+      .walk_result_o           (walk_result),
+      .walk_again_o            (walk_again),
       .event_o                 (pipe_event),
       .err_valid_o             (pipe_err_valid),
       .err_o                   (pipe_err)
@@ -456,6 +461,7 @@ module mxl_slice #(
       .cam_hit_o      (wbb_cam_hit),
       .cam_idx_o      (wbb_cam_idx),
       .busy_o         (wbb_busy),
+      .unsent_o       (wbb_unsent),
       .alloc_i        (wbb_alloc),
       .alloc_idx_i    (wbb_alloc_idx),
       .alloc_line_i   (wbb_alloc_line),
@@ -517,7 +523,40 @@ module mxl_slice #(
       .b_idx_i       (mem_rsp_i.idx[WptW-1:0]),
       .b_line_o      (wpt_b_line),
       .pin_i         (wpt_pin),
-      .free_o        (wpt_free)
+      .free_o        (wpt_free),
+      .pending_o     (wpt_pending)
+  );
+
+  // MAINTENANCE
+  mxl_slice_walk #(
+      .Cfg        (Cfg),
+      .SliceIdx   (SliceIdx),
+      .maint_cmd_t(maint_cmd_t),
+      .walk_pass_t(walk_pass_t)
+  ) u_walk (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cmd_valid_i      (maint_valid_i),
+      .cmd_i            (maint_i),
+      .cmd_ready_o      (maint_ready_o),
+      .done_o           (maint_done_o),
+      .wb_err_o         (maint_wb_err_o),
+      .drain_o          (maint_drain_o),
+      .pass_valid_o     (walk_valid),
+      .pass_o           (walk_pass),
+      .pass_take_i      (walk_take),
+      .result_valid_i   (walk_result),
+      .result_again_i   (walk_again),
+      .wbb_unsent_i     (wbb_unsent),
+      .wbb_alloc_i      (wbb_alloc),
+      .wbb_alloc_idx_i  (wbb_alloc_idx),
+      .wbb_sent_i       (wbb_sent),
+      .wbb_sent_idx_i   (wbb_mem_idx),
+      .wpt_reserve_idx_i(wpt_free_idx),
+      .wpt_pending_i    (wpt_pending),
+      .wpt_b_i          (wpt_b),
+      .wpt_b_idx_i      (mem_rsp_i.idx[WptW-1:0]),
+      .wpt_b_err_i      (mem_rsp_i.resp != RespOkay)
   );
 
   // DATA STORE

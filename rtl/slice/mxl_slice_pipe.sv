@@ -9,6 +9,7 @@ module mxl_slice_pipe #(
     parameter type err_t = mxl_pkg::err_t,
     parameter type op_t = mxl_slice_pkg::op_t,
     parameter type target_t = mxl_slice_pkg::target_t,
+    parameter type walk_pass_t = mxl_slice_pkg::walk_pass_t,
     localparam int unsigned NumMshrs = Cfg.NumMshrs,
     localparam int unsigned NumWbb = Cfg.NumWbb,
     localparam int unsigned NumWpt = Cfg.NumWpt,
@@ -103,6 +104,12 @@ module mxl_slice_pipe #(
     input  logic                      [        WayW-1:0]            ecc_retry_way_i,
     input  logic                      [       SlotW-1:0]            ecc_retry_wslot_i,
     output logic                      [             2:0]            ecc_room_o,
+    // MAINTENANCE
+    input  logic                                                    walk_valid_i,
+    input  walk_pass_t                                              walk_pass_i,
+    output logic                                                    walk_take_o,
+    output logic                                                    walk_result_o,
+    output logic                                                    walk_again_o,
     // EVENTS AND ERRORS
     output event_t                                                  event_o,
     output logic                                                    err_valid_o,
@@ -294,6 +301,7 @@ module mxl_slice_pipe #(
   logic      done_ok;
   logic      ecc_ok;
   logic      rq_ok;
+  logic      maint_ok;
   logic      new_ok;
   logic      rq_write;
   logic      new_write;
@@ -319,14 +327,21 @@ module mxl_slice_pipe #(
   ) && !query_all_i[0] && !(rq_write && query_hit_i[0]) && !ecc_set_busy(
       query_set_o[0], rq_write
   );
-  assign new_ok = req_valid_i && fresh_room && !set_busy(
+  assign maint_ok = walk_valid_i && !set_busy(
+      set_of(walk_pass_i.line)
+  ) && !ecc_set_busy(
+      set_of(walk_pass_i.line), 1'b1
+  );
+  // A range line that is waiting holds back new requests to its line.
+  assign new_ok = req_valid_i && fresh_room &&
+      !(walk_pass_i.hold_line && req_i.line == walk_pass_i.line) && !set_busy(
       query_set_o[1]
   ) && !query_all_i[1] && !(new_write && (query_hit_i[1] || !wdata_line_ready_i[req_i.port])) &&
       !ecc_set_busy(
       query_set_o[1], new_write
   ) && !(new_excl_write && verdict_open_q == (VerdictW + 1)'(NumVerdicts));
 
-  assign go = s0_open && (done_ok || ecc_ok || rq_ok || new_ok);
+  assign go = s0_open && (done_ok || ecc_ok || rq_ok || maint_ok || new_ok);
 
   always_comb begin
     s0 = '0;
@@ -342,6 +357,9 @@ module mxl_slice_pipe #(
       s0.src     = SrcReplay;
       s0.sreq    = rq_out_sreq;
       s0.rq_slot = rq_out_slot;
+    end else if (maint_ok) begin
+      s0.src           = SrcMaint;
+      s0.sreq.req.line = walk_pass_i.line;
     end else begin
       s0.src          = SrcNew;
       s0.sreq.req     = req_i;
@@ -367,6 +385,7 @@ module mxl_slice_pipe #(
 
   assign mshr_done_take_o = go && s0.src == SrcDone;
   assign rq_take          = go && s0.src == SrcReplay;
+  assign walk_take_o      = go && s0.src == SrcMaint;
   assign req_ready_o      = go && s0.src == SrcNew;
 
   always_comb begin
@@ -433,10 +452,13 @@ module mxl_slice_pipe #(
       end
     end
     s2_look.allowed = cfg_i.part[part].way_mask & ~cfg_i.way_disable & ~s2_q.reserved;
+    if (walk_pass_i.block_set && set_of(walk_pass_i.line) == set_of(s2_q.sreq.req.line)) begin
+      s2_look.allowed = '0;
+    end
 
     // Conservative counts: an older request in S3 is taken to allocate.
     mshr_avail = ~mshr_busy_i;
-    wbb_avail = ~wbb_busy_i;
+    wbb_avail  = ~wbb_busy_i;
     if (s3_valid_q) begin
       mshr_avail[s3_look_q.mshr_free_idx] = 1'b0;
       wbb_avail[s3_look_q.wbb_free_idx]   = 1'b0;
@@ -459,7 +481,8 @@ module mxl_slice_pipe #(
     is_write = s2_q.sreq.req.op == ReqWrite;
     plain = s2_q.src == SrcNew || s2_q.src == SrcReplay || s2_q.src == SrcEccRetry;
     s2_look.tag_write = s2_valid_q && (
-        s2_q.src == SrcDone || s2_q.src == SrcEccInval || (|tag_parity_err) ||
+        s2_q.src == SrcDone || s2_q.src == SrcEccInval || s2_q.src == SrcMaint ||
+        (|tag_parity_err) ||
         (plain && is_write && s2_look.hit && !tag_row[s2_look.hit_way].dirty) ||
         (plain && !s2_look.hit && !s2_q.mshr_hit && !s2_q.wbb_hit && !s2_q.wpt_hit));
   end
@@ -523,11 +546,17 @@ module mxl_slice_pipe #(
   end
 
   // S3 DECISION
-  logic    mshr_alloc;
-  logic    mshr_target;
-  logic    mshr_wmerge;
-  target_t target;
-  logic    op_valid;
+  logic       mshr_alloc;
+  logic       mshr_target;
+  logic       mshr_wmerge;
+  target_t    target;
+  logic       op_valid;
+  logic       decide_tag_wr;
+  tag_row_t   decide_tag_row;
+  logic       decide_wbb_alloc;
+  line_addr_t decide_wbb_line;
+  logic       decide_op_valid;
+  op_t        decide_op;
 
   assign mshr_view_idx_o = s2_q.mshr_idx;
 
@@ -557,8 +586,8 @@ module mxl_slice_pipe #(
       .mshr_wtarget_i     (mshr_view_wtarget_i),
       .mshr_any_free_i    (!(&mshr_busy_i)),
       .wbb_any_free_i     (!(&wbb_busy_i)),
-      .tag_wr_o           (tag_wr),
-      .tag_row_o          (tag_wr_row),
+      .tag_wr_o           (decide_tag_wr),
+      .tag_row_o          (decide_tag_row),
       .nru_wr_o           (nru_wr),
       .nru_row_o          (nru_wr_row),
       .mshr_alloc_o       (mshr_alloc),
@@ -570,11 +599,11 @@ module mxl_slice_pipe #(
       .target_o           (target),
       .halves_o           (mshr_wmerge_halves_o),
       .mshr_pass_o        (mshr_pass_o),
-      .wbb_alloc_o        (wbb_alloc_o),
-      .wbb_line_o         (wbb_alloc_line_o),
+      .wbb_alloc_o        (decide_wbb_alloc),
+      .wbb_line_o         (decide_wbb_line),
       .wbb_book_o         (wbb_book_o),
-      .op_valid_o         (op_valid),
-      .op_o               (op_o),
+      .op_valid_o         (decide_op_valid),
+      .op_o               (decide_op),
       .rq_insert_o        (rq_insert),
       .rq_requeue_o       (rq_requeue),
       .rq_wait_o          (rq_wait),
@@ -586,6 +615,48 @@ module mxl_slice_pipe #(
       .err_o              (err_o)
   );
 
+  // MAINTENANCE PASS
+  // The pass is no request, so the ordinary decision gives it no work beyond
+  // the parity log, and its own decision replaces the row and data-store op.
+  logic       walk_s3;
+  logic       walk_tag_wr;
+  tag_row_t   walk_tag_row;
+  logic       walk_wbb_alloc;
+  line_addr_t walk_wbb_line;
+  logic       walk_op_valid;
+  op_t        walk_op;
+
+  assign walk_s3 = s3_valid_q && s3_q.src == SrcMaint;
+
+  mxl_slice_walk_decide #(
+      .Cfg        (Cfg),
+      .SliceIdx   (SliceIdx),
+      .walk_pass_t(walk_pass_t),
+      .stage_t    (stage_t),
+      .lookup_t   (lookup_t),
+      .op_t       (op_t)
+  ) u_walk_decide (
+      .valid_i     (walk_s3),
+      .hash_plain_i(cfg_i.hash_plain),
+      .pass_i      (walk_pass_i),
+      .stage_i     (s3_q),
+      .look_i      (s3_look_q),
+      .tag_wr_o    (walk_tag_wr),
+      .tag_row_o   (walk_tag_row),
+      .wbb_alloc_o (walk_wbb_alloc),
+      .wbb_line_o  (walk_wbb_line),
+      .op_valid_o  (walk_op_valid),
+      .op_o        (walk_op),
+      .again_o     (walk_again_o)
+  );
+
+  assign walk_result_o       = walk_s3;
+  assign tag_wr              = walk_s3 ? walk_tag_wr : decide_tag_wr;
+  assign tag_wr_row          = walk_s3 ? walk_tag_row : decide_tag_row;
+  assign wbb_alloc_o         = walk_s3 ? walk_wbb_alloc : decide_wbb_alloc;
+  assign wbb_alloc_line_o    = walk_s3 ? walk_wbb_line : decide_wbb_line;
+  assign op_valid            = walk_s3 ? walk_op_valid : decide_op_valid;
+  assign op_o                = walk_s3 ? walk_op : decide_op;
   assign op_valid_o          = op_valid;
 
   // An allocating request names the free entry S2 picked for it.

@@ -40,8 +40,21 @@ package mxl_slice_pkg;
     SrcReplay   = 3'd1,
     SrcDone     = 3'd2,  // tag pass that finishes an MSHR
     SrcEccInval = 3'd3,  // invalidate after an uncorrectable clean read
-    SrcEccRetry = 3'd4   // the read that found it, sent again
+    SrcEccRetry = 3'd4,  // the read that found it, sent again
+    SrcMaint    = 3'd6   // maintenance pass of a line or a set
   } src_e;
+
+  // Maintenance pass offered to S0. It stays stable until its S3 result.
+  typedef struct packed {
+    maint_op_e                 op;
+    logic                      line_op;     // one line of a range, else a whole set
+    line_addr_t                line;        // the set's address for a set pass
+    logic [MxlCfg.NumWays-1:0] ways;
+    logic                      match_part;
+    part_t                     part;
+    logic                      hold_line;   // new requests to the line wait
+    logic                      block_set;   // the set allocates nothing
+  } walk_pass_t;
 
   typedef struct packed {
     line_req_t           req;

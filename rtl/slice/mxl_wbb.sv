@@ -14,6 +14,7 @@ module mxl_wbb #(
     output logic              cam_hit_o,
     output logic [  IdxW-1:0] cam_idx_o,
     output logic [NumWbb-1:0] busy_o,
+    output logic [NumWbb-1:0] unsent_o,         // holds a victim not yet offered to memory
     // UPDATES FROM S3
     input  logic              alloc_i,
     input  logic [  IdxW-1:0] alloc_idx_i,
@@ -71,7 +72,8 @@ module mxl_wbb #(
     end
   end
 
-  assign busy_o = busy_q;
+  assign busy_o   = busy_q;
+  assign unsent_o = valid_q & ~sent_q;
 
   always_comb begin
     for (int unsigned idx = 0; idx < NumWbb; idx++) begin

@@ -23,7 +23,8 @@ module mxl_wpt #(
     input  logic [  IdxW-1:0] b_idx_i,
     output logic [ LineW-1:0] b_line_o,
     input  logic [NumWpt-1:0] pin_i,
-    output logic [NumWpt-1:0] free_o
+    output logic [NumWpt-1:0] free_o,
+    output logic [NumWpt-1:0] pending_o        // issued and waiting for B
 );
 
   logic [NumWpt-1:0] valid_q;
@@ -56,8 +57,9 @@ module mxl_wpt #(
 
   // An entry whose B returned while a request in S0 to S3 held it stays until
   // that request has left S3, so the request cannot miss its wake-up.
-  assign free_o   = valid_q & bdone_q & ~pin_i;
+  assign free_o = valid_q & bdone_q & ~pin_i;
   assign b_line_o = line_q[b_idx_i];
+  assign pending_o = resv_q & ~bdone_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -23,6 +23,8 @@ module mxl_top #(
     parameter type excl_tap_t = mxl_pkg::excl_tap_t,
     parameter type excl_verdict_t = mxl_pkg::excl_verdict_t,
     parameter type maint_cmd_t = mxl_pkg::maint_cmd_t,
+    parameter type maint_req_t = mxl_pkg::maint_req_t,
+    parameter type maint_status_t = mxl_pkg::maint_status_t,
     parameter type cfg_bcast_t = mxl_pkg::cfg_bcast_t,
     parameter type event_t = mxl_pkg::event_t,
     parameter type err_t = mxl_pkg::err_t,
@@ -98,8 +100,55 @@ module mxl_top #(
     end
   end
 
-  // Way disable is not built, so no data macro group is ever powered down.
-  assign pwr_down_o = '0;
+  // MAINTENANCE
+  logic                            maint_req_valid;
+  maint_req_t                      maint_req;
+  // Read by the register block once it issues requests.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                            maint_req_ready;
+  maint_status_t                   maint_status;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          [  NumSlices-1:0] maint_valid;
+  maint_cmd_t                      maint_cmd;
+  logic          [  NumSlices-1:0] maint_ready;
+  logic          [  NumSlices-1:0] maint_done;
+  logic          [  NumSlices-1:0] maint_wb_err;
+  logic          [  NumSlices-1:0] maint_drain;
+  logic          [Cfg.NumWays-1:0] way_hold;
+  cfg_bcast_t                      slice_cfg;
+
+  // Until the register block issues requests, no operation is started.
+  assign maint_req_valid = 1'b0;
+  assign maint_req       = '0;
+
+  mxl_maint #(
+      .Cfg           (Cfg),
+      .maint_req_t   (maint_req_t),
+      .maint_status_t(maint_status_t),
+      .maint_cmd_t   (maint_cmd_t),
+      .cfg_bcast_t   (cfg_bcast_t)
+  ) u_maint (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .cfg_i         (cfg),
+      .req_valid_i   (maint_req_valid),
+      .req_i         (maint_req),
+      .req_ready_o   (maint_req_ready),
+      .status_o      (maint_status),
+      .slice_valid_o (maint_valid),
+      .slice_cmd_o   (maint_cmd),
+      .slice_ready_i (maint_ready),
+      .slice_done_i  (maint_done),
+      .slice_wb_err_i(maint_wb_err),
+      .way_hold_o    (way_hold),
+      .pwr_down_o    (pwr_down_o)
+  );
+
+  // Ways that are powering up stay out of allocation in every slice.
+  always_comb begin
+    slice_cfg             = cfg;
+    slice_cfg.way_disable = cfg.way_disable | way_hold;
+  end
 
   // INGRESS PORTS
   logic        [ NumPorts-1:0] xbar_req_valid;
@@ -221,12 +270,6 @@ module mxl_top #(
   );
 
   for (genvar s = 0; s < NumSlices; s++) begin : g_slice
-    // The maintenance engine is not built, so its handshake back is unused.
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic maint_ready;
-    logic maint_done;
-    /* verilator lint_on UNUSEDSIGNAL */
-
     mxl_slice #(
         .Cfg           (Cfg),
         .SliceIdx      (s),
@@ -245,7 +288,7 @@ module mxl_top #(
     ) u_slice (
         .clk_i               (clk_i),
         .rst_ni              (rst_n),
-        .cfg_i               (cfg),
+        .cfg_i               (slice_cfg),
         .init_done_o         (init_done[s]),
         .req_valid_i         (slice_req_valid[s]),
         .req_i               (slice_req[s]),
@@ -267,10 +310,12 @@ module mxl_top #(
         .mem_wbeat_ready_i   (mem_wbeat_ready[s]),
         .mem_rsp_valid_i     (mem_rsp_valid[s]),
         .mem_rsp_i           (mem_rsp[s]),
-        .maint_valid_i       (1'b0),
-        .maint_i             (maint_cmd_t'('0)),
-        .maint_ready_o       (maint_ready),
-        .maint_done_o        (maint_done),
+        .maint_valid_i       (maint_valid[s]),
+        .maint_i             (maint_cmd),
+        .maint_ready_o       (maint_ready[s]),
+        .maint_done_o        (maint_done[s]),
+        .maint_wb_err_o      (maint_wb_err[s]),
+        .maint_drain_o       (maint_drain[s]),
         .event_o             (slice_event[s]),
         .err_valid_o         (slice_err_valid[s]),
         .err_o               (slice_err[s])
@@ -295,7 +340,6 @@ module mxl_top #(
       assign mem_rsp[First+j] = rsp[j];
     end
 
-    // Drain on maintenance is tied off until the maintenance engine is built.
     mxl_mem_port #(
         .Cfg        (Cfg),
         .PortIdx    (m),
@@ -310,7 +354,7 @@ module mxl_top #(
         .clk_i              (clk_i),
         .rst_ni             (rst_n),
         .cfg_i              (cfg),
-        .drain_i            (1'b0),
+        .drain_i            (|maint_drain[First+:SlicesPerMemPort]),
         .slice_req_valid_i  (req_valid),
         .slice_req_i        (req),
         .slice_req_ready_o  (mem_req_ready[First+:SlicesPerMemPort]),

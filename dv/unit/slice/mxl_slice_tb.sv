@@ -123,6 +123,8 @@ module mxl_slice_tb
   err_t       err;
   logic       maint_ready;
   logic       maint_done;
+  logic       maint_wb_err;
+  logic       maint_drain;
 
   // CONSTANTS
   assign slice_idx_o    = 8'(SliceIdx);
@@ -223,6 +225,8 @@ module mxl_slice_tb
       .maint_i             (maint),
       .maint_ready_o       (maint_ready),
       .maint_done_o        (maint_done),
+      .maint_wb_err_o      (maint_wb_err),
+      .maint_drain_o       (maint_drain),
       .event_o             (slice_event),
       .err_valid_o         (err_valid_o),
       .err_o               (err)

@@ -687,7 +687,7 @@ class Bench {
       err_records++;
       err_kind_count[get(dut_->err_o, 61, 4) & 15]++;
     }
-    if (dut_->maint_ready_o || dut_->maint_done_o) fail("maintenance port active");
+    if (dut_->maint_done_o || dut_->maint_drain_o) fail("maintenance port active");
   }
 
  public:

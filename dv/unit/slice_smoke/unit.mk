@@ -27,7 +27,7 @@ SLICE_SMOKE_SRCS := rtl/pkg/mxl_pkg.sv \
                     rtl/slice/mxl_slice_mem.sv \
                     rtl/slice/mxl_data_store.sv \
                     rtl/slice/mxl_data_sched.sv \
-                    rtl/slice/mxl_slice_decide.sv \
+                    rtl/slice/mxl_slice_decide.sv rtl/slice/mxl_slice_walk.sv rtl/slice/mxl_slice_walk_decide.sv \
                     rtl/slice/mxl_slice_pipe.sv \
                     rtl/slice/mxl_slice.sv
 
