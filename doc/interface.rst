@@ -67,12 +67,11 @@ column, and its tests are marked as not written in the test plan.
      - not built
      - No prefetch is issued.
    * - Maintenance engine
-     - not built
-     - ``MAINT_CTRL.START`` is ignored and ``MAINT_STATUS`` reads 0.
+     - built
+     -
    * - Way-disable walk and power-down
-     - not built
-     - A disabled way leaves allocation but keeps its lines, which still hit
-       and can be written. ``pwr_down_o`` stays low.
+     - built
+     -
    * - Quotas
      - not built
      - No partition is limited by quota.
@@ -80,9 +79,8 @@ column, and its tests are marked as not written in the test plan.
      - not built
      - Every fill sets its reference bit (normal insertion).
    * - Trim walks
-     - not built
-     - A shrinking partition-table write affects later allocations only.
-       Lines already outside the new mask stay until evicted.
+     - mask built, quota not built
+     - A trim that lowers a quota removes only the lines outside the mask.
    * - Poison table
      - not built
      - A dirty victim with an uncorrectable half is written back with that
@@ -1882,8 +1880,9 @@ clears every counter. Counters wrap at 2^64.
 Maintenance, way disable and trim
 ---------------------------------
 
-None of this section is built yet. It is the behaviour the maintenance
-engine, the way-disable walk and the trim walk must have.
+Operations, way-disable walks and the mask half of trim walks are built.
+The quota half of a trim waits for quotas, and the poison-table clear waits
+for the poison table.
 
 Operations
 ~~~~~~~~~~
@@ -1941,11 +1940,9 @@ nothing:
 - ``MAINT_CTRL`` with ``START`` set, scope 2, and ``SET`` or ``SLICE`` beyond
   the build's sets or slices.
 - Any write to ``WAY_DISABLE`` while ``MAINT_STATUS.BUSY`` is 1.
-- A write to ``PART_WAYS[p]`` that clears a set bit, or to ``PART_CFG[p]``
-  that lowers ``QUOTA``, while ``MAINT_STATUS.BUSY`` is 1.
 
-Until the engine is built, ``BUSY`` never rises and ``START`` does nothing,
-so none of these is refused.
+A partition-table write is never refused. A shrinking one while ``BUSY`` is 1
+leaves its trim walk pending, as described under `Trim`_.
 
 Ordering with traffic
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1956,6 +1953,11 @@ the slice before it and before every one that reaches the slice after it. A
 walk (partition, set and way, all, way disable, trim) visits the sets of
 every slice in turn and acts on each set after every request already in the
 pipeline for that set. A line with a miss pending is acted on after its fill.
+While a range line waits for older requests of its line, later requests to
+that line wait at the slice input. While a set pass waits for a miss pending
+in its set, misses in that set do not allocate.
+
+An invalidate completes once every line of the scope has been visited.
 
 A clean, or a clean and invalidate, completes only when all of these hold:
 
@@ -1989,22 +1991,29 @@ with the completion rule of a clean. At completion the bits appear in
 ``PWR_STATUS.WAYS_OFF``, ``MAINT_STATUS.DONE`` is set, and ``pwr_down_o[g]``
 rises for every group g whose ways are all in ``WAYS_OFF``.
 
-A write that clears bits returns those ways to allocation from the fourth
-cycle after the access. ``WAYS_OFF`` bits and ``pwr_down_o`` of their groups
-fall in the cycle after the access. The block does not wait for the macros to
-power up, so an integration whose power switch needs more than three cycles
-must restore power by its own control before software clears the bit.
+A write that clears bits of ways that are not in ``WAYS_OFF`` returns them
+to allocation from the fourth cycle after the access. For ways that are in
+``WAYS_OFF``, ``pwr_down_o`` of their groups falls by the fifth cycle after
+the access, and the ways return to allocation ``PWR_WAKE`` + 1 cycles after
+``pwr_down_o`` falls, so the data macros have that long to power up. Ways
+re-enabled while an earlier wake is counting restart the count, and every
+waking way waits for the new count.
 
 While a way is disabled but not yet walked, its lines still hit and can be
-written. A disabled way is never a victim. With every way disabled, nothing
-allocates and every request behaves as non-allocating.
+written, and the walk cleans what was written. Once walked, the way holds no
+valid line, so no lookup or scrub reads it while it is powered down. A
+disabled way is never a victim. With every way disabled, nothing allocates
+and every request behaves as non-allocating.
 
 Trim
 ~~~~
 
 A partition-table write that clears a bit of ``PART_WAYS[p]`` or lowers
-``PART_CFG[p].QUOTA`` starts a trim walk of partition p.
-``TRIM_STATUS.BUSY`` and ``MAINT_STATUS.BUSY`` are set while it runs. The
+``PART_CFG[p].QUOTA`` makes a trim walk of partition p pending.
+``TRIM_STATUS.BUSY`` and ``MAINT_STATUS.BUSY`` are set from the write until
+no trim is pending or running. A pending trim starts when no other
+operation runs, lowest partition first. Another shrinking write to p while
+its trim runs makes a second trim of p pending. The
 walk cleans and invalidates the lines of p that lie in ways outside its new
 mask, and in each slice enough further lines of p to bring it within its new
 quota. Which lines go is free. A trim does not set ``DONE`` or raise an
