@@ -32,8 +32,10 @@ module mxl_maint #(
 );
 
   import mxl_pkg::*;
-
   localparam int unsigned GroupWays = Cfg.PwrGroupWays;
+  // A partition-table write reaches the broadcast a few cycles after the
+  // request for its trim, so Begin waits that long and then reads the mask.
+  localparam logic [2:0] Settle = 3'd4;
 
   if (Cfg.NumSlices != MxlCfg.NumSlices || Cfg.NumWays != MxlCfg.NumWays) begin : g_cfg_check
     $error("mxl_maint: Cfg must match the package build");
@@ -65,6 +67,7 @@ module mxl_maint #(
   logic         [  NumWays-1:0] walked_q;  // disabled ways whose walk has completed
   logic         [  NumWays-1:0] hold_q;
   logic         [         15:0] wake_q;
+  logic         [          2:0] settle_q;
 
   // START
   logic                         start_req;
@@ -112,7 +115,7 @@ module mxl_maint #(
     slice_cmd_o.step  = MaintBegin;
     slice_valid_o     = '0;
     unique case (state_q)
-      StBegin:                slice_valid_o = cfg_seen ? ~sent_q : '0;
+      StBegin:                slice_valid_o = (cfg_seen && settle_q == Settle) ? ~sent_q : '0;
       StLines: begin
         slice_cmd_o.step          = MaintLine;
         slice_valid_o[line_slice] = 1'b1;
@@ -149,12 +152,14 @@ module mxl_maint #(
       sent_q   <= '0;
       done_q   <= '0;
       wb_err_q <= 1'b0;
+      settle_q <= '0;
     end else begin
       unique case (state_q)
         StIdle: begin
           sent_q   <= '0;
           done_q   <= '0;
           wb_err_q <= 1'b0;
+          settle_q <= '0;
           if (start_req) begin
             op_q    <= (req_i.scope inside {ScopeTrim, ScopeWayDisable}) ? MaintCleanInvalidate :
                 req_i.op;
@@ -172,6 +177,12 @@ module mxl_maint #(
         StBegin: begin
           sent_q <= sent_now;
           done_q <= done_now;
+          if (settle_q != Settle) begin
+            settle_q <= settle_q + 1'b1;
+          end
+          if (settle_q == Settle - 1'b1 && scope_q == ScopeTrim) begin
+            ways_q <= ~cfg_i.part[part_q].way_mask;
+          end
           if (all_sent) begin
             sent_q  <= '0;
             state_q <= (scope_q == ScopeLine) ? StLines : StEnd;

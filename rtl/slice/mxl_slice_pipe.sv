@@ -618,13 +618,17 @@ module mxl_slice_pipe #(
   // MAINTENANCE PASS
   // The pass is no request, so the ordinary decision gives it no work beyond
   // the parity log, and its own decision replaces the row and data-store op.
-  logic       walk_s3;
-  logic       walk_tag_wr;
-  tag_row_t   walk_tag_row;
-  logic       walk_wbb_alloc;
-  line_addr_t walk_wbb_line;
-  logic       walk_op_valid;
-  op_t        walk_op;
+  logic                         walk_s3;
+  logic                         walk_tag_wr;
+  tag_row_t                     walk_tag_row;
+  logic                         walk_wbb_alloc;
+  line_addr_t                   walk_wbb_line;
+  logic                         walk_op_valid;
+  op_t                          walk_op;
+  // Read by the quota counts once they are built.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [Cfg.NumWays-1:0] walk_remove;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign walk_s3 = s3_valid_q && s3_q.src == SrcMaint;
 
@@ -647,6 +651,7 @@ module mxl_slice_pipe #(
       .wbb_line_o  (walk_wbb_line),
       .op_valid_o  (walk_op_valid),
       .op_o        (walk_op),
+      .remove_o    (walk_remove),
       .again_o     (walk_again_o)
   );
 

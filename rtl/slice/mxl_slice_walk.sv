@@ -38,8 +38,10 @@ module mxl_slice_walk #(
 );
 
   import mxl_pkg::*;
-
   localparam int unsigned CmdDepth = 4;
+  // A pass that must be repeated waits this long, so that a set waiting for a
+  // fill or a free WBB entry does not take every other S0 slot meanwhile.
+  localparam int unsigned RetryGap = 15;
 
   typedef enum logic [1:0] {
     StIdle,
@@ -89,6 +91,7 @@ module mxl_slice_walk #(
   logic       [     NumWbb-1:0] watch_wbb_q;
   logic       [     NumWpt-1:0] watch_wpt_q;
   logic                         err_q;
+  logic       [            3:0] gap_q;
 
   logic                         head_begin;
   logic                         head_end;
@@ -117,7 +120,11 @@ module mxl_slice_walk #(
       part_q       <= '0;
       set_q        <= '0;
       last_set_q   <= '0;
+      gap_q        <= '0;
     end else begin
+      if (gap_q != '0) begin
+        gap_q <= gap_q - 1'b1;
+      end
       unique case (state_q)
         StIdle: begin
           if (head_take) begin
@@ -151,6 +158,7 @@ module mxl_slice_walk #(
           if (result_valid_i) begin
             if (result_again_i) begin
               state_q <= StPass;
+              gap_q   <= 4'(RetryGap);
             end else if (line_op_q || set_q == last_set_q) begin
               state_q <= StIdle;
             end else begin
@@ -188,8 +196,7 @@ module mxl_slice_walk #(
     pass_o.hold_line = line_op_q && state_q inside {StPass, StFlight};
     pass_o.block_set = !line_op_q && state_q inside {StPass, StFlight};
   end
-
-  assign pass_valid_o = state_q == StPass;
+  assign pass_valid_o = state_q == StPass && gap_q == '0;
 
   // WRITE-BACK WATCH
   // Entries occupied at Begin and at End, and the victims of the walk's own

@@ -9,21 +9,22 @@ module mxl_slice_walk_decide #(
     localparam int unsigned NumWays = Cfg.NumWays,
     localparam int unsigned LineW = Cfg.AddrWidth - unsigned'($clog2(Cfg.LineBytes))
 ) (
-    input  logic                                valid_i,
-    input  logic                                hash_plain_i,
+    input logic valid_i,
+    input logic hash_plain_i,
     // The pass reads only the fields it needs from these.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  walk_pass_t                          pass_i,
-    input  stage_t                              stage_i,
-    input  lookup_t                             look_i,
+    input walk_pass_t pass_i,
+    input stage_t stage_i,
+    input lookup_t look_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                tag_wr_o,
-    output mxl_slice_pkg::tag_row_t             tag_row_o,
-    output logic                                wbb_alloc_o,
-    output logic                    [LineW-1:0] wbb_line_o,
-    output logic                                op_valid_o,
-    output op_t                                 op_o,
-    output logic                                again_o
+    output logic tag_wr_o,
+    output mxl_slice_pkg::tag_row_t tag_row_o,
+    output logic wbb_alloc_o,
+    output logic [LineW-1:0] wbb_line_o,
+    output logic op_valid_o,
+    output op_t op_o,
+    output logic [NumWays-1:0] remove_o,  // valid entries the row write clears
+    output logic again_o
 );
 
   import mxl_pkg::*;
@@ -96,6 +97,13 @@ module mxl_slice_walk_decide #(
   end
 
   assign tag_wr_o = valid_i;
+
+  always_comb begin
+    for (int unsigned way = 0; way < NumWays; way++) begin
+      remove_o[way] = valid_i && look_i.row[way].valid && !look_i.parity_err[way] &&
+          !tag_row_o[way].valid;
+    end
+  end
 
   // Another pass is needed while a line of the scope is reserved by an MSHR,
   // or while dirty lines remain.

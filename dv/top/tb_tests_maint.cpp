@@ -1,0 +1,314 @@
+#include <algorithm>
+#include <map>
+#include <vector>
+
+#include "Vmxl_tb.h"
+#include "tb_env.h"
+#include "tb_tests.h"
+#include "tb_traffic.h"
+
+namespace {
+
+// REGISTERS
+constexpr uint32_t kRegWayDisable = 0x040;
+constexpr uint32_t kRegPwrStatus = 0x044;
+constexpr uint32_t kRegTrimStatus = 0x048;
+constexpr uint32_t kRegMaintCtrl = 0x050;
+constexpr uint32_t kRegMaintStatus = 0x054;
+constexpr uint32_t kRegMaintFirstLo = 0x058;
+constexpr uint32_t kRegMaintFirstHi = 0x05C;
+constexpr uint32_t kRegMaintLastLo = 0x060;
+constexpr uint32_t kRegMaintLastHi = 0x064;
+constexpr uint32_t kRegMaintPart = 0x068;
+constexpr uint32_t kRegMaintSetWay = 0x06C;
+constexpr uint32_t kRegPwrWake = 0x074;
+constexpr uint32_t kRegIrqStatus = 0x080;
+constexpr uint32_t kRegIrqEnable = 0x084;
+
+constexpr uint32_t kStatusBusy = 1u << 0;
+constexpr uint32_t kStatusDone = 1u << 1;
+constexpr uint32_t kIrqMaintDone = 1u << 16;
+
+enum Op { kClean = 1, kInvalidate = 2, kCleanInvalidate = 3 };
+enum Scope { kRange = 0, kPartition = 1, kSetWay = 2, kAll = 3 };
+
+bool start(Env &env, Op op, Scope scope) {
+  ApbResult result = env.apb(true, kRegMaintCtrl, (1u << 31) | (uint32_t(scope) << 4) | uint32_t(op));
+  return !result.slverr;
+}
+
+void set_range(Env &env, uint64_t first, uint64_t last) {
+  env.apb_write(kRegMaintFirstLo, uint32_t(first) & ~63u);
+  env.apb_write(kRegMaintFirstHi, uint32_t(first >> 32) & 0xFF);
+  env.apb_write(kRegMaintLastLo, uint32_t(last) & ~63u);
+  env.apb_write(kRegMaintLastHi, uint32_t(last >> 32) & 0xFF);
+}
+
+// Polls MAINT_STATUS until BUSY falls; false on time-out
+bool wait_idle(Env &env, uint64_t limit, const char *what) {
+  uint64_t until = env.now() + limit;
+  while (env.now() < until) {
+    if (!(env.apb_read(kRegMaintStatus) & kStatusBusy)) return true;
+    env.run(20);
+  }
+  Log::error("%s: MAINT_STATUS.BUSY still set after %llu cycles", what, (unsigned long long)limit);
+  return false;
+}
+
+void expect_done(Env &env, const char *what) {
+  uint32_t status = env.apb_read(kRegMaintStatus);
+  if (!(status & kStatusDone)) Log::error("%s: MAINT_STATUS.DONE clear at completion (0x%x)", what, status);
+  env.apb_write(kRegMaintStatus, kStatusDone | 4);
+}
+
+// Full-line writes, each to a line of its own, issued in order over the ports
+std::vector<TxnPtr> stream_writes(Env &env, uint64_t first_line, int count, int part, int ports) {
+  std::vector<TxnPtr> writes;
+  for (int i = 0; i < count; i++) {
+    auto write = make_full_line_write(env.rng, first_line + uint64_t(i), uint32_t(i & 7));
+    write->user = uint8_t(part);
+    push(env, i % ports, write);
+    writes.push_back(write);
+  }
+  return writes;
+}
+
+// Memory must hold the data of every full-line write acknowledged before the
+// cycle given, where no other write touches the same line
+int check_in_memory(Env &env, const std::vector<TxnPtr> &writes, uint64_t before, const char *what) {
+  int checked = 0, bad = 0;
+  for (auto &write : writes) {
+    if (write->t_done >= before || write->wdata.size() < 2) continue;
+    checked++;
+    for (int beat = 0; beat < 2; beat++) {
+      for (int b = 0; b < kBusBytes; b++) {
+        uint64_t addr = write->addr + uint64_t(beat * kBusBytes + b);
+        uint8_t actual = env.image.read(addr);
+        if (actual != write->wdata[beat][b]) {
+          if (bad++ < 6)
+            Log::error("%s: byte 0x%llx in memory is %02x, written %02x and acknowledged at %llu before %llu", what,
+                       (unsigned long long)addr, actual, write->wdata[beat][b],
+                       (unsigned long long)write->t_done, (unsigned long long)before);
+          b = kBusBytes;
+          beat = 2;
+        }
+      }
+    }
+  }
+  Log::info("%s: %d writes acknowledged before cycle %llu checked in memory, %d wrong", what, checked,
+            (unsigned long long)before, bad);
+  return checked;
+}
+
+uint64_t start_cycle(Env &env) { return env.now(); }
+
+}  // namespace
+
+// The directed case of the requirements: a clean by partition, then a way
+// disable, each started while that partition streams writes. Every write
+// acknowledged before the start must be in memory when the operation is done.
+TOP_TEST(maint_partition_stream) {
+  const int part = 3;
+  env.apb_write(kRegIrqEnable, kIrqMaintDone);
+  auto writes = stream_writes(env, 0x200000, 3000, part, env.num_ports);
+  env.run(2500);
+
+  env.apb_write(kRegMaintPart, part);
+  uint64_t clean_start = start_cycle(env);
+  if (!start(env, kClean, kPartition)) Log::error("clean by partition refused while idle");
+  if (!(env.apb_read(kRegMaintStatus) & kStatusBusy)) Log::error("BUSY clear right after START");
+  if (!wait_idle(env, 200000, "clean by partition")) return;
+  expect_done(env, "clean by partition");
+  if (!(env.apb_read(kRegIrqStatus) & kIrqMaintDone)) Log::error("IRQ_STATUS.MAINT_DONE clear after a clean");
+  if (!env.top->irq_o) Log::error("irq_o low with MAINT_DONE enabled and set");
+  env.apb_write(kRegIrqStatus, kIrqMaintDone);
+  if (check_in_memory(env, writes, clean_start, "clean by partition") == 0)
+    Log::error("clean by partition: no write completed before the start, the case was not reached");
+
+  // Way disable of two power groups while the stream goes on
+  auto more = stream_writes(env, 0x300000, 3000, part, env.num_ports);
+  env.run(2000);
+  uint32_t ways = 0x00F0;
+  env.apb_write(kRegWayDisable, ways);
+  if (!wait_idle(env, 300000, "way disable")) return;
+  expect_done(env, "way disable");
+  uint32_t pwr = env.apb_read(kRegPwrStatus);
+  if ((pwr & 0xFFFF) != ways) Log::error("way disable: PWR_STATUS.WAYS_OFF 0x%04x, expected 0x%04x", pwr & 0xFFFF, ways);
+  uint32_t groups = env.top->pwr_down_o;
+  if (groups != 0x0C) Log::error("way disable: pwr_down_o 0x%02x, expected 0x0c", groups);
+  env.drain();
+
+  // Power back up with a wake time, then run traffic over every way
+  env.apb_write(kRegPwrWake, 40);
+  env.apb_write(kRegWayDisable, 0);
+  env.run(8);
+  if (env.top->pwr_down_o != 0) Log::error("pwr_down_o 0x%02x after the ways were enabled", env.top->pwr_down_o);
+  random_traffic(env, 600, 0x200000, 0x100000);
+}
+
+// A clean and a clean-and-invalidate by address range, each started while
+// other writes race to the lines of the range
+TOP_TEST(maint_range_race) {
+  const uint64_t base = 0x4000000;
+  const int lines = 512;
+  auto first = stream_writes(env, base / kLineBytes, lines, 0, env.num_ports);
+  env.drain();
+
+  // Writes to the lower half race the clean; the upper half is written only before
+  std::vector<TxnPtr> racing;
+  for (int i = 0; i < 800; i++) {
+    uint64_t addr = base + env.rng.below(lines / 2) * kLineBytes + env.rng.below(kLineBytes);
+    auto write = make_write(env.rng, addr & ~uint64_t(3), 0, 2, kIncr, uint32_t(i & 15));
+    write->delay = int(env.rng.below(40));
+    push(env, int(env.rng.below(env.num_ports)), write);
+    racing.push_back(write);
+  }
+  env.run(200);
+  set_range(env, base, base + uint64_t(lines - 1) * kLineBytes);
+  uint64_t begin = start_cycle(env);
+  if (!start(env, kClean, kRange)) Log::error("clean by range refused while idle");
+  if (!wait_idle(env, 200000, "clean by range")) return;
+  expect_done(env, "clean by range");
+  std::vector<TxnPtr> upper(first.begin() + lines / 2, first.end());
+  check_in_memory(env, upper, begin, "clean by range");
+  env.drain();
+
+  // Clean and invalidate, then reads of every line see the latest data
+  begin = start_cycle(env);
+  if (!start(env, kCleanInvalidate, kRange)) Log::error("clean and invalidate by range refused");
+  random_traffic(env, 300, base, uint64_t(lines) * kLineBytes, 4);
+  if (!wait_idle(env, 200000, "clean and invalidate by range")) return;
+  expect_done(env, "clean and invalidate by range");
+  env.drain();
+
+  // An empty range completes at once
+  set_range(env, base + kLineBytes, base);
+  start(env, kClean, kRange);
+  if (!wait_idle(env, 200, "empty range")) return;
+  expect_done(env, "empty range");
+  for (int i = 0; i < lines; i += 7) push(env, i % env.num_ports, make_read(base + uint64_t(i) * kLineBytes, 1, 5, kIncr, 1));
+}
+
+// Set-and-way operations on ways reserved by pending misses: every way of a
+// set is cleaned and invalidated in turn while reads miss in that set
+TOP_TEST(maint_set_way_reserved) {
+  env.mem->cfg.latency = 600;
+  const int slice = 5;
+  const uint32_t set = 0x155;
+  std::vector<uint64_t> lines;
+  for (uint32_t tag = 1; tag <= 24; tag++) lines.push_back(line_addr(slice, set, tag * 3));
+  for (int i = 0; i < 16; i++) push(env, i % env.num_ports, make_full_line_write(env.rng, lines[size_t(i)] / kLineBytes, 2));
+  env.drain();
+
+  for (int way = 0; way < 16; way++) {
+    auto miss = make_read(lines[size_t(16 + way % 8)], 1, 5, kIncr, 3);
+    push(env, way % env.num_ports, miss);
+    env.run(40);
+    env.apb_write(kRegMaintSetWay, set | uint32_t(way) << 16 | uint32_t(slice) << 24);
+    if (!start(env, kCleanInvalidate, kSetWay)) Log::error("set and way %d refused while idle", way);
+    if (!wait_idle(env, 20000, "set and way")) return;
+    expect_done(env, "set and way");
+  }
+  for (auto line : lines) push(env, 0, make_read(line, 1, 5, kIncr, 4));
+  env.drain();
+}
+
+// A walk that meets a full write-back buffer: memory holds back AW and W, so
+// victims of the clean wait for buffer entries
+TOP_TEST(maint_wbb_full) {
+  auto writes = stream_writes(env, 0x8000000 / kLineBytes, 2500, 1, env.num_ports);
+  env.drain();
+  env.mem->cfg.aw_stall = 85;
+  env.mem->cfg.w_stall = 85;
+  uint64_t begin = start_cycle(env);
+  if (!start(env, kClean, kAll)) Log::error("clean of all refused while idle");
+  if (!wait_idle(env, 400000, "clean of all with slow writes")) return;
+  expect_done(env, "clean of all with slow writes");
+  check_in_memory(env, writes, begin, "clean of all with slow writes");
+  env.mem->cfg.aw_stall = 0;
+  env.mem->cfg.w_stall = 0;
+}
+
+// Reset in the middle of a walk, then a full walk after initialisation
+TOP_TEST(maint_reset_mid_walk) {
+  stream_writes(env, 0x9000000 / kLineBytes, 1500, 2, env.num_ports);
+  env.drain();
+  start(env, kCleanInvalidate, kAll);
+  env.run(600 + env.rng.below(400));
+  env.reset(4);
+  env.wait_init();
+  if (env.apb_read(kRegMaintStatus) & (kStatusBusy | kStatusDone))
+    Log::error("MAINT_STATUS 0x%x after reset", env.apb_read(kRegMaintStatus));
+  auto writes = stream_writes(env, 0x9100000 / kLineBytes, 600, 2, env.num_ports);
+  env.drain();
+  uint64_t begin = start_cycle(env);
+  start(env, kClean, kAll);
+  if (!wait_idle(env, 200000, "clean of all after reset")) return;
+  expect_done(env, "clean of all after reset");
+  check_in_memory(env, writes, begin, "clean of all after reset");
+}
+
+// A START or a WAY_DISABLE write while an operation runs is refused
+TOP_TEST(maint_start_busy) {
+  stream_writes(env, 0xA000000 / kLineBytes, 1200, 4, env.num_ports);
+  env.drain();
+  env.apb_write(kRegMaintPart, 4);
+  if (!start(env, kClean, kPartition)) Log::error("first START refused");
+  if (start(env, kInvalidate, kAll)) Log::error("START while busy completed without pslverr");
+  if (!env.apb(true, kRegWayDisable, 1).slverr) Log::error("WAY_DISABLE write while busy completed without pslverr");
+  if (env.apb_read(kRegWayDisable) != 0) Log::error("refused WAY_DISABLE write changed the register");
+  if (!wait_idle(env, 200000, "clean by partition")) return;
+  expect_done(env, "clean by partition");
+  if (env.apb_read(kRegMaintStatus) & kStatusBusy) Log::error("refused START left an operation running");
+}
+
+// Review case: dirty lines of the partition are evicted by other traffic
+// while the walk is elsewhere, and their write-backs wait at memory. They
+// must be in memory when the clean is done.
+TOP_TEST(maint_evict_after_pass) {
+  const int part = 6;
+  std::vector<TxnPtr> writes;
+  for (int slice = 0; slice < 8; slice++) {
+    for (uint32_t tag = 1; tag <= 16; tag++) {
+      auto write = make_full_line_write(env.rng, line_addr(slice, 1000 + uint32_t(slice), tag) / kLineBytes, 5);
+      write->user = part;
+      push(env, slice % env.num_ports, write);
+      writes.push_back(write);
+    }
+  }
+  env.drain();
+  env.mem->cfg.aw_stall = 60;
+  env.mem->cfg.w_stall = 60;
+  env.apb_write(kRegMaintPart, part);
+  uint64_t begin = start_cycle(env);
+  start(env, kClean, kPartition);
+  // Misses of another partition evict the dirty lines of the late sets
+  for (int slice = 0; slice < 8; slice++) {
+    for (uint32_t tag = 100; tag < 118; tag++) {
+      auto read = make_read(line_addr(slice, 1000 + uint32_t(slice), tag), 1, 5, kIncr, 6);
+      read->user = 1;
+      push(env, slice % env.num_ports, read);
+    }
+  }
+  if (!wait_idle(env, 200000, "clean with evictions")) return;
+  expect_done(env, "clean with evictions");
+  check_in_memory(env, writes, begin, "clean with evictions");
+  env.mem->cfg.aw_stall = 0;
+  env.mem->cfg.w_stall = 0;
+}
+
+// A trim of a partition whose way mask shrinks leaves none of its lines
+// outside the new mask; the end-of-test invariant checks the arrays
+TOP_TEST(maint_trim_mask) {
+  const int part = 7;
+  stream_writes(env, 0xB000000 / kLineBytes, 2000, part, env.num_ports);
+  env.drain();
+  env.apb_write(kRegPartWays + 8 * part, 0x000F);
+  env.run(10);
+  uint64_t until = env.now() + 200000;
+  while (env.now() < until && (env.apb_read(kRegTrimStatus) & 1)) env.run(50);
+  if (env.apb_read(kRegTrimStatus) & 1) Log::error("trim still running");
+  if (env.apb_read(kRegMaintStatus) & kStatusDone) Log::error("a trim set MAINT_STATUS.DONE");
+  env.require_invariants = true;
+  random_traffic(env, 300, 0xB000000, 0x40000);
+}
