@@ -56,16 +56,17 @@ column, and its tests are marked as not written in the test plan.
    * - Memory ports, watermarks, write age
      - built
      -
-   * - Control: identification, global control, hash mode, partition way
-       masks, error log, interrupts for memory and ECC errors
+   * - Control: identification, global control, hash mode, partition table,
+       error log, interrupts, maintenance and trim requests, per-partition
+       counters
      - built
      -
    * - Exclusive monitor
      - built
      -
    * - Stream prefetcher
-     - not built
-     - No prefetch is issued.
+     - built
+     -
    * - Maintenance engine
      - built
      -
@@ -91,8 +92,8 @@ column, and its tests are marked as not written in the test plan.
      - Corrected data is returned, but the stored word keeps its error until
        the half is next written.
    * - Per-partition counters
-     - not built
-     - Counters read 0.
+     - built
+     -
 
 Ports
 -----
@@ -919,6 +920,79 @@ waited ``WR_AGE.CYCLES``, the port issues no read until that write's data has
 been accepted, so a write is never held back by reads for longer than the
 write age plus the reads already issued.
 
+Stream prefetcher
+-----------------
+
+Every subordinate port has a prefetcher of its own with ``NumStreams``
+stream entries (16, and 4 in the layout build). It learns from the read line
+pieces that the port sends to the slices and sends prefetch requests on the
+same path. A prefetch never changes data or any response. It is seen only as
+memory reads of lines that no agent has asked for yet, as later hits, and in
+the ``PREFETCH`` counter. It takes no ROB line and no transaction slot.
+
+Training
+~~~~~~~~
+
+Every read line piece that the port sends trains that port's streams, in the
+order sent. Write pieces, prefetches and other ports' reads do not train, so a
+write to a line of a stream does not disturb it.
+
+- A piece matches a stream when its line is the stream's last line, or the
+  line just above or just below it. Only the line address is compared, so
+  one stream carries on across bursts and AXI IDs, and streams of different
+  IDs stay apart because their addresses differ.
+- When several streams match, the lowest-numbered entry takes the piece.
+- An unconfirmed stream matched by the line above or below its last line is
+  confirmed, as ascending or descending, and that line becomes its last
+  line.
+- A confirmed stream matched by the next line in its direction takes that
+  line as its last line. A repeat of the last line, or the line one step
+  back, changes neither (a WRAP burst of two lines gives both).
+- A piece that matches no stream starts an unconfirmed stream in the first
+  empty entry, or else in the least recently used entry, which is lost.
+- The piece makes its stream the most recently used, and the stream takes
+  the piece's partition.
+
+Issue
+~~~~~
+
+A confirmed stream with last line ``L`` prefetches ``L+1``, ``L+2`` and so on
+when ascending, or ``L-1``, ``L-2`` and so on when descending, in that order,
+while fewer than ``PF_CTRL.DISTANCE`` of its prefetched lines lie beyond
+``L``. Demand that reaches a line already prefetched does not send it again,
+and the stream may then send one more line at its far end. Demand that
+reaches the next line before it was prefetched moves the stream on to the
+line after it.
+
+- A port sends at most one prefetch per cycle, and only in a cycle in which
+  it sends no demand piece. A prefetch also needs a request credit for its
+  slice, like any piece. The order among streams is free.
+- A prefetch is a line request with the prefetch opcode, the stream's
+  partition, a full byte mask and the allocate hint.
+- Streams cross 4 KB boundaries. The block sees physical addresses with only
+  memory behind it, and the long streams it is built for come from buffers
+  that are allocated physically contiguous, where stopping at each 4 KB
+  boundary would leave the first lines of every page uncovered. A line
+  beyond either end of the address space is never prefetched.
+- A demand piece that skips ahead into the prefetched range starts a new
+  stream, which sends some of those lines again. The slice drops them.
+- While ``PF_CTRL.ENABLE`` is 0 no prefetch is sent and every stream is
+  dropped, so streams train afresh after it returns to 1. A ``DISTANCE`` of 0
+  sends nothing, and a smaller ``DISTANCE`` applies to lines not yet sent.
+- Reset empties every stream.
+
+In the slice
+~~~~~~~~~~~~
+
+A slice drops a prefetch, with no effect and no response, when its line is in
+a valid way, an MSHR, the write-back buffer or the write-pending table, or
+waits in the replay queue, and also when ``MSHR_THRESHOLD.VALUE`` or more of
+the slice's MSHRs are busy, when no way of the partition can take it, or when
+it finds no free MSHR, or no free write-back entry for a dirty victim. A
+prefetch that is not dropped allocates like a read miss and fetches the line.
+A demand read that merges into a prefetch still in flight counts as a
+``MISS``, and one that finds the filled line counts as a ``HIT``.
+
 Reset and initialisation
 ------------------------
 
@@ -1090,7 +1164,7 @@ Summary
      - Ways walked and power-down outputs
    * - 0x048
      - ``TRIM_STATUS``
-     - Trim walk running
+     - Trim walk pending or running
    * - 0x050
      - ``MAINT_CTRL``
      - Maintenance operation, scope, start
@@ -1109,6 +1183,9 @@ Summary
    * - 0x06C
      - ``MAINT_SET_WAY``
      - Slice, set and way of a set-and-way operation
+   * - 0x074
+     - ``PWR_WAKE``
+     - Wake time of a powered-down way group
    * - 0x080
      - ``IRQ_STATUS``
      - Interrupt causes
@@ -1139,12 +1216,12 @@ Summary
    * - 0x104 + 8p
      - ``PART_CFG[p]``
      - Quota and insertion policy of partition p
-   * - 0x400 + 32p + 8c
+   * - 0x400 + 64p + 8c
      - ``CNT_LO[p][c]``
-     - Counter c of partition p, bits 31:0
-   * - 0x404 + 32p + 8c
+     - Counter c of partition p, bits 31:0, c = 0 to 4
+   * - 0x404 + 64p + 8c
      - ``CNT_HI[p][c]``
-     - Counter c of partition p, bits 63:32
+     - Counter c of partition p, bits 47:32
 
 Identification and configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1312,14 +1389,14 @@ Global control
      - ``ENABLE``
      - RW
      - 1
-     - not built
+     - built
      - Prefetcher enable, all ports.
    * - ``PF_CTRL``
      - 15:8
      - ``DISTANCE``
      - RW
      - 96
-     - not built
+     - built
      - Lines ahead of the demand stream that a confirmed stream may
        prefetch. 0 issues no prefetch.
    * - ``MSHR_THRESHOLD``
@@ -1327,7 +1404,7 @@ Global control
      - ``VALUE``
      - RW
      - 44
-     - not built
+     - built
      - A slice drops a prefetch when at least ``VALUE`` of its MSHRs are
        busy. The field is 6 bits in both builds. In the layout build (16
        MSHRs) a value above 16 is never reached.
@@ -1421,7 +1498,7 @@ Way disable and power
      - 0
      - not built
      - Bit w is set once way w is disabled and its walk and write-backs are
-       complete.
+       complete. It reads 0 while ``WAY_DISABLE`` bit w is 0.
    * - ``PWR_STATUS``
      - 23:16
      - ``PWR_DOWN``
@@ -1434,15 +1511,23 @@ Way disable and power
      - ``BUSY``
      - RO
      - 0
-     - not built
-     - A trim walk is running.
+     - built
+     - A trim walk is pending or running.
    * - ``TRIM_STATUS``
      - 7:4
      - ``PART``
      - RO
      - 0
+     - built
+     - Partition of the trim walk issued last, valid while ``BUSY``.
+   * - ``PWR_WAKE``
+     - 15:0
+     - ``CYCLES``
+     - RW
+     - 16
      - not built
-     - Partition being trimmed, valid while ``BUSY``.
+     - Cycles from the fall of a group's ``pwr_down_o`` until its ways
+       return to allocation.
 
 Maintenance
 ~~~~~~~~~~~
@@ -1486,8 +1571,9 @@ Maintenance
      - ``BUSY``
      - RO
      - 0
-     - not built
-     - A maintenance operation, way-disable walk or trim walk is running.
+     - built
+     - A maintenance operation, way-disable walk or trim walk is pending or
+       running.
    * - ``MAINT_STATUS``
      - 1
      - ``DONE``
@@ -1599,12 +1685,12 @@ within two cycles.
    * - 3
      - ``POISON_READ``
      - 0
-     - not built
+     - built
      - kind 3, read of a poisoned half
    * - 4
      - ``POISON_FULL``
      - 0
-     - not built
+     - built
      - kind 4, poison table full (uncontained error)
    * - 5
      - ``TAG_PARITY``
@@ -1629,12 +1715,18 @@ within two cycles.
    * - 16
      - ``MAINT_DONE``
      - 0
-     - not built
+     - built
      - ``MAINT_STATUS.DONE`` being set
 
 ``IRQ_STATUS`` bits are W1C. ``IRQ_ENABLE`` bits are RW with reset 0, so
 ``irq_o`` is low after reset until software enables a cause. Reserved bits of
-both read 0.
+both read 0. An event that arrives in the cycle of a clear of its bit sets
+the bit again.
+
+A cause can be raised only when its source exists. Kinds 3 and 4 come from
+the poison table and bit 16 from the maintenance engine, so each of them
+stays 0 until its source is built. A write-back error of a maintenance
+operation sets bit 8 through the error log, not bit 16.
 
 Error log
 ~~~~~~~~~
@@ -1751,7 +1843,7 @@ captured.
      - ``COUNT``
      - RO
      - 0
-     - built for built kinds
+     - built
      - Errors of kind k, saturating at 0xFFFF.
 
 Which record fields are meaningful depends on the kind. The others read 0.
@@ -1839,8 +1931,11 @@ access completes.
 Per-partition counters
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Every partition has four 64-bit counters summed over all slices. They are
-RO, reset to 0 and not built.
+Every partition has five 48-bit counters summed over all slices. They are
+RO and reset to 0. Counter c of partition p is read at ``CNT_LO`` (bits
+31:0) and ``CNT_HI`` (bits 47:32 in bits 15:0, the rest 0), at the offsets
+of the summary. Offsets 0x28 to 0x3C within the 64-byte block of each
+partition hold no register.
 
 .. list-table::
    :header-rows: 1
@@ -1860,22 +1955,37 @@ RO, reset to 0 and not built.
    * - 2
      - ``EVICT``
      - Valid lines of the partition replaced by an allocation, clean or
-       dirty.
+       dirty. The partition is the one of the line that leaves.
    * - 3
      - ``PREFETCH``
      - Prefetches of the partition that allocated and were sent to memory.
+   * - 4
+     - ``PF_HIT``
+     - Demand reads of the partition that were the first demand access to
+       hit a line filled by a prefetch. Each is also counted in ``HIT``.
 
 A line piece is counted once, at its final decision, however often it
 replays. Each demand piece, a failed exclusive write included, therefore
 adds exactly one to ``HIT`` or ``MISS``. Maintenance, scrub and trim actions
 are not counted.
 
-A 64-bit value is read as ``CNT_LO`` then ``CNT_HI`` of the same counter. The
-read of ``CNT_LO`` captures all 64 bits, and the following read of
-``CNT_HI`` of that counter returns the captured upper word. A read of
-``CNT_HI`` that does not follow the read of its own ``CNT_LO`` returns the
-live upper word. Writing 1 to ``CNT_CTRL.CLEAR`` (bit 0, W1S, not built)
-clears every counter. Counters wrap at 2^64.
+Every slice can report one event of each kind in every cycle, and all eight
+can report for one partition in the same cycle. No event is lost. At 600 MHz
+a counter that all slices step in every cycle wraps after about 16 hours.
+Counters wrap at 2^48.
+
+We read a 48-bit value as ``CNT_LO`` then ``CNT_HI`` of the same counter.
+The read of ``CNT_LO`` captures all 48 bits. The capture is kept until the
+next ``CNT_LO`` read of any counter or the next clear. A read of ``CNT_HI``
+returns the captured upper bits if the latest ``CNT_LO`` read was of the
+same counter, and the live upper bits otherwise. A counter read takes two
+wait states.
+
+Writing 1 to ``CNT_CTRL.CLEAR`` (bit 0, W1S, built) clears every counter and
+drops the capture. Counts lag the pipeline decisions by a few cycles, so
+events decided within 8 cycles before the clear may or may not be counted.
+Once every R and B has completed and no prefetch, fill or write-back has
+been in flight for 32 cycles, every counter is exact.
 
 Maintenance, way disable and trim
 ---------------------------------
@@ -1936,7 +2046,8 @@ One operation runs at a time, counting maintenance operations, way-disable
 walks and trim walks. These writes complete with ``pslverr`` and change
 nothing:
 
-- ``MAINT_CTRL`` with ``START`` set while ``MAINT_STATUS.BUSY`` is 1.
+- ``MAINT_CTRL`` with ``START`` set while ``MAINT_STATUS.BUSY`` is 1, whatever
+  its ``OP`` and ``SCOPE``.
 - ``MAINT_CTRL`` with ``START`` set, scope 2, and ``SET`` or ``SLICE`` beyond
   the build's sets or slices.
 - Any write to ``WAY_DISABLE`` while ``MAINT_STATUS.BUSY`` is 1.
