@@ -139,8 +139,9 @@ register-to-register slack is given as well.
    * - Memory port, setup slack
      - +389.5 ps
      - ``make synth-mem_port``
-   * - Control, setup slack
-     - +404.4 ps
+   * - Control with its counters, setup slack
+     - +475.9 ps (register to register +598.5 ps), 38,823 cells in
+       5,567 um2
      - ``make synth-ctrl``
    * - Exclusive monitor, setup slack
      - +370.1 ps

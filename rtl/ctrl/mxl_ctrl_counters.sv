@@ -121,7 +121,7 @@ module mxl_ctrl_counters #(
   assign pick_part    = read_part_i;
   assign pick_counter = (32'(read_counter_i) < NumCounters) ? read_counter_i : 3'd0;
 
-  // Picked every cycle, so the value is ready in the second cycle of an access
+  // Counter pick, every cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pick_low_q   <= '0;

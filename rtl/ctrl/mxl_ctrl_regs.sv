@@ -5,7 +5,10 @@ module mxl_ctrl_regs #(
     parameter type maint_req_t = mxl_pkg::maint_req_t
 ) (
     input  logic                                            clk_i,
+    // Assertions disable on the reset that also clears the flops
+    /* verilator lint_off SYNCASYNCNET */
     input  logic                                            rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
     // Mapped and not refused
     input  logic                                            write_i,
     input  mxl_ctrl_pkg::reg_addr_t                         addr_i,
@@ -281,5 +284,21 @@ module mxl_ctrl_regs #(
   end
 
   assign cfg_o = cfg_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking @(posedge clk_i);
+  endclocking
+  // verilog_format: off
+  default disable iff (!rst_ni);
+  // verilog_format: on
+
+  a_requests_need_write :
+  assert property ((start_o || ways_off_o || shrink_o != '0) |-> write_i);
+  a_one_request_kind :
+  assert property ($onehot0({start_o, ways_off_o, shrink_o != '0}));
+  a_ways_off_adds :
+  assert property (ways_off_o |=> (way_disable_q & ~$past(way_disable_q)) == $past(ways_new_o));
+`endif
 
 endmodule

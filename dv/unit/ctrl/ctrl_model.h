@@ -182,6 +182,14 @@ class CounterModel {
 
   uint64_t certain(uint32_t part, uint32_t kind) const { return certain_[index(part, kind)]; }
 
+  // A value deposited into a quiet counter
+  void set(uint32_t part, uint32_t kind, uint64_t value) {
+    const unsigned i = index(part, kind);
+    certain_[i] = value;
+    possible_[i] = value;
+    for (auto& entry : history_) entry[i] = value;
+  }
+
  private:
   std::array<uint64_t, kCounters> certain_{};
   std::array<uint64_t, kCounters> possible_{};

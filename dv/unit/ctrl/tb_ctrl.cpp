@@ -10,6 +10,7 @@
 #include <vector>
 
 #include "Vtb_ctrl.h"
+#include "Vtb_ctrl___024root.h"
 #include "ctrl_model.h"
 #include "tb_util.h"
 
@@ -382,6 +383,14 @@ class Bench {
   }
 
   // EVENTS
+  // Deposits the high part of a quiet counter, keeping its low part, and returns the new value
+  uint64_t preset_high(uint32_t part, uint32_t kind, uint32_t high) {
+    const uint64_t value = (static_cast<uint64_t>(high) << 16) | (model_.counters().certain(part, kind) & 0xFFFFu);
+    dut_->rootp->tb_ctrl__DOT__u_dut__DOT__u_counters__DOT__high_q[part][kind] = high;
+    model_.counters().set(part, kind, value);
+    return value;
+  }
+
   void set_events(Events mode, uint32_t part = 0) {
     events_ = mode;
     flood_part_ = part;
@@ -1083,6 +1092,34 @@ void test_cnt_carry(Bench& bench) {
   std::printf("ctrl: every counter passed %llu events\n", static_cast<unsigned long long>(target));
 }
 
+// A deposit puts counters just below bit 32 and just below the 48-bit wrap, then a flood carries across
+void test_cnt_wrap(Bench& bench) {
+  start(bench);
+  tb::Harness& h = bench.harness();
+  const uint64_t per_cycle = bench.build().slices;
+  for (int round = 0; round < 4 && !bench.stopped(); ++round) {
+    const uint32_t part = static_cast<uint32_t>(h.below(MXL_PARTITIONS));
+    const uint32_t high = round % 2 ? 0xFFFFFFFFu : 0xFFFFu;
+    bench.set_events(Events::kFlood, part);
+    bench.idle(h.below(100));
+    settle_counters(bench);
+    for (uint32_t kind = 0; kind < MXL_CNT_KINDS; ++kind) bench.preset_high(part, kind, high);
+    for (uint32_t kind = 0; kind < MXL_CNT_KINDS; ++kind) read_counter(bench, part, kind);
+
+    bench.set_events(Events::kFlood, part);
+    const uint64_t cycles = (1ull << 16) / per_cycle + 200;
+    for (uint64_t done = 0; done < cycles && !bench.stopped(); done += cycles / 16) {
+      bench.idle(cycles / 16);
+      read_counter(bench, part, static_cast<uint32_t>(h.below(MXL_CNT_KINDS)));
+    }
+    settle_counters(bench);
+    for (uint32_t kind = 0; kind < MXL_CNT_KINDS; ++kind) read_counter(bench, part, kind);
+    std::printf("ctrl: partition %u counters carried past 0x%llx\n", part,
+                static_cast<unsigned long long>((static_cast<uint64_t>(high) + 1) << 16));
+  }
+  read_all_counters(bench);
+}
+
 void test_cnt_clear(Bench& bench) {
   start(bench);
   tb::Harness& h = bench.harness();
@@ -1393,6 +1430,7 @@ int main(int argc, char** argv) {
       {"irq", test_irq},
       {"cnt_all_slices", test_cnt_all_slices},
       {"cnt_carry", test_cnt_carry},
+      {"cnt_wrap", test_cnt_wrap},
       {"cnt_clear", test_cnt_clear},
       {"cnt_capture", test_cnt_capture},
       {"maint_requests", test_maint_requests},

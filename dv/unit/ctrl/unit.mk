@@ -3,7 +3,7 @@ CTRL_DIR    := $(BUILD)/unit/ctrl
 CTRL_KNOWN  := $(CTRL_TB)/known_failures.txt
 CTRL_SEEDS  := $(or $(SEEDS),1 2 3)
 CTRL_TESTS  := reg_reset reg_identity reg_access reg_unaligned reg_unmapped cfg_broadcast init_done err_first_capture err_counts \
-               err_unused_fields irq cnt_all_slices cnt_carry cnt_clear cnt_capture maint_requests \
+               err_unused_fields irq cnt_all_slices cnt_carry cnt_wrap cnt_clear cnt_capture maint_requests \
                maint_trims irq_maint maint_start random reset_mid_traffic reset_access
 
 # Packages first, because Verilator reads the files in order
@@ -11,7 +11,7 @@ CTRL_RTL    := rtl/pkg/mxl_pkg.sv $(sort $(wildcard rtl/common/*_pkg.sv)) rtl/ct
                $(filter-out %_pkg.sv,$(sort $(wildcard rtl/common/*.sv rtl/ctrl/*.sv)))
 CTRL_CPP    := $(abspath $(CTRL_TB)/tb_ctrl.cpp)
 CTRL_CFLAGS := -CFLAGS "-I$(abspath $(CTRL_TB)) -I$(abspath dv/unit/common) -I$(abspath sw)"
-CTRL_DEPS   := $(CTRL_RTL) $(CTRL_TB)/tb_ctrl.sv $(CTRL_TB)/tb_ctrl.cpp $(CTRL_TB)/ctrl_model.h \
+CTRL_DEPS   := $(CTRL_RTL) $(CTRL_TB)/tb_ctrl.vlt $(CTRL_TB)/tb_ctrl.sv $(CTRL_TB)/tb_ctrl.cpp $(CTRL_TB)/ctrl_model.h \
                dv/unit/common/tb_util.h sw/mxl_regs.h
 
 UNIT_TESTS += ctrl
@@ -21,12 +21,12 @@ UNIT_TESTS += ctrl
 $(CTRL_DIR)/full/Vtb_ctrl: $(CTRL_DEPS)
 	mkdir -p $(@D)
 	$(VERILATOR) $(VFLAGS_TB) $(@D) --top-module tb_ctrl $(CTRL_CFLAGS) \
-	  $(CTRL_RTL) $(CTRL_TB)/tb_ctrl.sv $(CTRL_CPP) -o Vtb_ctrl
+	  $(CTRL_TB)/tb_ctrl.vlt $(CTRL_RTL) $(CTRL_TB)/tb_ctrl.sv $(CTRL_CPP) -o Vtb_ctrl
 
 $(CTRL_DIR)/layout/Vtb_ctrl: $(CTRL_DEPS)
 	mkdir -p $(@D)
 	$(VERILATOR) $(VFLAGS_TB) $(@D) --top-module tb_ctrl $(CTRL_CFLAGS) +define+MXL_LAYOUT \
-	  $(CTRL_RTL) $(CTRL_TB)/tb_ctrl.sv $(CTRL_CPP) -o Vtb_ctrl
+	  $(CTRL_TB)/tb_ctrl.vlt $(CTRL_RTL) $(CTRL_TB)/tb_ctrl.sv $(CTRL_CPP) -o Vtb_ctrl
 
 # Every test on every seed in both builds; a listed known failure reports and goes on
 test-ctrl: $(CTRL_DIR)/full/Vtb_ctrl $(CTRL_DIR)/layout/Vtb_ctrl
