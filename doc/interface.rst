@@ -1892,8 +1892,9 @@ partition hold no register.
      - Prefetches of the partition that allocated and were sent to memory.
    * - 4
      - ``PF_HIT``
-     - Demand reads of the partition that were the first demand access to
-       hit a line filled by a prefetch. Each is also counted in ``HIT``.
+     - Demand read pieces of the partition that made the first demand hit on
+       a line filled by a prefetch, counted also in ``HIT``, or that merged
+       into a pending prefetch, counted also in ``MISS``.
 
 A line piece is counted once, at its final decision, however often it
 replays. Each demand piece, a failed exclusive write included, therefore
