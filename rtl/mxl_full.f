@@ -21,6 +21,7 @@ rtl/common/mxl_sync_cell.sv
 rtl/ingress/mxl_burst_split.sv
 rtl/ingress/mxl_ingress.sv
 rtl/ingress/mxl_rob.sv
+rtl/prefetch/mxl_prefetch.sv
 rtl/slice/mxl_slice_pkg.sv
 rtl/slice/mxl_data_sched.sv
 rtl/slice/mxl_data_store.sv
@@ -29,6 +30,8 @@ rtl/slice/mxl_nru.sv
 rtl/slice/mxl_replay_queue.sv
 rtl/slice/mxl_slice.sv
 rtl/slice/mxl_slice_decide.sv
+rtl/slice/mxl_slice_err_log.sv
+rtl/slice/mxl_slice_events.sv
 rtl/slice/mxl_slice_mem.sv
 rtl/slice/mxl_slice_pipe.sv
 rtl/slice/mxl_tag_array.sv
