@@ -1974,7 +1974,7 @@ replays. Each demand piece, a failed exclusive write included, therefore
 adds exactly one to ``HIT`` or ``MISS``. Maintenance, scrub and trim actions
 are not counted.
 
-Every slice can report one event of each kind in every cycle, and all eight
+Every slice can report one event of each kind in every cycle, and all slices
 can report for one partition in the same cycle. No event is lost. At 600 MHz
 a counter that all slices step in every cycle wraps after about 16 hours.
 Counters wrap at 2^48.
