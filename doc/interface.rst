@@ -1999,15 +1999,16 @@ partition hold no register.
      - Prefetches of the partition that allocated and were sent to memory.
    * - 4
      - ``PF_HIT``
-     - Demand reads of the partition that were the first demand access to
-       hit a line filled by a prefetch. Each is also counted in ``HIT``.
+     - Demand read pieces of the partition that made the first demand hit on
+       a line filled by a prefetch, counted also in ``HIT``, or that merged
+       into a pending prefetch, counted also in ``MISS``.
 
 A line piece is counted once, at its final decision, however often it
 replays. Each demand piece, a failed exclusive write included, therefore
 adds exactly one to ``HIT`` or ``MISS``. Maintenance, scrub and trim actions
 are not counted.
 
-Every slice can report one event of each kind in every cycle, and all eight
+Every slice can report one event of each kind in every cycle, and all slices
 can report for one partition in the same cycle. No event is lost. At 600 MHz
 a counter that all slices step in every cycle wraps after about 16 hours.
 Counters wrap at 2^48.
