@@ -402,44 +402,87 @@ module mxl_rob #(
   end
 
   // WRITE TRACKERS
-  // Trackers are taken in AW order and retire from the head, so B keeps AW
-  // order across IDs as well as within one.
-  track_t                             track_head_q;
-  track_t                             track_tail_q;
+  // Any free tracker is taken at AW acceptance. The trackers of one ID are
+  // listed in AW order, and a list head whose burst is complete may send its
+  // B, so a write waiting on memory holds back only its own ID.
   logic               [NumTracks-1:0] track_busy_q;
   logic               [NumTracks-1:0] track_final_q;
-  logic               [PendWidth-1:0] track_pend_q  [NumTracks];
-  logic               [  IdWidth-1:0] track_id_q    [NumTracks];
-  mxl_pkg::axi_resp_e                 track_resp_q  [NumTracks];
+  logic               [NumTracks-1:0] track_head_q;  // oldest tracker of its ID
+  logic               [NumTracks-1:0] track_has_next_q;
+  track_t                             track_next_q                              [NumTracks];
+  logic               [PendWidth-1:0] track_pend_q                              [NumTracks];
+  logic               [  IdWidth-1:0] track_id_q                                [NumTracks];
+  mxl_pkg::axi_resp_e                 track_resp_q                              [NumTracks];
+  logic               [   NumIds-1:0] id_busy_q;  // the ID has a tracker
+  track_t                             id_tail_q                                 [   NumIds];
   logic               [NumTracks-1:0] track_inc;
   logic               [NumTracks-1:0] track_dec;
-  logic                               track_done;
+  logic               [NumTracks-1:0] track_done;
+  logic               [NumTracks-1:0] b_grant;
+  track_t                             b_track;
+  logic                               b_grant_valid;
   logic                               b_load;
+  logic               [  IdWidth-1:0] b_id;
+  logic                               b_id_match;
+  logic                               b_empties;
+  logic                               track_to_head;
   logic                               b_valid_q;
   axi_s_b_t                           b_q;
 
-  assign track_o = track_tail_q;
-  assign track_done = track_busy_q[track_head_q] && track_final_q[track_head_q]
-                   && (track_pend_q[track_head_q] == '0);
-  assign b_load = track_done && (!b_valid_q || b_ready_i);
+  always_comb begin
+    track_o = '0;
+    for (int unsigned track = NumTracks; track > 0; track--) begin
+      if (!track_busy_q[track-1]) begin
+        track_o = track_t'(track - 1);
+      end
+    end
+  end
 
   always_comb begin
     for (int unsigned track = 0; track < NumTracks; track++) begin
       track_inc[track] = piece_valid_i && piece_sent_i && (piece_track_i == track_t'(track));
       track_dec[track] = ack && (ack_track == track_t'(track));
+      track_done[track] = track_head_q[track] && track_final_q[track]
+                       && (track_pend_q[track] == '0);
     end
   end
 
+  // B arbitration
+  mxl_rr_arb #(
+      .N       (NumTracks),
+      .AgeWidth(2)
+  ) u_b_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (track_done),
+      .age_limit_i  (2'h3),
+      .ack_i        (b_load),
+      .grant_o      (b_grant),
+      .grant_idx_o  (b_track),
+      .grant_valid_o(b_grant_valid)
+  );
+
+  assign b_load        = b_grant_valid && (!b_valid_q || b_ready_i);
+  assign b_id          = track_id_q[b_track];
+  assign b_id_match    = b_load && (b_id == track_id_i);
+  assign b_empties     = b_load && !track_has_next_q[b_track];
+  assign track_to_head = !id_busy_q[track_id_i] || (b_id_match && b_empties);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      track_head_q  <= '0;
-      track_tail_q  <= '0;
-      track_busy_q  <= '0;
-      track_final_q <= '0;
+      track_busy_q     <= '0;
+      track_final_q    <= '0;
+      track_head_q     <= '0;
+      track_has_next_q <= '0;
+      id_busy_q        <= '0;
       for (int unsigned track = 0; track < NumTracks; track++) begin
+        track_next_q[track] <= '0;
         track_pend_q[track] <= '0;
         track_id_q[track]   <= '0;
         track_resp_q[track] <= mxl_pkg::RespOkay;
+      end
+      for (int unsigned id = 0; id < NumIds; id++) begin
+        id_tail_q[id] <= '0;
       end
     end else begin
       for (int unsigned track = 0; track < NumTracks; track++) begin
@@ -457,18 +500,31 @@ module mxl_rob #(
         track_final_q[piece_track_i] <= 1'b1;
       end
 
-      if (track_alloc_i) begin
-        track_busy_q[track_tail_q]  <= 1'b1;
-        track_final_q[track_tail_q] <= 1'b0;
-        track_pend_q[track_tail_q]  <= '0;
-        track_id_q[track_tail_q]    <= track_id_i;
-        track_resp_q[track_tail_q]  <= mxl_pkg::RespOkay;
-        track_tail_q                <= track_tail_q + 1'b1;
+      if (b_load) begin
+        track_busy_q[b_track] <= 1'b0;
+        track_head_q[b_track] <= 1'b0;
+        if (track_has_next_q[b_track]) begin
+          track_head_q[track_next_q[b_track]] <= 1'b1;
+        end else if (!(track_alloc_i && b_id_match)) begin
+          id_busy_q[b_id] <= 1'b0;
+        end
       end
 
-      if (b_load) begin
-        track_busy_q[track_head_q] <= 1'b0;
-        track_head_q               <= track_head_q + 1'b1;
+      if (track_alloc_i) begin
+        track_busy_q[track_o]     <= 1'b1;
+        track_final_q[track_o]    <= 1'b0;
+        track_has_next_q[track_o] <= 1'b0;
+        track_pend_q[track_o]     <= '0;
+        track_id_q[track_o]       <= track_id_i;
+        track_resp_q[track_o]     <= mxl_pkg::RespOkay;
+        id_busy_q[track_id_i]     <= 1'b1;
+        id_tail_q[track_id_i]     <= track_o;
+        if (track_to_head) begin
+          track_head_q[track_o] <= 1'b1;
+        end else begin
+          track_next_q[id_tail_q[track_id_i]]     <= track_o;
+          track_has_next_q[id_tail_q[track_id_i]] <= 1'b1;
+        end
       end
     end
   end
@@ -480,8 +536,8 @@ module mxl_rob #(
       b_q       <= '0;
     end else if (b_load) begin
       b_valid_q <= 1'b1;
-      b_q.id    <= track_id_q[track_head_q];
-      b_q.resp  <= track_resp_q[track_head_q];
+      b_q.id    <= b_id;
+      b_q.resp  <= track_resp_q[b_track];
     end else if (b_ready_i) begin
       b_valid_q <= 1'b0;
     end
@@ -511,7 +567,13 @@ module mxl_rob #(
   a_piece_to_busy_track :
   assert property (piece_valid_i |-> track_busy_q[piece_track_i] && !track_final_q[piece_track_i]);
   a_track_alloc_free :
-  assert property (track_alloc_i |-> !track_busy_q[track_tail_q]);
+  assert property (track_alloc_i |-> !track_busy_q[track_o]);
+  a_b_grant_matches :
+  assert property (b_grant_valid |-> b_grant[b_track]);
+  a_b_from_head :
+  assert property (b_load |-> track_busy_q[b_track] && track_head_q[b_track]);
+  a_head_busy :
+  assert property ((track_head_q & ~track_busy_q) == '0);
   a_queue_count :
   assert property (queue_count_q <= QueueCountWidth'(QueueDepth));
   a_active_slot_busy :
@@ -535,6 +597,17 @@ module mxl_rob #(
     assert property ($onehot0(heads_of_id));
     a_head_iff_list :
     assert property (list_busy_q[id] == (heads_of_id != '0));
+
+    logic [NumTracks-1:0] track_heads_of_id;
+    always_comb begin
+      for (int unsigned track = 0; track < NumTracks; track++) begin
+        track_heads_of_id[track] = track_head_q[track] && (track_id_q[track] == id);
+      end
+    end
+    a_one_track_head :
+    assert property ($onehot0(track_heads_of_id));
+    a_track_head_iff_busy :
+    assert property (id_busy_q[id] == (track_heads_of_id != '0));
   end
 
   // AXI4 manager side of R and B

@@ -80,6 +80,8 @@ struct WriteBurst {
   bool all_sent = false;     // every piece has reached the request output
   bool done = false;         // B seen
   int track = -1;
+  uint64_t b_cycle = 0;
+  uint64_t ack_delay = 0;  // fixed acknowledgement delay, 0 for a random one
 };
 
 struct Rsp {
@@ -116,6 +118,8 @@ class IngressBench {
   bool idle() const;
   void phase_latency();
   void phase_stream();
+  void phase_bresp();
+  void push_line_write(unsigned id, uint64_t addr, uint64_t ack_delay);
   void reset_mid_traffic();
 
   std::unique_ptr<Vtb_ingress> dut_;
@@ -147,6 +151,7 @@ class IngressBench {
   std::array<std::deque<unsigned>, kIds> exp_b_;  // write burst numbers
   std::vector<WriteBurst> wbursts_;
   unsigned next_wburst_ = 0;
+  std::deque<uint64_t> ack_delays_;  // per write burst in AW order, for directed cases
   unsigned flits_seen_ = 0;
   unsigned flits_needed_ = 0;
   int interleave_id_ = -1;
@@ -309,8 +314,11 @@ void IngressBench::on_request() {
     if (flits_seen_ < e.flits) error("write request ahead of its data");
     WriteBurst& wb = wbursts_[e.burst];
     if (wb.track < 0) {
+      // A tracker is free again once its B is loaded, which can be before the
+      // B handshake, so only a burst still waiting on pieces may not share it.
       for (const WriteBurst& other : wbursts_) {
-        if (&other != &wb && other.track == static_cast<int>(tag) && !other.done) {
+        const bool complete = other.all_sent && other.pieces_left == 0;
+        if (&other != &wb && other.track == static_cast<int>(tag) && !other.done && !complete) {
           error("tracker shared by two write bursts");
         }
       }
@@ -323,7 +331,8 @@ void IngressBench::on_request() {
     wb.resp = axi::worse(wb.resp, resp);
     wb.pieces_left++;
     if (e.burst_last) wb.all_sent = true;
-    rsps_.push_back({true, tag, 0, true, resp, {}, cycle_ + 4 + rng_() % 40, 0, e.burst});
+    const uint64_t delay = wb.ack_delay != 0 ? wb.ack_delay : 4 + rng_() % 40;
+    rsps_.push_back({true, tag, 0, true, resp, {}, cycle_ + delay, 0, e.burst});
     return;
   }
 
@@ -413,6 +422,7 @@ void IngressBench::on_b() {
   }
   WriteBurst& wb = wbursts_[exp_b_[id].front()];
   wb.done = true;
+  wb.b_cycle = cycle_;
   exp_b_[id].pop_front();
   if (!wb.all_sent || wb.pieces_left != 0) error("B ahead of its pieces' acknowledgements");
   if (dut_->b_resp_o != wb.resp) {
@@ -525,6 +535,10 @@ void IngressBench::step() {
     const unsigned number = next_wburst_++;
     WriteBurst wb;
     wb.id = a.id;
+    if (!ack_delays_.empty()) {
+      wb.ack_delay = ack_delays_.front();
+      ack_delays_.pop_front();
+    }
     wbursts_.push_back(wb);
     exp_b_[a.id].push_back(number);
     const std::vector<axi::Beat> beats = axi::beats_of(a.burst);
@@ -644,6 +658,55 @@ void IngressBench::phase_stream() {
   while (!idle() && cycle_ < limit + 2000) step();
 }
 
+// One full-line write of 32-byte beats, to be acknowledged after a fixed delay
+void IngressBench::push_line_write(unsigned id, uint64_t addr, uint64_t ack_delay) {
+  Ax ax;
+  ax.burst = {addr, 1, 5, axi::kIncr};
+  ax.id = id;
+  ax.cache = 0xf;
+  std::vector<WBeat> data;
+  for (unsigned k = 0; k < 2; k++) {
+    data.push_back({random_word(), 0xffffffffu, k == 1});
+    w_q_.push_back(data.back());
+  }
+  aw_q_.push_back(ax);
+  w_data_.push_back(data);
+  ack_delays_.push_back(ack_delay);
+}
+
+// A write waiting 200 cycles on memory (a write-through miss) must not hold
+// back the B of later writes on other IDs, while a later write on its own ID
+// waits for it.
+void IngressBench::phase_bresp() {
+  r_ready_rate_ = b_ready_rate_ = credit_rate_ = 1.0;
+  enable_ = true;
+  enable_toggle_ = ~uint64_t{0};
+  const unsigned first = next_wburst_;
+  push_line_write(1, 0x80000, 200);
+  push_line_write(2, 0x80040, 6);
+  push_line_write(3, 0x80080, 6);
+  push_line_write(1, 0x800c0, 6);
+  const uint64_t limit = cycle_ + 2000;
+  while ((next_wburst_ < first + 4 || !idle()) && cycle_ < limit && errors_ == 0) step();
+  if (next_wburst_ < first + 4 || !idle()) {
+    error("directed write bursts did not complete");
+    return;
+  }
+  const WriteBurst& slow = wbursts_[first];
+  const WriteBurst& other_a = wbursts_[first + 1];
+  const WriteBurst& other_b = wbursts_[first + 2];
+  const WriteBurst& same_id = wbursts_[first + 3];
+  std::printf("bresp: slow ID 1 B in cycle %llu, IDs 2 and 3 in %llu and %llu, "
+              "later ID 1 in %llu\n",
+              (unsigned long long)slow.b_cycle, (unsigned long long)other_a.b_cycle,
+              (unsigned long long)other_b.b_cycle, (unsigned long long)same_id.b_cycle);
+  if (other_a.b_cycle >= slow.b_cycle || other_b.b_cycle >= slow.b_cycle) {
+    error("B of another ID held behind a slow write");
+  }
+  if (same_id.b_cycle <= slow.b_cycle) error("B of one ID out of AW order");
+  enable_toggle_ = cycle_ + 3000;
+}
+
 // Reset in the middle of traffic: every transfer in flight is dropped on both
 // sides, and a new burst waits at the port from the first cycle after reset.
 void IngressBench::reset_mid_traffic() {
@@ -712,6 +775,7 @@ int IngressBench::run() {
   while (!idle() && cycle_ < 20000) step();
   phase_latency();
   phase_stream();
+  phase_bresp();
 
   struct Mode {
     double r_ready, b_ready, credit;

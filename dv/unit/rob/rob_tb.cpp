@@ -5,6 +5,7 @@
 #include <map>
 #include <memory>
 #include <random>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -52,12 +53,14 @@ struct PendingPiece {
 
 struct WritePiece {
   unsigned track;
+  unsigned burst;
   bool sent;
   bool final;
 };
 
 struct Ack {
   unsigned track;
+  unsigned burst;
   unsigned resp;
   uint64_t ready_cycle;
 };
@@ -99,13 +102,18 @@ class RobBench {
   std::deque<unsigned> track_ids_;  // trackers waiting for pieces, in allocation order
   std::deque<WritePiece> to_piece_;
   std::vector<Ack> acks_;
-  std::array<unsigned, kTracks> track_resp_{};
-  std::array<unsigned, kTracks> track_unacked_{};
+  // Expected B state per write burst, numbered in AW order. A tracker may be
+  // reused as soon as its B is loaded, before the handshake.
+  std::vector<unsigned> burst_resp_;
+  std::vector<unsigned> burst_unacked_;
+  int ack_burst_ = -1;  // burst of the acknowledgement driven this cycle
   std::array<std::deque<unsigned>, kIds> expect_b_;  // resp per burst, by ID, filled at final
   std::array<std::deque<unsigned>, kIds> b_tracks_;
   unsigned tracks_busy_ = 0;
   uint64_t r_beats_ = 0;
   uint64_t b_count_ = 0;
+  std::set<unsigned> open_bursts_;
+  uint64_t b_overtakes_ = 0;  // B sent while an older burst of another ID waits
 };
 
 void RobBench::error(const std::string& what) {
@@ -146,6 +154,7 @@ void RobBench::drive_defaults() {
   dut_->track_alloc_i = 0;
   dut_->piece_valid_i = 0;
   dut_->rsp_valid_i = 0;
+  ack_burst_ = -1;
   dut_->r_ready_i = 0;
   dut_->b_ready_i = 0;
 }
@@ -202,15 +211,17 @@ void RobBench::step(double read_rate, double write_rate, double r_ready_rate,
     const unsigned id = track_ids_.front();
     track_ids_.pop_front();
     const unsigned track = dut_->track_o;
+    const unsigned burst = burst_resp_.size();
     dut_->track_alloc_i = 1;
     dut_->track_id_i = id;
     tracks_busy_++;
-    track_resp_[track] = axi::kOkay;
-    track_unacked_[track] = 0;
-    b_tracks_[id].push_back(track);
+    burst_resp_.push_back(axi::kOkay);
+    burst_unacked_.push_back(0);
+    b_tracks_[id].push_back(burst);
+    open_bursts_.insert(burst);
     const unsigned pieces = 1 + rng_() % 4;
     for (unsigned n = 0; n < pieces; n++) {
-      to_piece_.push_back({track, rng_() % 8 != 0, n + 1 == pieces});
+      to_piece_.push_back({track, burst, rng_() % 8 != 0, n + 1 == pieces});
     }
   } else if (!to_piece_.empty() && coin(rng_) < 0.5) {
     // A piece event never shares its cycle with its own tracker's allocation.
@@ -223,9 +234,9 @@ void RobBench::step(double read_rate, double write_rate, double r_ready_rate,
     if (wp.sent) {
       const unsigned draw = rng_() % 16;
       const unsigned resp = draw == 0 ? axi::kSlverr : draw == 1 ? axi::kDecerr : axi::kOkay;
-      acks_.push_back({wp.track, resp, cycle_ + 1 + rng_() % 30});
-      track_resp_[wp.track] = axi::worse(track_resp_[wp.track], resp);
-      track_unacked_[wp.track]++;
+      acks_.push_back({wp.track, wp.burst, resp, cycle_ + 1 + rng_() % 30});
+      burst_resp_[wp.burst] = axi::worse(burst_resp_[wp.burst], resp);
+      burst_unacked_[wp.burst]++;
     }
   }
 
@@ -254,6 +265,7 @@ void RobBench::step(double read_rate, double write_rate, double r_ready_rate,
       dut_->rsp_half_i = 0;
       dut_->rsp_last_i = 1;
       dut_->rsp_resp_i = acks_[n].resp;
+      ack_burst_ = acks_[n].burst;
       acks_.erase(acks_.begin() + n);
     } else if (!beats.empty()) {
       const auto [slot, h] = beats[rng_() % beats.size()];
@@ -305,19 +317,21 @@ void RobBench::step(double read_rate, double write_rate, double r_ready_rate,
     if (b_tracks_[id].empty()) {
       error("unexpected B for ID " + std::to_string(id));
     } else {
-      const unsigned track = b_tracks_[id].front();
+      const unsigned burst = b_tracks_[id].front();
       b_tracks_[id].pop_front();
-      if (track_unacked_[track] != 0) error("B before all pieces were acknowledged");
-      if (dut_->b_resp_o != track_resp_[track]) {
+      if (*open_bursts_.begin() != burst) b_overtakes_++;
+      open_bursts_.erase(burst);
+      if (burst_unacked_[burst] != 0) error("B before all pieces were acknowledged");
+      if (dut_->b_resp_o != burst_resp_[burst]) {
         error("BRESP " + std::to_string(dut_->b_resp_o) + " want " +
-              std::to_string(track_resp_[track]) + " on ID " + std::to_string(id));
+              std::to_string(burst_resp_[burst]) + " on ID " + std::to_string(id));
       }
       tracks_busy_--;
     }
   }
 
   // Acknowledgements that reach the DUT this cycle
-  if (dut_->rsp_valid_i && dut_->rsp_write_i) track_unacked_[dut_->rsp_tag_i]--;
+  if (ack_burst_ >= 0) burst_unacked_[ack_burst_]--;
 
   tick();
 
@@ -423,7 +437,9 @@ int RobBench::run() {
 
   std::printf("rob: %llu cycles, %llu R beats, %llu B, %u errors\n", (unsigned long long)cycle_,
               (unsigned long long)r_beats_, (unsigned long long)b_count_, errors_);
+  std::printf("B ahead of an older burst of another ID: %llu\n", (unsigned long long)b_overtakes_);
   if (cycle_ >= kMaxCycles) error("cycle watchdog expired");
+  if (b_overtakes_ == 0) error("no B passed an older burst of another ID");
   if (errors_ != 0 || r_beats_ == 0 || b_count_ == 0) {
     std::printf("FAIL\n");
     return 1;
