@@ -138,25 +138,46 @@ The ROB keeps the order of its slots per ID and releases a piece to R once
 it and every older piece of its ID are complete. Different IDs interleave at
 piece boundaries. The data buffer is a 1R1W RAM of 64 half-line entries, and
 a half arriving for the piece at the head of its ID is bypassed straight to
-the R register. B is sent when every piece of the burst is acknowledged, in
-order per ID, with the worst response.
+the R register. B is sent when every piece of the burst is acknowledged,
+with the worst response. Write trackers are taken from a free list and kept
+in a list per ID, and any list head whose burst is complete may send its B,
+so a write waiting on memory holds back only the later writes of its own ID.
 
 Crossbar
 --------
 
-At each slice input, the request and write-data networks have a FIFO per
-source port sized to its credit round trip, so one port can stream into one
-slice at full rate. Each input picks one port per cycle by round-robin, and
-a head that has waited past the aging limit wins first. The response network
-mirrors this with a queue per destination port at each slice output. Both
-the request and the response networks have a register stage at their
-midpoint because a slice can be about 2 mm from a port.
+Each network is built from two-flit queues with credits. At each slice
+input the request and write-data networks have one queue per source port,
+and at each port end the response network has one queue per slice. A flit is
+held in one place per stage: the sender's output register, the midpoint
+register, then its queue. The request and response networks have their
+register stage at the midpoint because a slice can be about 2 mm from a
+port. Credits come back through a register at the receiving end and one at
+the midpoint.
 
-The crossbar queues are flops. Up to four ports can push into the queues of
-one slice input in a cycle, and up to eight slices into those of one port
-output, while the ``fakeregfile`` macros have a single write port. Queues
-built from RAMs also came out larger than flops once the macro halos were
-counted. The flop count is a known cost (see Area below).
+Each slice input picks one port per cycle by round-robin, and a head that has
+waited past the aging limit wins first. The winner goes to the slice straight
+from its queue head, with no output register, and a grant the slice has not
+taken is held so that the offer stays stable. Each port end picks one slice
+per cycle the same way. Its choice is registered on entry to the ROB, which
+always takes it, so the response leaves the crossbar unregistered and the
+ROB's slot logic starts from that register.
+
+A pair of one port and one slice has two credits and a credit round trip of
+five cycles, so it carries 0.4 flits per cycle in each network. One port
+sending every line to one slice therefore runs below full rate. We accept
+that because the hash sends consecutive lines of a port to different slices.
+One port at 30 bytes per cycle loads each response pair with about 0.12
+beats per cycle and each request pair with about 0.06 requests per cycle.
+Four ports at 115 bytes per cycle load each slice's data store to about 0.45
+beats per cycle and each port end to about 0.9 flits per cycle, and those
+two are the real limits.
+
+Queues sized to the credit round trip for every pair, as first planned, came
+to about 186,000 flops at full size, seven times the cell area of a slice.
+The two-flit queues are flops, because up to four ports can push into the
+queues of one slice input in a cycle and the register-file macros have one
+write port.
 
 Exclusive monitor
 ~~~~~~~~~~~~~~~~~
@@ -544,28 +565,33 @@ The target is 16 cycles from AR handshake to first R beat.
    * - 0
      - AR handshake
    * - 1
-     - Split, hash, ROB slot, request flit registered
+     - Split, hash, ROB slot, request flit in the port's output register
    * - 2
-     - Request network midpoint
+     - Request network midpoint register
    * - 3
-     - Slice-input arbitration
-   * - 4 to 7
-     - S0 to S3
-   * - 8, 9
+     - Slice-input queue head, port choice, S0
+   * - 4 to 6
+     - S1 to S3
+   * - 7, 8
      - D0, D1, read of the critical half
-   * - 10
+   * - 9
      - D2, SECDED correction
+   * - 10
+     - Slice response register
    * - 11
-     - Response network midpoint
+     - Response network midpoint register
    * - 12
-     - Port arbitration, ROB bypass into the R register
+     - Port-end queue head, port arbitration, ROB arrival register
    * - 13
+     - ROB slot logic, bypass into the R register
+   * - 14
      - First beat valid
 
-The table is the plan, 13 cycles. ``make test-top_perf_latency`` measures
-14 cycles, and we have not yet placed the extra cycle from the port timing.
-Two cycles are left of the 16 allowed, and a change that spends either needs
-a new count.
+Every step names the register that ends it. ``make test-top_perf_latency``
+measures 14 cycles, as counted. The slice input has no register of its own,
+which pays for the ROB arrival register. A second register at the slice
+output, for its per-port response queue, would make 15 and leave one cycle
+of the 16 allowed. A change that spends a cycle needs a new count.
 
 Hit bandwidth
 ~~~~~~~~~~~~~
@@ -576,7 +602,7 @@ per cycle load the eight slices to about half their rate on average, and each
 port's response input to its full rate. The R channel and the response
 network input of a port must therefore sustain one beat per cycle across
 piece and burst boundaries, and the ROB bypass must not insert bubbles.
-``make test-top_perf_hit_bw`` measures 127.4 bytes per cycle from four ports
+``make test-top_perf_hit_bw`` measures 123.5 bytes per cycle from four ports
 and ``make test-top_perf_hit_bw_one`` 31.9 from one.
 
 Miss bandwidth

@@ -242,3 +242,75 @@ read.
        elaboration of any build whose data macros and power groups
        disagree. The power-down outputs exist and are driven low until way
        disable is built.
+
+Crossbar rework
+---------------
+
+The crossbar was reworked from queues sized to the credit round trip of
+every pair to two-flit queues with credits, and the new plan was reviewed in
+the same way. The cases worked were four ports to one slice, eight slices to
+one port, a port that stalls R, and reset in mid-traffic. These faults were
+shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 12 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - X1
+     - All eight slices return to port 0, so slice 5's queue for port 0
+       holds beats. In one cycle D2 of slice 5 delivers a hit beat for port
+       0 and the fill path forwards the critical half of a merged miss to
+       ports 0 and 2. A per-port response queue in one single-write-port
+       RAM cannot take all three, and memory R is never refused.
+     - Hang, data corruption
+     - The slice's per-port response queue must give every beat, whatever
+       its source, a write slot booked in S3, or have a second write port.
+       That queue is not built yet. The current slice sends a response only
+       with a credit in hand and holds its data-store queue otherwise, so
+       no beat can be lost.
+     - None yet for the queue. ``test-top_perf_hit_bw``,
+       ``test-top_same_id_slices_mshr_full`` and ``test-top_workloads``
+       cover the current path.
+   * - X2
+     - In plain hash mode port 0 strides 512 bytes, so every line goes to
+       slice 0, whose queue for port 0 grows to every ROB line of the port
+       (64 beats). A smaller queue fills, and a fill, a read from the
+       write-back buffer or a write acknowledgement then has no space.
+     - Hang, stall of other ports
+     - The per-port queue must hold 64 beats, which every read source then
+       fits, and write acknowledgements must be carried apart from read
+       data, coalesced per burst tracker. Both belong to the queue above,
+       which is not built yet.
+     - None yet. The rate of such a port is stated in the specification
+       (Performance, Port-to-slice rate) and measured by ``test-xbar``.
+   * - X3
+     - Port 0 sends a partial write W1 that replays on a write-pending match
+       and then a full-line hit W2 to the same slice. W1's two flits use both
+       data credits, so W2's data cannot arrive while W1 waits about 160
+       cycles, or W2 takes W1's flits.
+     - Data corruption, stall
+     - None needed. The slice's write-data buffer takes flits into line
+       slots of their own port as they arrive, independent of request
+       admission, and holds enough slots for every write request of the port
+       that can be between the ingress and the slice. A write that replays
+       keeps its data in that buffer, so the crossbar queue always drains.
+     - ``test-top_victim_reread`` (writes to lines whose victims wait for
+       their B), ``test-top_rw_same_line``, ``test-top_random``
+   * - X4
+     - The plan put the port arbitration and the ROB bypass in one cycle and
+       also registered the arbiter before the ROB, and each two-flit queue
+       adds a cycle when it is written at the end of its wire cycle. The
+       idle read hit then takes up to 16 cycles, not 13.
+     - Missed target (at risk)
+     - The count is restated with every register named (architecture note,
+       Budgets). The slice input has no output register, so S0 takes the
+       flit from its queue head. The response register sits at the ROB's
+       input and is the only register between the port arbiter and the
+       slot logic.
+     - ``test-top_perf_latency``, ``test-xbar`` (idle request and
+       response latency through the crossbar), ``test-rob``

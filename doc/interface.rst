@@ -778,7 +778,8 @@ Ordering and interleaving
 - The R beats of one line piece are contiguous. Beats of different IDs
   interleave only at line-piece boundaries.
 - B responses of one ID return in AW order. Writes of different IDs may
-  complete in any order.
+  complete in any order, and a burst's B is never held back by an older
+  burst of another ID, such as a write-through waiting on memory.
 - Reads and writes are not ordered against each other, as in AXI4, even on
   one ID and one line.
 - Same-ID reads whose lines lie in different slices still return in AR
@@ -985,6 +986,17 @@ test plan.
    * - Prefetch coverage
      - In the same run the prefetcher turns at least 75% of the demand reads
        into hits.
+
+Port-to-slice rate
+~~~~~~~~~~~~~~~~~~
+
+Every pair of one subordinate port and one slice has two credits in each
+direction, with a round trip of five cycles. The pair therefore carries at
+most two line requests, two write-data flits and two responses every five
+cycles. A port whose lines all map to one slice (for example a 512-byte
+stride in plain hash mode) is limited to 0.4 read beats per cycle, 12.8 bytes
+per cycle, and to 0.4 line requests per cycle. The targets above are stated
+for traffic that the hash spreads over the slices, and they hold for it.
 
 Register map
 ------------

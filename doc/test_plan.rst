@@ -144,6 +144,14 @@ test that cannot find the arrays logs that the check did not run, and
        before traffic. Placement checked through memory IDs and
        ``ERR_LOC``.
      - written
+   * - ``top_bresp_other_ids``
+     - A write-through miss on one ID, then write hits on six other IDs of
+       the same port. Every hit gets its B before the miss.
+     - written
+   * - ``top_bresp_same_id``
+     - A write-through miss, then a write hit on the same ID and one on
+       another ID. The same-ID hit waits for the miss, the other does not.
+     - written
    * - ``top_reset_mid_traffic``
      - Reset during random traffic, agents and memory reset alongside.
      - written
@@ -193,7 +201,7 @@ fails when the target is missed.
      - written
    * - ``top_perf_hit_bw``
      - Four ports, at least 115 bytes per cycle
-     - 127.4
+     - 123.5
      - written
    * - ``top_perf_hit_bw_one``
      - One port, at least 30 bytes per cycle
@@ -317,8 +325,9 @@ Units
        full and layout builds
      - written
    * - ``xbar``, ``xbar_layout``
-     - Crossbar traffic against per-pair order queues: random, streaming,
-       contention and idle latency
+     - Crossbar traffic against per-pair order queues: random, one pair at
+       its credit-limited rate of 0.4 flits per cycle, contention and idle
+       latency
      - written
    * - ``mem_port``, ``mem_port_layout``
      - Memory port between two modelled slices and a memory with latency,
@@ -326,14 +335,16 @@ Units
      - written
    * - ``rob``
      - Reorder buffer: per-ID order, one beat per cycle when R is ready,
-       bypass on an idle ROB
+       bypass on an idle ROB two cycles after the response, B passing older
+       bursts of other IDs
      - written
    * - ``burst_split``
      - Burst splitter against a reference, every burst form
      - written
    * - ``ingress``
      - Ingress port with its ROB: pieces, zero-strobe pieces, request
-       latency, reset in mid-traffic, both hash modes
+       latency, a slow write ahead of writes on other IDs and on its own,
+       reset in mid-traffic, both hash modes
      - written
    * - ``ctrl``
      - Control unit in both builds: reset values, access types, ignored

@@ -36,10 +36,7 @@ module mxl_rob #(
     input logic piece_final_i,
 
     input logic rsp_valid_i,
-    // Beats are counted per half, so the line's last flag is not needed
-    /* verilator lint_off UNUSEDSIGNAL */
     input rsp_t rsp_i,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic     r_valid_o,
     output axi_s_r_t r_o,
@@ -90,17 +87,38 @@ module mxl_rob #(
   endfunction
 
   // ARRIVALS
+  // A response is registered on entry, so that the crossbar's port arbiter
+  // and the slot logic below fall in separate cycles.
+  logic   rsp_valid_q;
+  // Beats are counted per half, so the line's last flag is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  rsp_t   rsp_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic   arrive;
   slot_t  arrive_slot;
   logic   arrive_half;
   logic   ack;
   track_t ack_track;
 
-  assign arrive      = rsp_valid_i && (rsp_i.kind == mxl_pkg::RspRead);
-  assign arrive_slot = rsp_i.rsp_tag[SlotWidth-1:0];
-  assign arrive_half = rsp_i.half;
-  assign ack         = rsp_valid_i && (rsp_i.kind == mxl_pkg::RspWrite);
-  assign ack_track   = rsp_i.rsp_tag[TrackWidth-1:0];
+  assign arrive      = rsp_valid_q && (rsp_q.kind == mxl_pkg::RspRead);
+  assign arrive_slot = rsp_q.rsp_tag[SlotWidth-1:0];
+  assign arrive_half = rsp_q.half;
+  assign ack         = rsp_valid_q && (rsp_q.kind == mxl_pkg::RspWrite);
+  assign ack_track   = rsp_q.rsp_tag[TrackWidth-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+    end else begin
+      rsp_valid_q <= rsp_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rsp_valid_i) begin
+      rsp_q <= rsp_i;
+    end
+  end
 
   // SLOT STATE
   logic               [NumSlots-1:0] busy_q;
@@ -192,7 +210,7 @@ module mxl_rob #(
   assign sel_data   = half_valid_q[sel_slot][sel_half] || sel_bypass;
   assign take       = queue_space && (active_q ? sel_data : grant_valid);
   assign take_final = (sel_left == OneBeat);
-  assign sel_resp   = sel_bypass ? rsp_i.resp : half_resp_q[sel_slot][sel_half];
+  assign sel_resp   = sel_bypass ? rsp_q.resp : half_resp_q[sel_slot][sel_half];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -301,7 +319,7 @@ module mxl_rob #(
       };
     end
     if (arrive) begin
-      half_resp_q[arrive_slot][arrive_half] <= rsp_i.resp;
+      half_resp_q[arrive_slot][arrive_half] <= rsp_q.resp;
     end
   end
 
@@ -325,7 +343,7 @@ module mxl_rob #(
       .rd_data_o(ram_rd_data),
       .wr_req_i (arrive),
       .wr_addr_i({arrive_slot, arrive_half}),
-      .wr_data_i(rsp_i.data)
+      .wr_data_i(rsp_q.data)
   );
 
   // R QUEUE
@@ -394,7 +412,7 @@ module mxl_rob #(
       };
     end
     if (take && sel_bypass) begin
-      queue_data_q[queue_tail_q] <= rsp_i.data;
+      queue_data_q[queue_tail_q] <= rsp_q.data;
     end
     if (ram_pipe_q[1]) begin
       queue_data_q[ram_entry_q[1]] <= ram_rd_data;
@@ -491,8 +509,8 @@ module mxl_rob #(
         end else if (track_dec[track] && !track_inc[track]) begin
           track_pend_q[track] <= track_pend_q[track] - 1'b1;
         end
-        if (track_dec[track] && (rsp_i.resp > track_resp_q[track])) begin
-          track_resp_q[track] <= rsp_i.resp;
+        if (track_dec[track] && (rsp_q.resp > track_resp_q[track])) begin
+          track_resp_q[track] <= rsp_q.resp;
         end
       end
 

@@ -22,10 +22,10 @@ package mxl_pkg;
     int unsigned NumExcl;         // exclusive-monitor reservations
     int unsigned NumPoison;       // poison-table entries per slice
     int unsigned ReplayDepth;     // replay-queue entries per slice
-    int unsigned XbarReqDepth;    // per-source request FIFO at a slice input
-    int unsigned XbarWdataDepth;  // per-source write-data FIFO at a slice input, in flits
+    int unsigned XbarReqDepth;    // per-source request queue at a slice input
+    int unsigned XbarWdataDepth;  // per-source write-data queue at a slice input, in flits
     int unsigned WdataPortLines;  // slice write-data lines per source port, see mxl_slice
-    int unsigned XbarRspDepth;    // per-destination response queue at a slice output
+    int unsigned XbarRspDepth;    // per-slice response queue at a port end
     int unsigned MemWrDepth;      // writes a memory port holds per slice
     int unsigned PwrGroupWays;    // ways that share data macros, one power-down output each
   } mxl_cfg_t;
@@ -50,10 +50,10 @@ package mxl_pkg;
       NumExcl: 16,
       NumPoison: 8,
       ReplayDepth: 16,
-      XbarReqDepth: 8,
-      XbarWdataDepth: 8,
+      XbarReqDepth: 2,
+      XbarWdataDepth: 2,
       WdataPortLines: 16,
-      XbarRspDepth: 8,
+      XbarRspDepth: 2,
       MemWrDepth: 32,
       PwrGroupWays: 2
   };
@@ -80,10 +80,10 @@ package mxl_pkg;
       NumExcl: 8,
       NumPoison: 8,
       ReplayDepth: 8,
-      XbarReqDepth: 8,
-      XbarWdataDepth: 8,
+      XbarReqDepth: 2,
+      XbarWdataDepth: 2,
       WdataPortLines: 16,
-      XbarRspDepth: 8,
+      XbarRspDepth: 2,
       MemWrDepth: 16,
       PwrGroupWays: 4
   };

@@ -90,6 +90,9 @@ module mxl_xbar #(
   end
 
   // SLICE INPUTS
+  // Each slice input holds a two-flit queue per source port. The arbiter
+  // drives the slice straight from the queue heads, and a grant that the
+  // slice has not taken is held, so the offer stays stable.
   port_vec_t req_push     [NumSlices];
   port_vec_t req_pop      [NumSlices];
   port_vec_t req_room     [NumSlices];
@@ -101,20 +104,24 @@ module mxl_xbar #(
 
   for (genvar s = 0; s < NumSlices; s++) begin : g_slice_in
     port_vec_t                req_head_valid;
-    line_req_t                req_head          [NumPorts];
+    line_req_t                req_head           [NumPorts];
+    port_vec_t                req_candidates;
     logic      [PortIdxW-1:0] req_grant_idx;
     logic                     req_grant_valid;
     logic                     req_accept;
     port_vec_t                req_grant;
-    logic                     req_out_ready;
+    logic                     req_held_q;
+    port_vec_t                req_held_grant_q;
     line_req_t                req_out;
     port_vec_t                wdata_head_valid;
-    wdata_t                   wdata_head        [NumPorts];
+    wdata_t                   wdata_head         [NumPorts];
+    port_vec_t                wdata_candidates;
     logic      [PortIdxW-1:0] wdata_grant_idx;
     logic                     wdata_grant_valid;
     logic                     wdata_accept;
     port_vec_t                wdata_grant;
-    logic                     wdata_out_ready;
+    logic                     wdata_held_q;
+    port_vec_t                wdata_held_grant_q;
     wdata_t                   wdata_out;
     logic                     tap_valid_q;
     excl_tap_t                tap_q;
@@ -169,13 +176,15 @@ module mxl_xbar #(
     end
 
     // Request arbitration
+    assign req_candidates = req_held_q ? req_held_grant_q : req_head_valid;
+
     mxl_rr_arb #(
         .N       (NumPorts),
         .AgeWidth(AgeW)
     ) u_req_arb (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
-        .req_i        (req_head_valid),
+        .req_i        (req_candidates),
         .age_limit_i  (age_limit),
         .ack_i        (req_accept),
         .grant_o      (req_grant),
@@ -183,31 +192,21 @@ module mxl_xbar #(
         .grant_valid_o(req_grant_valid)
     );
 
-    assign req_accept = req_grant_valid && req_out_ready;
-
-    mxl_skid #(
-        .T(line_req_t)
-    ) u_req_out (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .in_valid_i (req_grant_valid),
-        .in_ready_o (req_out_ready),
-        .in_data_i  (req_head[req_grant_idx]),
-        .out_valid_o(slice_req_valid_o[s]),
-        .out_ready_i(slice_req_ready_i[s]),
-        .out_data_o (req_out)
-    );
-
-    assign slice_req_o[s] = req_out;
+    assign req_accept           = req_grant_valid && slice_req_ready_i[s];
+    assign slice_req_valid_o[s] = req_grant_valid;
+    assign req_out              = req_head[req_grant_idx];
+    assign slice_req_o[s]       = req_out;
 
     // Write-data arbitration
+    assign wdata_candidates     = wdata_held_q ? wdata_held_grant_q : wdata_head_valid;
+
     mxl_rr_arb #(
         .N       (NumPorts),
         .AgeWidth(AgeW)
     ) u_wdata_arb (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
-        .req_i        (wdata_head_valid),
+        .req_i        (wdata_candidates),
         .age_limit_i  (age_limit),
         .ack_i        (wdata_accept),
         .grant_o      (wdata_grant),
@@ -215,22 +214,25 @@ module mxl_xbar #(
         .grant_valid_o(wdata_grant_valid)
     );
 
-    assign wdata_accept = wdata_grant_valid && wdata_out_ready;
+    assign wdata_accept           = wdata_grant_valid && slice_wdata_ready_i[s];
+    assign slice_wdata_valid_o[s] = wdata_grant_valid;
+    assign wdata_out              = wdata_head[wdata_grant_idx];
+    assign slice_wdata_o[s]       = wdata_out;
 
-    mxl_skid #(
-        .T(wdata_t)
-    ) u_wdata_out (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .in_valid_i (wdata_grant_valid),
-        .in_ready_o (wdata_out_ready),
-        .in_data_i  (wdata_head[wdata_grant_idx]),
-        .out_valid_o(slice_wdata_valid_o[s]),
-        .out_ready_i(slice_wdata_ready_i[s]),
-        .out_data_o (wdata_out)
-    );
-
-    assign slice_wdata_o[s] = wdata_out;
+    // Grants the slice has not taken yet
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        req_held_q         <= 1'b0;
+        req_held_grant_q   <= '0;
+        wdata_held_q       <= 1'b0;
+        wdata_held_grant_q <= '0;
+      end else begin
+        req_held_q         <= req_grant_valid && !slice_req_ready_i[s];
+        req_held_grant_q   <= req_grant;
+        wdata_held_q       <= wdata_grant_valid && !slice_wdata_ready_i[s];
+        wdata_held_grant_q <= wdata_grant;
+      end
+    end
 
     // Freed entries, first register of the credit return
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -313,9 +315,9 @@ module mxl_xbar #(
   end
 
   // PORT OUTPUTS
-  // The queue that a slice holds for each destination port is placed at the
-  // port end of the network, so that arbitration can feed the reorder buffer
-  // in the cycle after the midpoint.
+  // Each port end holds a two-flit queue per slice. The arbiter output is
+  // registered on entry to the reorder buffer, so it is not registered again
+  // here.
   slice_vec_t rsp_push   [NumPorts];
   slice_vec_t rsp_pop    [NumPorts];
   slice_vec_t rsp_room   [NumPorts];

@@ -404,17 +404,20 @@ void RobBench::phase_throughput() {
   if (last - first + 1 != 2 * kSlots) error("R did not sustain one beat per cycle");
 }
 
-// An idle ROB turns a response into a valid R beat in the next cycle.
+// An idle ROB turns a response into a valid R beat two cycles later.
 void RobBench::phase_latency() {
   axi::Burst4 b{0x2000, 0, 5, axi::kIncr};
   make_read_burst(5, b);
   step(1.0, 0.0, 1.0, 1.0, 0.0);
   for (unsigned n = 0; n < 4; n++) step(0.0, 0.0, 1.0, 1.0, 0.0);
   if (dut_->r_valid_o) error("R valid before its response");
+  // The response is registered on entry, so R is valid in the second cycle.
   step(0.0, 0.0, 0.0, 1.0, 1.0);  // the response goes in with R held back
+  const bool valid_early = dut_->r_valid_o;
+  step(0.0, 0.0, 0.0, 1.0, 0.0);
   const bool valid_next = dut_->r_valid_o;
-  std::printf("latency: response to R valid %s one cycle\n", valid_next ? "in" : "NOT in");
-  if (!valid_next) error("first R beat not valid one cycle after its response");
+  std::printf("latency: response to R valid %s two cycles\n", valid_next && !valid_early ? "in" : "NOT in");
+  if (valid_early || !valid_next) error("first R beat not valid two cycles after its response");
   phase_drain();
 }
 

@@ -3,7 +3,7 @@
 XBAR_TB     := dv/unit/xbar
 XBAR_SEEDS  := $(or $(SEEDS),1)
 XBAR_CFLAGS := -CFLAGS "-I$(abspath dv/unit/common) -I$(abspath $(XBAR_TB))"
-XBAR_SRC    := rtl/pkg/mxl_pkg.sv rtl/common/mxl_fifo.sv rtl/common/mxl_skid.sv \
+XBAR_SRC    := rtl/pkg/mxl_pkg.sv rtl/common/mxl_fifo.sv \
                rtl/common/mxl_rr_arb.sv rtl/xbar/mxl_xbar.sv $(XBAR_TB)/tb_xbar.sv \
                $(abspath $(XBAR_TB)/tb_xbar.cpp)
 
