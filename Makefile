@@ -13,10 +13,39 @@ FULL_F   := rtl/mxl_full.f
 LAYOUT_F := rtl/mxl_layout.f
 TOP      := mxl_top
 
+# An empty JOBS lets each Verilator build take its compile jobs from the
+# caller's job server instead of starting its own.
+VJOBS := $(if $(JOBS),-j $(JOBS))
+
+# C++ optimization. Slow-path files (constructors, initial state) run once,
+# so they are compiled without optimization.
+VOPT_FAST ?= -O1
+VOPT_SLOW ?= -O0
+
 # Verilator flags shared by every testbench
-VFLAGS_TB := --cc --exe --build -j $(JOBS) --assert --timing -Wno-fatal \
-             --x-assign unique --x-initial unique -O2 \
-             -CFLAGS "-O1 -std=c++17" --Mdir
+VFLAGS_TB := --cc --exe --build $(VJOBS) --assert --timing -Wno-fatal \
+             --x-assign unique --x-initial unique -O2 -CFLAGS -std=c++17 \
+             -MAKEFLAGS "OPT_FAST=$(VOPT_FAST) OPT_SLOW=$(VOPT_SLOW) OPT_GLOBAL=$(VOPT_FAST)" \
+             --Mdir
+
+# CCACHE
+# Objects are cached inside the build tree, so a clean clone with an empty
+# HOME works. Paths under the base directory are hashed relative to the
+# compile directory, which lets a mutant copy reuse the objects of its
+# unmodified bench.
+OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+CCACHE_BASEDIR ?= $(CURDIR)
+export OBJCACHE CCACHE_DIR CCACHE_BASEDIR
+
+# Runs one bench command under a wall-clock limit. The limit only ends a hung
+# run and says so, because the bench's own cycle watchdog is its check.
+RUN_LIMIT ?= 600
+define run_limited
+{ timeout $(RUN_LIMIT) $(1); status=$$?; \
+  [ $$status -ne 124 ] || echo "wall-clock time-out after $(RUN_LIMIT) s: $(1)"; \
+  [ $$status -eq 0 ]; }
+endef
 
 UNIT_TESTS :=
 TOP_TESTS  :=
@@ -24,41 +53,41 @@ TOP_TESTS  :=
 .PHONY: all ci lint lint-verilator lint-slang test elab clean
 all: lint test elab
 
-# The CI command: every check of a landing, one after the other, each
-# running its own targets in parallel under the caller's -j
-ci:
-	$(MAKE) lint
-	$(MAKE) test
-	$(MAKE) elab
-	$(MAKE) mutants
-
 include $(sort $(wildcard dv/unit/*/unit.mk))
 include $(wildcard dv/top/top.mk)
 include $(wildcard model/model.mk)
 include $(wildcard syn/syn.mk)
 include $(wildcard scripts/mutants.mk)
 
-# LINT
-lint: lint-verilator lint-slang
+# The CI command. Every check runs under the caller's job server, with the
+# top and slice benches first because the longest runs wait on them.
+ci: $(TOP_BIN) lint-verilator-full elab-full $(SLICE_BIN) mutants test lint elab
 
-lint-verilator:
-	$(VERILATOR) --lint-only -Wall --top-module $(TOP) rtl/lint/waivers.vlt -f $(FULL_F)
-	$(VERILATOR) --lint-only -Wall --top-module $(TOP) rtl/lint/waivers.vlt -f $(LAYOUT_F)
+# LINT
+# Each build is its own target, so that the four checks run side by side.
+.PHONY: lint-verilator-full lint-verilator-layout lint-slang-full lint-slang-layout
+lint: lint-verilator lint-slang
+lint-verilator: lint-verilator-full lint-verilator-layout
+lint-slang: lint-slang-full lint-slang-layout
+
+lint-verilator-full lint-verilator-layout: lint-verilator-%:
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) rtl/lint/waivers.vlt -f rtl/mxl_$*.f
 
 # Unused signals are left to Verilator's UNUSED checks, whose waivers carry
 # their reasons, so slang does not report them a second time.
-lint-slang:
-	$(SLANG) --top $(TOP) -f $(FULL_F) -Weverything -Wno-unused -Werror --quiet
-	$(SLANG) --top $(TOP) -f $(LAYOUT_F) -Weverything -Wno-unused -Werror --quiet
+lint-slang-full lint-slang-layout: lint-slang-%:
+	$(SLANG) --top $(TOP) -f rtl/mxl_$*.f -Weverything -Wno-unused -Werror --quiet
 
 # TESTS
 test: $(addprefix test-,$(UNIT_TESTS)) $(addprefix test-,$(TOP_TESTS))
 
 # ELABORATION
-elab:
+.PHONY: elab-full elab-layout
+elab: elab-full elab-layout
+
+elab-full elab-layout: elab-%:
 	mkdir -p $(BUILD)/elab
-	bash scripts/elab.sh $(FULL_F) $(TOP) $(BUILD)/elab/full
-	bash scripts/elab.sh $(LAYOUT_F) $(TOP) $(BUILD)/elab/layout
+	bash scripts/elab.sh rtl/mxl_$*.f $(TOP) $(BUILD)/elab/$*
 
 clean:
 	rm -rf $(BUILD)

@@ -118,47 +118,69 @@ def draw(args):
     print(f"drew {len(picked)} rows for {args.unit}")
 
 
+# A build or run that passes these wall-clock limits has no verdict, so the run fails
+BUILD_LIMIT = 1800
+RUN_LIMIT = 3600
+TIMEOUT_MARK = "wall-clock time-out"
+
+
+def make(work, target, log, limit, extra=()):
+    """Runs one make target in a mutant copy, its output appended to the row's log."""
+    env = dict(os.environ, FAIL_FAST="1")
+    command = ["make", "--no-print-directory", "--no-keep-going", *extra, target, "BUILD=build"]
+    with open(log, "a") as handle:
+        handle.write("$ " + " ".join(command) + "\n")
+        handle.flush()
+        try:
+            result = subprocess.run(command, cwd=work, env=env, stdout=handle,
+                                    stderr=subprocess.STDOUT, timeout=limit)
+        except subprocess.TimeoutExpired:
+            handle.write(f"{TIMEOUT_MARK}: make {target} ran past {limit} s\n")
+            return None
+    return result.returncode
+
+
 def run_one(row, build):
-    ident, unit, _kind, path, number, old, new, test = row
+    ident, _unit, _kind, path, number, old, new, test = row
     work = os.path.join(build, ident)
+    log = os.path.join(build, ident + ".log")
     shutil.rmtree(work, ignore_errors=True)
+    if os.path.exists(log):
+        os.remove(log)
     shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", ".git"))
     target = os.path.join(work, path)
     with open(target) as handle:
         lines = handle.readlines()
+
     # Edits above a row move its line, so take the matching line nearest to it
     matches = [index for index, text in enumerate(lines) if text.strip() == old]
     if not matches:
-        return ident, "line gone"
+        return "line gone"
     line_index = min(matches, key=lambda index: abs(index - (int(number) - 1)))
     indent = lines[line_index][:len(lines[line_index]) - len(lines[line_index].lstrip())]
     lines[line_index] = indent + new + "\n"
     with open(target, "w") as handle:
         handle.writelines(lines)
-    lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                           "--top-module", "mxl_top", "-f", "rtl/mxl_full.f"],
-                          cwd=work, capture_output=True, text=True)
-    if lint.returncode != 0:
-        return ident, "does not build"
-    try:
-        result = subprocess.run(["make", f"test-{test}", "BUILD=build"], cwd=work,
-                                capture_output=True, text=True, timeout=1800)
-    except subprocess.TimeoutExpired:
-        return ident, "wall-clock time-out"
-    return ident, "killed" if result.returncode != 0 else "survived"
+
+    # Build and run are separate steps, so that a build failure is never taken for a kill
+    status = make(work, f"bench-{test}", log, BUILD_LIMIT)
+    if status is None:
+        return "build time-out"
+    if status != 0:
+        return "does not build"
+
+    # One test at a time, stopping at the first failing seed. Recipes are not
+    # echoed, so the time-out mark in the log comes from a run alone.
+    status = make(work, f"test-{test}", log, RUN_LIMIT, extra=("-j1", "--silent"))
+    if status == 0:
+        return "survived"
+    with open(log) as handle:
+        if TIMEOUT_MARK in handle.read():
+            return TIMEOUT_MARK
+    return "killed"
 
 
-def run(args):
-    rows = read_table()
-    if args.units:
-        rows = [row for row in rows if row[1] in args.units.split(",")]
-    if not rows:
-        print("mutants: the table has no rows")
-        return 1
-    from concurrent.futures import ThreadPoolExecutor
-    os.makedirs(args.build, exist_ok=True)
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda row: run_one(row, os.path.abspath(args.build)), rows))
+def read_waivers():
     waivers = {}
     if os.path.exists(WAIVERS):
         with open(WAIVERS) as handle:
@@ -166,12 +188,58 @@ def run(args):
                 if line.strip() and not line.startswith("#"):
                     ident, reason = line.rstrip("\n").split("\t", 1)
                     waivers[ident] = reason
+    return waivers
+
+
+def select(rows, args):
+    if args.units:
+        rows = [row for row in rows if row[1] in args.units.split(",")]
+    if args.ids:
+        rows = [row for row in rows if row[0] in args.ids.split(",")]
+    return rows
+
+
+def judge(row, build):
+    """Runs one row and keeps its verdict beside its log."""
+    path = os.path.join(build, row[0] + ".verdict")
+    if os.path.exists(path):
+        os.remove(path)
+    verdict = run_one(row, build)
+    with open(path, "w") as handle:
+        handle.write(verdict + "\n")
+    return verdict
+
+
+def one(args):
+    rows = select(read_table(), args)
+    if not rows:
+        print("mutants: no row selected")
+        return 1
+    os.makedirs(args.build, exist_ok=True)
+    for row in rows:
+        verdict = judge(row, os.path.abspath(args.build))
+        print(f"{row[0]}\t{row[1]}\t{row[7]}\t{verdict}")
+    return 0
+
+
+def report(args):
+    rows = select(read_table(), args)
+    if not rows:
+        print("mutants: the table has no rows")
+        return 1
+    waivers = read_waivers()
     if len(waivers) > MAX_WAIVERS:
         print(f"mutants: {len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
         return 1
     failed = 0
     killed = 0
-    for (ident, verdict), row in zip(results, rows):
+    for row in rows:
+        ident = row[0]
+        path = os.path.join(args.build, ident + ".verdict")
+        verdict = "not run"
+        if os.path.exists(path):
+            with open(path) as handle:
+                verdict = handle.read().strip() or "not run"
         note = ""
         if verdict == "killed":
             killed += 1
@@ -179,9 +247,23 @@ def run(args):
             note = "\twaived: " + waivers[ident]
         else:
             failed += 1
+            note = f"\tlog {os.path.join(args.build, ident + '.log')}"
         print(f"{ident}\t{row[1]}\t{row[7]}\t{verdict}{note}")
-    print(f"mutants: {killed} of {len(rows)} killed, {len(rows) - killed - failed} waived")
+    print(f"mutants: {killed} of {len(rows)} killed, {len(rows) - killed - failed} waived, {failed} failed")
     return 1 if failed else 0
+
+
+def run(args):
+    rows = select(read_table(), args)
+    if not rows:
+        print("mutants: the table has no rows")
+        return 1
+    from concurrent.futures import ThreadPoolExecutor
+    os.makedirs(args.build, exist_ok=True)
+    build = os.path.abspath(args.build)
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        list(pool.map(lambda row: judge(row, build), rows))
+    return report(args)
 
 
 def main():
@@ -192,15 +274,17 @@ def main():
     draw_parser.add_argument("--test", required=True)
     draw_parser.add_argument("--count", type=int, required=True)
     draw_parser.add_argument("files", nargs="+")
-    run_parser = sub.add_parser("run")
-    run_parser.add_argument("--build", default="build/mutants")
-    run_parser.add_argument("--jobs", type=int, default=4)
-    run_parser.add_argument("--units", help="comma-separated units to run, all when absent")
+    for name in ("run", "one", "report"):
+        sub_parser = sub.add_parser(name)
+        sub_parser.add_argument("--build", default="build/mutants")
+        sub_parser.add_argument("--jobs", type=int, default=4)
+        sub_parser.add_argument("--units", help="comma-separated units, all when absent")
+        sub_parser.add_argument("--ids", help="comma-separated row ids, all when absent")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
         return 0
-    return run(args)
+    return {"run": run, "one": one, "report": report}[args.command](args)
 
 
 if __name__ == "__main__":

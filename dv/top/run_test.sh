@@ -37,9 +37,10 @@ for seed in $seeds; do
     echo "top $test seed $seed: known failure, $reason"
   else
     grep -m 12 "ERROR\|%Error\|Assertion" "$log"
-    [ "$status" -eq 124 ] && echo "top $test seed $seed: timed out"
+    [ "$status" -eq 124 ] && echo "top $test seed $seed: wall-clock time-out after 600 s"
     echo "top $test seed $seed: FAIL (exit $status, log $log)"
     status_all=1
+    [ -z "$FAIL_FAST" ] || exit 1
   fi
 done
 exit $status_all

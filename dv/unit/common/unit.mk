@@ -4,6 +4,7 @@ COMMON_MODELS := dv/models
 COMMON_SEEDS  := $(or $(SEEDS),1)
 COMMON_RUN    := +verilator+rand+reset+2
 COMMON_CFLAGS := -CFLAGS "-I$(abspath $(COMMON_TB)) -I$(abspath dv/common)"
+COMMON_HDR    := $(wildcard $(COMMON_TB)/*.h dv/common/*.h)
 
 COMMON_RAM_SRC := $(addprefix $(COMMON_RTL)/,mxl_ram_pkg.sv mxl_ram_array.sv \
                     mxl_ram_sp_macro.sv mxl_ram_1r1w_macro.sv mxl_ram_sp_tiles.sv \
@@ -12,63 +13,52 @@ COMMON_MACRO_SRC := $(sort $(wildcard $(COMMON_MODELS)/*.sv))
 
 UNIT_TESTS += secded fifo skid arb rst_sync ram ram_tiled ram_elab
 
-# Builds a testbench: $(1) test name, $(2) top module, $(3) sources, $(4) extra flags
-define common_build
-	mkdir -p $(BUILD)/unit/$(1)
-	$(VERILATOR) $(VFLAGS_TB) $(BUILD)/unit/$(1) --top-module $(2) $(COMMON_CFLAGS) $(4) \
-	  $(3) -o V$(2)
-endef
+# One bench per test, built once and run on every seed, stopping at the first
+# failure: $(1) test name, $(2) top module, $(3) sources, $(4) extra flags
+define common_test
+.PHONY: bench-$(1) test-$(1)
+$(BUILD)/unit/$(1)/V$(2): $(3) $(COMMON_HDR)
+	mkdir -p $$(@D)
+	$(VERILATOR) $(VFLAGS_TB) $$(@D) --top-module $(2) $(COMMON_CFLAGS) $(4) $(3) -o V$(2)
 
-# Runs a testbench once per seed and stops at the first failure
-define common_run
+bench-$(1): $(BUILD)/unit/$(1)/V$(2)
+
+test-$(1): $(BUILD)/unit/$(1)/V$(2)
 	for seed in $(COMMON_SEEDS); do \
-	  $(BUILD)/unit/$(1)/V$(2) $(COMMON_RUN) +verilator+seed+$$seed || exit 1; \
+	  $$(call run_limited,$(BUILD)/unit/$(1)/V$(2) $(COMMON_RUN) +verilator+seed+$$$$seed) || exit 1; \
 	done
 endef
 
-.PHONY: $(addprefix test-,secded fifo skid arb rst_sync ram ram_tiled ram_elab)
-
-test-secded:
-	python3 scripts/gen_secded.py --check
-	$(call common_build,secded,tb_secded,$(COMMON_RTL)/mxl_secded_pkg.sv \
-	  $(COMMON_RTL)/mxl_secded_enc.sv $(COMMON_RTL)/mxl_secded_dec.sv \
-	  $(COMMON_TB)/tb_secded.sv $(abspath $(COMMON_TB)/tb_secded.cpp),)
-	$(call common_run,secded,tb_secded)
-
-test-fifo:
-	$(call common_build,fifo,tb_fifo,$(COMMON_RTL)/mxl_fifo.sv $(COMMON_TB)/tb_fifo.sv \
-	  $(abspath $(COMMON_TB)/tb_fifo.cpp),)
-	$(call common_run,fifo,tb_fifo)
-
-test-skid:
-	$(call common_build,skid,tb_skid,$(COMMON_RTL)/mxl_skid.sv $(COMMON_TB)/tb_skid.sv \
-	  $(abspath $(COMMON_TB)/tb_skid.cpp),)
-	$(call common_run,skid,tb_skid)
-
-test-arb:
-	$(call common_build,arb,tb_arb,$(COMMON_RTL)/mxl_rr_arb.sv $(COMMON_TB)/tb_arb.sv \
-	  $(abspath $(COMMON_TB)/tb_arb.cpp),)
-	$(call common_run,arb,tb_arb)
-
-test-rst_sync:
-	$(call common_build,rst_sync,tb_rst_sync,$(COMMON_RTL)/mxl_sync_cell.sv \
-	  $(COMMON_RTL)/mxl_rst_sync.sv $(COMMON_TB)/tb_rst_sync.sv \
-	  $(abspath $(COMMON_TB)/tb_rst_sync.cpp),)
-	$(call common_run,rst_sync,tb_rst_sync)
+$(eval $(call common_test,secded,tb_secded,$(COMMON_RTL)/mxl_secded_pkg.sv \
+  $(COMMON_RTL)/mxl_secded_enc.sv $(COMMON_RTL)/mxl_secded_dec.sv \
+  $(COMMON_TB)/tb_secded.sv $(abspath $(COMMON_TB)/tb_secded.cpp),))
+$(eval $(call common_test,fifo,tb_fifo,$(COMMON_RTL)/mxl_fifo.sv $(COMMON_TB)/tb_fifo.sv \
+  $(abspath $(COMMON_TB)/tb_fifo.cpp),))
+$(eval $(call common_test,skid,tb_skid,$(COMMON_RTL)/mxl_skid.sv $(COMMON_TB)/tb_skid.sv \
+  $(abspath $(COMMON_TB)/tb_skid.cpp),))
+$(eval $(call common_test,arb,tb_arb,$(COMMON_RTL)/mxl_rr_arb.sv $(COMMON_TB)/tb_arb.sv \
+  $(abspath $(COMMON_TB)/tb_arb.cpp),))
+$(eval $(call common_test,rst_sync,tb_rst_sync,$(COMMON_RTL)/mxl_sync_cell.sv \
+  $(COMMON_RTL)/mxl_rst_sync.sv $(COMMON_TB)/tb_rst_sync.sv \
+  $(abspath $(COMMON_TB)/tb_rst_sync.cpp),))
 
 # Behavioural model of every RAM wrapper, with testbench access through DPI-C
-test-ram:
-	$(call common_build,ram,tb_ram,$(COMMON_RAM_SRC) $(COMMON_TB)/tb_ram.sv \
-	  $(abspath $(COMMON_TB)/tb_ram.cpp) $(abspath dv/common/mxl_ram_dpi.cpp),)
-	$(call common_run,ram,tb_ram)
+$(eval $(call common_test,ram,tb_ram,$(COMMON_RAM_SRC) $(COMMON_TB)/tb_ram.sv \
+  $(abspath $(COMMON_TB)/tb_ram.cpp) $(abspath dv/common/mxl_ram_dpi.cpp),))
 
 # The macro tiling that synthesis reads, on the macro models, under the same traffic
-test-ram_tiled:
-	$(call common_build,ram_tiled,tb_ram,$(COMMON_RAM_SRC) $(COMMON_MACRO_SRC) \
-	  $(COMMON_TB)/tb_ram.sv $(abspath $(COMMON_TB)/tb_ram.cpp),-DSYNTHESIS -CFLAGS -DMXL_TILED)
-	$(call common_run,ram_tiled,tb_ram)
+$(eval $(call common_test,ram_tiled,tb_ram,$(COMMON_RAM_SRC) $(COMMON_MACRO_SRC) \
+  $(COMMON_TB)/tb_ram.sv $(abspath $(COMMON_TB)/tb_ram.cpp),-DSYNTHESIS -CFLAGS -DMXL_TILED))
+
+# The generated SECDED tables must match their generator
+test-secded: secded-tables
+.PHONY: secded-tables
+secded-tables:
+	python3 scripts/gen_secded.py --check
 
 # Yosys elaborates the tiling of the key shapes with the macros as black boxes
+.PHONY: bench-ram_elab test-ram_elab
+bench-ram_elab:
 test-ram_elab:
 	mkdir -p $(BUILD)/unit/ram_elab
 	bash $(COMMON_TB)/ram_elab.sh $(BUILD)/unit/ram_elab $(COMMON_RAM_SRC) -- $(COMMON_MACRO_SRC)

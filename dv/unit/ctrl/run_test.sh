@@ -21,7 +21,7 @@ fi
 
 if [ "$status" -ne 0 ]; then
   grep -m 10 "ERROR\|%Error\|Assertion" "$log"
-  [ "$status" -eq 124 ] && echo "ctrl $variant $test seed $seed: timed out"
+  [ "$status" -eq 124 ] && echo "ctrl $variant $test seed $seed: wall-clock time-out after 60 s"
   echo "ctrl $variant $test seed $seed: FAIL (exit $status, log $log)"
   exit 1
 fi

@@ -15,7 +15,7 @@ CTRL_DEPS   := $(CTRL_RTL) $(CTRL_TB)/tb_ctrl.sv $(CTRL_TB)/tb_ctrl.cpp $(CTRL_T
 
 UNIT_TESTS += ctrl
 
-.PHONY: test-ctrl
+.PHONY: bench-ctrl test-ctrl
 
 $(CTRL_DIR)/full/Vtb_ctrl: $(CTRL_DEPS)
 	mkdir -p $(@D)
@@ -27,14 +27,17 @@ $(CTRL_DIR)/layout/Vtb_ctrl: $(CTRL_DEPS)
 	$(VERILATOR) $(VFLAGS_TB) $(@D) --top-module tb_ctrl $(CTRL_CFLAGS) +define+MXL_LAYOUT \
 	  $(CTRL_RTL) $(CTRL_TB)/tb_ctrl.sv $(CTRL_CPP) -o Vtb_ctrl
 
-# Every test on every seed in both builds; a listed known failure reports and goes on
-test-ctrl: $(CTRL_DIR)/full/Vtb_ctrl $(CTRL_DIR)/layout/Vtb_ctrl
+bench-ctrl: $(CTRL_DIR)/full/Vtb_ctrl $(CTRL_DIR)/layout/Vtb_ctrl
+
+# Every test on every seed in both builds; a listed known failure reports and
+# goes on, and FAIL_FAST stops at the first failing run
+test-ctrl: bench-ctrl
 	status=0; \
 	for variant in full layout; do \
 	  for test in $(CTRL_TESTS); do \
 	    for seed in $(CTRL_SEEDS); do \
 	      sh $(CTRL_TB)/run_test.sh $(CTRL_DIR)/$$variant/Vtb_ctrl $$variant $$test $$seed $(CTRL_KNOWN) \
-	        $(CTRL_DIR)/$$variant/$$test.seed$$seed.log || status=1; \
+	        $(CTRL_DIR)/$$variant/$$test.seed$$seed.log || { status=1; [ -z "$$FAIL_FAST" ] || exit 1; }; \
 	    done; \
 	  done; \
 	done; \

@@ -22,7 +22,7 @@ fi
 
 if [ "$status" -ne 0 ]; then
   grep -m 20 "ERROR\|%Error\|Assertion" "$log"
-  [ "$status" -eq 124 ] && echo "slice $label seed $seed: timed out"
+  [ "$status" -eq 124 ] && echo "slice $label seed $seed: wall-clock time-out after 300 s"
   echo "slice $label seed $seed: FAIL (exit $status, log $log)"
   exit 1
 fi

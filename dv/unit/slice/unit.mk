@@ -28,7 +28,8 @@ SLICE_INC := -CFLAGS "-I$(abspath $(SLICE_TB)) -I$(abspath dv/common)"
 
 UNIT_TESTS += $(addprefix slice_,$(SLICE_TESTS)) $(addprefix slice_layout_,$(SLICE_LAYOUT_TESTS))
 
-.PHONY: $(addprefix test-slice_,$(SLICE_TESTS)) $(addprefix test-slice_layout_,$(SLICE_LAYOUT_TESTS))
+.PHONY: $(addprefix test-slice_,$(SLICE_TESTS)) $(addprefix test-slice_layout_,$(SLICE_LAYOUT_TESTS)) \
+        $(addprefix bench-slice_,$(SLICE_TESTS)) $(addprefix bench-slice_layout_,$(SLICE_LAYOUT_TESTS))
 
 $(SLICE_BIN): $(SLICE_RTL) $(SLICE_TB)/mxl_slice_tb.sv $(SLICE_CPP) $(SLICE_TB)/slice_bench.h
 	mkdir -p $(SLICE_DIR)
@@ -40,6 +41,9 @@ $(SLICE_LAYOUT_BIN): $(SLICE_RTL) $(SLICE_TB)/mxl_slice_tb.sv $(SLICE_CPP) $(SLI
 	$(VERILATOR) $(VFLAGS_TB) $(SLICE_LAYOUT_DIR) --top-module mxl_slice_tb $(SLICE_INC) \
 	  +define+MXL_LAYOUT -CFLAGS -DMXL_LAYOUT \
 	  $(SLICE_RTL) $(SLICE_TB)/mxl_slice_tb.sv $(SLICE_CPP) -o Vmxl_slice_tb
+
+$(addprefix bench-slice_,$(SLICE_TESTS)): $(SLICE_BIN)
+$(addprefix bench-slice_layout_,$(SLICE_LAYOUT_TESTS)): $(SLICE_LAYOUT_BIN)
 
 # Seeds that once found a fault stay in the run
 SLICE_SEEDS_errors_fill_and_write_through := 5

@@ -31,12 +31,20 @@ SLICE_SMOKE_SRCS := rtl/pkg/mxl_pkg.sv \
                     rtl/slice/mxl_slice_pipe.sv \
                     rtl/slice/mxl_slice.sv
 
-.PHONY: test-slice_smoke
-test-slice_smoke:
-	mkdir -p $(SLICE_SMOKE_DIR)
-	$(VERILATOR) $(VFLAGS_TB) $(SLICE_SMOKE_DIR) --top-module mxl_slice -o slice_smoke \
+SLICE_SMOKE_BIN  := $(SLICE_SMOKE_DIR)/slice_smoke
+
+.PHONY: bench-slice_smoke test-slice_smoke
+
+$(SLICE_SMOKE_BIN): $(SLICE_SMOKE_SRCS) dv/unit/slice_smoke/slice_smoke.cpp dv/common/mxl_ram_dpi.cpp \
+                    $(wildcard dv/common/*.h)
+	mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS_TB) $(@D) --top-module mxl_slice -o slice_smoke \
 	    -CFLAGS -I$(CURDIR)/dv/common $(SLICE_SMOKE_SRCS) \
 	    $(CURDIR)/dv/unit/slice_smoke/slice_smoke.cpp $(CURDIR)/dv/common/mxl_ram_dpi.cpp
-	$(SLICE_SMOKE_DIR)/slice_smoke +seed=1
-	$(SLICE_SMOKE_DIR)/slice_smoke +seed=2 +fill_errors=7
-	$(SLICE_SMOKE_DIR)/slice_smoke +seed=3 +ops=8000
+
+bench-slice_smoke: $(SLICE_SMOKE_BIN)
+
+test-slice_smoke: $(SLICE_SMOKE_BIN)
+	$(call run_limited,$(SLICE_SMOKE_BIN) +seed=1)
+	$(call run_limited,$(SLICE_SMOKE_BIN) +seed=2 +fill_errors=7)
+	$(call run_limited,$(SLICE_SMOKE_BIN) +seed=3 +ops=8000)
