@@ -17,15 +17,14 @@ TOP      := mxl_top
 # caller's job server instead of starting its own.
 VJOBS := $(if $(JOBS),-j $(JOBS))
 
-# C++ optimization. Slow-path files (constructors, initial state) run once,
-# so they are compiled without optimization.
-VOPT_FAST ?= -O1
-VOPT_SLOW ?= -O0
+# C++ optimization for model and harness alike. The slow-path files of the
+# top model compile no faster at -O0 than at -O1, so one level serves both.
+VOPT ?= -O1
 
 # Verilator flags shared by every testbench
 VFLAGS_TB := --cc --exe --build $(VJOBS) --assert --timing -Wno-fatal \
              --x-assign unique --x-initial unique -O2 -CFLAGS -std=c++17 \
-             -MAKEFLAGS "OPT_FAST=$(VOPT_FAST) OPT_SLOW=$(VOPT_SLOW) OPT_GLOBAL=$(VOPT_FAST)" \
+             -MAKEFLAGS "OPT_FAST=$(VOPT) OPT_SLOW=$(VOPT) OPT_GLOBAL=$(VOPT)" \
              --Mdir
 
 # CCACHE
