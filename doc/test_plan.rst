@@ -471,6 +471,10 @@ Other runs
 ----------
 
 ``make lint`` and ``make elab`` run in CI with ``make test``. ``make
-mutants`` runs the mutant table of the units whose tests pass. ``make
+mutants`` runs the mutant table of the units whose tests pass. Each row is
+applied to a copy of the tree, its bench is built, and then its test runs one
+seed at a time up to the first failure. Only a failing test kills a mutant. A
+bench that does not build is reported as such, and a run that reaches its
+wall-clock limit has no verdict, so both fail the run like a survivor. ``make
 coverage`` (90% of lines and branches plus the cover points) and ``make
 formal`` do not exist yet.
