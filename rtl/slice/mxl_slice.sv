@@ -51,6 +51,8 @@ module mxl_slice #(
     input  maint_cmd_t                       maint_i,
     output logic                             maint_ready_o,
     output logic                             maint_done_o,
+    output logic                             maint_wb_err_o,
+    output logic                             maint_drain_o,
     // EVENTS AND ERRORS
     output event_t                           event_o,
     output logic                             err_valid_o,
@@ -65,10 +67,8 @@ module mxl_slice #(
   localparam int unsigned NumWpt = Cfg.NumWpt;
   localparam int unsigned SlotW = WslotW;
   localparam int unsigned RoomW = $clog2(OpQueueDepth + 1);
-  localparam int unsigned NumErrSources = 4;
+  localparam int unsigned NumErrSources = 5;
   localparam int unsigned ErrDepth = 4;
-  localparam int unsigned NumErrKinds = 32'(ErrWriteBackResp) + 1;
-  localparam int unsigned OwedW = 16;  // as wide as the log's saturating counts
   localparam int unsigned HitQueueDepth = 16;
 
   // The slice's internal structs are sized by the package build.
@@ -87,15 +87,6 @@ module mxl_slice #(
   if (WptW > MemIdxW) begin : g_idx_check
     $error("mxl_slice: write-pending index does not fit the memory index");
   end
-
-  // MAINTENANCE
-  // The maintenance engine is not connected to the slice yet, so no command
-  // is ever accepted.
-  assign maint_ready_o = 1'b0;
-  assign maint_done_o  = 1'b0;
-
-  logic maint_unused;
-  assign maint_unused = maint_valid_i ^ (^maint_i);
 
   // WIRES
   logic       [Cfg.NumPorts-1:0]            line_ready;
@@ -146,6 +137,13 @@ module mxl_slice #(
   logic                                     wbb_cam_hit;
   logic       [        WbbW-1:0]            wbb_cam_idx;
   logic       [      NumWbb-1:0]            wbb_busy;
+  logic       [      NumWbb-1:0]            wbb_unsent;
+  logic       [      NumWpt-1:0]            wpt_pending;
+  logic                                     walk_valid;
+  walk_pass_t                               walk_pass;
+  logic                                     walk_take;
+  logic                                     walk_result;
+  logic                                     walk_again;
   logic                                     wbb_alloc;
   logic       [        WbbW-1:0]            wbb_alloc_idx;
   line_addr_t                               wbb_alloc_line;
@@ -173,6 +171,11 @@ module mxl_slice #(
   event_t                                   pipe_event;
   logic                                     pipe_err_valid;
   err_t                                     pipe_err;
+  logic                                     poison_ins;
+  line_addr_t                               poison_ins_line;
+  logic                                     poison_ins_half;
+  logic                                     poison_err_valid;
+  err_t                                     poison_err;
 
   // WRITE DATA
   logic                                     wdata_ready_raw;
@@ -297,6 +300,16 @@ module mxl_slice #(
       .ecc_retry_way_i         (ecc_retry_way),
       .ecc_retry_wslot_i       (ecc_retry_wslot),
       .ecc_room_o              (ecc_room),
+      .poison_ins_i            (poison_ins),
+      .poison_ins_line_i       (poison_ins_line),
+      .poison_ins_half_i       (poison_ins_half),
+      .poison_err_valid_o      (poison_err_valid),
+      .poison_err_o            (poison_err),
+      .walk_valid_i            (walk_valid),
+      .walk_pass_i             (walk_pass),
+      .walk_take_o             (walk_take),
+      .walk_result_o           (walk_result),
+      .walk_again_o            (walk_again),
       .event_o                 (pipe_event),
       .err_valid_o             (pipe_err_valid),
       .err_o                   (pipe_err)
@@ -456,6 +469,7 @@ module mxl_slice #(
       .cam_hit_o      (wbb_cam_hit),
       .cam_idx_o      (wbb_cam_idx),
       .busy_o         (wbb_busy),
+      .unsent_o       (wbb_unsent),
       .alloc_i        (wbb_alloc),
       .alloc_idx_i    (wbb_alloc_idx),
       .alloc_line_i   (wbb_alloc_line),
@@ -517,7 +531,40 @@ module mxl_slice #(
       .b_idx_i       (mem_rsp_i.idx[WptW-1:0]),
       .b_line_o      (wpt_b_line),
       .pin_i         (wpt_pin),
-      .free_o        (wpt_free)
+      .free_o        (wpt_free),
+      .pending_o     (wpt_pending)
+  );
+
+  // MAINTENANCE
+  mxl_slice_walk #(
+      .Cfg        (Cfg),
+      .SliceIdx   (SliceIdx),
+      .maint_cmd_t(maint_cmd_t),
+      .walk_pass_t(walk_pass_t)
+  ) u_walk (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cmd_valid_i      (maint_valid_i),
+      .cmd_i            (maint_i),
+      .cmd_ready_o      (maint_ready_o),
+      .done_o           (maint_done_o),
+      .wb_err_o         (maint_wb_err_o),
+      .drain_o          (maint_drain_o),
+      .pass_valid_o     (walk_valid),
+      .pass_o           (walk_pass),
+      .pass_take_i      (walk_take),
+      .result_valid_i   (walk_result),
+      .result_again_i   (walk_again),
+      .wbb_unsent_i     (wbb_unsent),
+      .wbb_alloc_i      (wbb_alloc),
+      .wbb_alloc_idx_i  (wbb_alloc_idx),
+      .wbb_sent_i       (wbb_sent),
+      .wbb_sent_idx_i   (wbb_mem_idx),
+      .wpt_reserve_idx_i(wpt_free_idx),
+      .wpt_pending_i    (wpt_pending),
+      .wpt_b_i          (wpt_b),
+      .wpt_b_idx_i      (mem_rsp_i.idx[WptW-1:0]),
+      .wpt_b_err_i      (mem_rsp_i.resp != RespOkay)
   );
 
   // DATA STORE
@@ -552,6 +599,7 @@ module mxl_slice #(
   err_t  sched_err;
   logic  sched_hit;
   part_t sched_hit_part;
+  logic  sched_hit_pf;
 
   mxl_data_sched #(
       .Cfg       (Cfg),
@@ -619,52 +667,29 @@ module mxl_slice #(
       .ecc_retry_req_o  (ecc_retry_req),
       .ecc_retry_way_o  (ecc_retry_way),
       .ecc_retry_wslot_o(ecc_retry_wslot),
+      .poison_ins_o     (poison_ins),
+      .poison_ins_line_o(poison_ins_line),
+      .poison_ins_half_o(poison_ins_half),
       .hit_event_o      (sched_hit),
       .hit_event_part_o (sched_hit_part),
+      .hit_event_pf_o   (sched_hit_pf),
       .err_valid_o      (sched_err_valid),
       .err_o            (sched_err)
   );
 
   // EVENTS
-  // Hits checked in D2 wait in a queue for a cycle in which S3 gives no hit,
-  // miss or prefetch. Every piece makes one event and S3 takes one piece a
-  // cycle, so the queue holds at most the checked ops in flight, plus one.
-  logic pipe_demand;
-  logic hit_have;
-  logic hit_room;
-  logic hit_pop;
-  part_t hit_part;
-  // Queue occupancy is not needed beyond its ready.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(HitQueueDepth+1)-1:0] hit_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign pipe_demand = pipe_event.hit || pipe_event.miss || pipe_event.prefetch;
-  assign hit_pop     = hit_have && !pipe_demand;
-
-  mxl_fifo #(
-      .T    (part_t),
-      .Depth(HitQueueDepth)
-  ) u_hit_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (sched_hit),
-      .in_ready_o (hit_room),
-      .in_data_i  (sched_hit_part),
-      .out_valid_o(hit_have),
-      .out_ready_i(hit_pop),
-      .out_data_o (hit_part),
-      .count_o    (hit_count)
+  mxl_slice_events #(
+      .event_t(event_t),
+      .Depth  (HitQueueDepth)
+  ) u_events (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .pipe_event_i(pipe_event),
+      .hit_i       (sched_hit),
+      .hit_part_i  (sched_hit_part),
+      .hit_pf_i    (sched_hit_pf),
+      .event_o     (event_o)
   );
-
-  always_comb begin
-    event_o = pipe_event;
-    if (hit_pop) begin
-      event_o.hit  = 1'b1;
-      event_o.part = hit_part;
-    end
-  end
 
   // MEMORY SIDE
   mxl_slice_mem #(
@@ -715,32 +740,17 @@ module mxl_slice #(
   );
 
   // ERROR LOG
-  // Each source has a short queue, and the lowest-numbered source with a
-  // record goes first. A record that finds its queue full is counted by kind
-  // and sent once every queue is empty, carrying the fields of the latest
-  // record of its kind, so the log counts every error.
-  err_t [     NumErrSources-1:0]                    err_in;
-  logic [     NumErrSources-1:0]                    err_push;
-  logic [     NumErrSources-1:0]                    err_have;
-  logic [     NumErrSources-1:0]                    err_pop;
-  err_t                                             err_head     [NumErrSources];
-  logic [     NumErrSources-1:0]                    err_room;
-  logic [     NumErrSources-1:0]                    err_spill;
-  logic [       NumErrKinds-1:0][NumErrSources-1:0] spill_source;
-  logic [       NumErrKinds-1:0]                    spill;
-  logic [       NumErrKinds-1:0]                    owed_send;
-  logic [       NumErrKinds-1:0][        OwedW-1:0] owed_q;
-  err_t [       NumErrKinds-1:0]                    owed_err_q;
-  err_t                                             spill_err    [  NumErrKinds];
-  // Queue occupancy is not needed beyond its ready.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(ErrDepth+1)-1:0]                    err_count    [NumErrSources];
-  /* verilator lint_on UNUSEDSIGNAL */
+  err_t [NumErrSources-1:0] err_in;
+  logic [NumErrSources-1:0] err_push;
 
   always_comb begin
     err_in = '0;
     err_push = {
-      wpt_b && mem_rsp_i.resp != RespOkay, mshr_err_valid, sched_err_valid, pipe_err_valid
+      poison_err_valid,
+      wpt_b && mem_rsp_i.resp != RespOkay,
+      mshr_err_valid,
+      sched_err_valid,
+      pipe_err_valid
     };
     err_in[0] = pipe_err;
     err_in[1] = sched_err;
@@ -752,88 +762,21 @@ module mxl_slice #(
     err_in[3].line = wpt_b_line;
     err_in[3].set = mxl_set_of(wpt_b_line);
     err_in[3].resp = mem_rsp_i.resp;
+    err_in[4] = poison_err;
   end
 
-  for (genvar source = 0; source < NumErrSources; source++) begin : g_err
-    mxl_fifo #(
-        .T    (err_t),
-        .Depth(ErrDepth)
-    ) u_queue (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .flush_i    (1'b0),
-        .in_valid_i (err_push[source]),
-        .in_ready_o (err_room[source]),
-        .in_data_i  (err_in[source]),
-        .out_valid_o(err_have[source]),
-        .out_ready_i(err_pop[source]),
-        .out_data_o (err_head[source]),
-        .count_o    (err_count[source])
-    );
-  end
-
-  assign err_spill = err_push & ~err_room;
-
-  // Sources log disjoint kinds, so at most one record of a kind spills per cycle.
-  always_comb begin
-    for (int unsigned kind = 0; kind < NumErrKinds; kind++) begin
-      spill_err[kind] = '0;
-      for (int unsigned source = 0; source < NumErrSources; source++) begin
-        spill_source[kind][source] = err_spill[source] && 32'(err_in[source].kind) == kind;
-        if (spill_source[kind][source]) begin
-          spill_err[kind] = err_in[source];
-        end
-      end
-      spill[kind] = |spill_source[kind];
-    end
-  end
-
-  // Queued records first, then one owed record of the lowest kind.
-  always_comb begin
-    err_pop     = '0;
-    owed_send   = '0;
-    err_valid_o = 1'b0;
-    err_o       = '0;
-    for (int kind = NumErrKinds - 1; kind >= 0; kind--) begin
-      if (owed_q[kind] != '0) begin
-        owed_send       = '0;
-        owed_send[kind] = 1'b1;
-        err_valid_o     = 1'b1;
-        err_o           = owed_err_q[kind];
-      end
-    end
-    for (int source = NumErrSources - 1; source >= 0; source--) begin
-      if (err_have[source]) begin
-        err_pop         = '0;
-        err_pop[source] = 1'b1;
-        owed_send       = '0;
-        err_valid_o     = 1'b1;
-        err_o           = err_head[source];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      owed_q <= '0;
-    end else begin
-      for (int unsigned kind = 0; kind < NumErrKinds; kind++) begin
-        if (spill[kind] && owed_q[kind] != '1) begin
-          owed_q[kind] <= owed_q[kind] + 1'b1;
-        end else if (owed_send[kind]) begin
-          owed_q[kind] <= owed_q[kind] - 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned kind = 0; kind < NumErrKinds; kind++) begin
-      if (spill[kind]) begin
-        owed_err_q[kind] <= spill_err[kind];
-      end
-    end
-  end
+  mxl_slice_err_log #(
+      .err_t     (err_t),
+      .NumSources(NumErrSources),
+      .Depth     (ErrDepth)
+  ) u_err_log (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (err_push),
+      .err_i      (err_in),
+      .err_valid_o(err_valid_o),
+      .err_o      (err_o)
+  );
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -847,23 +790,11 @@ module mxl_slice #(
   assert property (!init_done_o |-> !req_ready_o && !wdata_ready_o);
   a_mem_req_after_init :
   assert property (!init_done_o |-> !mem_req_valid_o);
-  a_hit_queue_room :
-  assert property (sched_hit |-> hit_room);
 
   // At most one memory transaction per line: MSHR, WBB and write-pending
   // lines are disjoint, checked on the line every lookup searches.
   a_one_owner :
   assert property ($onehot0({mshr_cam_hit, wbb_cam_hit, wpt_cam_hit}));
-  // An owed record is sent only while every queue is empty, so a kind never
-  // spills and sends in one cycle.
-  for (genvar kind = 0; kind < NumErrKinds; kind++) begin : g_owed
-    a_spill_one_source :
-    assert property ($onehot0(spill_source[kind]));
-    a_spill_counted :
-    assert property (spill[kind] |=> owed_q[kind] != '0);
-    a_spill_not_sent :
-    assert property (!(spill[kind] && owed_send[kind]));
-  end
 `endif
 
 endmodule

@@ -9,6 +9,7 @@ module mxl_slice_pipe #(
     parameter type err_t = mxl_pkg::err_t,
     parameter type op_t = mxl_slice_pkg::op_t,
     parameter type target_t = mxl_slice_pkg::target_t,
+    parameter type walk_pass_t = mxl_slice_pkg::walk_pass_t,
     localparam int unsigned NumMshrs = Cfg.NumMshrs,
     localparam int unsigned NumWbb = Cfg.NumWbb,
     localparam int unsigned NumWpt = Cfg.NumWpt,
@@ -103,6 +104,18 @@ module mxl_slice_pipe #(
     input  logic                      [        WayW-1:0]            ecc_retry_way_i,
     input  logic                      [       SlotW-1:0]            ecc_retry_wslot_i,
     output logic                      [             2:0]            ecc_room_o,
+    // POISON TABLE
+    input  logic                                                    poison_ins_i,
+    input  logic                      [       LineW-1:0]            poison_ins_line_i,
+    input  logic                                                    poison_ins_half_i,
+    output logic                                                    poison_err_valid_o,
+    output err_t                                                    poison_err_o,
+    // MAINTENANCE
+    input  logic                                                    walk_valid_i,
+    input  walk_pass_t                                              walk_pass_i,
+    output logic                                                    walk_take_o,
+    output logic                                                    walk_result_o,
+    output logic                                                    walk_again_o,
     // EVENTS AND ERRORS
     output event_t                                                  event_o,
     output logic                                                    err_valid_o,
@@ -192,13 +205,15 @@ module mxl_slice_pipe #(
   logic                        verdict_consume;
 
   // ECC RETRY QUEUE
-  line_req_t                   ecc_req_q                                 [EccDepth];
-  logic      [       WayW-1:0] ecc_way_q                                 [EccDepth];
-  logic      [      SlotW-1:0] ecc_wslot_q                               [EccDepth];
+  line_req_t                   ecc_req_q                                    [EccDepth];
+  logic      [       WayW-1:0] ecc_way_q                                    [EccDepth];
+  logic      [      SlotW-1:0] ecc_wslot_q                                  [EccDepth];
   logic      [   EccDepth-1:0] ecc_valid_q;
   logic      [    EccPtrW-1:0] ecc_rd_q;
   logic      [    EccPtrW-1:0] ecc_wr_q;
   logic                        ecc_phase_q;  // head invalidate pass sent
+  logic                        ecc_flight_q;  // head retry pass in S1 to S3
+  logic                        ecc_keep;
 
   assign ecc_room_o = 3'(EccDepth - unsigned'($countones(ecc_valid_q)));
 
@@ -247,6 +262,38 @@ module mxl_slice_pipe #(
       .verdict_valid_i(verdict_valid_q)
   );
 
+  // POISON TABLE
+  logic [1:0] poison_halves;
+  logic       poison_full;
+  logic       poison_clr;
+  logic [1:0] poison_clr_halves;
+
+  mxl_poison #(
+      .Cfg(Cfg)
+  ) u_poison (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cam_line_i  (s0_line),
+      .cam_halves_o(poison_halves),
+      .ins_valid_i (poison_ins_i),
+      .ins_line_i  (poison_ins_line_i),
+      .ins_half_i  (poison_ins_half_i),
+      .ins_full_o  (poison_full),
+      .clr_valid_i (poison_clr),
+      .clr_line_i  (s3_q.sreq.req.line),
+      .clr_halves_i(poison_clr_halves)
+  );
+
+  always_comb begin
+    poison_err_valid_o = poison_full;
+    poison_err_o       = '0;
+    poison_err_o.kind  = ErrPoisonFull;
+    poison_err_o.line  = poison_ins_line_i;
+    poison_err_o.set   = set_of(poison_ins_line_i);
+    poison_err_o.half  = poison_ins_half_i;
+    poison_err_o.resp  = RespSlverr;
+  end
+
   // S0 HAZARDS
   logic [1:0] pipe_count;
   logic [1:0] fresh_count;  // requests in S1 to S3 that may take a new replay slot
@@ -254,7 +301,7 @@ module mxl_slice_pipe #(
   logic       fresh_room;
 
   function automatic logic fresh(src_e src);
-    return src == SrcNew || src == SrcEccRetry;
+    return src == SrcNew;
   endfunction
 
   function automatic logic set_busy(set_t set);
@@ -294,6 +341,7 @@ module mxl_slice_pipe #(
   logic      done_ok;
   logic      ecc_ok;
   logic      rq_ok;
+  logic      maint_ok;
   logic      new_ok;
   logic      rq_write;
   logic      new_write;
@@ -311,22 +359,30 @@ module mxl_slice_pipe #(
   assign query_set_o[1] = set_of(req_i.line);
 
   assign done_ok = mshr_done_valid_i && !set_busy(set_of(mshr_done_line_i));
-  assign ecc_ok = ecc_valid_q[ecc_rd_q] && !set_busy(
-      set_of(ecc_head.line)
-  ) && (!ecc_phase_q || fresh_room);
+  // A retry that cannot finish stays at the head of the retry queue and goes
+  // again, rather than taking a replay slot. Replayed writes to its set wait
+  // for it, so a retry waiting for replay room could deadlock a full queue.
+  assign ecc_ok = ecc_valid_q[ecc_rd_q] && !ecc_flight_q && !set_busy(set_of(ecc_head.line));
   assign rq_ok = rq_out_valid && !set_busy(
       query_set_o[0]
   ) && !query_all_i[0] && !(rq_write && query_hit_i[0]) && !ecc_set_busy(
       query_set_o[0], rq_write
   );
-  assign new_ok = req_valid_i && fresh_room && !set_busy(
+  assign maint_ok = walk_valid_i && !set_busy(
+      set_of(walk_pass_i.line)
+  ) && !ecc_set_busy(
+      set_of(walk_pass_i.line), 1'b1
+  );
+  // A range line that is waiting holds back new requests to its line.
+  assign new_ok = req_valid_i && fresh_room &&
+      !(walk_pass_i.hold_line && req_i.line == walk_pass_i.line) && !set_busy(
       query_set_o[1]
   ) && !query_all_i[1] && !(new_write && (query_hit_i[1] || !wdata_line_ready_i[req_i.port])) &&
       !ecc_set_busy(
       query_set_o[1], new_write
   ) && !(new_excl_write && verdict_open_q == (VerdictW + 1)'(NumVerdicts));
 
-  assign go = s0_open && (done_ok || ecc_ok || rq_ok || new_ok);
+  assign go = s0_open && (done_ok || ecc_ok || rq_ok || maint_ok || new_ok);
 
   always_comb begin
     s0 = '0;
@@ -342,6 +398,9 @@ module mxl_slice_pipe #(
       s0.src     = SrcReplay;
       s0.sreq    = rq_out_sreq;
       s0.rq_slot = rq_out_slot;
+    end else if (maint_ok) begin
+      s0.src           = SrcMaint;
+      s0.sreq.req.line = walk_pass_i.line;
     end else begin
       s0.src          = SrcNew;
       s0.sreq.req     = req_i;
@@ -356,6 +415,7 @@ module mxl_slice_pipe #(
     s0.wpt_idx  = wpt_cam_idx_i;
     s0.rq_match = rq_cam;
     s0.reserved = mshr_reserved_i;
+    s0.poison   = poison_halves;
   end
 
   assign s0_line          = s0.sreq.req.line;
@@ -367,6 +427,7 @@ module mxl_slice_pipe #(
 
   assign mshr_done_take_o = go && s0.src == SrcDone;
   assign rq_take          = go && s0.src == SrcReplay;
+  assign walk_take_o      = go && s0.src == SrcMaint;
   assign req_ready_o      = go && s0.src == SrcNew;
 
   always_comb begin
@@ -403,6 +464,56 @@ module mxl_slice_pipe #(
     return bits;
   endfunction
 
+  // QUOTAS
+  logic                   at_quota;
+  logic                   quota_add;
+  logic [Cfg.NumWays-1:0] quota_remove;
+
+  function automatic logic [Cfg.NumWays-1:0][PartW-1:0] row_parts(tag_row_t row);
+    logic [Cfg.NumWays-1:0][PartW-1:0] parts;
+    for (int unsigned way = 0; way < Cfg.NumWays; way++) begin
+      parts[way] = row[way].part;
+    end
+    return parts;
+  endfunction
+
+  mxl_quota #(
+      .Cfg        (Cfg),
+      .cfg_bcast_t(cfg_bcast_t)
+  ) u_quota (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_i        (cfg_i),
+      .query_part_i (s1_q.sreq.req.part),
+      .s2_valid_i   (s2_valid_q),
+      .s2_part_i    (s2_q.sreq.req.part),
+      .s3_valid_i   (s3_valid_q),
+      .s3_part_i    (s3_q.sreq.req.part),
+      .at_quota_o   (at_quota),
+      .add_i        (quota_add),
+      .add_part_i   (s3_q.sreq.req.part),
+      .remove_i     (quota_remove),
+      .remove_part_i(row_parts(s3_look_q.row))
+  );
+
+  // INSERTION POLICY
+  logic s2_insert_low;
+
+  mxl_duel #(
+      .Cfg        (Cfg),
+      .cfg_bcast_t(cfg_bcast_t)
+  ) u_duel (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cfg_i       (cfg_i),
+      .query_part_i(s2_q.sreq.req.part),
+      .query_set_i (set_of(s2_q.sreq.req.line)),
+      .low_o       (s2_insert_low),
+      .miss_i      (event_o.miss),
+      .miss_part_i (event_o.part),
+      .miss_set_i  (set_of(s3_q.sreq.req.line))
+  );
+
   // S2 LOOKUP
   lookup_t s2_look;
   logic    s2_victim_found;
@@ -417,6 +528,7 @@ module mxl_slice_pipe #(
     logic  [     NumWbb-1:0] wbb_avail;
     logic                    is_write;
     logic                    plain;
+    logic  [Cfg.NumWays-1:0] own;
     tag                = s2_q.sreq.req.line[NumSliceBits+SetW+:TagW];
     part               = s2_q.sreq.req.part;
     s2_look            = '0;
@@ -432,11 +544,23 @@ module mxl_slice_pipe #(
         s2_look.hit_way = WayW'(unsigned'(way));
       end
     end
-    s2_look.allowed = cfg_i.part[part].way_mask & ~cfg_i.way_disable & ~s2_q.reserved;
+    // At its quota a partition replaces only its own lines, and a quota of
+    // zero never allocates.
+    for (int unsigned way = 0; way < Cfg.NumWays; way++) begin
+      own[way] = tag_row[way].valid && !tag_parity_err[way] && tag_row[way].part == part;
+    end
+    s2_look.at_quota = at_quota;
+    s2_look.insert_low = s2_insert_low;
+    s2_look.allowed = cfg_i.part[part].way_mask & ~cfg_i.way_disable & ~s2_q.reserved &
+        (at_quota ? own : '1);
+    if (cfg_i.part[part].quota == '0 ||
+        (walk_pass_i.block_set && set_of(walk_pass_i.line) == set_of(s2_q.sreq.req.line))) begin
+      s2_look.allowed = '0;
+    end
 
     // Conservative counts: an older request in S3 is taken to allocate.
     mshr_avail = ~mshr_busy_i;
-    wbb_avail = ~wbb_busy_i;
+    wbb_avail  = ~wbb_busy_i;
     if (s3_valid_q) begin
       mshr_avail[s3_look_q.mshr_free_idx] = 1'b0;
       wbb_avail[s3_look_q.wbb_free_idx]   = 1'b0;
@@ -459,7 +583,8 @@ module mxl_slice_pipe #(
     is_write = s2_q.sreq.req.op == ReqWrite;
     plain = s2_q.src == SrcNew || s2_q.src == SrcReplay || s2_q.src == SrcEccRetry;
     s2_look.tag_write = s2_valid_q && (
-        s2_q.src == SrcDone || s2_q.src == SrcEccInval || (|tag_parity_err) ||
+        s2_q.src == SrcDone || s2_q.src == SrcEccInval || s2_q.src == SrcMaint ||
+        (|tag_parity_err) ||
         (plain && is_write && s2_look.hit && !tag_row[s2_look.hit_way].dirty) ||
         (plain && !s2_look.hit && !s2_q.mshr_hit && !s2_q.wbb_hit && !s2_q.wpt_hit));
   end
@@ -523,11 +648,17 @@ module mxl_slice_pipe #(
   end
 
   // S3 DECISION
-  logic    mshr_alloc;
-  logic    mshr_target;
-  logic    mshr_wmerge;
-  target_t target;
-  logic    op_valid;
+  logic       mshr_alloc;
+  logic       mshr_target;
+  logic       mshr_wmerge;
+  target_t    target;
+  logic       op_valid;
+  logic       decide_tag_wr;
+  tag_row_t   decide_tag_row;
+  logic       decide_wbb_alloc;
+  line_addr_t decide_wbb_line;
+  logic       decide_op_valid;
+  op_t        decide_op;
 
   assign mshr_view_idx_o = s2_q.mshr_idx;
 
@@ -557,8 +688,8 @@ module mxl_slice_pipe #(
       .mshr_wtarget_i     (mshr_view_wtarget_i),
       .mshr_any_free_i    (!(&mshr_busy_i)),
       .wbb_any_free_i     (!(&wbb_busy_i)),
-      .tag_wr_o           (tag_wr),
-      .tag_row_o          (tag_wr_row),
+      .tag_wr_o           (decide_tag_wr),
+      .tag_row_o          (decide_tag_row),
       .nru_wr_o           (nru_wr),
       .nru_row_o          (nru_wr_row),
       .mshr_alloc_o       (mshr_alloc),
@@ -570,22 +701,74 @@ module mxl_slice_pipe #(
       .target_o           (target),
       .halves_o           (mshr_wmerge_halves_o),
       .mshr_pass_o        (mshr_pass_o),
-      .wbb_alloc_o        (wbb_alloc_o),
-      .wbb_line_o         (wbb_alloc_line_o),
+      .wbb_alloc_o        (decide_wbb_alloc),
+      .wbb_line_o         (decide_wbb_line),
       .wbb_book_o         (wbb_book_o),
-      .op_valid_o         (op_valid),
-      .op_o               (op_o),
+      .op_valid_o         (decide_op_valid),
+      .op_o               (decide_op),
       .rq_insert_o        (rq_insert),
       .rq_requeue_o       (rq_requeue),
       .rq_wait_o          (rq_wait),
       .rq_ready_now_o     (rq_ready_now),
       .rq_retire_o        (rq_retire),
+      .ecc_keep_o         (ecc_keep),
+      .quota_add_o        (quota_add),
+      .quota_remove_o     (quota_remove),
+      .poison_clr_o       (poison_clr),
+      .poison_clr_halves_o(poison_clr_halves),
       .verdict_consume_o  (verdict_consume),
       .event_o            (event_o),
       .err_valid_o        (err_valid_o),
       .err_o              (err_o)
   );
 
+  // MAINTENANCE PASS
+  // The pass is no request, so the ordinary decision gives it no work beyond
+  // the parity log, and its own decision replaces the row and data-store op.
+  logic                         walk_s3;
+  logic                         walk_tag_wr;
+  tag_row_t                     walk_tag_row;
+  logic                         walk_wbb_alloc;
+  line_addr_t                   walk_wbb_line;
+  logic                         walk_op_valid;
+  op_t                          walk_op;
+  // Read by the quota counts once they are built.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [Cfg.NumWays-1:0] walk_remove;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign walk_s3 = s3_valid_q && s3_q.src == SrcMaint;
+
+  mxl_slice_walk_decide #(
+      .Cfg        (Cfg),
+      .SliceIdx   (SliceIdx),
+      .walk_pass_t(walk_pass_t),
+      .stage_t    (stage_t),
+      .lookup_t   (lookup_t),
+      .op_t       (op_t)
+  ) u_walk_decide (
+      .valid_i     (walk_s3),
+      .hash_plain_i(cfg_i.hash_plain),
+      .pass_i      (walk_pass_i),
+      .stage_i     (s3_q),
+      .look_i      (s3_look_q),
+      .tag_wr_o    (walk_tag_wr),
+      .tag_row_o   (walk_tag_row),
+      .wbb_alloc_o (walk_wbb_alloc),
+      .wbb_line_o  (walk_wbb_line),
+      .op_valid_o  (walk_op_valid),
+      .op_o        (walk_op),
+      .remove_o    (walk_remove),
+      .again_o     (walk_again_o)
+  );
+
+  assign walk_result_o       = walk_s3;
+  assign tag_wr              = walk_s3 ? walk_tag_wr : decide_tag_wr;
+  assign tag_wr_row          = walk_s3 ? walk_tag_row : decide_tag_row;
+  assign wbb_alloc_o         = walk_s3 ? walk_wbb_alloc : decide_wbb_alloc;
+  assign wbb_alloc_line_o    = walk_s3 ? walk_wbb_line : decide_wbb_line;
+  assign op_valid            = walk_s3 ? walk_op_valid : decide_op_valid;
+  assign op_o                = walk_s3 ? walk_op : decide_op;
   assign op_valid_o          = op_valid;
 
   // An allocating request names the free entry S2 picked for it.
@@ -616,6 +799,7 @@ module mxl_slice_pipe #(
       ecc_rd_q         <= '0;
       ecc_wr_q         <= '0;
       ecc_phase_q      <= 1'b0;
+      ecc_flight_q     <= 1'b0;
     end else begin
       if (excl_verdict_valid_i) begin
         verdict_valid_q[verdict_in_q] <= 1'b1;
@@ -639,9 +823,15 @@ module mxl_slice_pipe #(
         ecc_phase_q <= 1'b1;
       end
       if (go && s0.src == SrcEccRetry) begin
-        ecc_phase_q           <= 1'b0;
-        ecc_valid_q[ecc_rd_q] <= 1'b0;
-        ecc_rd_q              <= ecc_rd_q + 1'b1;
+        ecc_flight_q <= 1'b1;
+      end
+      if (s3_valid_q && s3_q.src == SrcEccRetry) begin
+        ecc_flight_q <= 1'b0;
+        if (!ecc_keep) begin
+          ecc_phase_q           <= 1'b0;
+          ecc_valid_q[ecc_rd_q] <= 1'b0;
+          ecc_rd_q              <= ecc_rd_q + 1'b1;
+        end
       end
     end
   end
@@ -683,6 +873,24 @@ module mxl_slice_pipe #(
                    s3_look_q.verdict_valid == verdict_valid_q[s3_q.sreq.verdict] &&
                    (!s3_look_q.verdict_valid ||
                     s3_look_q.verdict_pass == verdict_pass_q[s3_q.sreq.verdict]));
+
+  // An offered replay entry is taken within a bound while no MSHR or WBB entry
+  // waits on memory, because nothing else then holds it back for long.
+  localparam int unsigned ReplayBound = 256;
+  int unsigned rq_stall_cycles;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rq_stall_cycles <= 0;
+    end else if (!rq_out_valid || rq_take || (|mshr_busy_i) || (|wbb_busy_i)) begin
+      rq_stall_cycles <= 0;
+    end else begin
+      rq_stall_cycles <= rq_stall_cycles + 1;
+    end
+  end
+
+  a_replay_progress :
+  assert property (rq_stall_cycles < ReplayBound);
 
   // No line is valid in two ways of a set.
   for (genvar i = 0; i < Cfg.NumWays; i++) begin : g_way
