@@ -51,7 +51,7 @@ void Agent::drive() {
   Vmxl_tb *top = env_.top;
   int p = port_;
 
-  if (env_.in_reset()) {
+  if (env_.in_reset() && !env_.offer_in_reset) {
     top->s_ar_valid[p] = 0;
     top->s_aw_valid[p] = 0;
     top->s_w_valid[p] = 0;

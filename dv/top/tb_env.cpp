@@ -4,6 +4,7 @@
 #include <stdexcept>
 
 #include "Vmxl_tb.h"
+#include "tb_tests.h"
 #include "mxl_ram_dpi.h"
 #include "verilated.h"
 
@@ -125,6 +126,12 @@ bool Env::run_until(const std::function<bool()> &done, uint64_t limit, const cha
 }
 
 void Env::reset(int cycles) {
+  begin_reset();
+  run(cycles);
+  end_reset();
+}
+
+void Env::begin_reset() {
   rst_n_ = false;
   top->rst_ni = 0;
   top->apb_psel = 0;
@@ -136,14 +143,20 @@ void Env::reset(int cycles) {
   for (auto &order : mem_w_order_) order.clear();
   for (auto &beats : mem_w_beats_) beats.clear();
   lines_in_flight_.clear();
-  run(cycles);
+  part_ways_.fill(0xFFFF);
+  part_quota_.fill(16384);
+  trim_needed_.fill(false);
 
   // Dirty data in the cache is lost, so memory is the whole truth again
   model.forget_all_from_image();
+}
+
+void Env::end_reset() {
   rst_n_ = true;
   top->rst_ni = 1;
   release_ = cycle_;
   first_accept = kNever;
+  first_offer_ = kNever;
 }
 
 bool Env::wait_init() {
@@ -193,6 +206,8 @@ ApbResult Env::apb(bool write, uint32_t addr, uint32_t data) {
                result.wait_states);
   top->apb_psel = 0;
   top->apb_penable = 0;
+  uint32_t reg = addr & 0xFFC;
+  if (write && !result.slverr && reg >= kPartTable && reg < kPartTable + 0x80) note_partition_write(reg, data);
   return result;
 }
 
@@ -233,8 +248,11 @@ void Env::check_ports() {
     char name[32];
     if (reset && (t->s_aw_ready[p] || t->s_w_ready[p] || t->s_ar_ready[p] || t->s_b_valid[p] || t->s_r_valid[p]))
       Log::error("port %d: ready or response valid in reset", p);
-    if (!reset && first_accept == kNever && cycle_ > release_ + init_limit &&
-        (t->s_ar_valid[p] || t->s_aw_valid[p]))
+    // Only an address offered before the end of initialisation is due then
+    bool offered = t->s_ar_valid[p] || t->s_aw_valid[p];
+    if (!reset && offered && first_offer_ == kNever) first_offer_ = cycle_;
+    if (!reset && offered && first_accept == kNever && first_offer_ <= release_ + init_limit &&
+        cycle_ > release_ + init_limit)
       Log::error("port %d: address not accepted %llu cycles after reset", p, (unsigned long long)init_limit);
 
     uint32_t ar[4] = {t->s_ar_id[p], uint32_t(t->s_ar_addr[p]), uint32_t(t->s_ar_addr[p] >> 32),
@@ -305,9 +323,14 @@ void Env::check_ports() {
       }
       auto [last, strb] = beats.front();
       beats.pop_front();
+      // A write-back clears the strobes of a half only where the test made
+      // that half uncorrectable
       bool write_back = (order.front() >> 6) & 1;
-      if (write_back && strb != 0xFFFFFFFFu && !allow_ecc_errors)
-        Log::error("memory port %d: write-back beat with strobes 0x%08x", k, strb);
+      auto flipped = flips.find({it->second.line, it->second.beats});
+      bool poisoned = flipped != flips.end() && flipped->second.size() >= 2;
+      if (write_back && strb != 0xFFFFFFFFu && !allow_ecc_errors && !(poisoned && strb == 0))
+        Log::error("memory port %d: write-back beat %d of line 0x%llx with strobes 0x%08x", k, it->second.beats,
+                   (unsigned long long)it->second.line, strb);
       int beat = ++it->second.beats;
       if (last != (beat == 2)) Log::error("memory port %d: WLAST %d on write beat %d", k, last, beat);
       if (beat == 2) order.pop_front();

@@ -1,5 +1,6 @@
 #pragma once
 
+#include <array>
 #include <deque>
 #include <map>
 #include <set>
@@ -95,6 +96,8 @@ class Env {
   void run(uint64_t cycles);
   bool run_until(const std::function<bool()> &done, uint64_t limit, const char *what);
   void reset(int cycles = 8);
+  void begin_reset();
+  void end_reset();
   bool wait_init();
   bool drain(uint64_t limit = 400000);
   bool quiet() const;
@@ -102,6 +105,11 @@ class Env {
   ApbResult apb(bool write, uint32_t addr, uint32_t data = 0);
   uint32_t apb_read(uint32_t addr) { return apb(false, addr).data; }
   void apb_write(uint32_t addr, uint32_t data) { apb(true, addr, data); }
+
+  // MAINTENANCE
+  enum class MaintResult { kDone, kAbsent, kRefused, kTimeout };
+  MaintResult maint(int op, int scope, uint64_t limit);
+  bool wait_not_busy(uint64_t limit);
 
   // CHECKS
   void end_of_test(bool require_arrays);
@@ -137,20 +145,31 @@ class Env {
   bool allow_ecc_errors = false;
   bool double_build = false;
   bool require_invariants = false;   // the array checks must run at the end
+  bool offer_in_reset = false;       // agents keep requests valid while rst_ni is low
+  bool require_clean = false;        // the clean of scope all must run at the end
+  uint64_t maint_limit = 20000;      // cycles allowed for a walk or an operation
+  std::set<uint64_t> lost_lines;     // lines whose dirty data the test destroyed
   uint64_t handshakes = 0;
   uint64_t init_limit = 1100;        // cycles from rst_ni rising to ready
   uint64_t first_accept = kNever;    // cycle of the first AR or AW accepted
 
  private:
   void check_ports();
+  void note_partition_write(uint32_t addr, uint32_t data);
   void check_memory_request(int port, bool write);
 
   uint64_t cycle_ = 0;
   uint64_t seq_ = 0;
   bool rst_n_ = false;
   uint64_t release_ = 0;
+  uint64_t first_offer_ = kNever;   // first AR or AW offered after the reset
   uint64_t last_progress_ = 0;
   std::set<uint64_t> done_;
+
+  // Partition table as written, and partitions shrunk after traffic began
+  std::array<uint32_t, 16> part_ways_{};
+  std::array<uint32_t, 16> part_quota_{};
+  std::array<bool, 16> trim_needed_{};
 
   struct Held {
     bool valid = false;

@@ -12,6 +12,7 @@ namespace {
 constexpr int kWays = 16;
 constexpr int kSets = 1024;
 constexpr int kEntryBits = 28;
+constexpr int kSlices = 8;
 
 struct Arrays {
   std::map<int, const mxl::RamInstance *> tags;                    // by slice
@@ -19,30 +20,49 @@ struct Arrays {
   std::string problem;
 };
 
-int index_after(const std::string &name, const char *word) {
-  std::smatch match;
-  std::regex pattern(std::string(word) + R"([A-Za-z_]*\[(\d+)\])");
-  if (std::regex_search(name, match, pattern)) return std::stoi(match[1]);
-  return -1;
+// The one registered array at or below an instance path of the top; null
+// when none or several match
+const mxl::RamInstance *array_at(const std::string &path, std::string *problem) {
+  const mxl::RamInstance *found = nullptr;
+  int matches = 0;
+  for (auto &ram : mxl::ram_list()) {
+    size_t at = ram.name.find(path);
+    if (at == std::string::npos || (at > 0 && ram.name[at - 1] != '.')) continue;
+    size_t end = at + path.size();
+    if (end != ram.name.size() && ram.name[end] != '.') continue;
+    found = &ram;
+    matches++;
+  }
+  if (matches == 1) return found;
+  if (problem->empty()) *problem = std::to_string(matches) + " arrays registered under " + path;
+  return nullptr;
 }
 
-// The tag rows and data words are found by geometry and by name, because the
-// specification names neither the arrays nor the tag entry layout
+// Arrays at the instance paths of the specification's array formats, with
+// their stated geometry
 Arrays find_arrays() {
   Arrays arrays;
-  for (auto &ram : mxl::ram_list()) {
-    std::string lower = ram.name;
-    std::transform(lower.begin(), lower.end(), lower.begin(), ::tolower);
-    int slice = index_after(lower, "slice");
-    if (ram.depth == unsigned(kSets) && ram.width == unsigned(kWays * kEntryBits) && lower.find("tag") != std::string::npos)
-      arrays.tags[slice] = &ram;
-    if (ram.depth == unsigned(kSets * kWays) && ram.width >= 256 && lower.find("data") != std::string::npos)
-      arrays.data[{slice, index_after(lower, "half")}] = &ram;
+  for (int slice = 0; slice < kSlices; slice++) {
+    std::string base = "u_dut.g_slice[" + std::to_string(slice) + "].u_slice.";
+    if (auto *tags = array_at(base + "u_pipe.u_tags.u_ram", &arrays.problem)) {
+      if (tags->depth != unsigned(kSets) || tags->width != unsigned(kWays * kEntryBits))
+        arrays.problem = tags->name + " is " + std::to_string(tags->depth) + " by " + std::to_string(tags->width) +
+                         " bits, expected 1024 by 448";
+      else
+        arrays.tags[slice] = tags;
+    }
+    for (int half = 0; half < 2; half++) {
+      auto *data = array_at(base + "u_data.g_half[" + std::to_string(half) + "].u_ram", &arrays.problem);
+      if (!data) continue;
+      if (data->depth != unsigned(kSets * kWays) || data->width != 266u)
+        arrays.problem = data->name + " is " + std::to_string(data->depth) + " by " + std::to_string(data->width) +
+                         " bits, expected 16384 by 266";
+      else
+        arrays.data[{slice, half}] = data;
+    }
   }
-  if (arrays.tags.size() != 8 || arrays.tags.count(-1))
-    arrays.problem = "no set of eight tag arrays of 1,024 rows by 448 bits with a slice index in the name";
-  else if (arrays.data.size() != 16)
-    arrays.problem = "no set of sixteen data arrays of 16,384 words with slice and half indices in the name";
+  if (arrays.problem.empty() && (arrays.tags.size() != kSlices || arrays.data.size() != 2 * kSlices))
+    arrays.problem = "tag or data arrays missing";
   return arrays;
 }
 
@@ -103,24 +123,126 @@ uint64_t Env::top_plusarg(const char *name, uint64_t fallback) const {
   return std::stoull(match.substr(prefix.size()), nullptr, 0);
 }
 
-// Memory with the dirty lines of the cache laid over it must equal the model;
-// no line is valid in two ways and no partition holds a way outside its mask
+// MAINTENANCE
+bool Env::wait_not_busy(uint64_t limit) {
+  for (uint64_t waited = 0; apb_read(kMaintStatus) & 1; waited += 16) {
+    if (waited > limit) return false;
+    run(16);
+  }
+  return true;
+}
+
+Env::MaintResult Env::maint(int op, int scope, uint64_t limit) {
+  auto start = apb(true, kMaintCtrl, 0x80000000u | uint32_t(scope) << 4 | uint32_t(op));
+  if (start.slverr) return MaintResult::kRefused;
+  uint32_t status = apb_read(kMaintStatus);
+  if ((status & 3) == 0) return MaintResult::kAbsent;
+  for (uint64_t waited = 0; !(status & 2); waited += 16) {
+    if (waited > limit) return MaintResult::kTimeout;
+    run(16);
+    status = apb_read(kMaintStatus);
+  }
+  apb_write(kMaintStatus, 2);
+  return MaintResult::kDone;
+}
+
+void Env::note_partition_write(uint32_t addr, uint32_t data) {
+  int part = int((addr - kPartTable) / 8);
+  bool shrinks;
+  if (addr & 4) {
+    uint32_t quota = data & 0x7FFF;
+    shrinks = quota < part_quota_[part];
+    part_quota_[part] = quota;
+  } else {
+    uint32_t mask = data & 0xFFFF;
+    shrinks = (part_ways_[part] & ~mask) != 0;
+    part_ways_[part] = mask;
+  }
+  // A partition with no line yet has nothing to trim
+  if (shrinks && first_accept != kNever) trim_needed_[part] = true;
+}
+
+// INVARIANTS
+// After a clean of scope all, memory must equal the model; without the
+// engine, memory with the dirty lines of the arrays laid over it must. No
+// line is valid in two ways, and no partition holds a way outside its mask or
+// more lines in a slice than its quota.
 void Env::end_of_test(bool require_arrays) {
+  std::set<int> unchecked_parts;
+  bool any_trim = false;
+  for (int p = 0; p < 16; p++) any_trim |= trim_needed_[p];
+  if (any_trim && !double_build && !wait_not_busy(maint_limit)) {
+    for (int p = 0; p < 16; p++)
+      if (trim_needed_[p]) unchecked_parts.insert(p);
+    Log::info("INVARIANTS NOT RUN: way mask and quota of %zu partitions, their trim walks still pending",
+              unchecked_parts.size());
+    if (require_arrays) Log::error("way-mask and quota check could not run");
+  }
+
+  // A maintenance operation or trim that never completes leaves the clean
+  // unrun; the tests that require it fail on that. The clean is allowed a
+  // walk of every set and two memory beats per dirty line on one port.
+  bool cleaned = false;
+  if (!double_build && unchecked_parts.empty()) {
+    uint64_t dirty_lines = 0;
+    Arrays before = find_arrays();
+    for (auto &[slice, ram] : before.tags)
+      for (uint32_t set = 0; set < ram->depth; set++) {
+        auto row = mxl::ram_read(*ram, set);
+        for (int way = 0; way < kWays; way++) {
+          Entry entry = decode(row, way);
+          dirty_lines += entry.valid && entry.dirty;
+        }
+      }
+    uint64_t clean_limit = 2 * kSets * kSlices + 4000 + 8 * dirty_lines;
+    if (!wait_not_busy(maint_limit)) {
+      Log::info("CLEAN NOT RUN: MAINT_STATUS.BUSY still set %llu cycles after the traffic ended",
+                (unsigned long long)maint_limit);
+    } else {
+      switch (maint(1, 3, clean_limit)) {
+        case MaintResult::kDone:
+          cleaned = true;
+          drain();
+          break;
+        case MaintResult::kAbsent:
+          Log::info("CLEAN NOT RUN: MAINT_STATUS stayed 0 after the start, so memory is compared with the dirty "
+                    "lines of the arrays laid over it");
+          break;
+        case MaintResult::kRefused:
+          Log::error("end of test: clean of scope all refused with pslverr while MAINT_STATUS.BUSY was clear");
+          break;
+        case MaintResult::kTimeout:
+          Log::info("CLEAN NOT RUN: clean of scope all with %llu dirty lines did not complete within %llu cycles",
+                    (unsigned long long)dirty_lines, (unsigned long long)clean_limit);
+          break;
+      }
+    }
+  }
+  if (require_clean && !cleaned) Log::error("clean of scope all could not run");
+
   model.collapse(cycle_);
+  for (int k = 0; k < num_mem_ports; k++)
+    if (!mem_out_[2 * k].empty() || !mem_out_[2 * k + 1].empty())
+      Log::error("end of test: memory port %d has %zu reads and %zu writes outstanding", k, mem_out_[2 * k].size(),
+                 mem_out_[2 * k + 1].size());
 
   std::map<uint64_t, std::array<uint8_t, kLineBytes>> dirty;
-  bool overlay = double_build;
+  bool compare = double_build;
   if (!double_build) {
     Arrays arrays = find_arrays();
     if (!arrays.problem.empty()) {
       Log::info("INVARIANTS NOT RUN: %s (%zu RAMs registered)", arrays.problem.c_str(), mxl::ram_list().size());
-      if (require_arrays) Log::error("invariant check could not run");
+      if (require_arrays || require_clean) Log::error("invariant check could not run");
     } else {
-      overlay = true;
+      compare = true;
       uint64_t valid_lines = 0;
-      std::vector<uint32_t> masks(16);
-      for (int p = 0; p < 16; p++) masks[p] = apb_read(0x100 + 8 * p) & 0xFFFF;
+      std::vector<uint32_t> masks(16), quotas(16);
+      for (int p = 0; p < 16; p++) {
+        masks[p] = apb_read(kPartTable + 8 * p) & 0xFFFF;
+        quotas[p] = apb_read(kPartTable + 8 * p + 4) & 0x7FFF;
+      }
       for (auto &[slice, ram] : arrays.tags) {
+        std::vector<uint32_t> held(16);
         for (uint32_t set = 0; set < ram->depth; set++) {
           auto row = mxl::ram_read(*ram, set);
           std::set<uint32_t> seen;
@@ -128,15 +250,21 @@ void Env::end_of_test(bool require_arrays) {
             Entry entry = decode(row, way);
             if (!entry.valid) continue;
             valid_lines++;
+            held[entry.part]++;
             if (__builtin_popcount(entry.raw) & 1)
               Log::error("slice %d set %u way %d: tag entry 0x%07x fails parity", slice, set, way, entry.raw);
             if (!seen.insert(entry.tag).second)
               Log::error("slice %d set %u: tag 0x%x valid in two ways", slice, set, entry.tag);
-            if (!((masks[entry.part] >> way) & 1))
+            if (!((masks[entry.part] >> way) & 1) && !unchecked_parts.count(entry.part))
               Log::error("slice %d set %u way %d: line of partition %d outside its way mask 0x%04x", slice, set, way,
                          entry.part, masks[entry.part]);
             if (!entry.dirty) continue;
             uint64_t line = line_of(rebuild(entry.tag, set, slice, hash_plain));
+            if (cleaned) {
+              Log::error("slice %d set %u way %d: line 0x%llx dirty after a clean of scope all", slice, set, way,
+                         (unsigned long long)line);
+              continue;
+            }
             auto &bytes = dirty[line];
             for (int half = 0; half < 2; half++) {
               auto word = mxl::ram_read(*arrays.data[{slice, half}], unsigned(way * kSets + set));
@@ -150,17 +278,39 @@ void Env::end_of_test(bool require_arrays) {
             }
           }
         }
+        for (int p = 0; p < 16; p++)
+          if (held[p] > quotas[p] && !unchecked_parts.count(p))
+            Log::error("slice %d: partition %d holds %u lines, quota %u", slice, p, held[p], quotas[p]);
       }
-      Log::info("invariants: %llu valid lines, %zu dirty", (unsigned long long)valid_lines, dirty.size());
+      Log::info("invariants: %llu valid lines, %zu dirty%s", (unsigned long long)valid_lines, dirty.size(),
+                cleaned ? ", after a clean of scope all" : "");
     }
   }
-  if (!overlay) return;
+  if (!compare) return;
 
-  uint64_t compared = 0, ambiguous = 0, bad = 0;
-  for (uint64_t line : model.touched_lines()) {
+  // A half with an uncorrectable error on a dirty line may hold the last
+  // value written back instead of the last written, and memory holds that
+  std::set<std::pair<uint64_t, int>> lost;
+  for (auto &[where, bits] : flips)
+    if (bits.size() >= 2) lost.insert(where);
+  for (uint64_t line : lost_lines) lost.insert({line, 0}), lost.insert({line, 1});
+
+  // Lines memory or the cache holds but the model never saw are compared
+  // too, so that a write-back to a wrong address is caught
+  std::set<uint64_t> lines;
+  for (uint64_t line : model.touched_lines()) lines.insert(line);
+  for (auto &[line, bytes] : image.lines()) lines.insert(line);
+  for (auto &[line, bytes] : dirty) lines.insert(line);
+
+  uint64_t compared = 0, ambiguous = 0, bad = 0, skipped = 0;
+  for (uint64_t line : lines) {
     auto it = dirty.find(line);
     for (int b = 0; b < kLineBytes; b++) {
       uint64_t addr = line * kLineBytes + b;
+      if (lost.count({line, b / 32})) {
+        skipped++;
+        continue;
+      }
       uint8_t actual = it != dirty.end() ? it->second[b] : image.read(addr);
       uint8_t expected;
       std::bitset<256> legal;
@@ -178,8 +328,9 @@ void Env::end_of_test(bool require_arrays) {
     }
   }
   if (bad) Log::error("end of test: %llu bytes differ from the model", (unsigned long long)bad);
-  Log::info("end of test: %llu bytes compared, %llu with more than one legal value", (unsigned long long)compared,
-            (unsigned long long)ambiguous);
+  Log::info("end of test: %llu bytes compared, %llu with more than one legal value, %llu in halves with a lost "
+            "dirty value",
+            (unsigned long long)compared, (unsigned long long)ambiguous, (unsigned long long)skipped);
 }
 
 #ifdef MXL_TB_DOUBLE

@@ -38,6 +38,17 @@ constexpr uint32_t kRegErrLoc = 0x09C;
 constexpr uint32_t kRegErrInfo = 0x0A0;
 constexpr uint32_t kRegErrCount = 0x0C0;
 constexpr uint32_t kRegPartWays = 0x100;
+constexpr uint32_t kRegPartCfg = 0x104;
+constexpr uint32_t kPartTable = 0x100;
+constexpr uint32_t kRegPfCtrl = 0x028;
+constexpr uint32_t kRegWayDisable = 0x040;
+constexpr uint32_t kMaintCtrl = 0x050;
+constexpr uint32_t kMaintStatus = 0x054;
+constexpr uint32_t kRegIrqStatus = 0x080;
+constexpr uint32_t kRegIrqEnable = 0x084;
+constexpr uint32_t kRegCntCtrl = 0x088;
+constexpr uint32_t kRegCnt = 0x400;      // counter c of partition p at 0x400 + 64p + 8c
+constexpr int kCntKinds = 5;             // hit, miss, evict, prefetch, prefetch hit
 
 // HELPERS
 // Address of a line in a given slice, set and tag under the fold hash
