@@ -14,11 +14,16 @@ TOP_CHECKS  := smoke single_miss bursts wrap_midline collide rw_same_line victim
                merge_fill_slverr excl_basic excl_race backpressure_one_port reset_first_cycle \
                reset_during_init hash_mode \
                ecc_single ecc_double_dirty ecc_double_clean invariants
+TOP_CHECKS  += counters counters_prefetch merge_fill_slverr_many dirty_victim_poison \
+               irq_ecc_corrected irq_ecc_clean_uncorr irq_ecc_dirty_uncorr irq_poison_read irq_poison_full \
+               irq_tag_parity irq_fill_resp irq_write_thru_resp irq_write_back_resp irq_maint_done \
+               reset_access_in_reset reset_clears_state invariants_clean
 TOP_MEASURES := perf_latency perf_hit_bw perf_hit_bw_one perf_miss_bw
 
 TOP_SV      := $(TOP_TB)/mxl_tb.sv
 TOP_CPP     := $(abspath $(addprefix $(TOP_TB)/,tb_axi.cpp tb_ref.cpp tb_mem.cpp tb_agent.cpp \
                  tb_env.cpp tb_ram.cpp tb_traffic.cpp tb_tests.cpp tb_tests_corner.cpp tb_main.cpp) dv/common/mxl_ram_dpi.cpp)
+TOP_CPP     += $(abspath $(TOP_TB)/tb_tests_features.cpp)
 TOP_HDR     := $(wildcard $(TOP_TB)/*.h)
 TOP_MODELS  := $(sort $(wildcard dv/models/*.sv))
 TOP_CFLAGS  := -CFLAGS "-I$(abspath $(TOP_TB)) -I$(abspath dv/common)"
