@@ -61,6 +61,7 @@ void expect_exclusive(const Txn &write, bool pass, const char *what) {
 // holds AW and W back on some rounds, so the victim waits in the write-back
 // buffer, and always answers B after 160 cycles, so it then waits for its B.
 TOP_TEST(victim_reread) {
+  int in_window = 0;
   for (int round = 0; round < 12; round++) {
     int slice = round % 8;
     uint32_t set = 0x180 + uint32_t(round);
@@ -71,10 +72,11 @@ TOP_TEST(victim_reread) {
     for (int i = 0; i < 16; i++) push(env, i & 1, make_full_line_write(env.rng, lines[i] / kLineBytes, uint32_t(i)));
     env.drain();
 
-    std::set<uint64_t> written_back;
-    env.mem->on_write = [&](int, uint32_t id, uint64_t addr, const std::vector<uint32_t> &, uint64_t) {
-      if ((id >> 6) & 1) written_back.insert(line_of(addr));
+    std::map<uint64_t, uint64_t> written_back;   // line and cycle its write-back data was in
+    env.mem->on_write = [&](int, uint32_t id, uint64_t addr, const std::vector<uint32_t> &, uint64_t now) {
+      if ((id >> 6) & 1) written_back.emplace(line_of(addr), now);
     };
+    std::vector<TxnPtr> victim_reads;
     auto miss = make_read(lines[16], 1, 5, kIncr, 0);
     miss->cache = 0x6;
     push(env, 1, miss);
@@ -88,6 +90,7 @@ TOP_TEST(victim_reread) {
           auto read = make_read(lines[i] + 32 * (i & 1), 0, 5, kIncr, uint32_t(i));
           read->cache = uint8_t(env.rng.pct(50) ? 0x6 : 0x2);
           push(env, 2 + (i & 1), read);
+          victim_reads.push_back(read);
         }
         if (gap == at + 8) {
           auto write = make_write(env.rng, lines[i] + 4 * ((i + round) % 16), 0, 2, kIncr, uint32_t(i));
@@ -109,7 +112,16 @@ TOP_TEST(victim_reread) {
     if (victims == 0)
       Log::error("victim_reread round %d: no line of slice %d set 0x%x was written back, so no victim was read",
                  round, slice, set);
+
+    // A read accepted after the evicting miss and before the victim's data
+    // reached memory found the victim in the buffer or on its way out
+    for (auto &read : victim_reads) {
+      auto it = written_back.find(line_of(read->addr));
+      if (it != written_back.end() && read->t_addr > miss->t_addr && read->t_addr < it->second) in_window++;
+    }
   }
+  Log::info("victim_reread: %d victim reads accepted while their write-back was pending", in_window);
+  if (in_window == 0) Log::error("victim_reread: no read of a victim was accepted before its write-back reached memory");
   env.mem->cfg.aw_stall = env.mem->cfg.w_stall = 0;
 }
 
