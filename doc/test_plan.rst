@@ -29,11 +29,19 @@ models four memory controllers with latency, bandwidth, backpressure and
 error responses, and flips bits in the SRAM models. Every top-level test
 checks every R beat and B against the reference model while it runs, and the
 memory-side rules of the specification in a checker. At the end the harness
-lays the dirty lines of the tag and data arrays over its memory model and
-compares the result with the reference model, and it checks that no line is
-valid in two ways and that no line lies outside its partition's way mask. A
-test that cannot find the arrays logs that the check did not run, and
-``top_invariants`` fails in that case.
+runs a clean of scope all and compares its memory model with the reference
+model. Where the maintenance engine does not complete the clean, it lays the
+dirty lines of the tag and data arrays over its memory model instead and
+logs ``CLEAN NOT RUN``. It then checks, from the arrays at the paths of the
+specification, that no line is valid in two ways, that no line lies outside
+its partition's way mask and that no partition holds more lines in a slice
+than its quota. A partition shrunk after traffic began is checked only once
+its trim walk has ended. No line has two memory transactions outstanding at
+any time, which is how the harness sees that no line is owned by two MSHRs,
+because the MSHR addresses are not in the specification's array formats. A
+test that cannot find the arrays, or cannot finish a pending trim, logs that
+the check did not run, and ``top_invariants`` and ``top_invariants_clean``
+fail in that case.
 
 .. list-table::
    :header-rows: 1
@@ -167,6 +175,48 @@ test that cannot find the arrays logs that the check did not run, and
      - written
    * - ``top_invariants``
      - Random traffic with the end-of-test array checks required.
+     - written
+   * - ``top_invariants_clean``
+     - The same, with the clean of scope all at the end required, after
+       which memory must equal the model and no line may be dirty.
+     - known failure
+   * - ``top_counters``
+     - Directed hits, misses, stashes, non-allocating misses and evictions
+       in known partitions with the prefetcher off, compared exactly. Then
+       random traffic, where hit plus miss equals the demand pieces of every
+       partition. Clear, and the unmapped words of each counter block.
+     - known failure
+   * - ``top_counters_prefetch``
+     - Streams with the prefetcher on. Hit plus miss per partition, prefetch
+       hits within hits, and memory reads between the prefetches and the
+       misses plus prefetches.
+     - known failure
+   * - ``top_irq_*``
+     - One test per interrupt cause (``ecc_corrected``,
+       ``ecc_clean_uncorr``, ``ecc_dirty_uncorr``, ``poison_read``,
+       ``poison_full``, ``tag_parity``, ``fill_resp``, ``write_thru_resp``,
+       ``write_back_resp``, ``maint_done``). The cause is raised while
+       disabled, then masked, enabled, kept by a write of 0 and cleared,
+       with ``irq_o`` checked within two cycles of each register write.
+     - written, or known failure where the source is not built
+   * - ``top_merge_fill_slverr_many``
+     - Four partial writes from three ports and four IDs merge into a fill
+       that returns SLVERR. One write-through with exactly their strobes,
+       every B with its response, kinds 6 and 7 counted.
+     - known failure
+   * - ``top_dirty_victim_poison``
+     - Double-bit error on a dirty victim. Write-back with that half's
+       strobes clear, SLVERR and kind 3 on every later read of the half, good
+       data in the other half and after a write of the whole half.
+     - known failure
+   * - ``top_reset_access_in_reset``
+     - AR, AW and W offered and an APB read started while ``rst_ni`` is low.
+       Nothing is accepted in reset, the APB read ends within 6 cycles after
+       ``rst_ni`` rises, and the requests are then served.
+     - written
+   * - ``top_reset_clears_state``
+     - Registers, error counts, counters, interrupts and reservations at
+       their reset values after a reset in mid-traffic, and dirty data lost.
      - written
 
 The hangs listed above all stop with memory idle and W held on every port
@@ -395,9 +445,10 @@ Not written
      - Poisoned half read, cleared by full-half write and invalidate, table
        overflow
      - poison table
-   * - ``top_counters``
-     - Hit plus miss per demand piece, 64-bit read across a carry, clear
-     - counters
+   * - ``top_counters_carry``
+     - A 48-bit read across a carry of bit 31, which takes too long to
+       reach in simulation
+     - a way to preset a counter
    * - ``top_lowpri_prefetch_hit``
      - A demand hit on a prefetched line under low-priority insertion
      - prefetcher, dueling
