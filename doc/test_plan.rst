@@ -209,6 +209,17 @@ fail in that case.
        strobes clear, SLVERR and kind 3 on every later read of the half, good
        data in the other half and after a write of the whole half.
      - known failure
+   * - ``top_quota_limit``
+     - A partition with a quota of 20 reads 60 lines of one slice with the
+       allocate hint. Exactly 40 of them go to memory again on a second
+       read. Four allocating misses at once two lines below a raised quota
+       leave 21 or 22 lines.
+     - known failure
+   * - ``top_trim_shrink``
+     - A partition that fills every way of three sets shrinks its mask under
+       its own traffic, then its quota. New lines follow the new mask, and
+       the end-of-test check runs after the trim walks.
+     - known failure
    * - ``top_reset_access_in_reset``
      - AR, AW and W offered and an APB read started while ``rst_ni`` is low.
        Nothing is accepted in reset, the APB read ends within 6 cycles after
@@ -432,12 +443,6 @@ Not written
    * - ``top_way_disable``
      - Way disable under traffic, ``WAYS_OFF`` and ``pwr_down_o``
      - way-disable walk
-   * - ``top_trim_shrink``
-     - Mask and quota shrink under traffic, invariant after the trim
-     - trim walk
-   * - ``top_quota_edge``
-     - Two allocations one line below quota
-     - quotas
    * - ``top_scrub_under_miss``
      - Scrubber at its fastest interval under misses with single-bit errors
      - scrubber

@@ -96,31 +96,48 @@ void evict_one_way(Env &env, uint64_t addr, uint32_t tag) {
   env.drain();
 }
 
-// Flips one bit of the tag entry of a valid line; false when not found
-bool flip_tag(Env &env, uint64_t addr, int bit) {
+// Way and partition of a valid line, read from its slice's tag array; way -1
+// when the line is not valid there
+struct Placement {
+  int way = -1;
+  int part = -1;
+  const mxl::RamInstance *ram = nullptr;
+  uint32_t set = 0;
+};
+
+Placement find_line(Env &env, uint64_t addr) {
+  Placement place;
   int slice = slice_of(addr, env.hash_plain);
-  uint32_t set = uint32_t(addr >> 9) & 0x3FF;
+  place.set = uint32_t(addr >> 9) & 0x3FF;
   uint32_t tag = uint32_t(addr >> 19) & 0x1FFFFF;
   std::string path = "u_dut.g_slice[" + std::to_string(slice) + "].u_slice.u_pipe.u_tags.u_ram";
-  const mxl::RamInstance *ram = nullptr;
   for (auto &candidate : mxl::ram_list())
-    if (candidate.name.find(path) != std::string::npos && candidate.depth == 1024) ram = &candidate;
-  if (!ram) {
-    Log::error("tag flip cannot run: no tag array under %s", path.c_str());
-    return false;
+    if (candidate.name.find(path) != std::string::npos && candidate.depth == 1024) place.ram = &candidate;
+  if (!place.ram) {
+    Log::error("no tag array under %s", path.c_str());
+    return place;
   }
-  auto row = mxl::ram_read(*ram, set);
+  auto row = mxl::ram_read(*place.ram, place.set);
   for (int way = 0; way < 16; way++) {
     uint32_t entry = 0;
     for (int b = 0; b < 28; b++) entry |= ((row[(way * 28 + b) / 32] >> ((way * 28 + b) % 32)) & 1u) << b;
     if (!((entry >> 27) & 1) || ((entry >> 1) & 0x1FFFFF) != tag) continue;
-    mxl::ram_flip(*ram, unsigned(set), unsigned(way * 28 + bit));
-    Log::info("flipped tag bit %d of line 0x%llx in slice %d set %u way %d", bit, (unsigned long long)addr, slice,
-              set, way);
-    return true;
+    place.way = way;
+    place.part = int((entry >> 22) & 15);
   }
-  Log::error("tag flip: line 0x%llx not found valid in slice %d set %u", (unsigned long long)addr, slice, set);
-  return false;
+  return place;
+}
+
+// Flips one bit of the tag entry of a valid line; false when not found
+bool flip_tag(Env &env, uint64_t addr, int bit) {
+  Placement place = find_line(env, addr);
+  if (place.way < 0) {
+    Log::error("tag flip: line 0x%llx not found valid", (unsigned long long)addr);
+    return false;
+  }
+  mxl::ram_flip(*place.ram, unsigned(place.set), unsigned(place.way * 28 + bit));
+  Log::info("flipped tag bit %d of line 0x%llx in set %u way %d", bit, (unsigned long long)addr, place.set, place.way);
+  return true;
 }
 
 // irq_o must follow IRQ_STATUS and IRQ_ENABLE within two cycles
@@ -749,6 +766,87 @@ TOP_TEST(reset_clears_state) {
   push(env, 3, line_read(dirty, 0x2, 0, 3));
   env.drain();
   check_resp(*write, kOkay, "exclusive write whose reservation predates the reset");
+}
+
+// PARTITIONS
+// Partition 5 with a quota of 20 lines reads 60 lines of slice 2 in turn, in
+// 60 sets, with the allocate hint. The first 20 allocate and the rest behave
+// as non-allocating, so reading all 60 again goes to memory exactly 40 times.
+// Raising the quota to 22 and sending four allocating misses at once must
+// leave 21 or 22 lines. Slice 3 is not limited by slice 2's count.
+TOP_TEST(quota_limit) {
+  env.require_invariants = true;
+  env.apb_write(kRegPartCfg + 8 * 5, 20);
+  std::vector<uint64_t> lines;
+  for (uint32_t n = 0; n < 60; n++) lines.push_back(line_addr(2, 0x100 + n, 0x3300 + n));
+  for (auto line : lines) {
+    push(env, int(line >> 9) % 4, line_read(line, 0xF, 5, 1));
+    env.drain();
+  }
+  for (uint32_t n = 0; n < 15; n++) push(env, 1, line_read(line_addr(3, 0x100 + n, 0x3300), 0xF, 5, 2));
+  env.drain();
+
+  auto held = [&] {
+    int count = 0;
+    for (uint32_t n = 0; n < 80; n++) count += find_line(env, line_addr(2, 0x100 + n, 0x3300 + n)).part == 5;
+    return count;
+  };
+  uint64_t memory_reads = env.mem->read_bursts();
+  for (auto line : lines) push(env, 0, line_read(line, 0x2, 5, 3));
+  for (uint32_t n = 0; n < 15; n++) push(env, 2, line_read(line_addr(3, 0x100 + n, 0x3300), 0x2, 5, 4));
+  env.drain();
+  memory_reads = env.mem->read_bursts() - memory_reads;
+  if (memory_reads != 40)
+    Log::error("quota_limit: reading 60 lines of slice 2 and 15 of slice 3 again made %llu memory reads, expected 40",
+               (unsigned long long)memory_reads);
+  if (held() != 20) Log::error("quota_limit: partition 5 holds %d lines of slice 2 with a quota of 20", held());
+
+  env.apb_write(kRegPartCfg + 8 * 5, 22);
+  env.run(8);
+  for (uint32_t n = 60; n < 64; n++) push(env, int(n % 4), line_read(line_addr(2, 0x100 + n, 0x3300 + n), 0xF, 5, n % 16));
+  env.drain();
+  int count = held();
+  if (count < 21 || count > 22)
+    Log::error("quota_limit: four misses two lines below a quota of 22 left %d lines", count);
+}
+
+// Partition 7 fills every way of three sets of slice 1 with dirty lines,
+// then shrinks to ways 0 to 3 under its own traffic. New allocations must
+// follow the new mask four cycles after the write. Its quota then drops to
+// 30, and after the trim walks the end-of-test check finds no line of 7
+// outside its mask or above its quota, and no dirty data lost.
+TOP_TEST(trim_shrink) {
+  env.require_invariants = true;
+  for (uint32_t set = 0; set < 3; set++)
+    for (uint32_t tag = 0; tag < 16; tag++)
+      push(env, int(tag % 4), line_write(env, line_addr(1, 0x40 + set, 0x2100 + tag), 0xF, 7, tag));
+  env.drain();
+  for (int i = 0; i < 200; i++) {
+    auto txn = random_burst(env.rng, env.rng.pct(50), 0xE800000, 0x20000, 8);
+    txn->user = 7;
+    push(env, int(env.rng.below(env.num_ports)), txn);
+  }
+  env.run(150);
+  env.apb_write(kRegPartWays + 8 * 7, 0x000F);
+  env.run(8);
+
+  std::vector<uint64_t> fresh;
+  for (uint32_t n = 0; n < 12; n++) fresh.push_back(line_addr(4, 0x200 + n, 0x2200 + n));
+  for (auto line : fresh) push(env, 3, line_read(line, 0xF, 7, 5));
+  env.drain();
+  for (auto line : fresh) {
+    Placement place = find_line(env, line);
+    if (place.way >= 4)
+      Log::error("trim_shrink: line 0x%llx of partition 7 allocated in way %d after its mask became 0x000f",
+                 (unsigned long long)line, place.way);
+  }
+  env.apb_write(kRegPartCfg + 8 * 7, 30);
+  for (int i = 0; i < 100; i++) {
+    auto txn = random_burst(env.rng, env.rng.pct(50), 0xE800000, 0x20000, 8);
+    txn->user = 7;
+    push(env, int(env.rng.below(env.num_ports)), txn);
+  }
+  env.drain();
 }
 
 // END-OF-TEST CLEAN
