@@ -2,7 +2,7 @@
 # Usage: run_test.sh BINARY TEST "SEEDS" KNOWN_LIST LOG_DIR
 # A known-failure line is "TEST REASON" for every seed, "TEST seed N REASON"
 # for one seed, or "TEST target REASON" for a measurement whose target is
-# missed. A missed target fails no run.
+# missed. A missed target fails its run unless it is listed.
 binary=$1
 test=$2
 seeds=$3
@@ -25,7 +25,8 @@ for seed in $seeds; do
     if [ -n "$target_reason" ]; then
       echo "top $test seed $seed: known missed target, $target_reason"
     else
-      echo "top $test seed $seed: target MISSED and not in $known"
+      echo "top $test seed $seed: FAIL, target MISSED and not in $known"
+      status_all=1
     fi
   elif [ -n "$target_reason" ] && [ "$status" -eq 0 ]; then
     echo "top $test seed $seed: every target met but a missed target is listed ($known)"
