@@ -50,10 +50,11 @@ $(addprefix test-top_,$(TOP_MEASURES)): test-top_%: $(TOP_BIN)
 # The harness runs against a pass-through test double of the top, so that
 # agents, checkers, memory models and reference model can be debugged alone.
 # It is not part of make test and never stands in for the top.
-TOP_DOUBLE_DIR   := $(TOP_DIR)/double
+TOP_DOUBLE_DIR   := $(BUILD)/top_double
 TOP_DOUBLE_BIN   := $(TOP_DOUBLE_DIR)/Vmxl_tb
+# The double has no exclusive monitor, so the exclusive tests do not run on it.
 TOP_DOUBLE_TESTS := smoke bursts wrap_midline collide rw_same_line backpressure random workloads \
-                    memory_errors reset_mid_traffic first_cycle exclusive
+                    memory_errors reset_mid_traffic first_cycle
 
 $(TOP_DOUBLE_BIN): $(TOP_SV) $(TOP_TB)/mxl_tb_double.sv $(TOP_CPP) $(TOP_HDR)
 	mkdir -p $(TOP_DOUBLE_DIR)
