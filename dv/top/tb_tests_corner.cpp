@@ -282,8 +282,21 @@ TOP_TEST(same_id_slices_mshr_full) {
                 ->get()
                 ->t_done,
             (unsigned long long)env.now());
+  // No fill returns within one memory latency of the release, so the reads
+  // of slice 5 that memory sees in that time were all waiting in MSHRs
+  uint64_t release = env.now();
+  int held_misses = 0;
+  env.mem->on_read = [&](int, uint64_t line, uint64_t now) {
+    if (slice_of(line * kLineBytes, false) == 5 && now < release + uint64_t(env.mem->cfg.latency)) held_misses++;
+  };
   env.mem->cfg.ar_hold = 0;
   env.drain();
+  env.mem->on_read = nullptr;
+  Log::info("same_id_slices_mshr_full: %d reads of slice 5 sent within one latency of the release", held_misses);
+  if (held_misses < 48)
+    Log::error("same_id_slices_mshr_full: only %d reads of slice 5 were waiting at memory port 2, so its 48 MSHRs "
+               "were not all busy",
+               held_misses);
   for (size_t i = 1; i < same_id.size(); i++)
     if (same_id[i]->t_first_r < same_id[i - 1]->t_done)
       Log::error("same_id_slices_mshr_full: %s returned before the older %s finished", same_id[i]->str().c_str(),
