@@ -23,9 +23,13 @@ module mxl_top #(
     parameter type excl_tap_t = mxl_pkg::excl_tap_t,
     parameter type excl_verdict_t = mxl_pkg::excl_verdict_t,
     parameter type maint_cmd_t = mxl_pkg::maint_cmd_t,
+    parameter type maint_req_t = mxl_pkg::maint_req_t,
+    parameter type maint_status_t = mxl_pkg::maint_status_t,
     parameter type cfg_bcast_t = mxl_pkg::cfg_bcast_t,
     parameter type event_t = mxl_pkg::event_t,
     parameter type err_t = mxl_pkg::err_t,
+    parameter type pf_train_t = mxl_pkg::pf_train_t,
+    parameter type pf_req_t = mxl_pkg::pf_req_t,
     localparam int unsigned PwrGroups = Cfg.NumWays / Cfg.PwrGroupWays
 ) (
     input  logic                       clk_i,
@@ -62,32 +66,52 @@ module mxl_top #(
   );
 
   // CONTROL
-  cfg_bcast_t                 cfg;
-  logic       [NumSlices-1:0] init_done;
-  logic                       enable_q;
-  event_t                     slice_event     [NumSlices];
-  logic       [NumSlices-1:0] slice_err_valid;
-  err_t                       slice_err       [NumSlices];
+  cfg_bcast_t                    cfg;
+  logic          [NumSlices-1:0] init_done;
+  logic                          enable_q;
+  event_t                        slice_event     [NumSlices];
+  logic          [NumSlices-1:0] slice_err_valid;
+  err_t                          slice_err       [NumSlices];
+
+  // Read by the engine, which the tie-off below stands in for
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                          maint_req_valid;
+  maint_req_t                    maint_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                          maint_req_ready;
+  maint_status_t                 maint_status;
 
   mxl_ctrl #(
-      .Cfg        (Cfg),
-      .apb_req_t  (apb_req_t),
-      .apb_rsp_t  (apb_rsp_t),
-      .cfg_bcast_t(cfg_bcast_t),
-      .event_t    (event_t),
-      .err_t      (err_t)
+      .Cfg           (Cfg),
+      .apb_req_t     (apb_req_t),
+      .apb_rsp_t     (apb_rsp_t),
+      .cfg_bcast_t   (cfg_bcast_t),
+      .event_t       (event_t),
+      .err_t         (err_t),
+      .maint_req_t   (maint_req_t),
+      .maint_status_t(maint_status_t)
   ) u_ctrl (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_n),
-      .apb_req_i  (apb_req_i),
-      .apb_rsp_o  (apb_rsp_o),
-      .cfg_o      (cfg),
-      .init_done_i(enable_q),
-      .event_i    (slice_event),
-      .err_valid_i(slice_err_valid),
-      .err_i      (slice_err),
-      .irq_o      (irq_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .apb_req_i        (apb_req_i),
+      .apb_rsp_o        (apb_rsp_o),
+      .cfg_o            (cfg),
+      .init_done_i      (enable_q),
+      .event_i          (slice_event),
+      .err_valid_i      (slice_err_valid),
+      .err_i            (slice_err),
+      .irq_o            (irq_o),
+      .maint_req_valid_o(maint_req_valid),
+      .maint_req_o      (maint_req),
+      .maint_req_ready_i(maint_req_ready),
+      .maint_status_i   (maint_status)
   );
+
+  // MAINTENANCE ENGINE TIE-OFF
+  // No engine is built yet, so a request is never taken and the status reads
+  // idle. The engine replaces this block.
+  assign maint_req_ready = 1'b0;
+  assign maint_status    = '0;
 
   // Ingress opens once every slice has cleared its tags
   always_ff @(posedge clk_i or negedge rst_n) begin
@@ -112,6 +136,12 @@ module mxl_top #(
   rsp_t                        port_rsp         [NumPorts];
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_ingress
+    logic      pf_train_valid;
+    pf_train_t pf_train;
+    logic      pf_valid;
+    pf_req_t   pf;
+    logic      pf_ready;
+
     mxl_ingress #(
         .Cfg         (Cfg),
         .PortIdx     (p),
@@ -125,7 +155,9 @@ module mxl_top #(
         .xbar_req_t  (xbar_req_t),
         .xbar_wdata_t(xbar_wdata_t),
         .rsp_t       (rsp_t),
-        .cfg_bcast_t (cfg_bcast_t)
+        .cfg_bcast_t (cfg_bcast_t),
+        .pf_train_t  (pf_train_t),
+        .pf_req_t    (pf_req_t)
     ) u_ingress (
         .clk_i              (clk_i),
         .rst_ni             (rst_n),
@@ -140,7 +172,28 @@ module mxl_top #(
         .xbar_wdata_o       (xbar_wdata[p]),
         .xbar_wdata_credit_i(xbar_wdata_credit[p]),
         .rsp_valid_i        (port_rsp_valid[p]),
-        .rsp_i              (port_rsp[p])
+        .rsp_i              (port_rsp[p]),
+        .pf_train_valid_o   (pf_train_valid),
+        .pf_train_o         (pf_train),
+        .pf_valid_i         (pf_valid),
+        .pf_i               (pf),
+        .pf_ready_o         (pf_ready)
+    );
+
+    mxl_prefetch #(
+        .Cfg        (Cfg),
+        .pf_train_t (pf_train_t),
+        .pf_req_t   (pf_req_t),
+        .cfg_bcast_t(cfg_bcast_t)
+    ) u_prefetch (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_n),
+        .cfg_i        (cfg),
+        .train_valid_i(pf_train_valid),
+        .train_i      (pf_train),
+        .pf_valid_o   (pf_valid),
+        .pf_o         (pf),
+        .pf_ready_i   (pf_ready)
     );
   end
 
