@@ -188,8 +188,8 @@ fail in that case.
      - known failure
    * - ``top_counters_prefetch``
      - Streams with the prefetcher on. Hit plus miss per partition, prefetch
-       hits within hits, and memory reads between the prefetches and the
-       misses plus prefetches.
+       hits within the demand reads, some prefetches counted, and memory
+       reads between the prefetches and the misses plus prefetches.
      - known failure
    * - ``top_irq_*``
      - One test per interrupt cause (``ecc_corrected``,

@@ -195,25 +195,40 @@ void Env::end_of_test(bool require_arrays) {
         }
       }
     uint64_t clean_limit = 2 * kSets * kSlices + 4000 + 8 * dirty_lines;
-    if (!wait_not_busy(maint_limit)) {
-      Log::info("CLEAN NOT RUN: MAINT_STATUS.BUSY still set %llu cycles after the traffic ended",
-                (unsigned long long)maint_limit);
+
+    // An empty address range completes at once, so it tells a working engine
+    // from one that is absent or never finishes, without a long wait
+    bool idle = wait_not_busy(any_trim ? maint_limit : 4000);
+    MaintResult probe = MaintResult::kAbsent;
+    if (idle) {
+      apb_write(kMaintFirstLo, 1u << 6);
+      apb_write(kMaintFirstHi, 0);
+      apb_write(kMaintLastLo, 0);
+      apb_write(kMaintLastHi, 0);
+      probe = maint(1, 0, 1000);
+    }
+    if (!idle) {
+      Log::info("CLEAN NOT RUN: MAINT_STATUS.BUSY still set after the traffic ended");
+    } else if (probe == MaintResult::kAbsent) {
+      Log::info("CLEAN NOT RUN: MAINT_STATUS stayed 0 after a start, so memory is compared with the dirty lines of "
+                "the arrays laid over it");
+    } else if (probe == MaintResult::kTimeout) {
+      Log::info("CLEAN NOT RUN: a clean of an empty range did not complete, so memory is compared with the dirty "
+                "lines of the arrays laid over it");
+    } else if (probe == MaintResult::kRefused) {
+      Log::error("end of test: clean of an empty range refused with pslverr while MAINT_STATUS.BUSY was clear");
     } else {
       switch (maint(1, 3, clean_limit)) {
         case MaintResult::kDone:
           cleaned = true;
           drain();
           break;
-        case MaintResult::kAbsent:
-          Log::info("CLEAN NOT RUN: MAINT_STATUS stayed 0 after the start, so memory is compared with the dirty "
-                    "lines of the arrays laid over it");
-          break;
         case MaintResult::kRefused:
-          Log::error("end of test: clean of scope all refused with pslverr while MAINT_STATUS.BUSY was clear");
+          Log::error("end of test: clean of scope all refused with pslverr after an empty range completed");
           break;
-        case MaintResult::kTimeout:
-          Log::info("CLEAN NOT RUN: clean of scope all with %llu dirty lines did not complete within %llu cycles",
-                    (unsigned long long)dirty_lines, (unsigned long long)clean_limit);
+        default:
+          Log::error("end of test: clean of scope all with %llu dirty lines did not complete within %llu cycles",
+                     (unsigned long long)dirty_lines, (unsigned long long)clean_limit);
           break;
       }
     }

@@ -496,7 +496,7 @@ TOP_TEST(registers) {
       {kRegId, 0x4D584C43}, {0x004, 0x0100},     {0x008, 0x10080404}, {0x00C, 0x40100400}, {0x010, 0x08201030},
       {0x014, 0x10204010},  {0x018, 0x00280210}, {0x020, 0},          {0x024, 4},          {0x028, 1 | 96 << 8},
       {0x02C, 44},          {0x030, 16 | 8 << 8}, {0x034, 512},       {0x038, 0},          {0x03C, 4096},
-      {0x040, 0},           {0x084, 0},          {0x100, 0xFFFF},     {0x104, 16384},
+      {0x040, 0},           {0x084, 0},          {0x100, 0xFFFF},     {0x104, 16384},      {0x074, 16},
   };
   for (auto &expect : reset_values) {
     uint32_t value = env.apb_read(expect.addr);
@@ -509,7 +509,7 @@ TOP_TEST(registers) {
   struct Rw {
     uint32_t addr, mask;
   } rw[] = {{0x024, 0xF}, {0x028, 0xFF01}, {0x02C, 0x3F}, {0x030, 0xFFFF}, {0x034, 0xFFF}, {0x038, 1}, {0x03C, 0xFFFFF},
-            {0x138, 0xFFFF}, {0x13C, 0x37FFF}};
+            {0x138, 0xFFFF}, {0x13C, 0x37FFF}, {0x074, 0xFFFF}};
   for (auto &reg : rw) {
     uint32_t old = env.apb_read(reg.addr);
     uint32_t pattern = uint32_t(env.rng.u64());

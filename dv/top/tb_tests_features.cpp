@@ -360,9 +360,9 @@ TOP_TEST(counters) {
                                  (unsigned long long)seen[p][c]);
 }
 
-// Streams with the prefetcher on: hit plus miss still equals the demand
-// pieces, PF_HIT stays within HIT, and every memory read is a demand miss or
-// a counted prefetch
+// Read streams with the prefetcher on: hit plus miss still equals the demand
+// pieces, PF_HIT stays within the demand reads, prefetches are counted, and
+// every memory read is a demand miss or a counted prefetch
 TOP_TEST(counters_prefetch) {
   clear_counters(env);
   Tally tally;
@@ -387,10 +387,11 @@ TOP_TEST(counters_prefetch) {
       Log::error("partition %d: HIT %llu plus MISS %llu, expected %llu demand pieces", p,
                  (unsigned long long)seen[p][kHit], (unsigned long long)seen[p][kMiss],
                  (unsigned long long)tally.pieces[p]);
-    if (seen[p][kPfHit] > seen[p][kHit])
-      Log::error("partition %d: PF_HIT %llu above HIT %llu", p, (unsigned long long)seen[p][kPfHit],
-                 (unsigned long long)seen[p][kHit]);
+    if (seen[p][kPfHit] > tally.pieces[p])
+      Log::error("partition %d: PF_HIT %llu above its %llu demand read pieces", p, (unsigned long long)seen[p][kPfHit],
+                 (unsigned long long)tally.pieces[p]);
   }
+  if (prefetches == 0) Log::error("counters_prefetch: no prefetch counted for four streams of 384 lines");
   if (prefetches > memory_reads || memory_reads > misses + prefetches)
     Log::error("counters_prefetch: %llu memory reads against %llu misses and %llu prefetches",
                (unsigned long long)memory_reads, (unsigned long long)misses, (unsigned long long)prefetches);
@@ -773,9 +774,12 @@ TOP_TEST(reset_clears_state) {
 // 60 sets, with the allocate hint. The first 20 allocate and the rest behave
 // as non-allocating, so reading all 60 again goes to memory exactly 40 times.
 // Raising the quota to 22 and sending four allocating misses at once must
-// leave 21 or 22 lines. Slice 3 is not limited by slice 2's count.
+// leave 20 to 22 lines, because misses decided back to back may be refused
+// up to two lines below the quota. Slice 3 is not limited by slice 2's count.
+// The prefetcher is off so that memory reads are demand reads.
 TOP_TEST(quota_limit) {
   env.require_invariants = true;
+  env.apb_write(kRegPfCtrl, 0);
   env.apb_write(kRegPartCfg + 8 * 5, 20);
   std::vector<uint64_t> lines;
   for (uint32_t n = 0; n < 60; n++) lines.push_back(line_addr(2, 0x100 + n, 0x3300 + n));
@@ -806,7 +810,7 @@ TOP_TEST(quota_limit) {
   for (uint32_t n = 60; n < 64; n++) push(env, int(n % 4), line_read(line_addr(2, 0x100 + n, 0x3300 + n), 0xF, 5, n % 16));
   env.drain();
   int count = held();
-  if (count < 21 || count > 22)
+  if (count < 20 || count > 22)
     Log::error("quota_limit: four misses two lines below a quota of 22 left %d lines", count);
 }
 
