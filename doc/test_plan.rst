@@ -280,7 +280,9 @@ Slice
 The slice testbench drives one ``mxl_slice`` with line requests, write data,
 exclusive verdicts and a memory model, and checks every response against its
 own reference. Every test runs at seed 1, and a few also at the seeds that
-once found a fault. ``slice_layout_random_mixed`` and
+once found a fault. At the end of every test the bench counts each
+partition's valid entries in the tag array and compares them with the
+slice's quota counts, except after a tag parity error (the log says so). ``slice_layout_random_mixed`` and
 ``slice_layout_ecc_single_bit`` run two of them in the layout build.
 ``slice_smoke`` is an older smoke test of one full-size slice with its own
 bench.
@@ -348,8 +350,18 @@ bench.
      - written
    * - ``slice_ecc_dirty_victim``
      - Double-bit error on a dirty victim, written back with that half's
-       strobes clear. The poison half of the case waits for the poison
-       table.
+       strobes clear. SLVERR on later reads of the half from memory and from
+       the refetched line, good data after a write of the half.
+     - written
+   * - ``slice_insertion_policies``
+     - Fills under normal, low-priority and dueling insertion, leader and
+       follower sets as the selector moves both ways, first and later demand
+       hits on a prefetched line, a read merged into a prefetch, prefetch-hit
+       events
+     - written
+   * - ``slice_poison_table_full``
+     - Nine poisoned victims: the ninth is logged as kind 4 and reads as
+       memory, and a write that frees an entry makes room again
      - written
    * - ``slice_ecc_tag_parity``
      - Flips of the parity, tag, partition and dirty bits of clean and dirty
@@ -361,6 +373,15 @@ bench.
      - written
    * - ``slice_events_hit_miss_evict``
      - One hit or miss event per demand piece, eviction events
+     - written
+   * - ``slice_replay_full_behind_ecc_retry``
+     - A full replay queue whose oldest entry, a write, waits for the ECC
+       retry of a read of its set
+     - written
+   * - ``slice_quota_own_lines``, ``slice_quota_back_to_back``
+     - Allocation at quota from the partition's own lines only, none
+       without them, prefetch dropped, quota raised and zero. Misses, stashes
+       and failed fills of one partition back to back never pass the quota.
      - written
 
 Units

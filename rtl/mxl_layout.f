@@ -26,8 +26,11 @@ rtl/prefetch/mxl_prefetch.sv
 rtl/slice/mxl_slice_pkg.sv
 rtl/slice/mxl_data_sched.sv
 rtl/slice/mxl_data_store.sv
+rtl/slice/mxl_duel.sv
 rtl/slice/mxl_mshr_file.sv
 rtl/slice/mxl_nru.sv
+rtl/slice/mxl_poison.sv
+rtl/slice/mxl_quota.sv
 rtl/slice/mxl_replay_queue.sv
 rtl/slice/mxl_slice.sv
 rtl/slice/mxl_slice_decide.sv
@@ -35,6 +38,8 @@ rtl/slice/mxl_slice_err_log.sv
 rtl/slice/mxl_slice_events.sv
 rtl/slice/mxl_slice_mem.sv
 rtl/slice/mxl_slice_pipe.sv
+rtl/slice/mxl_slice_walk.sv
+rtl/slice/mxl_slice_walk_decide.sv
 rtl/slice/mxl_tag_array.sv
 rtl/slice/mxl_victim_sel.sv
 rtl/slice/mxl_wbb.sv
@@ -48,4 +53,5 @@ rtl/ctrl/mxl_ctrl_errlog.sv
 rtl/ctrl/mxl_ctrl_maint.sv
 rtl/ctrl/mxl_ctrl_regs.sv
 rtl/ctrl/mxl_ctrl.sv
+rtl/maint/mxl_maint.sv
 rtl/top/mxl_top.sv

@@ -15,53 +15,60 @@ module mxl_slice_decide #(
 ) (
     // The decision reads only the fields it needs from these.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_bcast_t                            cfg_i,
-    input  logic                                  valid_i,
-    input  stage_t                                stage_i,
-    input  lookup_t                               look_i,
+    input  cfg_bcast_t                                  cfg_i,
+    input  logic                                        valid_i,
+    input  stage_t                                      stage_i,
+    input  lookup_t                                     look_i,
     // STATE OF THE MATCHED MSHR
-    input  mxl_slice_pkg::mshr_kind_e             mshr_kind_i,
-    input  logic                                  mshr_closed_i,
-    input  logic                                  mshr_wmerged_i,
-    input  logic                                  mshr_targets_full_i,
-    input  logic                                  mshr_has_way_i,
-    input  logic                      [ WayW-1:0] mshr_way_i,
-    input  logic                                  mshr_fill_err_i,
-    input  target_t                               mshr_wtarget_i,
+    input  mxl_slice_pkg::mshr_kind_e                   mshr_kind_i,
+    input  logic                                        mshr_closed_i,
+    input  logic                                        mshr_wmerged_i,
+    input  logic                                        mshr_targets_full_i,
+    input  logic                                        mshr_has_way_i,
+    input  logic                      [       WayW-1:0] mshr_way_i,
+    input  logic                                        mshr_fill_err_i,
+    input  target_t                                     mshr_wtarget_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                  mshr_any_free_i,
-    input  logic                                  wbb_any_free_i,
+    input  logic                                        mshr_any_free_i,
+    input  logic                                        wbb_any_free_i,
     // TAG AND NRU WRITES
-    output logic                                  tag_wr_o,
-    output mxl_slice_pkg::tag_row_t               tag_row_o,
-    output logic                                  nru_wr_o,
-    output mxl_slice_pkg::nru_row_t               nru_row_o,
+    output logic                                        tag_wr_o,
+    output mxl_slice_pkg::tag_row_t                     tag_row_o,
+    output logic                                        nru_wr_o,
+    output mxl_slice_pkg::nru_row_t                     nru_row_o,
     // MSHR, WBB AND DATA-STORE WORK
-    output logic                                  mshr_alloc_o,
-    output mxl_slice_pkg::mshr_kind_e             mshr_kind_o,
-    output logic                                  mshr_has_way_o,
-    output logic                      [ WayW-1:0] mshr_way_o,
-    output logic                                  mshr_target_o,
-    output logic                                  mshr_wmerge_o,
-    output target_t                               target_o,
-    output logic                      [      1:0] halves_o,
-    output logic                                  mshr_pass_o,
-    output logic                                  wbb_alloc_o,
-    output logic                      [LineW-1:0] wbb_line_o,
-    output logic                                  wbb_book_o,
-    output logic                                  op_valid_o,
-    output op_t                                   op_o,
+    output logic                                        mshr_alloc_o,
+    output mxl_slice_pkg::mshr_kind_e                   mshr_kind_o,
+    output logic                                        mshr_has_way_o,
+    output logic                      [       WayW-1:0] mshr_way_o,
+    output logic                                        mshr_target_o,
+    output logic                                        mshr_wmerge_o,
+    output target_t                                     target_o,
+    output logic                      [            1:0] halves_o,
+    output logic                                        mshr_pass_o,
+    output logic                                        wbb_alloc_o,
+    output logic                      [      LineW-1:0] wbb_line_o,
+    output logic                                        wbb_book_o,
+    output logic                                        op_valid_o,
+    output op_t                                         op_o,
     // REPLAY
-    output logic                                  rq_insert_o,
-    output logic                                  rq_requeue_o,
-    output wait_t                                 rq_wait_o,
-    output logic                                  rq_ready_now_o,
-    output logic                                  rq_retire_o,
-    output logic                                  verdict_consume_o,
+    output logic                                        rq_insert_o,
+    output logic                                        rq_requeue_o,
+    output wait_t                                       rq_wait_o,
+    output logic                                        rq_ready_now_o,
+    output logic                                        rq_retire_o,
+    output logic                                        ecc_keep_o,
+    // QUOTA COUNTS
+    output logic                                        quota_add_o,
+    output logic                      [Cfg.NumWays-1:0] quota_remove_o,
+    // POISON TABLE
+    output logic                                        poison_clr_o,
+    output logic                      [            1:0] poison_clr_halves_o,
+    output logic                                        verdict_consume_o,
     // EVENTS AND ERRORS
-    output event_t                                event_o,
-    output logic                                  err_valid_o,
-    output err_t                                  err_o
+    output event_t                                      event_o,
+    output logic                                        err_valid_o,
+    output err_t                                        err_o
 );
 
   import mxl_pkg::*;
@@ -69,32 +76,32 @@ module mxl_slice_decide #(
 
   localparam int unsigned NumSliceBits = $clog2(Cfg.NumSlices);
 
-  line_req_t            req;
-  logic                 is_read;
-  logic                 is_pf;
-  logic                 is_write;
-  logic                 is_request;
-  logic           [1:0] halves;
-  logic           [1:0] full;
-  logic                 first_half;
-  set_t                 set;
-  tag_t                 tag;
-  logic                 hit;
+  line_req_t        req;
+  logic             is_read;
+  logic             is_pf;
+  logic             is_write;
+  logic             is_request;
+  logic       [1:0] halves;
+  logic       [1:0] full;
+  logic             first_half;
+  set_t             set;
+  tag_t             tag;
+  logic             hit;
   // The parity bit of the victim entry is checked in S2.
   /* verilator lint_off UNUSEDSIGNAL */
-  tag_entry_t           victim;
-  tag_entry_t           entry;
+  tag_entry_t       victim;
+  tag_entry_t       entry;
+  tag_entry_t       ecc_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                 victim_dirty;
-  logic                 hit_dirty;
-  logic                 follow;
-  logic                 ecc_retry;
-  logic                 verdict_known;
-  logic                 verdict_pass;
-  logic                 excl_fail;
-  logic                 checked_hit;
-  axi_resp_e            ok_resp;
-  insert_policy_e       insert;
+  logic             victim_dirty;
+  logic             hit_dirty;
+  logic             follow;
+  logic             ecc_retry;
+  logic             verdict_known;
+  logic             verdict_pass;
+  logic             excl_fail;
+  logic             checked_hit;
+  axi_resp_e        ok_resp;
 
   assign req = stage_i.sreq.req;
   assign is_request = valid_i && (stage_i.src == SrcNew || stage_i.src == SrcReplay ||
@@ -113,7 +120,9 @@ module mxl_slice_decide #(
   assign victim = look_i.victim;
   assign victim_dirty = look_i.victim_dirty;
   assign hit_dirty = look_i.hit_dirty;
-  assign follow = stage_i.src != SrcReplay && (|stage_i.rq_match);
+  // An ECC retry is older than every replay entry of its line, because its
+  // first pass found none.
+  assign follow = stage_i.src == SrcNew && (|stage_i.rq_match);
   assign ok_resp = req.excl ? RespExokay : RespOkay;
   // An exclusive write retried after an ECC error used its passing verdict on
   // its first pass, so the retry neither waits for nor consumes a verdict.
@@ -123,7 +132,6 @@ module mxl_slice_decide #(
   // A failed exclusive write waits like any write, so that it still completes
   // after every older request to its line.
   assign excl_fail = req.excl && !verdict_pass;
-  assign insert = cfg_i.part[req.part].insert;
 
   // WAIT EVENTS
   function automatic wait_t wait_mshr(logic [MshrW-1:0] idx);
@@ -200,7 +208,7 @@ module mxl_slice_decide #(
         action = is_pf ? ActDrop : ActWbbRead;
       end else if (hit) begin
         action = is_pf ? ActDrop : ActReadHit;
-      end else if (is_pf && (look_i.over_threshold || !look_i.victim_found ||
+      end else if (is_pf && (look_i.over_threshold || look_i.at_quota || !look_i.victim_found ||
                              !look_i.mshr_free || (victim_dirty && !look_i.wbb_free))) begin
         action = ActDrop;
       end else if (!look_i.mshr_free) begin
@@ -257,6 +265,16 @@ module mxl_slice_decide #(
   assign alloc_way = (action == ActAllocRead && (is_pf || req.alloc) && look_i.victim_found) ||
       action == ActStash;
 
+  // A write that found the error has marked the line dirty itself, and no
+  // other write reaches the set before this pass. A live MSHR of the line
+  // means the way has been refilled since.
+  logic ecc_clear;
+
+  assign ecc_entry = look_i.row[stage_i.ecc_way];
+  assign ecc_clear = valid_i && stage_i.src == SrcEccInval && ecc_entry.valid &&
+      (!ecc_entry.dirty || req.op == ReqWrite) && ecc_entry.tag == tag &&
+      !look_i.parity_err[stage_i.ecc_way] && !stage_i.mshr_hit;
+
   // TAG ROW
   // Ways with a parity error are dropped whenever the row is written.
   always_comb begin
@@ -286,28 +304,53 @@ module mxl_slice_decide #(
         tag_row_o[mshr_way_i] = tag_entry(entry.valid, 1'b1, entry.part, entry.tag);
       end
     end
-    // A write that found the error has marked the line dirty itself, and no
-    // other write reaches the set before this pass. A live MSHR of the line
-    // means the way has been refilled since.
-    if (valid_i && stage_i.src == SrcEccInval) begin
-      entry = look_i.row[stage_i.ecc_way];
-      if (entry.valid && (!entry.dirty || req.op == ReqWrite) && entry.tag == tag &&
-          !look_i.parity_err[stage_i.ecc_way] && !stage_i.mshr_hit) begin
-        tag_wr_o                   = 1'b1;
-        tag_row_o[stage_i.ecc_way] = '0;
-      end
+    if (ecc_clear) begin
+      tag_wr_o                   = 1'b1;
+      tag_row_o[stage_i.ecc_way] = '0;
     end
     if (valid_i && (|look_i.parity_err)) begin
       tag_wr_o = 1'b1;
     end
   end
 
+  // QUOTA COUNTS
+  // Every valid entry that a tag write clears or replaces leaves its
+  // partition's count, whatever cleared it.
+  always_comb begin
+    logic [Cfg.NumWays-1:0] valid;
+    for (int unsigned way = 0; way < Cfg.NumWays; way++) begin
+      valid[way] = look_i.row[way].valid;
+    end
+    quota_add_o = alloc_way;
+    quota_remove_o = valid_i ? (look_i.parity_err & valid) : '0;
+    if (alloc_way) begin
+      quota_remove_o[look_i.victim_way] = valid[look_i.victim_way];
+    end
+    if (valid_i && stage_i.src == SrcDone && mshr_fill_err_i) begin
+      quota_remove_o[mshr_way_i] = valid[mshr_way_i];
+    end
+    if (ecc_clear) begin
+      quota_remove_o[stage_i.ecc_way] = 1'b1;
+    end
+  end
+
   // NRU
-  // A first demand hit on a line prefetched under low-priority insertion only
-  // clears its prefetched bit, so a stream read once does not look reused.
+  // The first demand hit on a prefetched line only clears its prefetched bit,
+  // so a stream read once does not look reused. A read that merges into a
+  // prefetch's fill is that first use.
+  logic pf_first_use;
+  logic pf_merge;
+
+  assign pf_first_use = action == ActReadHit && look_i.nru.pf_bits[look_i.hit_way];
+  assign pf_merge = action == ActTarget && mshr_kind_i == MshrPrefetch;
+
   always_comb begin
     nru_row_o = look_i.nru;
     nru_wr_o  = 1'b0;
+    if (pf_merge && mshr_has_way_i) begin
+      nru_wr_o                      = 1'b1;
+      nru_row_o.pf_bits[mshr_way_i] = 1'b0;
+    end
     if (action == ActReadHit || action == ActWriteHit) begin
       nru_wr_o = 1'b1;
       if (look_i.nru.pf_bits[look_i.hit_way]) begin
@@ -321,8 +364,8 @@ module mxl_slice_decide #(
       if (look_i.clear_refs) begin
         nru_row_o.ref_bits = look_i.nru.ref_bits & ~look_i.allowed;
       end
-      nru_row_o.ref_bits[look_i.victim_way] = (insert != InsertLow);
-      nru_row_o.pf_bits[look_i.victim_way]  = is_pf && (insert == InsertLow);
+      nru_row_o.ref_bits[look_i.victim_way] = !look_i.insert_low;
+      nru_row_o.pf_bits[look_i.victim_way]  = is_pf;
     end
   end
 
@@ -333,7 +376,13 @@ module mxl_slice_decide #(
     target_o.halves  = halves;
     target_o.crit    = req.crit_half;
     target_o.excl    = req.excl;
+    target_o.poison  = stage_i.poison;
   end
+
+  // A write that covers a whole half removes that half from the poison table.
+  assign poison_clr_o = action == ActWriteHit || action == ActStash || action == ActWriteThru ||
+      action == ActWriteMerge;
+  assign poison_clr_halves_o = full;
 
   assign mshr_alloc_o = action == ActAllocRead || action == ActWriteThru;
   assign mshr_kind_o = (action == ActWriteThru) ? MshrWriteThru : is_pf ? MshrPrefetch : MshrRead;
@@ -371,6 +420,8 @@ module mxl_slice_decide #(
     op_o.alloc     = req.alloc;
     op_o.excl      = req.excl;
     op_o.axi_id    = req.axi_id;
+    op_o.poison    = stage_i.poison;
+    op_o.pf_hit    = pf_first_use && checked_hit;
     op_o.way       = look_i.hit_way;
     op_o.dirty     = hit_dirty;
     op_o.hit_event = checked_hit;
@@ -438,7 +489,8 @@ module mxl_slice_decide #(
   end
 
   // REPLAY
-  assign rq_insert_o = action == ActReplay;
+  assign rq_insert_o = action == ActReplay && stage_i.src != SrcEccRetry;
+  assign ecc_keep_o = action == ActReplay && stage_i.src == SrcEccRetry;
   assign rq_requeue_o = stage_i.src == SrcReplay;
   assign rq_wait_o = wait_for;
   assign rq_ready_now_o    = (wait_for.kind == WaitFreeMshr && mshr_any_free_i) ||
@@ -459,6 +511,8 @@ module mxl_slice_decide #(
         (action == ActTarget || action == ActAllocRead || action == ActStash ||
          action == ActWriteThru || action == ActWriteMerge || (action == ActExclFail && !hit));
     event_o.prefetch = is_pf && action == ActAllocRead;
+    // A checked hit reports its prefetch use with the hit, after the data check.
+    event_o.pf_hit = (pf_first_use && !checked_hit) || (is_read && pf_merge);
     event_o.evict = alloc_way && victim.valid && !look_i.parity_err[look_i.victim_way];
     event_o.evict_part = victim.part;
   end
