@@ -12,6 +12,8 @@
 namespace {
 
 constexpr int kParts = 16;
+constexpr uint32_t kRegIrqStatus = 0x080;
+constexpr uint32_t kRegIrqEnable = 0x084;
 constexpr uint32_t kIrqAll = 0x101FF;
 constexpr int kPoisonEntries = 8;
 constexpr uint8_t kOneWay = 12;   // partition with way 0 only, for certain victims
