@@ -14,15 +14,18 @@ TOP_CHECKS  := smoke single_miss bursts wrap_midline collide rw_same_line victim
                merge_fill_slverr excl_basic excl_race backpressure_one_port reset_first_cycle \
                reset_during_init hash_mode \
                ecc_single ecc_double_dirty ecc_double_clean invariants
+TOP_CHECKS  += counters counters_prefetch merge_fill_slverr_many dirty_victim_poison \
+               irq_ecc_corrected irq_ecc_clean_uncorr irq_ecc_dirty_uncorr irq_poison_read irq_poison_full \
+               irq_tag_parity irq_fill_resp irq_write_thru_resp irq_write_back_resp irq_maint_done \
+               reset_access_in_reset reset_clears_state invariants_clean quota_limit trim_shrink
 TOP_CHECKS  += maint_partition_stream maint_range_race maint_set_way_reserved maint_wbb_full \
                maint_reset_mid_walk maint_start_busy maint_evict_after_pass maint_trim_mask
 TOP_CHECKS  += bresp_other_ids bresp_same_id
 TOP_MEASURES := perf_latency perf_hit_bw perf_hit_bw_one perf_miss_bw
 
 TOP_SV      := $(TOP_TB)/mxl_tb.sv
-TOP_CPP     := $(abspath $(addprefix $(TOP_TB)/,tb_axi.cpp tb_ref.cpp tb_mem.cpp tb_agent.cpp \
-                 tb_env.cpp tb_ram.cpp tb_traffic.cpp tb_tests.cpp tb_tests_corner.cpp tb_tests_maint.cpp \
-                 tb_tests_bresp.cpp tb_main.cpp) dv/common/mxl_ram_dpi.cpp)
+# Every harness file of the folder, so that a new test file needs no edit here
+TOP_CPP     := $(abspath $(sort $(wildcard $(TOP_TB)/tb_*.cpp)) dv/common/mxl_ram_dpi.cpp)
 TOP_HDR     := $(wildcard $(TOP_TB)/*.h)
 TOP_MODELS  := $(sort $(wildcard dv/models/*.sv))
 TOP_CFLAGS  := -CFLAGS "-I$(abspath $(TOP_TB)) -I$(abspath dv/common)"
@@ -52,10 +55,11 @@ $(addprefix test-top_,$(TOP_MEASURES)): test-top_%: $(TOP_BIN)
 # The harness runs against a pass-through test double of the top, so that
 # agents, checkers, memory models and reference model can be debugged alone.
 # It is not part of make test and never stands in for the top.
-TOP_DOUBLE_DIR   := $(TOP_DIR)/double
+TOP_DOUBLE_DIR   := $(BUILD)/top_double
 TOP_DOUBLE_BIN   := $(TOP_DOUBLE_DIR)/Vmxl_tb
+# The double has no exclusive monitor, so the exclusive tests do not run on it.
 TOP_DOUBLE_TESTS := smoke bursts wrap_midline collide rw_same_line backpressure random workloads \
-                    memory_errors reset_mid_traffic first_cycle exclusive
+                    memory_errors reset_mid_traffic first_cycle
 
 $(TOP_DOUBLE_BIN): $(TOP_SV) $(TOP_TB)/mxl_tb_double.sv $(TOP_CPP) $(TOP_HDR)
 	mkdir -p $(TOP_DOUBLE_DIR)
