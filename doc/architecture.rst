@@ -327,6 +327,24 @@ merge read, once D2 has corrected the old data. Fills take free write slots
 ahead of new work, because an MSHR frees only after its fill is in the
 array.
 
+Response queue
+~~~~~~~~~~~~~~
+
+Responses leave the slice from a queue per destination port, held in one
+1R1W RAM with ``RspQueueDepth`` (8) entries per port. Each cycle the queue
+reads the head of one port that has a response and a crossbar credit,
+round-robin over the ports, so a port without credit never holds up the
+others. A response whose port has nothing queued and has a credit skips the
+RAM and goes straight into the output register, so an idle read gains no
+cycle from the queue.
+
+A response beat books its queue entry when its access is issued to the data
+store, and gives it back when it leaves the slice or is dropped in D2, so D2
+never waits. When every entry of a port is booked, the scheduler holds the
+next access that answers that port, and the accesses queued behind it, until
+an entry frees. Responses to one port keep the order of D2, while responses
+to different ports can leave in any order.
+
 MSHR file
 ~~~~~~~~~
 

@@ -2118,7 +2118,9 @@ resource, or says that the order is free.
      - Outcome
    * - Same line from different ports
      - The order in which the pieces reach the line's slice is free. From
-       there every piece of that line completes in that order.
+       there every piece of that line takes effect in that order. Responses
+       to one port leave the slice in that order, and responses to
+       different ports may leave it in any order.
    * - Same line from one port, read and write channels
      - Not ordered. The read returns the line as it was either before or
        after the write piece, never a mix within one piece.

@@ -16,7 +16,8 @@ module mxl_data_sched #(
     localparam int unsigned WbbIdxW = $clog2(Cfg.NumWbb),
     localparam int unsigned SlotW = mxl_slice_pkg::WslotW,
     localparam int unsigned QueueDepth = mxl_slice_pkg::OpQueueDepth,
-    localparam int unsigned RoomW = $clog2(QueueDepth + 1)
+    localparam int unsigned RoomW = $clog2(QueueDepth + 1),
+    localparam int unsigned PortW = mxl_pkg::PortW
 ) (
     input  logic                                           clk_i,
     input  logic                                           rst_ni,
@@ -32,8 +33,10 @@ module mxl_data_sched #(
     input  logic                                           fill_valid_i,
     input  micro_t                                         fill_micro_i,
     output logic                                           fill_ready_o,
-    // RESPONSE CREDITS AND ERROR-RETRY ROOM
-    input  logic           [Cfg.NumPorts-1:0]              rsp_credit_i,
+    // RESPONSE-QUEUE ROOM AND ERROR-RETRY ROOM
+    input  logic           [Cfg.NumPorts-1:0]              rsp_room_i,
+    output logic                                           rsp_book_o,
+    output logic           [       PortW-1:0]              rsp_book_port_o,
     input  logic           [             2:0]              ecc_room_i,
     // READS FROM D0
     output logic                                           ds_rd_o,
@@ -78,6 +81,7 @@ module mxl_data_sched #(
     // RESULTS
     output logic                                           rsp_valid_o,
     output xbar_rsp_t                                      rsp_o,
+    output logic                                           rsp_drop_o,
     output logic                                           wslot_free_o,
     output logic           [       SlotW-1:0]              wslot_free_idx_o,
     output logic                                           ecc_retry_o,
@@ -210,18 +214,15 @@ module mxl_data_sched #(
   end
 
   // PIPELINE REGISTERS
-  logic   [        2:0] stage_valid_q;  // D0, D1, D2
-  micro_t               stage_q                      [           3];
-  logic   [        2:0] stage_killed_q;
-  logic   [        1:0] wbb_poison_q                 [           2];  // D1, D2
-
-  // CREDITS
-  logic   [CreditW-1:0] credit_q                     [Cfg.NumPorts];
+  logic   [2:0] stage_valid_q;  // D0, D1, D2
+  micro_t       stage_q                      [3];
+  logic   [2:0] stage_killed_q;
+  logic   [1:0] wbb_poison_q                 [2];  // D1, D2
 
   // HAZARDS
   // A read waits while a write to the same place is in D0 to D2, and a data
   // store read may not meet the write register on the same half.
-  loc_t                 stage_wr                     [           3];
+  loc_t         stage_wr                     [3];
   always_comb begin
     for (int unsigned stage = 0; stage < 3; stage++) begin
       stage_wr[stage] = micro_wr_loc(stage_q[stage]);
@@ -242,7 +243,7 @@ module mxl_data_sched #(
         stage_wr[2].half == rd.half) begin
       hit = 1'b1;
     end
-    if (micro.rsp && credit_q[micro.op.port] == '0) begin
+    if (micro.rsp && !rsp_room_i[micro.op.port]) begin
       hit = 1'b1;
     end
     return hit;
@@ -499,6 +500,7 @@ module mxl_data_sched #(
   end
 
   assign rsp_valid_o      = rsp_fire;
+  assign rsp_drop_o       = d2_valid && d2.rsp && !rsp_fire;
 
   assign wslot_free_o     = d2_valid && d2.free_wslot && !d2_killed && !clean_retry;
   assign wslot_free_idx_o = d2.op.wslot;
@@ -664,32 +666,11 @@ module mxl_data_sched #(
     wbb_poison_q[1] <= wbb_poison_q[0];
   end
 
-  // CREDIT COUNTERS
-  // A response beat takes its credit when its access is issued, so the
-  // response output never waits. A beat dropped in D2 returns it.
-  logic [Cfg.NumPorts-1:0] credit_take;
-  logic [Cfg.NumPorts-1:0] credit_give;
-
-  always_comb begin
-    for (int unsigned port = 0; port < Cfg.NumPorts; port++) begin
-      credit_take[port] = issue && issue_micro.rsp && 32'(issue_micro.op.port) == port;
-      credit_give[port] = rsp_credit_i[port] ||
-          (d2_valid && d2.rsp && !rsp_fire && 32'(d2.op.port) == port);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned port = 0; port < Cfg.NumPorts; port++) begin
-        credit_q[port] <= CreditW'(Cfg.XbarRspDepth);
-      end
-    end else begin
-      for (int unsigned port = 0; port < Cfg.NumPorts; port++) begin
-        credit_q[port] <= credit_q[port] + CreditW'(credit_give[port]) -
-            CreditW'(credit_take[port]);
-      end
-    end
-  end
+  // RESPONSE BOOKING
+  // A response beat books its queue entry when its access is issued, so D2
+  // never waits. A beat dropped in D2 gives the entry back.
+  assign rsp_book_o      = issue && issue_micro.rsp;
+  assign rsp_book_port_o = issue_micro.op.port;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -701,8 +682,8 @@ module mxl_data_sched #(
 
   a_queue_room :
   assert property (push |-> count_q < RoomW'(QueueDepth) || pop);
-  a_credit_used :
-  assert property (issue && issue_micro.rsp |-> credit_q[issue_micro.op.port] != '0);
+  a_rsp_booked :
+  assert property (rsp_book_o |-> rsp_room_i[rsp_book_port_o]);
   a_ds_port :
   assert property (!(ds_rd_o && ds_wr_o && ds_rd_half_o == ds_wr_half_o));
   a_read_address :
@@ -711,14 +692,6 @@ module mxl_data_sched #(
   assert property (ds_wr_o |-> ds_addr_o[ds_wr_half_o] == w_addr_q);
   a_fill_hazard_free :
   assert property (fill_ready_o |-> fill_valid_i);
-
-  for (genvar port = 0; port < Cfg.NumPorts; port++) begin : g_credit
-    a_credit_in_range :
-    assert property (credit_q[port] <= CreditW'(Cfg.XbarRspDepth));
-    a_no_credit_overflow :
-    assert property (rsp_credit_i[port] |-> credit_q[port] < CreditW'(Cfg.XbarRspDepth) ||
-                     (issue && issue_micro.rsp && 32'(issue_micro.op.port) == port));
-  end
 `endif
 
 endmodule

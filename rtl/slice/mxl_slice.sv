@@ -546,9 +546,15 @@ module mxl_slice #(
       .wr_data_i    (wr_data)
   );
 
-  logic  sched_err_valid;
-  err_t  sched_err;
-  logic  sched_hit;
+  logic sched_err_valid;
+  err_t sched_err;
+  logic [Cfg.NumPorts-1:0] rsp_room;
+  logic rsp_book;
+  logic [PortW-1:0] rsp_book_port;
+  logic d2_rsp_valid;
+  xbar_rsp_t d2_rsp;
+  logic d2_rsp_drop;
+  logic sched_hit;
   part_t sched_hit_part;
 
   mxl_data_sched #(
@@ -570,7 +576,9 @@ module mxl_slice #(
       .fill_valid_i     (fill_valid),
       .fill_micro_i     (fill_micro),
       .fill_ready_o     (fill_ready),
-      .rsp_credit_i     (rsp_credit_i),
+      .rsp_room_i       (rsp_room),
+      .rsp_book_o       (rsp_book),
+      .rsp_book_port_o  (rsp_book_port),
       .ecc_room_i       (ecc_room),
       .ds_rd_o          (ds_rd),
       .ds_rd_half_o     (ds_rd_half),
@@ -609,8 +617,9 @@ module mxl_slice #(
       .mb_wr_half_o     (mb_wr_half),
       .mb_wr_mask_o     (mb_wr_mask),
       .mb_wr_last_o     (mb_wr_last),
-      .rsp_valid_o      (rsp_valid_o),
-      .rsp_o            (rsp_o),
+      .rsp_valid_o      (d2_rsp_valid),
+      .rsp_o            (d2_rsp),
+      .rsp_drop_o       (d2_rsp_drop),
       .wslot_free_o     (wslot_free),
       .wslot_free_idx_o (wslot_free_idx),
       .ecc_retry_o      (ecc_retry),
@@ -621,6 +630,26 @@ module mxl_slice #(
       .hit_event_part_o (sched_hit_part),
       .err_valid_o      (sched_err_valid),
       .err_o            (sched_err)
+  );
+
+  // RESPONSE QUEUE
+  mxl_rsp_queue #(
+      .Cfg       (Cfg),
+      .rsp_t     (rsp_t),
+      .xbar_rsp_t(xbar_rsp_t),
+      .Depth     (RspQueueDepth)
+  ) u_rsp_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .room_o      (rsp_room),
+      .book_i      (rsp_book),
+      .book_port_i (rsp_book_port),
+      .in_valid_i  (d2_rsp_valid),
+      .in_i        (d2_rsp),
+      .drop_i      (d2_rsp_drop),
+      .rsp_valid_o (rsp_valid_o),
+      .rsp_o       (rsp_o),
+      .rsp_credit_i(rsp_credit_i)
   );
 
   // EVENTS

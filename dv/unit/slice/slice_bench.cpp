@@ -994,11 +994,14 @@ void Bench::on_response() {
 
 void Bench::complete(const ReqPtr& req) {
   // Reads of one line may finish out of order among themselves, because a
-  // fill serves every waiting read by halves. Nothing may pass a write.
+  // fill serves every waiting read by halves. Nothing may pass a write bound
+  // for the same port. Responses to different ports leave from queues of
+  // their own, so their order is free, and the data checks cover the order in
+  // which the pieces took effect.
   LineState& entry = state(req->line);
   for (const ReqPtr& older : entry.pending) {
     if (older == req) break;
-    if (older->op == OpWrite || req->op == OpWrite) {
+    if (older->port == req->port && (older->op == OpWrite || req->op == OpWrite)) {
       fail(describe(*req) + ": completed ahead of older " + describe(*older));
       break;
     }
