@@ -22,6 +22,7 @@ rtl/ingress/mxl_burst_split.sv
 rtl/ingress/mxl_ingress.sv
 rtl/ingress/mxl_rob.sv
 rtl/slice/mxl_slice_pkg.sv
+rtl/slice/mxl_data_check.sv
 rtl/slice/mxl_data_sched.sv
 rtl/slice/mxl_data_store.sv
 rtl/slice/mxl_mshr_file.sv

@@ -2,6 +2,7 @@
 module mxl_ram_sp #(
     parameter int unsigned Depth = 1024,
     parameter int unsigned Width = 32,
+    parameter bit CmdReg = 1'b0,  // register req, we and addr one cycle ahead of wdata
     localparam int unsigned AddrWidth = (Depth > 1) ? unsigned'($clog2(Depth)) : 1
 ) (
     input  logic                 clk_i,
@@ -13,12 +14,48 @@ module mxl_ram_sp #(
     output logic [    Width-1:0] rdata_o
 );
 
-  logic             rd_en;
-  logic [Width-1:0] array_rdata;
-  logic             rd_valid_q;
-  logic [Width-1:0] rdata_q;
+  logic                 rd_en;
+  logic                 cmd_req;
+  logic                 cmd_we;
+  logic [AddrWidth-1:0] cmd_addr;
+  logic [    Width-1:0] array_rdata;
+  logic                 rd_valid_q;
+  logic [    Width-1:0] rdata_q;
 
-  assign rd_en = req_i && !we_i;
+  // COMMAND
+  // With CmdReg the command is registered here, and in the macro build once
+  // per row of macros, so each row is driven from flops of its own. Write
+  // data then comes a cycle after its command.
+  if (CmdReg) begin : g_cmd_reg
+    logic                 req_q;
+    logic                 we_q;
+    logic [AddrWidth-1:0] addr_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        req_q <= 1'b0;
+      end else begin
+        req_q <= req_i;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (req_i) begin
+        we_q   <= we_i;
+        addr_q <= addr_i;
+      end
+    end
+
+    assign cmd_req  = req_q;
+    assign cmd_we   = we_q;
+    assign cmd_addr = addr_q;
+  end else begin : g_cmd_direct
+    assign cmd_req  = req_i;
+    assign cmd_we   = we_i;
+    assign cmd_addr = addr_i;
+  end
+
+  assign rd_en = cmd_req && !cmd_we;
 
   // ARRAY
   // The array registers the command at the first edge, as a macro does.
@@ -31,8 +68,9 @@ module mxl_ram_sp #(
 
   if (UseMacros) begin : g_macros
     mxl_ram_sp_tiles #(
-        .Depth(Depth),
-        .Width(Width)
+        .Depth (Depth),
+        .Width (Width),
+        .CmdReg(CmdReg)
     ) u_tiles (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
@@ -49,10 +87,10 @@ module mxl_ram_sp #(
     ) u_array (
         .clk_i    (clk_i),
         .rd_en_i  (rd_en),
-        .rd_addr_i(addr_i),
+        .rd_addr_i(cmd_addr),
         .rd_data_o(array_rdata),
-        .wr_en_i  (req_i && we_i),
-        .wr_addr_i(addr_i),
+        .wr_en_i  (cmd_req && cmd_we),
+        .wr_addr_i(cmd_addr),
         .wr_data_i(wdata_i)
     );
   end

@@ -2,6 +2,7 @@
 module mxl_ram_sp_tiles #(
     parameter int unsigned Depth = 16384,
     parameter int unsigned Width = 266,
+    parameter bit CmdReg = 1'b0,
     localparam int unsigned AddrWidth = (Depth > 1) ? unsigned'($clog2(Depth)) : 1
 ) (
     input  logic                 clk_i,
@@ -48,16 +49,53 @@ module mxl_ram_sp_tiles #(
   assign row        = addr_wide[MacroAddrWidth+:RowWidth];
 
   // MACRO GRID
+  logic row_rd;
+  row_t row_cmd;
+
   for (genvar r = 0; r < Rows; r++) begin : g_row
+    logic        ce;
+    logic        we;
+    macro_addr_t addr;
+
+    // A registered command loads only the flops of the row it selects.
+    if (CmdReg) begin : g_cmd_reg
+      logic        ce_q;
+      logic        we_q;
+      macro_addr_t addr_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          ce_q <= 1'b0;
+        end else begin
+          ce_q <= req_i && row == row_t'(r);
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (req_i && row == row_t'(r)) begin
+          we_q   <= we_i;
+          addr_q <= macro_addr;
+        end
+      end
+
+      assign ce   = ce_q;
+      assign we   = we_q;
+      assign addr = addr_q;
+    end else begin : g_cmd_direct
+      assign ce   = req_i && row == row_t'(r);
+      assign we   = we_i;
+      assign addr = macro_addr;
+    end
+
     for (genvar c = 0; c < Cols; c++) begin : g_col
       mxl_ram_sp_macro #(
           .Depth(MacroDepth),
           .Width(MacroWidth)
       ) u_macro (
           .clk_i  (clk_i),
-          .ce_i   (req_i && row == row_t'(r)),
-          .we_i   (we_i),
-          .addr_i (macro_addr),
+          .ce_i   (ce),
+          .we_i   (we),
+          .addr_i (addr),
           .wdata_i(wdata_pad[c*MacroWidth+:MacroWidth]),
           .rdata_o(row_rdata[r][c*MacroWidth+:MacroWidth])
       );
@@ -65,11 +103,32 @@ module mxl_ram_sp_tiles #(
   end
 
   // READ ROW SELECT
+  if (CmdReg) begin : g_row_reg
+    logic row_rd_q;
+    row_t row_cmd_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        row_rd_q  <= 1'b0;
+        row_cmd_q <= '0;
+      end else begin
+        row_rd_q  <= req_i && !we_i;
+        row_cmd_q <= row;
+      end
+    end
+
+    assign row_rd  = row_rd_q;
+    assign row_cmd = row_cmd_q;
+  end else begin : g_row_direct
+    assign row_rd  = req_i && !we_i;
+    assign row_cmd = row;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_row_q <= '0;
-    end else if (req_i && !we_i) begin
-      rd_row_q <= row;
+    end else if (row_rd) begin
+      rd_row_q <= row_cmd;
     end
   end
 

@@ -38,9 +38,11 @@ module mxl_data_sched #(
     output logic                                           rsp_book_o,
     output logic           [       PortW-1:0]              rsp_book_port_o,
     input  logic           [             2:0]              ecc_room_i,
+    // DATA-STORE COMMAND FOR THE NEXT CYCLE, PER HALF
+    output logic           [             1:0]              ds_req_o,
+    output logic           [             1:0]              ds_we_o,
+    output logic           [             1:0][DsAddrW-1:0] ds_addr_o,
     // READS FROM D0
-    output logic                                           ds_rd_o,
-    output logic                                           ds_rd_half_o,
     output logic                                           wbuf_rd_o,
     output logic           [       SlotW-1:0]              wbuf_rd_slot_o,
     output logic                                           wbuf_rd_half_o,
@@ -65,9 +67,6 @@ module mxl_data_sched #(
     input  logic           [       StrbW-1:0]              mb_mask_i,
     input  logic           [       DataW-1:0]              wbb_data_i,
     // WRITE REGISTER
-    output logic                                           ds_wr_o,
-    output logic                                           ds_wr_half_o,
-    output logic           [             1:0][DsAddrW-1:0] ds_addr_o,
     output logic           [       DataW-1:0]              wr_data_o,
     output logic                                           wbb_wr_o,
     output logic           [     WbbIdxW-1:0]              wbb_wr_idx_o,
@@ -249,11 +248,6 @@ module mxl_data_sched #(
     return hit;
   endfunction
 
-  // Every check of a clean line in flight may need a retry slot.
-  function automatic logic may_retry(micro_e kind, logic dirty);
-    return kind == MicroDsRead || (kind == MicroDsRmw && !dirty);
-  endfunction
-
   function automatic logic killable(micro_e kind);
     return kind == MicroDsRead || kind == MicroDsWrite || kind == MicroDsRmw;
   endfunction
@@ -262,7 +256,9 @@ module mxl_data_sched #(
   always_comb begin
     reads_in_flight = '0;
     for (int unsigned stage = 0; stage < 3; stage++) begin
-      if (stage_valid_q[stage] && may_retry(stage_q[stage].kind, stage_q[stage].op.dirty)) begin
+      if (stage_valid_q[stage] && micro_may_retry(
+              stage_q[stage].kind, stage_q[stage].op.dirty
+          )) begin
         reads_in_flight = reads_in_flight + 1'b1;
       end
     end
@@ -298,7 +294,7 @@ module mxl_data_sched #(
   assign head_killed = kill && head_valid && head.id == kill_id &&
       (head.op.kind == OpRead || head.op.kind == OpWrite);
   assign fill_go = fill_valid_i && !fill_conflict && !blocked(fill_micro_i);
-  assign head_retry = may_retry(head_micro.kind, head_micro.op.dirty);
+  assign head_retry = micro_may_retry(head_micro.kind, head_micro.op.dirty);
   assign head_go = head_valid && !fill_go && !head_killed && !blocked(
       head_micro
   ) && !(head_retry && ecc_room_i <= reads_in_flight);
@@ -396,9 +392,6 @@ module mxl_data_sched #(
   /* verilator lint_on UNUSEDSIGNAL */
   assign d0 = stage_q[0];
 
-  assign ds_rd_o        = stage_valid_q[0] &&
-      (d0.kind == MicroDsRead || d0.kind == MicroDsRmw || d0.kind == MicroVictim);
-  assign ds_rd_half_o = d0.half;
   assign wbuf_rd_o      = stage_valid_q[0] &&
       (d0.kind == MicroDsWrite || d0.kind == MicroDsRmw || d0.kind == MicroMerge);
   assign wbuf_rd_slot_o = d0.op.wslot;
@@ -413,233 +406,86 @@ module mxl_data_sched #(
   assign wbb_rd_done_o = wbb_rd_o && d0.rsp_last;
 
   // D2
-  micro_t                d2;
-  logic                  d2_valid;
-  logic                  d2_killed;
-  logic      [DataW-1:0] merged;
-  logic                  uncorr;
-  logic                  clean_retry;
-  logic                  wr_err_q;
-  axi_resp_e             beat_resp;
-  logic                  rsp_fire;
+  micro_t d2;
+  logic   d2_valid;
+  logic   d2_killed;
+  logic   d2_ds_write;
 
-  assign d2 = stage_q[2];
-  assign d2_valid = stage_valid_q[2];
+  assign d2        = stage_q[2];
+  assign d2_valid  = stage_valid_q[2];
   assign d2_killed = stage_killed_q[2];
-  assign uncorr    = ds_uncorr_i &&
-      (d2.kind == MicroDsRead || d2.kind == MicroDsRmw || d2.kind == MicroVictim);
+  assign kill_id   = d2.op_id;
 
-  // An uncorrectable half of a clean line is dropped, the line invalidated by
-  // a pass of its own and the request sent again. A read repeats only the
-  // halves not yet answered. A write repeats whole, because the line it
-  // partly wrote is invalidated.
-  assign clean_retry = d2_valid && !d2_killed && may_retry(
-      d2.kind, d2.op.dirty
-  ) && !d2.op.dirty && uncorr;
-  assign kill = clean_retry;
-  assign kill_id = d2.op_id;
+  mxl_data_check #(
+      .Cfg       (Cfg),
+      .line_req_t(line_req_t),
+      .xbar_rsp_t(xbar_rsp_t),
+      .err_t     (err_t),
+      .micro_t   (micro_t)
+  ) u_check (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .d2_valid_i       (d2_valid),
+      .d2_killed_i      (d2_killed),
+      .d2_i             (d2),
+      .wbb_poison_i     (wbb_poison_q[1]),
+      .ds_data_i        (ds_data_i),
+      .ds_syndrome_i    (ds_syndrome_i),
+      .ds_corr_i        (ds_corr_i),
+      .ds_uncorr_i      (ds_uncorr_i),
+      .wbuf_data_i      (wbuf_data_i),
+      .wbuf_strb_i      (wbuf_strb_i),
+      .fill_data_i      (fill_data_i),
+      .mb_data_i        (mb_data_i),
+      .mb_mask_i        (mb_mask_i),
+      .wbb_data_i       (wbb_data_i),
+      .kill_o           (kill),
+      .ds_write_o       (d2_ds_write),
+      .wr_data_o        (wr_data_o),
+      .wbb_wr_o         (wbb_wr_o),
+      .wbb_wr_idx_o     (wbb_wr_idx_o),
+      .wbb_wr_half_o    (wbb_wr_half_o),
+      .wbb_wr_poison_o  (wbb_wr_poison_o),
+      .mb_wr_o          (mb_wr_o),
+      .mb_wr_idx_o      (mb_wr_idx_o),
+      .mb_wr_half_o     (mb_wr_half_o),
+      .mb_wr_mask_o     (mb_wr_mask_o),
+      .mb_wr_last_o     (mb_wr_last_o),
+      .rsp_valid_o      (rsp_valid_o),
+      .rsp_o            (rsp_o),
+      .rsp_drop_o       (rsp_drop_o),
+      .wslot_free_o     (wslot_free_o),
+      .wslot_free_idx_o (wslot_free_idx_o),
+      .ecc_retry_o      (ecc_retry_o),
+      .ecc_retry_req_o  (ecc_retry_req_o),
+      .ecc_retry_way_o  (ecc_retry_way_o),
+      .ecc_retry_wslot_o(ecc_retry_wslot_o),
+      .hit_event_o      (hit_event_o),
+      .hit_event_part_o (hit_event_part_o),
+      .err_valid_o      (err_valid_o),
+      .err_o            (err_o)
+  );
+
+  // MACRO COMMANDS
+  // Each half gets its command a cycle ahead, registered per macro row in the
+  // data store: a read from the access being issued, or the write that D2
+  // hands to the write register. A read never meets that write on its half,
+  // and a write dropped after its check leaves the half idle.
+  logic [1:0] rd_next;
+  logic [1:0] wr_next;
 
   always_comb begin
-    merged = '0;
-    unique case (d2.kind)
-      MicroDsRmw: begin
-        for (int unsigned byte_idx = 0; byte_idx < StrbW; byte_idx++) begin
-          merged[8*byte_idx+:8] = wbuf_strb_i[byte_idx] ? wbuf_data_i[8*byte_idx+:8] :
-              ds_data_i[8*byte_idx+:8];
-        end
-      end
-      MicroDsWrite, MicroMerge: merged = wbuf_data_i;
-      MicroFill: begin
-        for (int unsigned byte_idx = 0; byte_idx < StrbW; byte_idx++) begin
-          merged[8*byte_idx+:8] = (d2.merged && mb_mask_i[byte_idx]) ?
-              mb_data_i[8*byte_idx+:8] : fill_data_i[8*byte_idx+:8];
-        end
-      end
-      MicroDsRead, MicroVictim, MicroWbbRead, MicroFwd, MicroAck: merged = ds_data_i;
-    endcase
-  end
-
-  always_comb begin
-    beat_resp = d2.op.resp;
-    unique case (d2.kind)
-      MicroDsRead: if (uncorr) beat_resp = RespSlverr;
-      MicroWbbRead: if (wbb_poison_q[1][d2.half]) beat_resp = RespSlverr;
-      MicroDsWrite, MicroDsRmw: begin
-        if (wr_err_q || (d2.kind == MicroDsRmw && uncorr)) beat_resp = RespSlverr;
-      end
-      MicroVictim, MicroMerge, MicroFill, MicroFwd, MicroAck: ;
-    endcase
-  end
-
-  assign rsp_fire = d2_valid && d2.rsp && !d2_killed && !clean_retry;
-
-  always_comb begin
-    rsp_o             = '0;
-    rsp_o.port        = d2.op.port;
-    rsp_o.rsp.rsp_tag = d2.op.rsp_tag;
-    rsp_o.rsp.half    = d2.half;
-    rsp_o.rsp.last    = d2.rsp_last;
-    rsp_o.rsp.resp    = beat_resp;
-    unique case (d2.kind)
-      MicroDsRead: begin
-        rsp_o.rsp.kind = RspRead;
-        rsp_o.rsp.data = ds_data_i;
-      end
-      MicroWbbRead: begin
-        rsp_o.rsp.kind = RspRead;
-        rsp_o.rsp.data = wbb_data_i;
-      end
-      MicroFwd: begin
-        rsp_o.rsp.kind = RspRead;
-        rsp_o.rsp.data = fill_data_i;
-      end
-      MicroDsWrite, MicroDsRmw, MicroVictim, MicroMerge, MicroFill, MicroAck: begin
-        rsp_o.rsp.kind = RspWrite;
-      end
-    endcase
-  end
-
-  assign rsp_valid_o      = rsp_fire;
-  assign rsp_drop_o       = d2_valid && d2.rsp && !rsp_fire;
-
-  assign wslot_free_o     = d2_valid && d2.free_wslot && !d2_killed && !clean_retry;
-  assign wslot_free_idx_o = d2.op.wslot;
-
-  // RETRY
-  // The pipeline reads only which halves a write touches and which it covers,
-  // so the retry mask keeps just that. The strobes stay in the write buffer.
-  always_comb begin
-    logic                 write;
-    logic [          1:0] halves;
-    logic [HalfBytes-1:0] mask_half[2];
-    write  = d2.kind == MicroDsRmw;
-    halves = (d2.other_sent && !write) ? (2'b01 << d2.half) : d2.op.halves;
     for (int unsigned half = 0; half < 2; half++) begin
-      mask_half[half] = (!write || d2.op.full[half]) ? {HalfBytes{halves[half]}} :
-          HalfBytes'(halves[half]);
-    end
-    ecc_retry_req_o           = '0;
-    ecc_retry_req_o.op        = write ? ReqWrite : ReqRead;
-    ecc_retry_req_o.line      = d2.op.line;
-    ecc_retry_req_o.port      = d2.op.port;
-    ecc_retry_req_o.rsp_tag   = d2.op.rsp_tag;
-    ecc_retry_req_o.crit_half = (d2.other_sent && !write) ? d2.half : d2.op.first;
-    ecc_retry_req_o.mask      = {mask_half[1], mask_half[0]};
-    ecc_retry_req_o.part      = d2.op.part;
-    ecc_retry_req_o.alloc     = d2.op.alloc;
-    ecc_retry_req_o.excl      = d2.op.excl;
-    ecc_retry_req_o.axi_id    = d2.op.axi_id;
-  end
-
-  assign ecc_retry_o       = clean_retry;
-  assign ecc_retry_way_o   = d2.op.way;
-  assign ecc_retry_wslot_o = d2.op.wslot;
-
-  // HIT EVENTS
-  assign hit_event_o       = d2_valid && d2.count_hit && !d2_killed && !clean_retry;
-  assign hit_event_part_o  = d2.op.part;
-
-  // ERROR LOG
-  always_comb begin
-    err_o          = '0;
-    err_o.line     = d2.op.line;
-    err_o.set      = d2.op.set;
-    err_o.way      = d2.op.way;
-    err_o.half     = d2.half;
-    err_o.syndrome = ds_syndrome_i;
-    err_o.resp     = RespOkay;
-    err_valid_o    = 1'b0;
-    if (d2_valid && !d2_killed &&
-        (d2.kind == MicroDsRead || d2.kind == MicroDsRmw || d2.kind == MicroVictim)) begin
-      if (ds_uncorr_i) begin
-        err_valid_o = 1'b1;
-        err_o.kind  = clean_retry ? ErrEccCleanUncorr : ErrEccDirtyUncorr;
-        err_o.resp  = clean_retry ? RespOkay : RespSlverr;
-      end else if (ds_corr_i) begin
-        err_valid_o = 1'b1;
-        err_o.kind  = ErrEccCorrected;
-      end
-    end else if (d2_valid && d2.kind == MicroWbbRead && wbb_poison_q[1][d2.half]) begin
-      err_valid_o = 1'b1;
-      err_o.kind  = ErrPoisonRead;
-      err_o.resp  = RespSlverr;
+      rd_next[half]   = issue && issue_micro.half == 1'(half) &&
+          (issue_micro.kind == MicroDsRead || issue_micro.kind == MicroDsRmw ||
+           issue_micro.kind == MicroVictim);
+      wr_next[half] = d2_ds_write && d2.half == 1'(half);
+      ds_req_o[half] = rd_next[half] || wr_next[half];
+      ds_we_o[half] = wr_next[half];
+      ds_addr_o[half] = wr_next[half] ? {d2.op.way, d2.op.set} :
+          {issue_micro.op.way, issue_micro.op.set};
     end
   end
-
-  // WRITE REGISTER
-  // Partial writes over an uncorrectable half are dropped; the victim of
-  // such a half goes to memory with no strobes for it.
-  logic               w_ds_q;
-  logic               w_wbb_q;
-  logic               w_mb_q;
-  logic               w_half_q;
-  logic [DsAddrW-1:0] w_addr_q;
-  logic [  DataW-1:0] w_data_q;
-  logic [  StrbW-1:0] w_mask_q;
-  logic               w_poison_q;
-  logic               w_last_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      w_ds_q   <= 1'b0;
-      w_wbb_q  <= 1'b0;
-      w_mb_q   <= 1'b0;
-      wr_err_q <= 1'b0;
-    end else begin
-      w_ds_q  <= d2_valid && !d2_killed && (d2.kind == MicroDsWrite || d2.kind == MicroFill ||
-                                            (d2.kind == MicroDsRmw && !ds_uncorr_i));
-      w_wbb_q <= d2_valid && d2.kind == MicroVictim;
-      w_mb_q <= d2_valid && d2.kind == MicroMerge;
-      if (d2_valid && (d2.kind == MicroDsWrite || d2.kind == MicroDsRmw)) begin
-        wr_err_q <= !d2.free_wslot && (wr_err_q || (d2.kind == MicroDsRmw && uncorr && !clean_retry));
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    w_half_q <= d2.half;
-    w_addr_q   <= (d2.kind == MicroVictim) ? DsAddrW'(d2.op.wbb_idx) :
-        (d2.kind == MicroMerge) ? DsAddrW'(d2.op.mshr_idx) : {d2.op.way, d2.op.set};
-    w_data_q <= merged;
-    w_mask_q <= wbuf_strb_i;
-    w_poison_q <= ds_uncorr_i;
-    w_last_q <= d2.rsp_last;
-  end
-
-  assign ds_wr_o         = w_ds_q;
-  assign ds_wr_half_o    = w_half_q;
-  assign wr_data_o       = w_data_q;
-  assign wbb_wr_o        = w_wbb_q;
-  assign wbb_wr_idx_o    = WbbIdxW'(w_addr_q);
-  assign wbb_wr_half_o   = w_half_q;
-  assign wbb_wr_poison_o = w_poison_q;
-  assign mb_wr_o         = w_mb_q;
-  assign mb_wr_idx_o     = MshrIdxW'(w_addr_q);
-  assign mb_wr_half_o    = w_half_q;
-  assign mb_wr_mask_o    = w_mask_q;
-  assign mb_wr_last_o    = w_last_q;
-
-  // MACRO ADDRESSES
-  // Each half is addressed from a register loaded with the next write or the
-  // next D0 read. A read never meets the write register on its half, and a
-  // write dropped after its check leaves that half idle.
-  logic                    d2_ds_write;
-  logic [1:0][DsAddrW-1:0] ds_addr_q;
-
-  assign d2_ds_write = d2_valid &&
-      (d2.kind == MicroDsWrite || d2.kind == MicroFill || d2.kind == MicroDsRmw);
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned half = 0; half < 2; half++) begin
-      if (d2_ds_write && d2.half == 1'(half)) begin
-        ds_addr_q[half] <= {d2.op.way, d2.op.set};
-      end else begin
-        ds_addr_q[half] <= {issue_micro.op.way, issue_micro.op.set};
-      end
-    end
-  end
-
-  assign ds_addr_o = ds_addr_q;
 
   // STAGES
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -685,11 +531,9 @@ module mxl_data_sched #(
   a_rsp_booked :
   assert property (rsp_book_o |-> rsp_room_i[rsp_book_port_o]);
   a_ds_port :
-  assert property (!(ds_rd_o && ds_wr_o && ds_rd_half_o == ds_wr_half_o));
-  a_read_address :
-  assert property (ds_rd_o |-> ds_addr_o[ds_rd_half_o] == {d0.op.way, d0.op.set});
-  a_write_address :
-  assert property (ds_wr_o |-> ds_addr_o[ds_wr_half_o] == w_addr_q);
+  assert property ((rd_next & wr_next) == '0);
+  a_one_read :
+  assert property (!(&rd_next));
   a_fill_hazard_free :
   assert property (fill_ready_o |-> fill_valid_i);
 `endif

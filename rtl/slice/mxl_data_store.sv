@@ -8,19 +8,16 @@ module mxl_data_store #(
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
-    // ADDRESS OF EACH HALF, FROM A REGISTER
+    // COMMAND OF EACH HALF, A CYCLE AHEAD OF THE MACROS
+    input  logic [      1:0]            req_i,
+    input  logic [      1:0]            we_i,
     input  logic [      1:0][AddrW-1:0] addr_i,
-    // READ IN D0
-    input  logic                        rd_i,
-    input  logic                        rd_half_i,
     // CORRECTED WORD IN D2
     output logic [DataW-1:0]            rd_data_o,
     output logic [ EccW-1:0]            rd_syndrome_o,
     output logic                        rd_corr_o,
     output logic                        rd_uncorr_o,
-    // WRITE FROM THE WRITE REGISTER
-    input  logic                        wr_i,
-    input  logic                        wr_half_i,
+    // WRITE DATA FROM THE WRITE REGISTER
     input  logic [DataW-1:0]            wr_data_i
 );
 
@@ -28,7 +25,7 @@ module mxl_data_store #(
 
   logic [ EccW-1:0] wr_check;
   logic [WordW-1:0] half_rdata[2];
-  logic [      1:0] rd_half_q;
+  logic [      2:0] rd_half_q;
 
   // ENCODE
   mxl_secded_enc u_enc (
@@ -37,20 +34,18 @@ module mxl_data_store #(
   );
 
   // HALVES
+  // The command is registered once per macro row inside the wrapper, so the
+  // chip enables and addresses leave flops with a small fan-out each.
   for (genvar half = 0; half < 2; half++) begin : g_half
-    logic req;
-    logic we;
-    assign req = (rd_i && rd_half_i == half) || (wr_i && wr_half_i == half);
-    assign we  = wr_i && wr_half_i == half;
-
     mxl_ram_sp #(
-        .Depth(Depth),
-        .Width(WordW)
+        .Depth (Depth),
+        .Width (WordW),
+        .CmdReg(1'b1)
     ) u_ram (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .req_i  (req),
-        .we_i   (we),
+        .req_i  (req_i[half]),
+        .we_i   (we_i[half]),
         .addr_i (addr_i[half]),
         .wdata_i({wr_check, wr_data_i}),
         .rdata_o(half_rdata[half])
@@ -77,7 +72,7 @@ module mxl_data_store #(
     if (!rst_ni) begin
       rd_half_q <= '0;
     end else begin
-      rd_half_q <= {rd_half_q[0], rd_half_i};
+      rd_half_q <= {rd_half_q[1:0], req_i[1] && !we_i[1]};
     end
   end
 
@@ -100,10 +95,10 @@ module mxl_data_store #(
     );
   end
 
-  assign rd_data_o     = half_data[rd_half_q[1]];
-  assign rd_syndrome_o = half_syndrome[rd_half_q[1]];
-  assign rd_corr_o     = half_corr[rd_half_q[1]];
-  assign rd_uncorr_o   = half_uncorr[rd_half_q[1]];
+  assign rd_data_o     = half_data[rd_half_q[2]];
+  assign rd_syndrome_o = half_syndrome[rd_half_q[2]];
+  assign rd_corr_o     = half_corr[rd_half_q[2]];
+  assign rd_uncorr_o   = half_uncorr[rd_half_q[2]];
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -113,8 +108,8 @@ module mxl_data_store #(
   default disable iff (!rst_ni);
   // verilog_format: on
 
-  a_one_op_per_half :
-  assert property (!(rd_i && wr_i && rd_half_i == wr_half_i));
+  a_one_read :
+  assert property (!(req_i[0] && !we_i[0] && req_i[1] && !we_i[1]));
 `endif
 
 endmodule

@@ -519,14 +519,12 @@ module mxl_slice #(
   );
 
   // DATA STORE
-  logic                          ds_rd;
-  logic                          ds_rd_half;
+  logic [      1:0]              ds_req;
+  logic [      1:0]              ds_we;
   logic [DataW-1:0]              ds_data;
   logic [ EccW-1:0]              ds_syndrome;
   logic                          ds_corr;
   logic                          ds_uncorr;
-  logic                          ds_wr;
-  logic                          ds_wr_half;
   logic [      1:0][DsAddrW-1:0] ds_addr;
 
   mxl_data_store #(
@@ -534,15 +532,13 @@ module mxl_slice #(
   ) u_data (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .rd_i         (ds_rd),
-      .rd_half_i    (ds_rd_half),
+      .req_i        (ds_req),
+      .we_i         (ds_we),
+      .addr_i       (ds_addr),
       .rd_data_o    (ds_data),
       .rd_syndrome_o(ds_syndrome),
       .rd_corr_o    (ds_corr),
       .rd_uncorr_o  (ds_uncorr),
-      .wr_i         (ds_wr),
-      .wr_half_i    (ds_wr_half),
-      .addr_i       (ds_addr),
       .wr_data_i    (wr_data)
   );
 
@@ -580,8 +576,9 @@ module mxl_slice #(
       .rsp_book_o       (rsp_book),
       .rsp_book_port_o  (rsp_book_port),
       .ecc_room_i       (ecc_room),
-      .ds_rd_o          (ds_rd),
-      .ds_rd_half_o     (ds_rd_half),
+      .ds_req_o         (ds_req),
+      .ds_we_o          (ds_we),
+      .ds_addr_o        (ds_addr),
       .wbuf_rd_o        (wbuf_rd),
       .wbuf_rd_slot_o   (wbuf_rd_slot),
       .wbuf_rd_half_o   (wbuf_rd_half),
@@ -604,9 +601,6 @@ module mxl_slice #(
       .mb_data_i        (mb_data),
       .mb_mask_i        (mb_mask),
       .wbb_data_i       (wbb_data),
-      .ds_wr_o          (ds_wr),
-      .ds_wr_half_o     (ds_wr_half),
-      .ds_addr_o        (ds_addr),
       .wr_data_o        (wr_data),
       .wbb_wr_o         (wbb_vic_wr),
       .wbb_wr_idx_o     (wbb_vic_idx),

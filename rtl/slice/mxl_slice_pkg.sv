@@ -260,4 +260,9 @@ package mxl_slice_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Every check of a clean line in flight may need an error-retry slot.
+  function automatic logic micro_may_retry(micro_e kind, logic dirty);
+    return kind == MicroDsRead || (kind == MicroDsRmw && !dirty);
+  endfunction
+
 endpackage

@@ -27,6 +27,7 @@ SLICE_SMOKE_SRCS := rtl/pkg/mxl_pkg.sv \
                     rtl/slice/mxl_wpt.sv \
                     rtl/slice/mxl_slice_mem.sv \
                     rtl/slice/mxl_data_store.sv \
+                    rtl/slice/mxl_data_check.sv \
                     rtl/slice/mxl_data_sched.sv \
                     rtl/slice/mxl_slice_decide.sv \
                     rtl/slice/mxl_slice_err_log.sv \
