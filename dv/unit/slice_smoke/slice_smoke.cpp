@@ -94,8 +94,8 @@ namespace rsp_f { constexpr int data = 0, resp = 256, last = 258, half = 259, rs
 namespace mreq_f { constexpr int idx = 0, src = 6, crit = 7, line = 8, write = 42; }
 namespace wb_f { constexpr int last = 0, strb = 1, data = 33; }
 namespace mrsp_f { constexpr int data = 0, last = 256, resp = 257, idx = 259, src = 265, write = 266; }
-namespace cfg_f { constexpr int part = 68, part_width = 33, mshr_threshold = 53, way_disable = 596,
-  hash_plain = 612; }
+namespace cfg_f { constexpr int part = 84, part_width = 33, mshr_threshold = 69, way_disable = 612,
+  hash_plain = 628; }
 
 enum Op { kRead = 0, kWrite = 1, kPrefetch = 2 };
 
@@ -680,9 +680,9 @@ class Bench {
 
     // Events and errors
     uint32_t ev = dut_->event_o;
-    if (ev & (1u << 11)) hits++;
-    if (ev & (1u << 10)) misses++;
-    if (ev & (1u << 4)) evictions++;
+    if (ev & (1u << 12)) hits++;
+    if (ev & (1u << 11)) misses++;
+    if (ev & (1u << 5)) evictions++;
     if (dut_->err_valid_o) {
       err_records++;
       err_kind_count[get(dut_->err_o, 61, 4) & 15]++;
