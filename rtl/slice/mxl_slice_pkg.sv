@@ -15,7 +15,7 @@ package mxl_slice_pkg;
   localparam int unsigned OpIdW = 4;
   localparam int unsigned DsAddrW = WayW + SetW;
   localparam int unsigned CreditW = $clog2(MxlCfg.XbarRspDepth + 1);
-  localparam int unsigned RspQueueDepth = 8;  // response beats per destination port
+  localparam int unsigned RspQueueDepth = 64;  // response beats per destination port
   localparam int unsigned WaitIdxW = (MemIdxW > WptW) ? MemIdxW : WptW;
   localparam int unsigned HalfBytes = BytesPerLine / 2;
 

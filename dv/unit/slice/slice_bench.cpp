@@ -881,6 +881,7 @@ void Bench::on_response() {
   }
   credits_used[port]++;
   uint64_t due = cycle + rand_range(knobs.credit_lat_min, knobs.credit_lat_max);
+  if (port == knobs.slow_port) due += static_cast<uint64_t>(knobs.slow_credit_lat);
   if (!credit_due[port].empty()) due = std::max(due, credit_due[port].back());
   credit_due[port].push_back(due);
 

@@ -177,6 +177,8 @@ struct Knobs {
   int rsp_rate = 90;
   int credit_lat_min = 1;
   int credit_lat_max = 6;
+  int slow_port = -1;  // this port's credits take slow_credit_lat more cycles
+  int slow_credit_lat = 0;
   int verdict_lat_min = 2;
   int verdict_lat_max = 20;
   int rd_err_permille = 0;

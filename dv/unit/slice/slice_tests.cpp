@@ -212,6 +212,25 @@ void exclusive_verdicts(Bench& bench) {
   bench.run_traffic(traffic);
 }
 
+// One port returns its credits slowly, so its responses wait in the slice.
+// Fills forwarded to several targets, reads served from the write-back
+// buffer and write acknowledgements all meet in that port's queue while the
+// other ports go on.
+void rsp_queue_slow_port(Bench& bench) {
+  bench.knobs.slow_port = 0;
+  bench.knobs.slow_credit_lat = 40;
+  bench.knobs.rd_lat_min = 20;
+  bench.knobs.rd_lat_max = 80;
+  Traffic traffic;
+  traffic.lines = pool(bench, {40, 41}, 24);
+  traffic.pct_read = 70;
+  traffic.pct_write = 28;
+  traffic.pct_alloc = 90;
+  traffic.rate = 100;
+  traffic.count = 8000;
+  bench.run_traffic(traffic);
+}
+
 // STRESS
 void stress_mshr_full(Bench& bench) {
   bench.knobs.rd_lat_min = 300;
@@ -1349,6 +1368,7 @@ const TestCase kTests[] = {
     {"random_noalloc", random_noalloc, false},
     {"errors_fill_and_write_through", errors_fill_and_write_through, false},
     {"exclusive_verdicts", exclusive_verdicts, false},
+    {"rsp_queue_slow_port", rsp_queue_slow_port, false},
     {"stress_mshr_full", stress_mshr_full, false},
     {"stress_wbb_full", stress_wbb_full, false},
     {"stress_replay_full", stress_replay_full, false},
