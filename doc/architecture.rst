@@ -195,9 +195,10 @@ Pipeline
      - Decision (hit, merge, allocate, replay or drop), tag and NRU write,
        data-store operations booked.
    * - D0, D1
-     - Data macro access, with the address fanned out from a register.
+     - Data macro access, with the command registered per row of macros.
    * - D2
-     - SECDED check and correction, response out.
+     - SECDED check and correction, response into the response queue's
+       output register.
 
 Sources in priority order: MSHR completion work, replay queue, maintenance,
 new requests from the crossbar (demand, then prefetch), scrubber.
@@ -318,6 +319,14 @@ cycles from address to registered data. The arrays are addressed by way and
 then set (word address ``way * 1024 + set``), so each 2,048-word macro holds
 exactly two ways. A pair of disabled, walked ways can then be switched off
 without touching the others, and there is one power-down output per pair.
+
+The scheduler hands each half its command (chip enable, write enable and
+address) a cycle before the access. The RAM wrapper registers it once per row
+of macros, and only in the row it selects, so every chip enable and address
+leaves a flop that drives the seven macros of one row. A read command comes
+from the access being issued, and a write command from the check in D2 that
+loads the write register, whose data reaches the macros a cycle after its
+command.
 
 S3 books data-store cycles in a reservation table under the ordering rule
 above. A read hit reads the critical half, then the other. A full-line write

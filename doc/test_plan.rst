@@ -250,6 +250,11 @@ bench.
        ``slice_stress_replay_full``
      - Full MSHR file, write-back buffer and replay queue
      - written
+   * - ``slice_rsp_queue_slow_port``
+     - One port returns its response credits 40 cycles late while fill
+       forwards, reads from the write-back buffer and write acknowledgements
+       meet in its queue
+     - written
    * - ``slice_victim_just_moved_to_wbb``
      - A read of a victim just moved to the write-back buffer
      - written
@@ -349,7 +354,8 @@ Units
      - written
    * - ``ram``, ``ram_tiled``, ``ram_elab``
      - RAM wrappers behaviourally, on the macro tiling, and elaborated by
-       Yosys with the macros as black boxes
+       Yosys with the macros as black boxes, including a data-store half
+       with its command registered per macro row
      - written
 
 Ordering models

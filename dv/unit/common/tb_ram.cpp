@@ -15,11 +15,12 @@
 
 namespace {
 
-constexpr unsigned kNumSp = 4;
+constexpr unsigned kNumSp = 5;
 constexpr unsigned kNumRf = 5;
 constexpr unsigned kSlotWords = 20;
-constexpr std::array<unsigned, kNumSp> kSpDepth = {16384, 1024, 64, 600};
-constexpr std::array<unsigned, kNumSp> kSpWidth = {266, 448, 32, 70};
+constexpr std::array<unsigned, kNumSp> kSpDepth = {16384, 1024, 64, 600, 16384};
+constexpr std::array<unsigned, kNumSp> kSpWidth = {266, 448, 32, 70, 266};
+constexpr std::array<bool, kNumSp> kSpCmdReg = {false, false, false, false, true};
 constexpr std::array<unsigned, kNumRf> kRfDepth = {48, 1024, 16, 64, 32};
 constexpr std::array<unsigned, kNumRf> kRfWidth = {576, 16, 580, 256, 100};
 constexpr unsigned kReadLatency = 2;
@@ -71,8 +72,22 @@ class RamRef {
     }
   }
 
-  // Reset drops the reads that have not reached the output register.
-  void reset() { pipeline.clear(); }
+  // Reset drops the reads that have not reached the output register, and a
+  // registered command.
+  void reset() {
+    pipeline.clear();
+    command = {};
+  }
+
+  // With a registered command the array acts a cycle after the command, and
+  // a write takes the data of that later cycle.
+  struct Command {
+    bool valid = false;
+    bool write = false;
+    unsigned addr = 0;
+  };
+  bool cmd_reg = false;
+  Command command;
 
   std::string name;
   unsigned depth;
@@ -106,7 +121,10 @@ int main(int argc, char** argv) {
 
   std::vector<RamRef> sp;
   std::vector<RamRef> rf;
-  for (unsigned i = 0; i < kNumSp; ++i) sp.emplace_back("g_sp[" + std::to_string(i) + "]", kSpDepth[i], kSpWidth[i]);
+  for (unsigned i = 0; i < kNumSp; ++i) {
+    sp.emplace_back("g_sp[" + std::to_string(i) + "]", kSpDepth[i], kSpWidth[i]);
+    sp.back().cmd_reg = kSpCmdReg[i];
+  }
   for (unsigned i = 0; i < kNumRf; ++i) rf.emplace_back("g_rf[" + std::to_string(i) + "]", kRfDepth[i], kRfWidth[i]);
   std::vector<unsigned> hot_base(kNumSp + kNumRf, 0);
 
@@ -246,12 +264,17 @@ int main(int argc, char** argv) {
       const Word data = random_word(ram);
       dut->sp_addr_i[i] = addr;
       for (unsigned k = 0; k < kSlotWords; ++k) dut->sp_wdata_i[i * kSlotWords + k] = k < ram.words ? data[k] : 0;
-      if (read) {
+      if (read || write) {
         sp_req |= 1u << i;
+        sp_we |= write ? 1u << i : 0u;
+      }
+      if (ram.cmd_reg) {
+        if (ram.command.valid && ram.command.write) ram.write(ram.command.addr, data);
+        if (ram.command.valid && !ram.command.write) ram.issue_read(ram.command.addr, cycle);
+        ram.command = {read || write, write, addr};
+      } else if (read) {
         ram.issue_read(addr, cycle);
       } else if (write) {
-        sp_req |= 1u << i;
-        sp_we |= 1u << i;
         ram.write(addr, data);
       }
     }

@@ -1,6 +1,6 @@
 // Testbench top with RAM wrappers of the shapes the design uses, each in a slot of the port vectors.
 module tb_ram #(
-    localparam int unsigned NumSp = 4,
+    localparam int unsigned NumSp = 5,
     localparam int unsigned NumRf = 5,
     localparam int unsigned SlotWidth = 640
 ) (
@@ -19,9 +19,11 @@ module tb_ram #(
     input  logic [NumRf-1:0][SlotWidth-1:0] rf_wr_data_i
 );
 
-  // Data store half, tag array, a flop array and an odd shape
-  localparam int unsigned SpDepth[NumSp] = '{16384, 1024, 64, 600};
-  localparam int unsigned SpWidth[NumSp] = '{266, 448, 32, 70};
+  // Data store half, tag array, a flop array, an odd shape and a data store
+  // half with its command registered per macro row
+  localparam int unsigned SpDepth[NumSp] = '{16384, 1024, 64, 600, 16384};
+  localparam int unsigned SpWidth[NumSp] = '{266, 448, 32, 70, 266};
+  localparam bit SpCmdReg[NumSp] = '{1'b0, 1'b0, 1'b0, 1'b0, 1'b1};
 
   // MSHR merge buffer, NRU bits, write-back data, reorder data and a flop array
   localparam int unsigned RfDepth[NumRf] = '{48, 1024, 16, 64, 32};
@@ -34,8 +36,9 @@ module tb_ram #(
     logic [Width-1:0] rdata;
 
     mxl_ram_sp #(
-        .Depth(Depth),
-        .Width(Width)
+        .Depth (Depth),
+        .Width (Width),
+        .CmdReg(SpCmdReg[i])
     ) u_ram (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
