@@ -6,6 +6,7 @@ SLICE_SMOKE_SRCS := rtl/pkg/mxl_pkg.sv \
                     rtl/common/mxl_ram_pkg.sv \
                     rtl/common/mxl_secded_pkg.sv \
                     rtl/common/mxl_fifo.sv \
+                    rtl/common/mxl_rr_arb.sv \
                     rtl/common/mxl_ram_array.sv \
                     rtl/common/mxl_ram_sp_macro.sv \
                     rtl/common/mxl_ram_sp_tiles.sv \
