@@ -358,16 +358,20 @@ MSHR file
 ~~~~~~~~~
 
 48 entries per slice, each with line address, set, reserved way (or none),
-kind, critical half, a list of read targets and a 64-byte merge buffer with a
-byte mask in a 1R1W RAM. Memory returns the critical half first, and the
+kind, critical half, lists of read targets and merged writes, and a 64-byte
+merge buffer with a byte mask in a 1R1W RAM. Memory returns the critical half first, and the
 fill path forwards each half to the read targets as it arrives before writing
 the merged line into the array.
 
 - Reads merge into a pending read miss while no write has merged. After a
   write merges, later reads wait in the replay queue, because they must see
   the write and the earlier reads must not.
-- Writes merge into a pending allocating read miss. The line installs dirty
-  and the write is acknowledged when the MSHR completes.
+- Up to four writes (``NumWriteTargets``) merge into a pending allocating
+  read miss until its first fill beat. Their bytes accumulate in the merge
+  buffer, each merge reading the half first when an earlier merge has
+  written it, and the byte mask is the union of their strobes. The fill path
+  acknowledges every merged write once both halves are installed, and the
+  MSHR's tag pass then marks the line dirty. A fifth write replays.
 - A full-line write with the allocate hint that misses is stashed, allocating
   without a fetch.
 - A read miss that finds every candidate way reserved fetches without
@@ -581,18 +585,21 @@ The target is 16 cycles from AR handshake to first R beat.
    * - 8, 9
      - D0, D1, read of the critical half
    * - 10
-     - D2, SECDED correction
+     - D2, SECDED correction into the slice's response register
    * - 11
-     - Response network midpoint
+     - Response register to the response network midpoint
    * - 12
-     - Port arbitration, ROB bypass into the R register
+     - Response network midpoint
    * - 13
+     - Port arbitration, ROB bypass into the R register
+   * - 14
      - First beat valid
 
-The table is the plan, 13 cycles. ``make test-top_perf_latency`` measures
-14 cycles, and we have not yet placed the extra cycle from the port timing.
-Two cycles are left of the 16 allowed, and a change that spends either needs
-a new count.
+The table is the plan, 14 cycles. The slice's response register costs one
+cycle, because the SECDED correction and the wire to the midpoint do not fit
+in one cycle together. ``make test-top_perf_latency`` measures 15 cycles, and
+we have not yet placed the extra cycle from the port timing. One cycle is
+left of the 16 allowed, and a change that spends it needs a new count.
 
 Hit bandwidth
 ~~~~~~~~~~~~~

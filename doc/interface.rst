@@ -2140,12 +2140,15 @@ resource, or says that the order is free.
        read waits for the fill to finish and then hits, or fetches again if
        the fill did not install.
    * - Write while a fill of the same line is pending
-     - The write merges and is acknowledged when the line installs, dirty.
-       A write that arrives after the first fill beat waits for the fill to
-       finish and then hits, or misses again if the fill did not install.
+     - Up to four writes merge into the pending fill, from any ports, and
+       each is acknowledged once the line is installed, dirty. A fifth
+       write, or a write that arrives after the first fill beat, waits for
+       the fill to finish and then hits, or misses again if the fill did
+       not install.
    * - Partial write merged into a fill that returns SLVERR
-     - The fill's readers get SLVERR. The write goes to memory as a
-       write-through and its B carries that write-through's response.
+     - The fill's readers get SLVERR. The merged writes go to memory as one
+       write-through with the union of their strobes, and each B carries
+       that write-through's response.
    * - Exclusive write against plain writes from other ports
      - Decided by arrival order at the slice. A plain write that arrives
        first makes the exclusive fail. One that arrives after overwrites the

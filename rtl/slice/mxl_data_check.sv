@@ -13,55 +13,56 @@ module mxl_data_check #(
     localparam int unsigned WbbIdxW = $clog2(Cfg.NumWbb),
     localparam int unsigned SlotW = mxl_slice_pkg::WslotW
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // D2 STAGE
-    input  logic                          d2_valid_i,
-    input  logic                          d2_killed_i,
+    input logic d2_valid_i,
+    input logic d2_killed_i,
     // The op number is read by the scheduler's kill.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  micro_t                        d2_i,
+    input micro_t d2_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic           [         1:0] wbb_poison_i,
+    input logic [1:0] wbb_poison_i,
     // DATA IN D2
-    input  logic           [   DataW-1:0] ds_data_i,
-    input  logic           [    EccW-1:0] ds_syndrome_i,
-    input  logic                          ds_corr_i,
-    input  logic                          ds_uncorr_i,
-    input  logic           [   DataW-1:0] wbuf_data_i,
-    input  logic           [   StrbW-1:0] wbuf_strb_i,
-    input  logic           [   DataW-1:0] fill_data_i,
-    input  logic           [   DataW-1:0] mb_data_i,
-    input  logic           [   StrbW-1:0] mb_mask_i,
-    input  logic           [   DataW-1:0] wbb_data_i,
+    input logic [DataW-1:0] ds_data_i,
+    input logic [EccW-1:0] ds_syndrome_i,
+    input logic ds_corr_i,
+    input logic ds_uncorr_i,
+    input logic [DataW-1:0] wbuf_data_i,
+    input logic [StrbW-1:0] wbuf_strb_i,
+    input logic [DataW-1:0] fill_data_i,
+    input logic [DataW-1:0] mb_data_i,
+    input logic [StrbW-1:0] mb_mask_i,
+    input logic mb_held_i,  // the merge buffer already holds bytes of this half
+    input logic [DataW-1:0] wbb_data_i,
     // CHECK RESULT
-    output logic                          kill_o,
-    output logic                          ds_write_o,         // data-store write in the next cycle
+    output logic kill_o,
+    output logic ds_write_o,  // data-store write in the next cycle
     // WRITE REGISTER
-    output logic           [   DataW-1:0] wr_data_o,
-    output logic                          wbb_wr_o,
-    output logic           [ WbbIdxW-1:0] wbb_wr_idx_o,
-    output logic                          wbb_wr_half_o,
-    output logic                          wbb_wr_poison_o,
-    output logic                          mb_wr_o,
-    output logic           [MshrIdxW-1:0] mb_wr_idx_o,
-    output logic                          mb_wr_half_o,
-    output logic           [   StrbW-1:0] mb_wr_mask_o,
-    output logic                          mb_wr_last_o,
+    output logic [DataW-1:0] wr_data_o,
+    output logic wbb_wr_o,
+    output logic [WbbIdxW-1:0] wbb_wr_idx_o,
+    output logic wbb_wr_half_o,
+    output logic wbb_wr_poison_o,
+    output logic mb_wr_o,
+    output logic [MshrIdxW-1:0] mb_wr_idx_o,
+    output logic mb_wr_half_o,
+    output logic [StrbW-1:0] mb_wr_mask_o,
+    output logic mb_wr_last_o,
     // RESULTS
-    output logic                          rsp_valid_o,
-    output xbar_rsp_t                     rsp_o,
-    output logic                          rsp_drop_o,
-    output logic                          wslot_free_o,
-    output logic           [   SlotW-1:0] wslot_free_idx_o,
-    output logic                          ecc_retry_o,
-    output line_req_t                     ecc_retry_req_o,
-    output logic           [    WayW-1:0] ecc_retry_way_o,
-    output logic           [   SlotW-1:0] ecc_retry_wslot_o,
-    output logic                          hit_event_o,
-    output mxl_pkg::part_t                hit_event_part_o,
-    output logic                          err_valid_o,
-    output err_t                          err_o
+    output logic rsp_valid_o,
+    output xbar_rsp_t rsp_o,
+    output logic rsp_drop_o,
+    output logic wslot_free_o,
+    output logic [SlotW-1:0] wslot_free_idx_o,
+    output logic ecc_retry_o,
+    output line_req_t ecc_retry_req_o,
+    output logic [WayW-1:0] ecc_retry_way_o,
+    output logic [SlotW-1:0] ecc_retry_wslot_o,
+    output logic hit_event_o,
+    output mxl_pkg::part_t hit_event_part_o,
+    output logic err_valid_o,
+    output err_t err_o
 );
 
   import mxl_pkg::*;
@@ -95,7 +96,13 @@ module mxl_data_check #(
               ds_data_i[8*byte_idx+:8];
         end
       end
-      MicroDsWrite, MicroMerge: merged = wbuf_data_i;
+      MicroDsWrite: merged = wbuf_data_i;
+      MicroMerge: begin
+        for (int unsigned byte_idx = 0; byte_idx < StrbW; byte_idx++) begin
+          merged[8*byte_idx+:8] = (mb_held_i && !wbuf_strb_i[byte_idx]) ?
+              mb_data_i[8*byte_idx+:8] : wbuf_data_i[8*byte_idx+:8];
+        end
+      end
       MicroFill: begin
         for (int unsigned byte_idx = 0; byte_idx < StrbW; byte_idx++) begin
           merged[8*byte_idx+:8] = (d2_i.merged && mb_mask_i[byte_idx]) ?
@@ -248,7 +255,7 @@ module mxl_data_check #(
     w_wbb_idx_q <= d2_i.op.wbb_idx;
     w_mb_idx_q <= d2_i.op.mshr_idx;
     w_data_q <= merged;
-    w_mask_q <= wbuf_strb_i;
+    w_mask_q <= (d2_i.kind == MicroMerge && mb_held_i) ? wbuf_strb_i | mb_mask_i : wbuf_strb_i;
     w_poison_q <= ds_uncorr_i;
     w_last_q <= d2_i.rsp_last;
   end

@@ -65,6 +65,9 @@ module mxl_data_sched #(
     input  logic           [       DataW-1:0]              fill_data_i,
     input  logic           [       DataW-1:0]              mb_data_i,
     input  logic           [       StrbW-1:0]              mb_mask_i,
+    input  logic                                           mb_held_i,
+    output logic           [    MshrIdxW-1:0]              mb_held_idx_o,
+    output logic                                           mb_held_half_o,
     input  logic           [       DataW-1:0]              wbb_data_i,
     // WRITE REGISTER
     output logic           [       DataW-1:0]              wr_data_o,
@@ -397,7 +400,8 @@ module mxl_data_sched #(
   assign wbuf_rd_slot_o = d0.op.wslot;
   assign wbuf_rd_half_o = d0.half;
   assign fill_rd_o = stage_valid_q[0] && (d0.kind == MicroFill || d0.kind == MicroFwd);
-  assign mb_rd_o = stage_valid_q[0] && d0.kind == MicroFill && d0.merged;
+  assign mb_rd_o = stage_valid_q[0] &&
+      ((d0.kind == MicroFill && d0.merged) || d0.kind == MicroMerge);
   assign mshr_rd_idx_o = d0.op.mshr_idx;
   assign mshr_rd_half_o = d0.half;
   assign wbb_rd_o = stage_valid_q[0] && d0.kind == MicroWbbRead;
@@ -411,10 +415,12 @@ module mxl_data_sched #(
   logic   d2_killed;
   logic   d2_ds_write;
 
-  assign d2        = stage_q[2];
-  assign d2_valid  = stage_valid_q[2];
-  assign d2_killed = stage_killed_q[2];
-  assign kill_id   = d2.op_id;
+  assign d2             = stage_q[2];
+  assign d2_valid       = stage_valid_q[2];
+  assign d2_killed      = stage_killed_q[2];
+  assign kill_id        = d2.op_id;
+  assign mb_held_idx_o  = d2.op.mshr_idx;
+  assign mb_held_half_o = d2.half;
 
   mxl_data_check #(
       .Cfg       (Cfg),
@@ -438,6 +444,7 @@ module mxl_data_sched #(
       .fill_data_i      (fill_data_i),
       .mb_data_i        (mb_data_i),
       .mb_mask_i        (mb_mask_i),
+      .mb_held_i        (mb_held_i),
       .wbb_data_i       (wbb_data_i),
       .kill_o           (kill),
       .ds_write_o       (d2_ds_write),

@@ -32,7 +32,7 @@ module mxl_mshr_file #(
     output logic view_has_way_o,
     output logic [WayW-1:0] view_way_o,
     output logic view_fill_err_o,
-    output target_t view_wtarget_o,
+    output logic view_wtargets_full_o,
     // UPDATES FROM S3
     input logic alloc_i,
     input logic [IdxW-1:0] alloc_idx_i,
@@ -65,6 +65,10 @@ module mxl_mshr_file #(
     input logic [DataW-1:0] mb_wr_data_i,
     input logic [StrbW-1:0] mb_wr_mask_i,
     input logic mb_wr_last_i,
+    // MERGED BYTES ALREADY IN THE BUFFER, FOR A MERGE IN D2
+    input logic [IdxW-1:0] mb_held_idx_i,
+    input logic mb_held_half_i,
+    output logic mb_held_o,
     // READS FROM THE DATA PIPELINE (D0) AND THE WRITE-BEAT ENGINE
     input logic fill_rd_i,
     input logic [IdxW-1:0] fill_rd_idx_i,
@@ -107,7 +111,11 @@ module mxl_mshr_file #(
   import mxl_pkg::*;
   import mxl_slice_pkg::*;
 
-  localparam int unsigned Steps = 1 + 2 * NumReadTargets;
+  // Step 0 installs a fill half, then two steps per read target, then one
+  // acknowledgement per merged write.
+  localparam int unsigned AckStep = 1 + 2 * NumReadTargets;
+  localparam int unsigned Steps = AckStep + NumWriteTargets;
+  localparam int unsigned PendW = $clog2(NumWriteTargets + 1);
   localparam int unsigned NumSliceBits = $clog2(Cfg.NumSlices);
 
   typedef struct packed {
@@ -117,25 +125,27 @@ module mxl_mshr_file #(
   } fill_event_t;
 
   // ENTRY STATE
-  logic       [      NumMshrs-1:0] valid_q;
-  logic       [         LineW-1:0] line_q                                      [NumMshrs];
-  mshr_kind_e                      kind_q                                      [NumMshrs];
-  logic       [      NumMshrs-1:0] has_way_q;
-  logic       [          WayW-1:0] way_q                                       [NumMshrs];
-  logic       [      NumMshrs-1:0] crit_q;
-  logic       [      NumMshrs-1:0] closed_q;  // fill data arrived
-  logic       [      NumMshrs-1:0] wmerged_q;
-  logic       [      NumMshrs-1:0] mb_pending_q;  // merge data not yet written
-  logic       [               1:0] mb_halves_q                                 [NumMshrs];
-  logic       [      NumMshrs-1:0] fetch_done_q;
-  logic       [      NumMshrs-1:0] wthru_done_q;
-  logic       [               1:0] half_done_q                                 [NumMshrs];
-  axi_resp_e  [               1:0] half_resp_q                                 [NumMshrs];
-  axi_resp_e                       b_resp_q                                    [NumMshrs];
-  logic       [      NumMshrs-1:0] free_pend_q;
-  logic       [NumReadTargets-1:0] tvalid_q                                    [NumMshrs];
-  target_t    [NumReadTargets-1:0] targets_q                                   [NumMshrs];
-  target_t                         wtarget_q                                   [NumMshrs];
+  logic [NumMshrs-1:0] valid_q;
+  logic [LineW-1:0] line_q[NumMshrs];
+  mshr_kind_e kind_q[NumMshrs];
+  logic [NumMshrs-1:0] has_way_q;
+  logic [WayW-1:0] way_q[NumMshrs];
+  logic [NumMshrs-1:0] crit_q;
+  logic [NumMshrs-1:0] closed_q;  // fill data arrived
+  logic [NumMshrs-1:0] wmerged_q;
+  logic [PendW-1:0] mb_pending_q[NumMshrs];  // merges not yet written
+  logic [1:0] mb_halves_q[NumMshrs];
+  logic [1:0] mb_held_q[NumMshrs];  // halves written by a merge
+  logic [NumMshrs-1:0] fetch_done_q;
+  logic [NumMshrs-1:0] wthru_done_q;
+  logic [1:0] half_done_q[NumMshrs];
+  axi_resp_e [1:0] half_resp_q[NumMshrs];
+  axi_resp_e b_resp_q[NumMshrs];
+  logic [NumMshrs-1:0] free_pend_q;
+  logic [NumReadTargets-1:0] tvalid_q[NumMshrs];
+  target_t [NumReadTargets-1:0] targets_q[NumMshrs];
+  logic [NumWriteTargets-1:0] wvalid_q[NumMshrs];
+  target_t [NumWriteTargets-1:0] wtargets_q[NumMshrs];
 
   // LOOKUP
   always_comb begin
@@ -164,7 +174,7 @@ module mxl_mshr_file #(
   always_comb begin
     for (int unsigned idx = 0; idx < NumMshrs; idx++) begin
       wthru_pending_o[idx] = valid_q[idx] && kind_q[idx] == MshrWriteThru &&
-          !mb_pending_q[idx] && !wthru_done_q[idx];
+          mb_pending_q[idx] == '0 && !wthru_done_q[idx];
     end
   end
 
@@ -213,15 +223,15 @@ module mxl_mshr_file #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      view_idx_q          <= '0;
-      view_kind_o         <= MshrRead;
-      view_closed_o       <= 1'b0;
-      view_wmerged_o      <= 1'b0;
-      view_targets_full_o <= 1'b0;
-      view_has_way_o      <= 1'b0;
-      view_way_o          <= '0;
-      view_fill_err_o     <= 1'b0;
-      view_wtarget_o      <= '0;
+      view_idx_q           <= '0;
+      view_kind_o          <= MshrRead;
+      view_closed_o        <= 1'b0;
+      view_wmerged_o       <= 1'b0;
+      view_targets_full_o  <= 1'b0;
+      view_has_way_o       <= 1'b0;
+      view_way_o           <= '0;
+      view_fill_err_o      <= 1'b0;
+      view_wtargets_full_o <= 1'b0;
     end else begin
       view_idx_q <= view_idx_i;
       view_kind_o <= kind_q[view_idx_i];
@@ -233,7 +243,7 @@ module mxl_mshr_file #(
       view_fill_err_o     <= (half_resp_q[view_idx_i][0] != RespOkay) ||
           (half_resp_q[view_idx_i][1] != RespOkay) ||
           (view_beat && mem_rsp_i.resp != RespOkay);
-      view_wtarget_o <= wtarget_q[view_idx_i];
+      view_wtargets_full_o <= &wvalid_q[view_idx_i];
     end
   end
 
@@ -248,6 +258,7 @@ module mxl_mshr_file #(
   assign mb_port_idx   = mb_rd_i ? mb_rd_idx_i : beat_rd_idx_i;
   assign mb_port_half  = mb_rd_i ? mb_rd_half_i : beat_rd_half_i;
   assign beat_halves_o = mb_halves_q[beat_rd_idx_i];
+  assign mb_held_o     = mb_held_q[mb_held_idx_i][mb_held_half_i];
 
   mxl_ram_1r1w #(
       .Depth(2 * NumMshrs),
@@ -309,7 +320,7 @@ module mxl_mshr_file #(
     logic [Steps-1:0] todo;
     todo = '0;
     if (bresp) begin
-      todo[0] = 1'b1;
+      todo[AckStep+:NumWriteTargets] = wvalid_q[idx];
     end else begin
       todo[0] = has_way_q[idx] && half_resp_q[idx][half] == RespOkay;
       for (int unsigned t = 0; t < NumReadTargets; t++) begin
@@ -326,12 +337,17 @@ module mxl_mshr_file #(
           todo[2+2*t] = (first == half) && both && half_other_done;
         end
       end
+      // Merged writes are acknowledged once both halves have installed.
+      if (half_other_done && has_way_q[idx] && half_resp_q[idx][half] == RespOkay &&
+          half_resp_q[idx][!half] == RespOkay) begin
+        todo[AckStep+:NumWriteTargets] = wvalid_q[idx];
+      end
     end
     return todo;
   endfunction
 
   assign start = event_valid && (!cur_valid_q || cur_finish) &&
-      !(s3_match_i && s3_match_idx_i == event_head.idx) && !mb_pending_q[event_head.idx];
+      !(s3_match_i && s3_match_idx_i == event_head.idx) && mb_pending_q[event_head.idx] == '0;
   // The other half may be finishing in this very cycle.
   logic other_done;
   assign other_done = half_done_q[event_head.idx][!event_head.half] ||
@@ -361,12 +377,14 @@ module mxl_mshr_file #(
     logic                    first;
     axi_resp_e               resp;
     int unsigned             tidx;
+    int unsigned             widx;
     logic        [LineW-1:0] line;
     fill_micro_o = '0;
     resp = RespOkay;
     both = 1'b0;
     first = 1'b0;
     tidx = 0;
+    widx = 0;
     half = cur_q.half;
     last = 1'b1;
     line = line_q[cur_q.idx];
@@ -375,22 +393,28 @@ module mxl_mshr_file #(
         tidx = t;
       end
     end
+    for (int unsigned w = 0; w < NumWriteTargets; w++) begin
+      if (step_onehot[AckStep+w]) begin
+        widx = w;
+      end
+    end
     target                   = targets_q[cur_q.idx][tidx];
     fill_micro_o.op.set      = line[NumSliceBits+:SetW];
     fill_micro_o.op.line     = line;
     fill_micro_o.op.way      = way_q[cur_q.idx];
     fill_micro_o.op.mshr_idx = cur_q.idx;
-    if (step_onehot[0] && cur_q.bresp) begin
-      resp = b_resp_q[cur_q.idx];
-      if (resp == RespOkay && wtarget_q[cur_q.idx].excl) begin
+    if (step_onehot[AckStep+:NumWriteTargets] != '0) begin
+      target = wtargets_q[cur_q.idx][widx];
+      resp   = cur_q.bresp ? b_resp_q[cur_q.idx] : RespOkay;
+      if (resp == RespOkay && target.excl) begin
         resp = RespExokay;
       end
       fill_micro_o.kind       = MicroAck;
       fill_micro_o.rsp        = 1'b1;
       fill_micro_o.rsp_last   = 1'b1;
       fill_micro_o.op.kind    = OpAck;
-      fill_micro_o.op.port    = wtarget_q[cur_q.idx].port;
-      fill_micro_o.op.rsp_tag = wtarget_q[cur_q.idx].rsp_tag;
+      fill_micro_o.op.port    = target.port;
+      fill_micro_o.op.rsp_tag = target.rsp_tag;
       fill_micro_o.op.resp    = resp;
     end else if (step_onehot[0]) begin
       fill_micro_o.kind   = MicroFill;
@@ -517,6 +541,19 @@ module mxl_mshr_file #(
     end
   end
 
+  // Slot of a merged write; an entry allocated in the same cycle starts at zero.
+  logic [$clog2(NumWriteTargets)-1:0] wtarget_slot;
+  always_comb begin
+    wtarget_slot = '0;
+    if (!(alloc_i && alloc_idx_i == wmerge_idx_i)) begin
+      for (int w = NumWriteTargets - 1; w >= 0; w--) begin
+        if (!wvalid_q[wmerge_idx_i][w]) begin
+          wtarget_slot = ($clog2(NumWriteTargets))'(unsigned'(w));
+        end
+      end
+    end
+  end
+
   // ENTRY UPDATES
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -525,17 +562,19 @@ module mxl_mshr_file #(
       crit_q       <= '0;
       closed_q     <= '0;
       wmerged_q    <= '0;
-      mb_pending_q <= '0;
       fetch_done_q <= '0;
       wthru_done_q <= '0;
       free_pend_q  <= '0;
       for (int unsigned idx = 0; idx < NumMshrs; idx++) begin
-        kind_q[idx]      <= MshrRead;
-        mb_halves_q[idx] <= '0;
-        half_done_q[idx] <= '0;
-        half_resp_q[idx] <= {RespOkay, RespOkay};
-        b_resp_q[idx]    <= RespOkay;
-        tvalid_q[idx]    <= '0;
+        kind_q[idx]       <= MshrRead;
+        mb_pending_q[idx] <= '0;
+        mb_halves_q[idx]  <= '0;
+        mb_held_q[idx]    <= '0;
+        wvalid_q[idx]     <= '0;
+        half_done_q[idx]  <= '0;
+        half_resp_q[idx]  <= {RespOkay, RespOkay};
+        b_resp_q[idx]     <= RespOkay;
+        tvalid_q[idx]     <= '0;
       end
     end else begin
       valid_q     <= valid_q & ~free_o;
@@ -548,8 +587,9 @@ module mxl_mshr_file #(
         crit_q[alloc_idx_i]       <= alloc_crit_i;
         closed_q[alloc_idx_i]     <= 1'b0;
         wmerged_q[alloc_idx_i]    <= 1'b0;
-        mb_pending_q[alloc_idx_i] <= 1'b0;
         mb_halves_q[alloc_idx_i]  <= '0;
+        mb_held_q[alloc_idx_i]    <= '0;
+        wvalid_q[alloc_idx_i]     <= '0;
         fetch_done_q[alloc_idx_i] <= (alloc_kind_i == MshrWriteThru);
         wthru_done_q[alloc_idx_i] <= 1'b0;
         half_done_q[alloc_idx_i]  <= '0;
@@ -566,14 +606,33 @@ module mxl_mshr_file #(
         end
       end
 
+      // Merges accumulate their halves and bytes until the fill closes the
+      // entry, and each merge is counted until its last half is written.
       if (wmerge_i) begin
-        wmerged_q[wmerge_idx_i]    <= 1'b1;
-        mb_pending_q[wmerge_idx_i] <= 1'b1;
-        mb_halves_q[wmerge_idx_i]  <= wmerge_halves_i;
+        wmerged_q[wmerge_idx_i] <= 1'b1;
+        if (alloc_i && alloc_idx_i == wmerge_idx_i) begin
+          mb_halves_q[wmerge_idx_i] <= wmerge_halves_i;
+          wvalid_q[wmerge_idx_i]    <= NumWriteTargets'(1);
+        end else begin
+          mb_halves_q[wmerge_idx_i]            <= mb_halves_q[wmerge_idx_i] | wmerge_halves_i;
+          wvalid_q[wmerge_idx_i][wtarget_slot] <= 1'b1;
+        end
       end
 
-      if (mb_wr_i && mb_wr_last_i) begin
-        mb_pending_q[mb_wr_idx_i] <= 1'b0;
+      for (int unsigned idx = 0; idx < NumMshrs; idx++) begin
+        logic merge_in;
+        logic merge_out;
+        merge_in  = wmerge_i && 32'(wmerge_idx_i) == idx;
+        merge_out = mb_wr_i && mb_wr_last_i && 32'(mb_wr_idx_i) == idx;
+        if (alloc_i && 32'(alloc_idx_i) == idx) begin
+          mb_pending_q[idx] <= PendW'(merge_in);
+        end else begin
+          mb_pending_q[idx] <= mb_pending_q[idx] + PendW'(merge_in) - PendW'(merge_out);
+        end
+      end
+
+      if (mb_wr_i) begin
+        mb_held_q[mb_wr_idx_i][mb_wr_half_i] <= 1'b1;
       end
 
       if (fetch_issued_i) begin
@@ -621,7 +680,7 @@ module mxl_mshr_file #(
       targets_q[target_idx_i][target_slot] <= target_read_i;
     end
     if (wmerge_i) begin
-      wtarget_q[wmerge_idx_i] <= wmerge_target_i;
+      wtargets_q[wmerge_idx_i][wtarget_slot] <= wmerge_target_i;
     end
   end
 
@@ -648,7 +707,10 @@ module mxl_mshr_file #(
   a_rsp_owner :
   assert property (rsp_mine |-> valid_q[rsp_idx]);
   a_merge_open :
-  assert property (wmerge_i && !alloc_i |-> valid_q[wmerge_idx_i] && !closed_q[wmerge_idx_i]);
+  assert property (wmerge_i && !alloc_i |-> valid_q[wmerge_idx_i] && !closed_q[wmerge_idx_i] &&
+                   !(&wvalid_q[wmerge_idx_i]));
+  a_merge_written_once :
+  assert property (mb_wr_i && mb_wr_last_i |-> mb_pending_q[mb_wr_idx_i] != '0);
   a_target_open :
   assert property (target_i && !alloc_i |-> valid_q[target_idx_i] && !closed_q[target_idx_i] &&
                    !(&tvalid_q[target_idx_i]));
@@ -661,7 +723,8 @@ module mxl_mshr_file #(
                    view_closed_o == closed_q[view_idx_q] && view_wmerged_o == wmerged_q[view_idx_q] &&
                    view_kind_o == kind_q[view_idx_q] && view_has_way_o == has_way_q[view_idx_q] &&
                    view_targets_full_o == (&tvalid_q[view_idx_q]) &&
-                   view_way_o == way_q[view_idx_q] && view_wtarget_o == wtarget_q[view_idx_q]);
+                   view_way_o == way_q[view_idx_q] &&
+                   view_wtargets_full_o == (&wvalid_q[view_idx_q]));
 
   // One owner per line and per reserved way.
   for (genvar i = 0; i < NumMshrs; i++) begin : g_unique

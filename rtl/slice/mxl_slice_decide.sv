@@ -27,7 +27,7 @@ module mxl_slice_decide #(
     input  logic                                  mshr_has_way_i,
     input  logic                      [ WayW-1:0] mshr_way_i,
     input  logic                                  mshr_fill_err_i,
-    input  target_t                               mshr_wtarget_i,
+    input  logic                                  mshr_wtargets_full_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                  mshr_any_free_i,
     input  logic                                  wbb_any_free_i,
@@ -227,7 +227,7 @@ module mxl_slice_decide #(
         wait_for = wait_wbb(stage_i.wbb_idx);
       end else if (stage_i.mshr_hit) begin
         if (!excl_fail && mshr_kind_i != MshrWriteThru && mshr_has_way_i && !mshr_closed_i &&
-            !mshr_wmerged_i) begin
+            !mshr_wtargets_full_i) begin
           action = ActWriteMerge;
         end else begin
           action   = ActReplay;
@@ -425,15 +425,7 @@ module mxl_slice_decide #(
         op_o.resp       = RespOkay;
         op_o.free_wslot = 1'b1;
       end
-      ActNone, ActReplay, ActDrop, ActTarget: begin
-        if (valid_i && stage_i.src == SrcDone && !mshr_fill_err_i && mshr_wmerged_i) begin
-          op_valid_o   = 1'b1;
-          op_o.kind    = OpAck;
-          op_o.port    = mshr_wtarget_i.port;
-          op_o.rsp_tag = mshr_wtarget_i.rsp_tag;
-          op_o.resp    = mshr_wtarget_i.excl ? RespExokay : RespOkay;
-        end
-      end
+      ActNone, ActReplay, ActDrop, ActTarget: ;
     endcase
   end
 

@@ -11,6 +11,7 @@ package mxl_slice_pkg;
   localparam int unsigned NumVerdicts = 16;  // exclusive writes awaiting a verdict
   localparam int unsigned VerdictW = $clog2(NumVerdicts);
   localparam int unsigned NumReadTargets = 4;  // per MSHR
+  localparam int unsigned NumWriteTargets = 4;  // merged writes per MSHR
   localparam int unsigned OpQueueDepth = 8;
   localparam int unsigned OpIdW = 4;
   localparam int unsigned DsAddrW = WayW + SetW;
@@ -232,7 +233,11 @@ package mxl_slice_pkg;
         loc.space = micro.merged ? LocMb : LocNone;
         loc.addr  = DsAddrW'(micro.op.mshr_idx);
       end
-      MicroDsWrite, MicroMerge, MicroFwd, MicroAck: loc.space = LocNone;
+      MicroMerge: begin
+        loc.space = LocMb;
+        loc.addr  = DsAddrW'(micro.op.mshr_idx);
+      end
+      MicroDsWrite, MicroFwd, MicroAck: loc.space = LocNone;
     endcase
     return loc;
   endfunction

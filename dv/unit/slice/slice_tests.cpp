@@ -671,6 +671,42 @@ void partial_write_merged_into_fill_that_returns_slverr(Bench& bench) {
   }
 }
 
+// Four partial writes from three ports reach one pending line before its
+// fill and all merge. When the fill fails, they leave as one write-through,
+// so memory must then hold the bytes of every one of them.
+void writes_merged_into_pending_line(Bench& bench) {
+  const uint64_t masks[4] = {0x00000000000000ffull, 0x0000ff0000000000ull, 0x00ff000000ff0000ull,
+                             0xff00000000000000ull};
+  const int ports[4] = {1, 2, 3, 1};
+  int iteration = 0;
+  for (int error : {RespOkay, RespSlverr}) {
+    for (int repeat = 0; repeat < 4; repeat++) {
+      fixed_memory(bench, 150, 20);
+      uint64_t line = bench.make_line(900 + iteration++, 0x77);
+      if (error != RespOkay) bench.read_error_once[line] = error;
+      ReqPtr miss = bench.read(line, 0);
+      miss->expect_resp = error;
+      bench.issue(miss);
+      bench.run(static_cast<uint64_t>(repeat + 2));
+      uint64_t all = 0;
+      for (int index = 0; index < 4; index++) {
+        ReqPtr write = bench.write(line, ports[index], masks[index]);
+        write->expect_resp = RespOkay;
+        bench.issue(write);
+        all |= masks[index];
+      }
+      bench.drain();
+      if (error != RespOkay) expect_memory(bench, line, all, "write-through of the merged writes");
+      for (int port = 0; port < kPorts; port++) {
+        ReqPtr after = bench.read(line, port);
+        after->expect_resp = RespOkay;
+        bench.issue(after);
+      }
+      bench.drain();
+    }
+  }
+}
+
 // ECC
 // Syndromes are checked only for what any linear SECDED code gives: the same
 // nonzero value for a bit wherever it is flipped, distinct values for distinct
@@ -1384,6 +1420,7 @@ const TestCase kTests[] = {
     {"write_pending_b_during_lookup", write_pending_b_during_lookup, false},
     {"partial_write_merged_into_fill_that_returns_slverr",
      partial_write_merged_into_fill_that_returns_slverr, false},
+    {"writes_merged_into_pending_line", writes_merged_into_pending_line, false},
     {"partition_way_mask", partition_way_mask, false},
     {"reset_mid_traffic", reset_mid_traffic, false},
     {"ecc_single_bit", ecc_single_bit, false},

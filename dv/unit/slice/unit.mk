@@ -13,7 +13,7 @@ SLICE_TESTS := basic_read_write random_mixed random_hash_plain random_backpressu
                partial_write_merged_into_fill_that_returns_slverr partition_way_mask \
                reset_mid_traffic ecc_single_bit ecc_double_bit_clean ecc_double_bit_dirty ecc_dirty_victim \
                ecc_tag_parity clean_uncorrectable_write_behind events_hit_miss_evict error_flood \
-               rsp_queue_slow_port
+               rsp_queue_slow_port writes_merged_into_pending_line
 
 # The layout build (64 sets, two ports) runs one random and one directed test
 SLICE_LAYOUT_DIR   := $(BUILD)/unit/slice_layout
