@@ -25,6 +25,7 @@ rtl/slice/mxl_data_check.sv
 rtl/slice/mxl_data_sched.sv
 rtl/slice/mxl_data_store.sv
 rtl/slice/mxl_mshr_file.sv
+rtl/slice/mxl_mshr_fill.sv
 rtl/slice/mxl_nru.sv
 rtl/slice/mxl_replay_queue.sv
 rtl/slice/mxl_rsp_queue.sv

@@ -111,18 +111,8 @@ module mxl_mshr_file #(
   import mxl_pkg::*;
   import mxl_slice_pkg::*;
 
-  // Step 0 installs a fill half, then two steps per read target, then one
-  // acknowledgement per merged write.
-  localparam int unsigned AckStep = 1 + 2 * NumReadTargets;
-  localparam int unsigned Steps = AckStep + NumWriteTargets;
   localparam int unsigned PendW = $clog2(NumWriteTargets + 1);
   localparam int unsigned NumSliceBits = $clog2(Cfg.NumSlices);
-
-  typedef struct packed {
-    logic [IdxW-1:0] idx;
-    logic            half;
-    logic            bresp;  // write-through B rather than an R beat
-  } fill_event_t;
 
   // ENTRY STATE
   logic [NumMshrs-1:0] valid_q;
@@ -185,7 +175,6 @@ module mxl_mshr_file #(
   logic                   bbeat;
   logic                   rbeat_half;
   fill_event_t            event_in;
-  logic                   event_in_ready;
 
   assign rsp_idx        = mem_rsp_i.idx[IdxW-1:0];
   assign rsp_mine       = mem_rsp_valid_i && mem_rsp_i.src == MemSrcMshr;
@@ -276,214 +265,75 @@ module mxl_mshr_file #(
 
   assign {mb_rd_mask_o, mb_rd_data_o} = mb_rd_word;
 
-  // FILL EVENTS
-  fill_event_t                            event_head;
-  logic                                   event_valid;
-  logic                                   event_pop;
-
-  // Queue occupancies are bounded by the MSHR count and not needed.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic        [$clog2(2*NumMshrs+1)-1:0] event_count;
-  logic        [  $clog2(NumMshrs+1)-1:0] done_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  mxl_fifo #(
-      .T    (fill_event_t),
-      .Depth(2 * NumMshrs)
-  ) u_events (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (rbeat || bbeat),
-      .in_ready_o (event_in_ready),
-      .in_data_i  (event_in),
-      .out_valid_o(event_valid),
-      .out_ready_i(event_pop),
-      .out_data_o (event_head),
-      .count_o    (event_count)
-  );
-
   // FILL ENGINE
-  // An event starts only when no request for its MSHR is deciding in S3 and
-  // merged write data has landed.
-  logic                    cur_valid_q;
-  fill_event_t             cur_q;
-  logic                    cur_other_done_q;
-  logic        [Steps-1:0] todo_q;
-  logic        [Steps-1:0] todo_start;
-  logic                    start;
-  logic        [Steps-1:0] step_onehot;
-  logic                    cur_finish;
+  logic            finish;
+  logic            finish_half;
+  logic            finish_bresp;
+  logic            finish_other_done;
+  logic [IdxW-1:0] head_idx;
+  logic [IdxW-1:0] cur_idx;
 
-  function automatic logic [Steps-1:0] steps_of(logic [IdxW-1:0] idx, logic half, logic bresp,
-                                                logic half_other_done);
-    logic [Steps-1:0] todo;
-    todo = '0;
-    if (bresp) begin
-      todo[AckStep+:NumWriteTargets] = wvalid_q[idx];
-    end else begin
-      todo[0] = has_way_q[idx] && half_resp_q[idx][half] == RespOkay;
-      for (int unsigned t = 0; t < NumReadTargets; t++) begin
-        logic [1:0] halves;
-        logic       crit;
-        logic       both;
-        logic       first;
-        halves = targets_q[idx][t].halves;
-        crit   = targets_q[idx][t].crit;
-        both   = &halves;
-        first  = halves[crit] ? crit : !crit;
-        if (tvalid_q[idx][t] && halves[half]) begin
-          todo[1+2*t] = (first == half) || half_other_done;
-          todo[2+2*t] = (first == half) && both && half_other_done;
-        end
-      end
-      // Merged writes are acknowledged once both halves have installed.
-      if (half_other_done && has_way_q[idx] && half_resp_q[idx][half] == RespOkay &&
-          half_resp_q[idx][!half] == RespOkay) begin
-        todo[AckStep+:NumWriteTargets] = wvalid_q[idx];
-      end
-    end
-    return todo;
+  function automatic mshr_fill_view_t view_of(logic [IdxW-1:0] idx);
+    mshr_fill_view_t view;
+    view.line          = line_q[idx];
+    view.way           = way_q[idx];
+    view.has_way       = has_way_q[idx];
+    view.half_resp     = half_resp_q[idx];
+    view.b_resp        = b_resp_q[idx];
+    view.mb_halves     = mb_halves_q[idx];
+    view.half_done     = half_done_q[idx];
+    view.merge_pending = mb_pending_q[idx] != '0;
+    view.tvalid        = tvalid_q[idx];
+    view.targets       = targets_q[idx];
+    view.wvalid        = wvalid_q[idx];
+    view.wtargets      = wtargets_q[idx];
+    return view;
   endfunction
 
-  assign start = event_valid && (!cur_valid_q || cur_finish) &&
-      !(s3_match_i && s3_match_idx_i == event_head.idx) && mb_pending_q[event_head.idx] == '0;
-  // The other half may be finishing in this very cycle.
-  logic other_done;
-  assign other_done = half_done_q[event_head.idx][!event_head.half] ||
-      (cur_finish && !cur_q.bresp && cur_q.idx == event_head.idx && cur_q.half != event_head.half);
-
-  assign event_pop = start;
-  assign todo_start = steps_of(event_head.idx, event_head.half, event_head.bresp, other_done);
-
-  always_comb begin
-    step_onehot = '0;
-    for (int step = Steps - 1; step >= 0; step--) begin
-      if (todo_q[step]) begin
-        step_onehot = '0;
-        step_onehot[step] = 1'b1;
-      end
-    end
-  end
-
-  assign cur_finish = cur_valid_q && ((todo_q == '0) || (fill_ready_i && todo_q == step_onehot));
-
-  // Micro-operation of the lowest pending step.
-  always_comb begin
-    target_t                 target;
-    logic                    half;
-    logic                    last;
-    logic                    both;
-    logic                    first;
-    axi_resp_e               resp;
-    int unsigned             tidx;
-    int unsigned             widx;
-    logic        [LineW-1:0] line;
-    fill_micro_o = '0;
-    resp = RespOkay;
-    both = 1'b0;
-    first = 1'b0;
-    tidx = 0;
-    widx = 0;
-    half = cur_q.half;
-    last = 1'b1;
-    line = line_q[cur_q.idx];
-    for (int unsigned t = 0; t < NumReadTargets; t++) begin
-      if (step_onehot[1+2*t] || step_onehot[2+2*t]) begin
-        tidx = t;
-      end
-    end
-    for (int unsigned w = 0; w < NumWriteTargets; w++) begin
-      if (step_onehot[AckStep+w]) begin
-        widx = w;
-      end
-    end
-    target                   = targets_q[cur_q.idx][tidx];
-    fill_micro_o.op.set      = line[NumSliceBits+:SetW];
-    fill_micro_o.op.line     = line;
-    fill_micro_o.op.way      = way_q[cur_q.idx];
-    fill_micro_o.op.mshr_idx = cur_q.idx;
-    if (step_onehot[AckStep+:NumWriteTargets] != '0) begin
-      target = wtargets_q[cur_q.idx][widx];
-      resp   = cur_q.bresp ? b_resp_q[cur_q.idx] : RespOkay;
-      if (resp == RespOkay && target.excl) begin
-        resp = RespExokay;
-      end
-      fill_micro_o.kind       = MicroAck;
-      fill_micro_o.rsp        = 1'b1;
-      fill_micro_o.rsp_last   = 1'b1;
-      fill_micro_o.op.kind    = OpAck;
-      fill_micro_o.op.port    = target.port;
-      fill_micro_o.op.rsp_tag = target.rsp_tag;
-      fill_micro_o.op.resp    = resp;
-    end else if (step_onehot[0]) begin
-      fill_micro_o.kind   = MicroFill;
-      fill_micro_o.half   = half;
-      fill_micro_o.merged = mb_halves_q[cur_q.idx][half];
-    end else begin
-      both  = &target.halves;
-      first = target.halves[target.crit] ? target.crit : !target.crit;
-      if (step_onehot[2+2*tidx]) begin
-        half = !cur_q.half;
-      end
-      last = !both || (half != first);
-      resp = half_resp_q[cur_q.idx][half];
-      if (resp == RespOkay && target.excl) begin
-        resp = RespExokay;
-      end
-      fill_micro_o.kind       = MicroFwd;
-      fill_micro_o.half       = half;
-      fill_micro_o.rsp        = 1'b1;
-      fill_micro_o.rsp_last   = last;
-      fill_micro_o.op.kind    = OpRead;
-      fill_micro_o.op.port    = target.port;
-      fill_micro_o.op.rsp_tag = target.rsp_tag;
-      fill_micro_o.op.resp    = resp;
-    end
-  end
-
-  assign fill_valid_o = cur_valid_q && (todo_q != '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cur_valid_q      <= 1'b0;
-      cur_q            <= '0;
-      cur_other_done_q <= 1'b0;
-      todo_q           <= '0;
-    end else begin
-      if (start) begin
-        cur_valid_q      <= 1'b1;
-        cur_q            <= event_head;
-        cur_other_done_q <= other_done;
-        todo_q           <= todo_start;
-      end else if (cur_finish) begin
-        cur_valid_q <= 1'b0;
-        todo_q      <= '0;
-      end else if (fill_valid_o && fill_ready_i) begin
-        todo_q <= todo_q & ~step_onehot;
-      end
-    end
-  end
+  mxl_mshr_fill #(
+      .Cfg    (Cfg),
+      .micro_t(micro_t)
+  ) u_fill (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .event_valid_i      (rbeat || bbeat),
+      .event_i            (event_in),
+      .head_idx_o         (head_idx),
+      .head_view_i        (view_of(head_idx)),
+      .cur_view_i         (view_of(cur_idx)),
+      .cur_idx_o          (cur_idx),
+      .s3_match_i         (s3_match_i),
+      .s3_match_idx_i     (s3_match_idx_i),
+      .fill_valid_o       (fill_valid_o),
+      .fill_micro_o       (fill_micro_o),
+      .fill_ready_i       (fill_ready_i),
+      .finish_o           (finish),
+      .finish_half_o      (finish_half),
+      .finish_bresp_o     (finish_bresp),
+      .finish_other_done_o(finish_other_done)
+  );
 
   // COMPLETION
   // After the second half, an MSHR whose line must change state takes a tag
   // pass; every other one is freed once no request in S0 to S3 holds it.
-  logic            finish_fill;
-  logic            finish_b;
-  logic            need_pass;
-  logic            done_in_ready;
-  logic [IdxW-1:0] cur_idx;
+  logic finish_fill;
+  logic finish_b;
+  logic need_pass;
+  logic done_in_ready;
 
-  assign cur_idx = cur_q.idx;
-  assign finish_fill = cur_finish && !cur_q.bresp && cur_other_done_q;
-  assign finish_b = cur_finish && cur_q.bresp;
+  assign finish_fill = finish && !finish_bresp && finish_other_done;
+  assign finish_b = finish && finish_bresp;
   assign need_pass   = has_way_q[cur_idx] &&
       (wmerged_q[cur_idx] || half_resp_q[cur_idx][0] != RespOkay ||
        half_resp_q[cur_idx][1] != RespOkay);
 
-  logic            done_fifo_valid;
-  logic [IdxW-1:0] done_fifo_idx;
-  logic            done_load;
+  logic                          done_fifo_valid;
+  logic [              IdxW-1:0] done_fifo_idx;
+  // Queue occupancy is bounded by the MSHR count and not needed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(NumMshrs+1)-1:0] done_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                          done_load;
 
   mxl_fifo #(
       .T    (logic [IdxW-1:0]),
@@ -654,8 +504,8 @@ module mxl_mshr_file #(
         b_resp_q[rsp_idx] <= mem_rsp_i.resp;
       end
 
-      if (cur_finish && !cur_q.bresp) begin
-        half_done_q[cur_idx][cur_q.half] <= 1'b1;
+      if (finish && !finish_bresp) begin
+        half_done_q[cur_idx][finish_half] <= 1'b1;
       end
 
       if ((finish_fill && !need_pass) || finish_b) begin
@@ -698,8 +548,6 @@ module mxl_mshr_file #(
   default disable iff (!rst_ni);
   // verilog_format: on
 
-  a_events_room :
-  assert property ((rbeat || bbeat) |-> event_in_ready);
   a_done_room :
   assert property (finish_fill && need_pass |-> done_in_ready);
   a_alloc_free :

@@ -121,6 +121,29 @@ package mxl_slice_pkg;
     logic               excl;
   } target_t;
 
+  // A memory return of an MSHR, in arrival order
+  typedef struct packed {
+    logic [MshrW-1:0] idx;
+    logic             half;
+    logic             bresp;  // write-through B rather than an R beat
+  } fill_event_t;
+
+  // The fields of an MSHR entry that its fill engine reads
+  typedef struct packed {
+    line_addr_t                    line;
+    way_t                          way;
+    logic                          has_way;
+    axi_resp_e [1:0]               half_resp;
+    axi_resp_e                     b_resp;
+    logic [1:0]                    mb_halves;
+    logic [1:0]                    half_done;
+    logic                          merge_pending;
+    logic [NumReadTargets-1:0]     tvalid;
+    target_t [NumReadTargets-1:0]  targets;
+    logic [NumWriteTargets-1:0]    wvalid;
+    target_t [NumWriteTargets-1:0] wtargets;
+  } mshr_fill_view_t;
+
   // DATA-STORE WORK
   typedef enum logic [2:0] {
     OpRead    = 3'd0,  // read hit

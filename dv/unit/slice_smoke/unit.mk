@@ -23,6 +23,7 @@ SLICE_SMOKE_SRCS := rtl/pkg/mxl_pkg.sv \
                     rtl/slice/mxl_replay_queue.sv \
                     rtl/slice/mxl_rsp_queue.sv \
                     rtl/slice/mxl_wdata_buf.sv \
+                    rtl/slice/mxl_mshr_fill.sv \
                     rtl/slice/mxl_mshr_file.sv \
                     rtl/slice/mxl_wbb.sv \
                     rtl/slice/mxl_wpt.sv \
