@@ -123,12 +123,11 @@ register-to-register slack is given as well.
      - Figure
      - Make target
    * - Slice cell area at most 20% of its macro area
-     - 4.8% (19,706 um2 of cells, 408,478 um2 in 148 macros)
+     - 5.3% (21,709 um2 of cells, 411,287 um2 in 158 macros)
      - ``make synth-slice``
    * - Slice setup slack at 1,667 ps
-     - -231.0 ps on the current RTL, all but one endpoint the data-macro
-       chip enables driven through one gate. The best figure, -100.4 ps
-       (register to register -50.8 ps), came from an earlier revision.
+     - +23.3 ps, from ``req_i`` to the tag macro addresses (register to
+       register +55.1 ps, to ``rsp_o`` +186.4 ps)
      - ``make synth-slice``
    * - Ingress with its ROB, setup slack
      - -468.9 ps (register to register +43.9 ps)
@@ -167,11 +166,18 @@ register-to-register slack is given as well.
      - ``make pnr``
 
 The slice has 112 ``fakeram7_2048x39`` macros for the data halves, 8
-``fakeram7_256x256`` for the tags and 28 register-file macros. Its 151,361
-cells are counted after ``repair_design``. Synthesis of the slice took 7
-minutes with a peak of 0.6 GB, and synthesis of the layout build 15 minutes
-with a peak of 1.8 GB. The layout build figures were taken from an earlier
+``fakeram7_256x256`` for the tags and 38 register-file macros, of which ten
+hold the response queue. Its 165,687 cells are counted after
+``repair_design``. Synthesis of the slice took 7 minutes with a peak of
+0.6 GB on an idle machine and 22 minutes on a loaded one, and synthesis of
+the layout build 15 minutes with a peak of 1.8 GB. The layout build figures were taken from an earlier
 revision of the slice and memory port than the other figures.
+
+The slice's two failing path families are gone. The data-macro chip enables
+had failed by 153.6 ps, driven through one gate with a fan-out of 57, and now
+leave flops registered per row of macros. The response data had reached
+``rsp_o`` straight from the SECDED correction, and now leaves the slice from
+the response queue's output register.
 
 The layout build is more than twelve times the flow's limit of about 40,000
 cells, so ``make pnr`` has not been started. Its counts must come down before
@@ -201,18 +207,6 @@ the RTL. Register names are those of the flattened netlist.
      - End
      - Slack
      - Logic on the path
-   * - Slice
-     - ``u_data.rd_half_q``
-     - ``rsp_o``
-     - -100.4 ps
-     - Half select of the macro outputs, SECDED decode and correction, then
-       the response data straight to the port with no register (25 levels).
-   * - Slice
-     - ``u_sched.ds_wr_half_o``
-     - data macro ``addr_in``
-     - -50.8 ps
-     - Read or write address mux after the register, fanned out to 56 macros
-       per half (7 levels). Wires will add to it after placement.
    * - Ingress, ROB
      - ``rsp_i`` (response tag)
      - ``u_rob.ram_pipe_q``, ROB RAM ``ren_in``
