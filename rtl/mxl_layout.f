@@ -4,6 +4,7 @@
 rtl/pkg/mxl_pkg.sv
 rtl/common/mxl_ram_pkg.sv
 rtl/common/mxl_secded_pkg.sv
+rtl/ctrl/mxl_ctrl_pkg.sv
 rtl/common/mxl_fifo.sv
 rtl/common/mxl_ram_1r1w.sv
 rtl/common/mxl_ram_1r1w_macro.sv
@@ -21,13 +22,17 @@ rtl/common/mxl_sync_cell.sv
 rtl/ingress/mxl_burst_split.sv
 rtl/ingress/mxl_ingress.sv
 rtl/ingress/mxl_rob.sv
+rtl/prefetch/mxl_prefetch.sv
 rtl/slice/mxl_slice_pkg.sv
 rtl/slice/mxl_data_check.sv
 rtl/slice/mxl_data_sched.sv
 rtl/slice/mxl_data_store.sv
+rtl/slice/mxl_duel.sv
 rtl/slice/mxl_mshr_file.sv
 rtl/slice/mxl_mshr_fill.sv
 rtl/slice/mxl_nru.sv
+rtl/slice/mxl_poison.sv
+rtl/slice/mxl_quota.sv
 rtl/slice/mxl_replay_queue.sv
 rtl/slice/mxl_rsp_queue.sv
 rtl/slice/mxl_slice.sv
@@ -36,6 +41,8 @@ rtl/slice/mxl_slice_err_log.sv
 rtl/slice/mxl_slice_events.sv
 rtl/slice/mxl_slice_mem.sv
 rtl/slice/mxl_slice_pipe.sv
+rtl/slice/mxl_slice_walk.sv
+rtl/slice/mxl_slice_walk_decide.sv
 rtl/slice/mxl_tag_array.sv
 rtl/slice/mxl_victim_sel.sv
 rtl/slice/mxl_wbb.sv
@@ -44,5 +51,10 @@ rtl/slice/mxl_wpt.sv
 rtl/excl/mxl_excl_monitor.sv
 rtl/xbar/mxl_xbar.sv
 rtl/mem/mxl_mem_port.sv
+rtl/ctrl/mxl_ctrl_counters.sv
+rtl/ctrl/mxl_ctrl_errlog.sv
+rtl/ctrl/mxl_ctrl_maint.sv
+rtl/ctrl/mxl_ctrl_regs.sv
 rtl/ctrl/mxl_ctrl.sv
+rtl/maint/mxl_maint.sv
 rtl/top/mxl_top.sv

@@ -9,6 +9,7 @@ module mxl_data_check #(
     localparam int unsigned StrbW = Cfg.DataWidth / 8,
     localparam int unsigned EccW = mxl_pkg::EccW,
     localparam int unsigned WayW = $clog2(Cfg.NumWays),
+    localparam int unsigned LineW = Cfg.AddrWidth - unsigned'($clog2(Cfg.LineBytes)),
     localparam int unsigned MshrIdxW = $clog2(Cfg.NumMshrs),
     localparam int unsigned WbbIdxW = $clog2(Cfg.NumWbb),
     localparam int unsigned SlotW = mxl_slice_pkg::WslotW
@@ -59,8 +60,12 @@ module mxl_data_check #(
     output line_req_t ecc_retry_req_o,
     output logic [WayW-1:0] ecc_retry_way_o,
     output logic [SlotW-1:0] ecc_retry_wslot_o,
+    output logic poison_ins_o,
+    output logic [LineW-1:0] poison_ins_line_o,
+    output logic poison_ins_half_o,
     output logic hit_event_o,
     output mxl_pkg::part_t hit_event_part_o,
+    output logic hit_event_pf_o,
     output logic err_valid_o,
     output err_t err_o
 );
@@ -116,8 +121,9 @@ module mxl_data_check #(
   always_comb begin
     beat_resp = d2_i.op.resp;
     unique case (d2_i.kind)
-      MicroDsRead: if (uncorr) beat_resp = RespSlverr;
-      MicroWbbRead: if (wbb_poison_i[d2_i.half]) beat_resp = RespSlverr;
+      MicroDsRead: if (uncorr || d2_i.op.poison[d2_i.half]) beat_resp = RespSlverr;
+      MicroWbbRead:
+      if (wbb_poison_i[d2_i.half] || d2_i.op.poison[d2_i.half]) beat_resp = RespSlverr;
       MicroDsWrite, MicroDsRmw: begin
         if (wr_err_q || (d2_i.kind == MicroDsRmw && uncorr)) beat_resp = RespSlverr;
       end
@@ -192,6 +198,7 @@ module mxl_data_check #(
   // HIT EVENTS
   assign hit_event_o       = d2_valid_i && d2_i.count_hit && !d2_killed_i && !clean_retry;
   assign hit_event_part_o  = d2_i.op.part;
+  assign hit_event_pf_o    = d2_i.op.pf_hit;
 
   // ERROR LOG
   always_comb begin
@@ -217,8 +224,24 @@ module mxl_data_check #(
       err_valid_o = 1'b1;
       err_o.kind  = ErrPoisonRead;
       err_o.resp  = RespSlverr;
+      err_o.way   = '0;
+    end
+    // A poisoned half is logged once, unless its data is also uncorrectable.
+    if (d2_valid_i && !d2_killed_i && d2_i.rsp && d2_i.op.poison[d2_i.half] && !uncorr &&
+        (d2_i.kind == MicroDsRead || d2_i.kind == MicroWbbRead || d2_i.kind == MicroFwd)) begin
+      err_valid_o    = 1'b1;
+      err_o.kind     = ErrPoisonRead;
+      err_o.resp     = RespSlverr;
+      err_o.way      = '0;
+      err_o.syndrome = '0;
     end
   end
+
+  // POISON ENTRY
+  // The written-back victim keeps the stale memory copy of its bad half.
+  assign poison_ins_o      = d2_valid_i && d2_i.kind == MicroVictim && ds_uncorr_i;
+  assign poison_ins_line_o = d2_i.op.line;
+  assign poison_ins_half_o = d2_i.half;
 
   // WRITE REGISTER
   // Partial writes over an uncorrectable half are dropped; the victim of

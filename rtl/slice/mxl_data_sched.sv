@@ -17,7 +17,8 @@ module mxl_data_sched #(
     localparam int unsigned SlotW = mxl_slice_pkg::WslotW,
     localparam int unsigned QueueDepth = mxl_slice_pkg::OpQueueDepth,
     localparam int unsigned RoomW = $clog2(QueueDepth + 1),
-    localparam int unsigned PortW = mxl_pkg::PortW
+    localparam int unsigned PortW = mxl_pkg::PortW,
+    localparam int unsigned LineW = Cfg.AddrWidth - unsigned'($clog2(Cfg.LineBytes))
 ) (
     input  logic                                           clk_i,
     input  logic                                           rst_ni,
@@ -90,8 +91,12 @@ module mxl_data_sched #(
     output line_req_t                                      ecc_retry_req_o,
     output logic           [        WayW-1:0]              ecc_retry_way_o,
     output logic           [       SlotW-1:0]              ecc_retry_wslot_o,
+    output logic                                           poison_ins_o,
+    output logic           [       LineW-1:0]              poison_ins_line_o,
+    output logic                                           poison_ins_half_o,
     output logic                                           hit_event_o,
     output mxl_pkg::part_t                                 hit_event_part_o,
+    output logic                                           hit_event_pf_o,
     output logic                                           err_valid_o,
     output err_t                                           err_o
 );
@@ -467,8 +472,12 @@ module mxl_data_sched #(
       .ecc_retry_req_o  (ecc_retry_req_o),
       .ecc_retry_way_o  (ecc_retry_way_o),
       .ecc_retry_wslot_o(ecc_retry_wslot_o),
+      .poison_ins_o     (poison_ins_o),
+      .poison_ins_line_o(poison_ins_line_o),
+      .poison_ins_half_o(poison_ins_half_o),
       .hit_event_o      (hit_event_o),
       .hit_event_part_o (hit_event_part_o),
+      .hit_event_pf_o   (hit_event_pf_o),
       .err_valid_o      (err_valid_o),
       .err_o            (err_o)
   );

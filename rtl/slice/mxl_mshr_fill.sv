@@ -197,6 +197,9 @@ module mxl_mshr_fill #(
       end
       last = !both || (half != first);
       resp = cur_view_i.half_resp[half];
+      if (target.poison[half]) begin
+        resp = RespSlverr;
+      end
       if (resp == RespOkay && target.excl) begin
         resp = RespExokay;
       end
@@ -208,6 +211,7 @@ module mxl_mshr_fill #(
       fill_micro_o.op.port    = target.port;
       fill_micro_o.op.rsp_tag = target.rsp_tag;
       fill_micro_o.op.resp    = resp;
+      fill_micro_o.op.poison  = target.poison;
     end
   end
 

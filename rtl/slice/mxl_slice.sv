@@ -51,6 +51,8 @@ module mxl_slice #(
     input  maint_cmd_t                       maint_i,
     output logic                             maint_ready_o,
     output logic                             maint_done_o,
+    output logic                             maint_wb_err_o,
+    output logic                             maint_drain_o,
     // EVENTS AND ERRORS
     output event_t                           event_o,
     output logic                             err_valid_o,
@@ -65,7 +67,7 @@ module mxl_slice #(
   localparam int unsigned NumWpt = Cfg.NumWpt;
   localparam int unsigned SlotW = WslotW;
   localparam int unsigned RoomW = $clog2(OpQueueDepth + 1);
-  localparam int unsigned NumErrSources = 4;
+  localparam int unsigned NumErrSources = 5;
   localparam int unsigned ErrDepth = 4;
   localparam int unsigned HitQueueDepth = 16;
 
@@ -85,15 +87,6 @@ module mxl_slice #(
   if (WptW > MemIdxW) begin : g_idx_check
     $error("mxl_slice: write-pending index does not fit the memory index");
   end
-
-  // MAINTENANCE
-  // The maintenance engine is not connected to the slice yet, so no command
-  // is ever accepted.
-  assign maint_ready_o = 1'b0;
-  assign maint_done_o  = 1'b0;
-
-  logic maint_unused;
-  assign maint_unused = maint_valid_i ^ (^maint_i);
 
   // WIRES
   logic       [Cfg.NumPorts-1:0]            line_ready;
@@ -144,6 +137,13 @@ module mxl_slice #(
   logic                                     wbb_cam_hit;
   logic       [        WbbW-1:0]            wbb_cam_idx;
   logic       [      NumWbb-1:0]            wbb_busy;
+  logic       [      NumWbb-1:0]            wbb_unsent;
+  logic       [      NumWpt-1:0]            wpt_pending;
+  logic                                     walk_valid;
+  walk_pass_t                               walk_pass;
+  logic                                     walk_take;
+  logic                                     walk_result;
+  logic                                     walk_again;
   logic                                     wbb_alloc;
   logic       [        WbbW-1:0]            wbb_alloc_idx;
   line_addr_t                               wbb_alloc_line;
@@ -171,6 +171,11 @@ module mxl_slice #(
   event_t                                   pipe_event;
   logic                                     pipe_err_valid;
   err_t                                     pipe_err;
+  logic                                     poison_ins;
+  line_addr_t                               poison_ins_line;
+  logic                                     poison_ins_half;
+  logic                                     poison_err_valid;
+  err_t                                     poison_err;
 
   // WRITE DATA
   logic                                     wdata_ready_raw;
@@ -295,6 +300,16 @@ module mxl_slice #(
       .ecc_retry_way_i          (ecc_retry_way),
       .ecc_retry_wslot_i        (ecc_retry_wslot),
       .ecc_room_o               (ecc_room),
+      .poison_ins_i             (poison_ins),
+      .poison_ins_line_i        (poison_ins_line),
+      .poison_ins_half_i        (poison_ins_half),
+      .poison_err_valid_o       (poison_err_valid),
+      .poison_err_o             (poison_err),
+      .walk_valid_i             (walk_valid),
+      .walk_pass_i              (walk_pass),
+      .walk_take_o              (walk_take),
+      .walk_result_o            (walk_result),
+      .walk_again_o             (walk_again),
       .event_o                  (pipe_event),
       .err_valid_o              (pipe_err_valid),
       .err_o                    (pipe_err)
@@ -460,6 +475,7 @@ module mxl_slice #(
       .cam_hit_o      (wbb_cam_hit),
       .cam_idx_o      (wbb_cam_idx),
       .busy_o         (wbb_busy),
+      .unsent_o       (wbb_unsent),
       .alloc_i        (wbb_alloc),
       .alloc_idx_i    (wbb_alloc_idx),
       .alloc_line_i   (wbb_alloc_line),
@@ -521,7 +537,40 @@ module mxl_slice #(
       .b_idx_i       (mem_rsp_i.idx[WptW-1:0]),
       .b_line_o      (wpt_b_line),
       .pin_i         (wpt_pin),
-      .free_o        (wpt_free)
+      .free_o        (wpt_free),
+      .pending_o     (wpt_pending)
+  );
+
+  // MAINTENANCE
+  mxl_slice_walk #(
+      .Cfg        (Cfg),
+      .SliceIdx   (SliceIdx),
+      .maint_cmd_t(maint_cmd_t),
+      .walk_pass_t(walk_pass_t)
+  ) u_walk (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cmd_valid_i      (maint_valid_i),
+      .cmd_i            (maint_i),
+      .cmd_ready_o      (maint_ready_o),
+      .done_o           (maint_done_o),
+      .wb_err_o         (maint_wb_err_o),
+      .drain_o          (maint_drain_o),
+      .pass_valid_o     (walk_valid),
+      .pass_o           (walk_pass),
+      .pass_take_i      (walk_take),
+      .result_valid_i   (walk_result),
+      .result_again_i   (walk_again),
+      .wbb_unsent_i     (wbb_unsent),
+      .wbb_alloc_i      (wbb_alloc),
+      .wbb_alloc_idx_i  (wbb_alloc_idx),
+      .wbb_sent_i       (wbb_sent),
+      .wbb_sent_idx_i   (wbb_mem_idx),
+      .wpt_reserve_idx_i(wpt_free_idx),
+      .wpt_pending_i    (wpt_pending),
+      .wpt_b_i          (wpt_b),
+      .wpt_b_idx_i      (mem_rsp_i.idx[WptW-1:0]),
+      .wpt_b_err_i      (mem_rsp_i.resp != RespOkay)
   );
 
   // DATA STORE
@@ -558,6 +607,7 @@ module mxl_slice #(
   logic d2_rsp_drop;
   logic sched_hit;
   part_t sched_hit_part;
+  logic sched_hit_pf;
 
   mxl_data_sched #(
       .Cfg       (Cfg),
@@ -629,8 +679,12 @@ module mxl_slice #(
       .ecc_retry_req_o  (ecc_retry_req),
       .ecc_retry_way_o  (ecc_retry_way),
       .ecc_retry_wslot_o(ecc_retry_wslot),
+      .poison_ins_o     (poison_ins),
+      .poison_ins_line_o(poison_ins_line),
+      .poison_ins_half_o(poison_ins_half),
       .hit_event_o      (sched_hit),
       .hit_event_part_o (sched_hit_part),
+      .hit_event_pf_o   (sched_hit_pf),
       .err_valid_o      (sched_err_valid),
       .err_o            (sched_err)
   );
@@ -665,6 +719,7 @@ module mxl_slice #(
       .pipe_event_i(pipe_event),
       .hit_i       (sched_hit),
       .hit_part_i  (sched_hit_part),
+      .hit_pf_i    (sched_hit_pf),
       .event_o     (event_o)
   );
 
@@ -723,7 +778,11 @@ module mxl_slice #(
   always_comb begin
     err_in = '0;
     err_push = {
-      wpt_b && mem_rsp_i.resp != RespOkay, mshr_err_valid, sched_err_valid, pipe_err_valid
+      poison_err_valid,
+      wpt_b && mem_rsp_i.resp != RespOkay,
+      mshr_err_valid,
+      sched_err_valid,
+      pipe_err_valid
     };
     err_in[0] = pipe_err;
     err_in[1] = sched_err;
@@ -735,6 +794,7 @@ module mxl_slice #(
     err_in[3].line = wpt_b_line;
     err_in[3].set = mxl_set_of(wpt_b_line);
     err_in[3].resp = mem_rsp_i.resp;
+    err_in[4] = poison_err;
   end
 
   mxl_slice_err_log #(
