@@ -647,11 +647,12 @@ The target is 16 cycles from AR handshake to first R beat.
    * - 14
      - First beat valid
 
-Every step names the register that ends it. ``make test-top_perf_latency``
-measures 14 cycles, as counted. The slice input has no register of its own,
-which pays for the ROB arrival register. A second register at the slice
-output, for its per-port response queue, would make 15 and leave one cycle
-of the 16 allowed. A change that spends a cycle needs a new count.
+Every step names the register that ends it. The slice input has no register
+of its own, which pays for the ROB arrival register. With the slice's
+response queue in place, ``make test-top_perf_latency`` measures 15 cycles,
+one more than the count, and we have not yet placed that cycle in the table.
+One cycle is left of the 16 allowed, and a change that spends it needs a new
+count.
 
 Hit bandwidth
 ~~~~~~~~~~~~~
