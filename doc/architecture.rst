@@ -373,7 +373,8 @@ Response queue
 ~~~~~~~~~~~~~~
 
 Responses leave the slice from a queue per destination port, held in one
-1R1W RAM with ``RspQueueDepth`` (8) entries per port. Each cycle the queue
+1R1W RAM with ``RspQueueDepth`` (64) entries per port, the most read beats
+one port's reorder buffer can have outstanding. Each cycle the queue
 reads the head of one port that has a response and a crossbar credit,
 round-robin over the ports, so a port without credit never holds up the
 others. A response whose port has nothing queued and has a credit skips the
@@ -392,9 +393,9 @@ MSHR file
 
 48 entries per slice, each with line address, set, reserved way (or none),
 kind, critical half, lists of read targets and merged writes, and a 64-byte
-merge buffer with a byte mask in a 1R1W RAM. Memory returns the critical half first, and the
-fill path forwards each half to the read targets as it arrives before writing
-the merged line into the array.
+merge buffer with a byte mask in a 1R1W RAM. Memory returns the critical half
+first, and the fill path forwards each half to the read targets as it arrives
+before writing the merged line into the array.
 
 - Reads merge into a pending read miss while no write has merged. After a
   write merges, later reads wait in the replay queue, because they must see
