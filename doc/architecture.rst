@@ -221,9 +221,10 @@ Pipeline
      - Decision (hit, merge, allocate, replay or drop), tag and NRU write,
        data-store operations booked.
    * - D0, D1
-     - Data macro access, with the address fanned out from a register.
+     - Data macro access, with the command registered per row of macros.
    * - D2
-     - SECDED check and correction, response out.
+     - SECDED check and correction, response into the response queue's
+       output register.
 
 Sources in priority order: MSHR completion work, replay queue, maintenance,
 new requests from the crossbar (demand, then prefetch), scrubber.
@@ -352,6 +353,14 @@ then set (word address ``way * 1024 + set``), so each 2,048-word macro holds
 exactly two ways. A pair of disabled, walked ways can then be switched off
 without touching the others, and there is one power-down output per pair.
 
+The scheduler hands each half its command (chip enable, write enable and
+address) a cycle before the access. The RAM wrapper registers it once per row
+of macros, and only in the row it selects, so every chip enable and address
+leaves a flop that drives the seven macros of one row. A read command comes
+from the access being issued, and a write command from the check in D2 that
+loads the write register, whose data reaches the macros a cycle after its
+command.
+
 S3 books data-store cycles in a reservation table under the ordering rule
 above. A read hit reads the critical half, then the other. A full-line write
 writes both halves, and a partial write is a read-modify-write of each half
@@ -360,20 +369,43 @@ merge read, once D2 has corrected the old data. Fills take free write slots
 ahead of new work, because an MSHR frees only after its fill is in the
 array.
 
+Response queue
+~~~~~~~~~~~~~~
+
+Responses leave the slice from a queue per destination port, held in one
+1R1W RAM with ``RspQueueDepth`` (64) entries per port, the most read beats
+one port's reorder buffer can have outstanding. Each cycle the queue
+reads the head of one port that has a response and a crossbar credit,
+round-robin over the ports, so a port without credit never holds up the
+others. A response whose port has nothing queued and has a credit skips the
+RAM and goes straight into the output register, so an idle read gains no
+cycle from the queue.
+
+A response beat books its queue entry when its access is issued to the data
+store, and gives it back when it leaves the slice or is dropped in D2, so D2
+never waits. When every entry of a port is booked, the scheduler holds the
+next access that answers that port, and the accesses queued behind it, until
+an entry frees. Responses to one port keep the order of D2, while responses
+to different ports can leave in any order.
+
 MSHR file
 ~~~~~~~~~
 
 48 entries per slice, each with line address, set, reserved way (or none),
-kind, critical half, a list of read targets and a 64-byte merge buffer with a
-byte mask in a 1R1W RAM. Memory returns the critical half first, and the
-fill path forwards each half to the read targets as it arrives before writing
-the merged line into the array.
+kind, critical half, lists of read targets and merged writes, and a 64-byte
+merge buffer with a byte mask in a 1R1W RAM. Memory returns the critical half
+first, and the fill path forwards each half to the read targets as it arrives
+before writing the merged line into the array.
 
 - Reads merge into a pending read miss while no write has merged. After a
   write merges, later reads wait in the replay queue, because they must see
   the write and the earlier reads must not.
-- Writes merge into a pending allocating read miss. The line installs dirty
-  and the write is acknowledged when the MSHR completes.
+- Up to four writes (``NumWriteTargets``) merge into a pending allocating
+  read miss until its first fill beat. Their bytes accumulate in the merge
+  buffer, each merge reading the half first when an earlier merge has
+  written it, and the byte mask is the union of their strobes. The fill path
+  acknowledges every merged write once both halves are installed, and the
+  MSHR's tag pass then marks the line dirty. A fifth write replays.
 - A full-line write with the allocate hint that misses is stashed, allocating
   without a fetch.
 - A read miss that finds every candidate way reserved fetches without
@@ -616,11 +648,12 @@ The target is 16 cycles from AR handshake to first R beat.
    * - 14
      - First beat valid
 
-Every step names the register that ends it. ``make test-top_perf_latency``
-measures 14 cycles, as counted. The slice input has no register of its own,
-which pays for the ROB arrival register. A second register at the slice
-output, for its per-port response queue, would make 15 and leave one cycle
-of the 16 allowed. A change that spends a cycle needs a new count.
+Every step names the register that ends it. The slice input has no register
+of its own, which pays for the ROB arrival register. With the slice's
+response queue in place, ``make test-top_perf_latency`` measures 15 cycles,
+one more than the count, and we have not yet placed that cycle in the table.
+One cycle is left of the 16 allowed, and a change that spends it needs a new
+count.
 
 Hit bandwidth
 ~~~~~~~~~~~~~

@@ -2311,7 +2311,9 @@ resource, or says that the order is free.
      - Outcome
    * - Same line from different ports
      - The order in which the pieces reach the line's slice is free. From
-       there every piece of that line completes in that order.
+       there every piece of that line takes effect in that order. Responses
+       to one port leave the slice in that order, and responses to
+       different ports may leave it in any order.
    * - Same line from one port, read and write channels
      - Not ordered. The read returns the line as it was either before or
        after the write piece, never a mix within one piece.
@@ -2331,12 +2333,15 @@ resource, or says that the order is free.
        read waits for the fill to finish and then hits, or fetches again if
        the fill did not install.
    * - Write while a fill of the same line is pending
-     - The write merges and is acknowledged when the line installs, dirty.
-       A write that arrives after the first fill beat waits for the fill to
-       finish and then hits, or misses again if the fill did not install.
+     - Up to four writes merge into the pending fill, from any ports, and
+       each is acknowledged once the line is installed, dirty. A fifth
+       write, or a write that arrives after the first fill beat, waits for
+       the fill to finish and then hits, or misses again if the fill did
+       not install.
    * - Partial write merged into a fill that returns SLVERR
-     - The fill's readers get SLVERR. The write goes to memory as a
-       write-through and its B carries that write-through's response.
+     - The fill's readers get SLVERR. The merged writes go to memory as one
+       write-through with the union of their strobes, and each B carries
+       that write-through's response.
    * - Exclusive write against plain writes from other ports
      - Decided by arrival order at the slice. A plain write that arrives
        first makes the exclusive fail. One that arrives after overwrites the

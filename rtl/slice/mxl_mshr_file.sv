@@ -32,7 +32,7 @@ module mxl_mshr_file #(
     output logic view_has_way_o,
     output logic [WayW-1:0] view_way_o,
     output logic view_fill_err_o,
-    output target_t view_wtarget_o,
+    output logic view_wtargets_full_o,
     // UPDATES FROM S3
     input logic alloc_i,
     input logic [IdxW-1:0] alloc_idx_i,
@@ -65,6 +65,10 @@ module mxl_mshr_file #(
     input logic [DataW-1:0] mb_wr_data_i,
     input logic [StrbW-1:0] mb_wr_mask_i,
     input logic mb_wr_last_i,
+    // MERGED BYTES ALREADY IN THE BUFFER, FOR A MERGE IN D2
+    input logic [IdxW-1:0] mb_held_idx_i,
+    input logic mb_held_half_i,
+    output logic mb_held_o,
     // READS FROM THE DATA PIPELINE (D0) AND THE WRITE-BEAT ENGINE
     input logic fill_rd_i,
     input logic [IdxW-1:0] fill_rd_idx_i,
@@ -107,35 +111,31 @@ module mxl_mshr_file #(
   import mxl_pkg::*;
   import mxl_slice_pkg::*;
 
-  localparam int unsigned Steps = 1 + 2 * NumReadTargets;
+  localparam int unsigned PendW = $clog2(NumWriteTargets + 1);
   localparam int unsigned NumSliceBits = $clog2(Cfg.NumSlices);
 
-  typedef struct packed {
-    logic [IdxW-1:0] idx;
-    logic            half;
-    logic            bresp;  // write-through B rather than an R beat
-  } fill_event_t;
-
   // ENTRY STATE
-  logic       [      NumMshrs-1:0] valid_q;
-  logic       [         LineW-1:0] line_q                                      [NumMshrs];
-  mshr_kind_e                      kind_q                                      [NumMshrs];
-  logic       [      NumMshrs-1:0] has_way_q;
-  logic       [          WayW-1:0] way_q                                       [NumMshrs];
-  logic       [      NumMshrs-1:0] crit_q;
-  logic       [      NumMshrs-1:0] closed_q;  // fill data arrived
-  logic       [      NumMshrs-1:0] wmerged_q;
-  logic       [      NumMshrs-1:0] mb_pending_q;  // merge data not yet written
-  logic       [               1:0] mb_halves_q                                 [NumMshrs];
-  logic       [      NumMshrs-1:0] fetch_done_q;
-  logic       [      NumMshrs-1:0] wthru_done_q;
-  logic       [               1:0] half_done_q                                 [NumMshrs];
-  axi_resp_e  [               1:0] half_resp_q                                 [NumMshrs];
-  axi_resp_e                       b_resp_q                                    [NumMshrs];
-  logic       [      NumMshrs-1:0] free_pend_q;
-  logic       [NumReadTargets-1:0] tvalid_q                                    [NumMshrs];
-  target_t    [NumReadTargets-1:0] targets_q                                   [NumMshrs];
-  target_t                         wtarget_q                                   [NumMshrs];
+  logic [NumMshrs-1:0] valid_q;
+  logic [LineW-1:0] line_q[NumMshrs];
+  mshr_kind_e kind_q[NumMshrs];
+  logic [NumMshrs-1:0] has_way_q;
+  logic [WayW-1:0] way_q[NumMshrs];
+  logic [NumMshrs-1:0] crit_q;
+  logic [NumMshrs-1:0] closed_q;  // fill data arrived
+  logic [NumMshrs-1:0] wmerged_q;
+  logic [PendW-1:0] mb_pending_q[NumMshrs];  // merges not yet written
+  logic [1:0] mb_halves_q[NumMshrs];
+  logic [1:0] mb_held_q[NumMshrs];  // halves written by a merge
+  logic [NumMshrs-1:0] fetch_done_q;
+  logic [NumMshrs-1:0] wthru_done_q;
+  logic [1:0] half_done_q[NumMshrs];
+  axi_resp_e [1:0] half_resp_q[NumMshrs];
+  axi_resp_e b_resp_q[NumMshrs];
+  logic [NumMshrs-1:0] free_pend_q;
+  logic [NumReadTargets-1:0] tvalid_q[NumMshrs];
+  target_t [NumReadTargets-1:0] targets_q[NumMshrs];
+  logic [NumWriteTargets-1:0] wvalid_q[NumMshrs];
+  target_t [NumWriteTargets-1:0] wtargets_q[NumMshrs];
 
   // LOOKUP
   always_comb begin
@@ -164,7 +164,7 @@ module mxl_mshr_file #(
   always_comb begin
     for (int unsigned idx = 0; idx < NumMshrs; idx++) begin
       wthru_pending_o[idx] = valid_q[idx] && kind_q[idx] == MshrWriteThru &&
-          !mb_pending_q[idx] && !wthru_done_q[idx];
+          mb_pending_q[idx] == '0 && !wthru_done_q[idx];
     end
   end
 
@@ -175,7 +175,6 @@ module mxl_mshr_file #(
   logic                   bbeat;
   logic                   rbeat_half;
   fill_event_t            event_in;
-  logic                   event_in_ready;
 
   assign rsp_idx        = mem_rsp_i.idx[IdxW-1:0];
   assign rsp_mine       = mem_rsp_valid_i && mem_rsp_i.src == MemSrcMshr;
@@ -213,15 +212,15 @@ module mxl_mshr_file #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      view_idx_q          <= '0;
-      view_kind_o         <= MshrRead;
-      view_closed_o       <= 1'b0;
-      view_wmerged_o      <= 1'b0;
-      view_targets_full_o <= 1'b0;
-      view_has_way_o      <= 1'b0;
-      view_way_o          <= '0;
-      view_fill_err_o     <= 1'b0;
-      view_wtarget_o      <= '0;
+      view_idx_q           <= '0;
+      view_kind_o          <= MshrRead;
+      view_closed_o        <= 1'b0;
+      view_wmerged_o       <= 1'b0;
+      view_targets_full_o  <= 1'b0;
+      view_has_way_o       <= 1'b0;
+      view_way_o           <= '0;
+      view_fill_err_o      <= 1'b0;
+      view_wtargets_full_o <= 1'b0;
     end else begin
       view_idx_q <= view_idx_i;
       view_kind_o <= kind_q[view_idx_i];
@@ -233,7 +232,7 @@ module mxl_mshr_file #(
       view_fill_err_o     <= (half_resp_q[view_idx_i][0] != RespOkay) ||
           (half_resp_q[view_idx_i][1] != RespOkay) ||
           (view_beat && mem_rsp_i.resp != RespOkay);
-      view_wtarget_o <= wtarget_q[view_idx_i];
+      view_wtargets_full_o <= &wvalid_q[view_idx_i];
     end
   end
 
@@ -248,6 +247,7 @@ module mxl_mshr_file #(
   assign mb_port_idx   = mb_rd_i ? mb_rd_idx_i : beat_rd_idx_i;
   assign mb_port_half  = mb_rd_i ? mb_rd_half_i : beat_rd_half_i;
   assign beat_halves_o = mb_halves_q[beat_rd_idx_i];
+  assign mb_held_o     = mb_held_q[mb_held_idx_i][mb_held_half_i];
 
   mxl_ram_1r1w #(
       .Depth(2 * NumMshrs),
@@ -265,205 +265,75 @@ module mxl_mshr_file #(
 
   assign {mb_rd_mask_o, mb_rd_data_o} = mb_rd_word;
 
-  // FILL EVENTS
-  fill_event_t                            event_head;
-  logic                                   event_valid;
-  logic                                   event_pop;
-
-  // Queue occupancies are bounded by the MSHR count and not needed.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic        [$clog2(2*NumMshrs+1)-1:0] event_count;
-  logic        [  $clog2(NumMshrs+1)-1:0] done_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  mxl_fifo #(
-      .T    (fill_event_t),
-      .Depth(2 * NumMshrs)
-  ) u_events (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (rbeat || bbeat),
-      .in_ready_o (event_in_ready),
-      .in_data_i  (event_in),
-      .out_valid_o(event_valid),
-      .out_ready_i(event_pop),
-      .out_data_o (event_head),
-      .count_o    (event_count)
-  );
-
   // FILL ENGINE
-  // An event starts only when no request for its MSHR is deciding in S3 and
-  // merged write data has landed.
-  logic                    cur_valid_q;
-  fill_event_t             cur_q;
-  logic                    cur_other_done_q;
-  logic        [Steps-1:0] todo_q;
-  logic        [Steps-1:0] todo_start;
-  logic                    start;
-  logic        [Steps-1:0] step_onehot;
-  logic                    cur_finish;
+  logic            finish;
+  logic            finish_half;
+  logic            finish_bresp;
+  logic            finish_other_done;
+  logic [IdxW-1:0] head_idx;
+  logic [IdxW-1:0] cur_idx;
 
-  function automatic logic [Steps-1:0] steps_of(logic [IdxW-1:0] idx, logic half, logic bresp,
-                                                logic half_other_done);
-    logic [Steps-1:0] todo;
-    todo = '0;
-    if (bresp) begin
-      todo[0] = 1'b1;
-    end else begin
-      todo[0] = has_way_q[idx] && half_resp_q[idx][half] == RespOkay;
-      for (int unsigned t = 0; t < NumReadTargets; t++) begin
-        logic [1:0] halves;
-        logic       crit;
-        logic       both;
-        logic       first;
-        halves = targets_q[idx][t].halves;
-        crit   = targets_q[idx][t].crit;
-        both   = &halves;
-        first  = halves[crit] ? crit : !crit;
-        if (tvalid_q[idx][t] && halves[half]) begin
-          todo[1+2*t] = (first == half) || half_other_done;
-          todo[2+2*t] = (first == half) && both && half_other_done;
-        end
-      end
-    end
-    return todo;
+  function automatic mshr_fill_view_t view_of(logic [IdxW-1:0] idx);
+    mshr_fill_view_t view;
+    view.line          = line_q[idx];
+    view.way           = way_q[idx];
+    view.has_way       = has_way_q[idx];
+    view.half_resp     = half_resp_q[idx];
+    view.b_resp        = b_resp_q[idx];
+    view.mb_halves     = mb_halves_q[idx];
+    view.half_done     = half_done_q[idx];
+    view.merge_pending = mb_pending_q[idx] != '0;
+    view.tvalid        = tvalid_q[idx];
+    view.targets       = targets_q[idx];
+    view.wvalid        = wvalid_q[idx];
+    view.wtargets      = wtargets_q[idx];
+    return view;
   endfunction
 
-  assign start = event_valid && (!cur_valid_q || cur_finish) &&
-      !(s3_match_i && s3_match_idx_i == event_head.idx) && !mb_pending_q[event_head.idx];
-  // The other half may be finishing in this very cycle.
-  logic other_done;
-  assign other_done = half_done_q[event_head.idx][!event_head.half] ||
-      (cur_finish && !cur_q.bresp && cur_q.idx == event_head.idx && cur_q.half != event_head.half);
-
-  assign event_pop = start;
-  assign todo_start = steps_of(event_head.idx, event_head.half, event_head.bresp, other_done);
-
-  always_comb begin
-    step_onehot = '0;
-    for (int step = Steps - 1; step >= 0; step--) begin
-      if (todo_q[step]) begin
-        step_onehot = '0;
-        step_onehot[step] = 1'b1;
-      end
-    end
-  end
-
-  assign cur_finish = cur_valid_q && ((todo_q == '0) || (fill_ready_i && todo_q == step_onehot));
-
-  // Micro-operation of the lowest pending step.
-  always_comb begin
-    target_t                 target;
-    logic                    half;
-    logic                    last;
-    logic                    both;
-    logic                    first;
-    axi_resp_e               resp;
-    int unsigned             tidx;
-    logic        [LineW-1:0] line;
-    fill_micro_o = '0;
-    resp = RespOkay;
-    both = 1'b0;
-    first = 1'b0;
-    tidx = 0;
-    half = cur_q.half;
-    last = 1'b1;
-    line = line_q[cur_q.idx];
-    for (int unsigned t = 0; t < NumReadTargets; t++) begin
-      if (step_onehot[1+2*t] || step_onehot[2+2*t]) begin
-        tidx = t;
-      end
-    end
-    target                   = targets_q[cur_q.idx][tidx];
-    fill_micro_o.op.set      = line[NumSliceBits+:SetW];
-    fill_micro_o.op.line     = line;
-    fill_micro_o.op.way      = way_q[cur_q.idx];
-    fill_micro_o.op.mshr_idx = cur_q.idx;
-    if (step_onehot[0] && cur_q.bresp) begin
-      resp = b_resp_q[cur_q.idx];
-      if (resp == RespOkay && wtarget_q[cur_q.idx].excl) begin
-        resp = RespExokay;
-      end
-      fill_micro_o.kind       = MicroAck;
-      fill_micro_o.rsp        = 1'b1;
-      fill_micro_o.rsp_last   = 1'b1;
-      fill_micro_o.op.kind    = OpAck;
-      fill_micro_o.op.port    = wtarget_q[cur_q.idx].port;
-      fill_micro_o.op.rsp_tag = wtarget_q[cur_q.idx].rsp_tag;
-      fill_micro_o.op.resp    = resp;
-    end else if (step_onehot[0]) begin
-      fill_micro_o.kind   = MicroFill;
-      fill_micro_o.half   = half;
-      fill_micro_o.merged = mb_halves_q[cur_q.idx][half];
-    end else begin
-      both  = &target.halves;
-      first = target.halves[target.crit] ? target.crit : !target.crit;
-      if (step_onehot[2+2*tidx]) begin
-        half = !cur_q.half;
-      end
-      last = !both || (half != first);
-      resp = half_resp_q[cur_q.idx][half];
-      if (target.poison[half]) begin
-        resp = RespSlverr;
-      end
-      if (resp == RespOkay && target.excl) begin
-        resp = RespExokay;
-      end
-      fill_micro_o.kind       = MicroFwd;
-      fill_micro_o.half       = half;
-      fill_micro_o.rsp        = 1'b1;
-      fill_micro_o.rsp_last   = last;
-      fill_micro_o.op.kind    = OpRead;
-      fill_micro_o.op.port    = target.port;
-      fill_micro_o.op.rsp_tag = target.rsp_tag;
-      fill_micro_o.op.resp    = resp;
-      fill_micro_o.op.poison  = target.poison;
-    end
-  end
-
-  assign fill_valid_o = cur_valid_q && (todo_q != '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cur_valid_q      <= 1'b0;
-      cur_q            <= '0;
-      cur_other_done_q <= 1'b0;
-      todo_q           <= '0;
-    end else begin
-      if (start) begin
-        cur_valid_q      <= 1'b1;
-        cur_q            <= event_head;
-        cur_other_done_q <= other_done;
-        todo_q           <= todo_start;
-      end else if (cur_finish) begin
-        cur_valid_q <= 1'b0;
-        todo_q      <= '0;
-      end else if (fill_valid_o && fill_ready_i) begin
-        todo_q <= todo_q & ~step_onehot;
-      end
-    end
-  end
+  mxl_mshr_fill #(
+      .Cfg    (Cfg),
+      .micro_t(micro_t)
+  ) u_fill (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .event_valid_i      (rbeat || bbeat),
+      .event_i            (event_in),
+      .head_idx_o         (head_idx),
+      .head_view_i        (view_of(head_idx)),
+      .cur_view_i         (view_of(cur_idx)),
+      .cur_idx_o          (cur_idx),
+      .s3_match_i         (s3_match_i),
+      .s3_match_idx_i     (s3_match_idx_i),
+      .fill_valid_o       (fill_valid_o),
+      .fill_micro_o       (fill_micro_o),
+      .fill_ready_i       (fill_ready_i),
+      .finish_o           (finish),
+      .finish_half_o      (finish_half),
+      .finish_bresp_o     (finish_bresp),
+      .finish_other_done_o(finish_other_done)
+  );
 
   // COMPLETION
   // After the second half, an MSHR whose line must change state takes a tag
   // pass; every other one is freed once no request in S0 to S3 holds it.
-  logic            finish_fill;
-  logic            finish_b;
-  logic            need_pass;
-  logic            done_in_ready;
-  logic [IdxW-1:0] cur_idx;
+  logic finish_fill;
+  logic finish_b;
+  logic need_pass;
+  logic done_in_ready;
 
-  assign cur_idx = cur_q.idx;
-  assign finish_fill = cur_finish && !cur_q.bresp && cur_other_done_q;
-  assign finish_b = cur_finish && cur_q.bresp;
+  assign finish_fill = finish && !finish_bresp && finish_other_done;
+  assign finish_b = finish && finish_bresp;
   assign need_pass   = has_way_q[cur_idx] &&
       (wmerged_q[cur_idx] || half_resp_q[cur_idx][0] != RespOkay ||
        half_resp_q[cur_idx][1] != RespOkay);
 
-  logic            done_fifo_valid;
-  logic [IdxW-1:0] done_fifo_idx;
-  logic            done_load;
+  logic                          done_fifo_valid;
+  logic [              IdxW-1:0] done_fifo_idx;
+  // Queue occupancy is bounded by the MSHR count and not needed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(NumMshrs+1)-1:0] done_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                          done_load;
 
   mxl_fifo #(
       .T    (logic [IdxW-1:0]),
@@ -521,6 +391,19 @@ module mxl_mshr_file #(
     end
   end
 
+  // Slot of a merged write; an entry allocated in the same cycle starts at zero.
+  logic [$clog2(NumWriteTargets)-1:0] wtarget_slot;
+  always_comb begin
+    wtarget_slot = '0;
+    if (!(alloc_i && alloc_idx_i == wmerge_idx_i)) begin
+      for (int w = NumWriteTargets - 1; w >= 0; w--) begin
+        if (!wvalid_q[wmerge_idx_i][w]) begin
+          wtarget_slot = ($clog2(NumWriteTargets))'(unsigned'(w));
+        end
+      end
+    end
+  end
+
   // ENTRY UPDATES
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -529,17 +412,19 @@ module mxl_mshr_file #(
       crit_q       <= '0;
       closed_q     <= '0;
       wmerged_q    <= '0;
-      mb_pending_q <= '0;
       fetch_done_q <= '0;
       wthru_done_q <= '0;
       free_pend_q  <= '0;
       for (int unsigned idx = 0; idx < NumMshrs; idx++) begin
-        kind_q[idx]      <= MshrRead;
-        mb_halves_q[idx] <= '0;
-        half_done_q[idx] <= '0;
-        half_resp_q[idx] <= {RespOkay, RespOkay};
-        b_resp_q[idx]    <= RespOkay;
-        tvalid_q[idx]    <= '0;
+        kind_q[idx]       <= MshrRead;
+        mb_pending_q[idx] <= '0;
+        mb_halves_q[idx]  <= '0;
+        mb_held_q[idx]    <= '0;
+        wvalid_q[idx]     <= '0;
+        half_done_q[idx]  <= '0;
+        half_resp_q[idx]  <= {RespOkay, RespOkay};
+        b_resp_q[idx]     <= RespOkay;
+        tvalid_q[idx]     <= '0;
       end
     end else begin
       valid_q     <= valid_q & ~free_o;
@@ -552,8 +437,9 @@ module mxl_mshr_file #(
         crit_q[alloc_idx_i]       <= alloc_crit_i;
         closed_q[alloc_idx_i]     <= 1'b0;
         wmerged_q[alloc_idx_i]    <= 1'b0;
-        mb_pending_q[alloc_idx_i] <= 1'b0;
         mb_halves_q[alloc_idx_i]  <= '0;
+        mb_held_q[alloc_idx_i]    <= '0;
+        wvalid_q[alloc_idx_i]     <= '0;
         fetch_done_q[alloc_idx_i] <= (alloc_kind_i == MshrWriteThru);
         wthru_done_q[alloc_idx_i] <= 1'b0;
         half_done_q[alloc_idx_i]  <= '0;
@@ -570,14 +456,33 @@ module mxl_mshr_file #(
         end
       end
 
+      // Merges accumulate their halves and bytes until the fill closes the
+      // entry, and each merge is counted until its last half is written.
       if (wmerge_i) begin
-        wmerged_q[wmerge_idx_i]    <= 1'b1;
-        mb_pending_q[wmerge_idx_i] <= 1'b1;
-        mb_halves_q[wmerge_idx_i]  <= wmerge_halves_i;
+        wmerged_q[wmerge_idx_i] <= 1'b1;
+        if (alloc_i && alloc_idx_i == wmerge_idx_i) begin
+          mb_halves_q[wmerge_idx_i] <= wmerge_halves_i;
+          wvalid_q[wmerge_idx_i]    <= NumWriteTargets'(1);
+        end else begin
+          mb_halves_q[wmerge_idx_i]            <= mb_halves_q[wmerge_idx_i] | wmerge_halves_i;
+          wvalid_q[wmerge_idx_i][wtarget_slot] <= 1'b1;
+        end
       end
 
-      if (mb_wr_i && mb_wr_last_i) begin
-        mb_pending_q[mb_wr_idx_i] <= 1'b0;
+      for (int unsigned idx = 0; idx < NumMshrs; idx++) begin
+        logic merge_in;
+        logic merge_out;
+        merge_in  = wmerge_i && 32'(wmerge_idx_i) == idx;
+        merge_out = mb_wr_i && mb_wr_last_i && 32'(mb_wr_idx_i) == idx;
+        if (alloc_i && 32'(alloc_idx_i) == idx) begin
+          mb_pending_q[idx] <= PendW'(merge_in);
+        end else begin
+          mb_pending_q[idx] <= mb_pending_q[idx] + PendW'(merge_in) - PendW'(merge_out);
+        end
+      end
+
+      if (mb_wr_i) begin
+        mb_held_q[mb_wr_idx_i][mb_wr_half_i] <= 1'b1;
       end
 
       if (fetch_issued_i) begin
@@ -599,8 +504,8 @@ module mxl_mshr_file #(
         b_resp_q[rsp_idx] <= mem_rsp_i.resp;
       end
 
-      if (cur_finish && !cur_q.bresp) begin
-        half_done_q[cur_idx][cur_q.half] <= 1'b1;
+      if (finish && !finish_bresp) begin
+        half_done_q[cur_idx][finish_half] <= 1'b1;
       end
 
       if ((finish_fill && !need_pass) || finish_b) begin
@@ -625,7 +530,7 @@ module mxl_mshr_file #(
       targets_q[target_idx_i][target_slot] <= target_read_i;
     end
     if (wmerge_i) begin
-      wtarget_q[wmerge_idx_i] <= wmerge_target_i;
+      wtargets_q[wmerge_idx_i][wtarget_slot] <= wmerge_target_i;
     end
   end
 
@@ -643,8 +548,6 @@ module mxl_mshr_file #(
   default disable iff (!rst_ni);
   // verilog_format: on
 
-  a_events_room :
-  assert property ((rbeat || bbeat) |-> event_in_ready);
   a_done_room :
   assert property (finish_fill && need_pass |-> done_in_ready);
   a_alloc_free :
@@ -652,7 +555,10 @@ module mxl_mshr_file #(
   a_rsp_owner :
   assert property (rsp_mine |-> valid_q[rsp_idx]);
   a_merge_open :
-  assert property (wmerge_i && !alloc_i |-> valid_q[wmerge_idx_i] && !closed_q[wmerge_idx_i]);
+  assert property (wmerge_i && !alloc_i |-> valid_q[wmerge_idx_i] && !closed_q[wmerge_idx_i] &&
+                   !(&wvalid_q[wmerge_idx_i]));
+  a_merge_written_once :
+  assert property (mb_wr_i && mb_wr_last_i |-> mb_pending_q[mb_wr_idx_i] != '0);
   a_target_open :
   assert property (target_i && !alloc_i |-> valid_q[target_idx_i] && !closed_q[target_idx_i] &&
                    !(&tvalid_q[target_idx_i]));
@@ -665,7 +571,8 @@ module mxl_mshr_file #(
                    view_closed_o == closed_q[view_idx_q] && view_wmerged_o == wmerged_q[view_idx_q] &&
                    view_kind_o == kind_q[view_idx_q] && view_has_way_o == has_way_q[view_idx_q] &&
                    view_targets_full_o == (&tvalid_q[view_idx_q]) &&
-                   view_way_o == way_q[view_idx_q] && view_wtarget_o == wtarget_q[view_idx_q]);
+                   view_way_o == way_q[view_idx_q] &&
+                   view_wtargets_full_o == (&wvalid_q[view_idx_q]));
 
   // One owner per line and per reserved way.
   for (genvar i = 0; i < NumMshrs; i++) begin : g_unique

@@ -11,10 +11,12 @@ package mxl_slice_pkg;
   localparam int unsigned NumVerdicts = 16;  // exclusive writes awaiting a verdict
   localparam int unsigned VerdictW = $clog2(NumVerdicts);
   localparam int unsigned NumReadTargets = 4;  // per MSHR
+  localparam int unsigned NumWriteTargets = 4;  // merged writes per MSHR
   localparam int unsigned OpQueueDepth = 8;
   localparam int unsigned OpIdW = 4;
   localparam int unsigned DsAddrW = WayW + SetW;
   localparam int unsigned CreditW = $clog2(MxlCfg.XbarRspDepth + 1);
+  localparam int unsigned RspQueueDepth = 64;  // response beats per destination port
   localparam int unsigned WaitIdxW = (MemIdxW > WptW) ? MemIdxW : WptW;
   localparam int unsigned HalfBytes = BytesPerLine / 2;
 
@@ -136,6 +138,29 @@ package mxl_slice_pkg;
     logic [1:0]         poison;   // halves answered with SLVERR
   } target_t;
 
+  // A memory return of an MSHR, in arrival order
+  typedef struct packed {
+    logic [MshrW-1:0] idx;
+    logic             half;
+    logic             bresp;  // write-through B rather than an R beat
+  } fill_event_t;
+
+  // The fields of an MSHR entry that its fill engine reads
+  typedef struct packed {
+    line_addr_t                    line;
+    way_t                          way;
+    logic                          has_way;
+    axi_resp_e [1:0]               half_resp;
+    axi_resp_e                     b_resp;
+    logic [1:0]                    mb_halves;
+    logic [1:0]                    half_done;
+    logic                          merge_pending;
+    logic [NumReadTargets-1:0]     tvalid;
+    target_t [NumReadTargets-1:0]  targets;
+    logic [NumWriteTargets-1:0]    wvalid;
+    target_t [NumWriteTargets-1:0] wtargets;
+  } mshr_fill_view_t;
+
   // DATA-STORE WORK
   typedef enum logic [2:0] {
     OpRead    = 3'd0,  // read hit
@@ -250,7 +275,11 @@ package mxl_slice_pkg;
         loc.space = micro.merged ? LocMb : LocNone;
         loc.addr  = DsAddrW'(micro.op.mshr_idx);
       end
-      MicroDsWrite, MicroMerge, MicroFwd, MicroAck: loc.space = LocNone;
+      MicroMerge: begin
+        loc.space = LocMb;
+        loc.addr  = DsAddrW'(micro.op.mshr_idx);
+      end
+      MicroDsWrite, MicroFwd, MicroAck: loc.space = LocNone;
     endcase
     return loc;
   endfunction
@@ -277,5 +306,10 @@ package mxl_slice_pkg;
     return loc;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Every check of a clean line in flight may need an error-retry slot.
+  function automatic logic micro_may_retry(micro_e kind, logic dirty);
+    return kind == MicroDsRead || (kind == MicroDsRmw && !dirty);
+  endfunction
 
 endpackage

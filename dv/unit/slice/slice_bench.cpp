@@ -930,6 +930,7 @@ void Bench::on_response() {
   }
   credits_used[port]++;
   uint64_t due = cycle + rand_range(knobs.credit_lat_min, knobs.credit_lat_max);
+  if (port == knobs.slow_port) due += static_cast<uint64_t>(knobs.slow_credit_lat);
   if (!credit_due[port].empty()) due = std::max(due, credit_due[port].back());
   credit_due[port].push_back(due);
 
@@ -1043,11 +1044,14 @@ void Bench::on_response() {
 
 void Bench::complete(const ReqPtr& req) {
   // Reads of one line may finish out of order among themselves, because a
-  // fill serves every waiting read by halves. Nothing may pass a write.
+  // fill serves every waiting read by halves. Nothing may pass a write bound
+  // for the same port. Responses to different ports leave from queues of
+  // their own, so their order is free, and the data checks cover the order in
+  // which the pieces took effect.
   LineState& entry = state(req->line);
   for (const ReqPtr& older : entry.pending) {
     if (older == req) break;
-    if (older->op == OpWrite || req->op == OpWrite) {
+    if (older->port == req->port && (older->op == OpWrite || req->op == OpWrite)) {
       fail(describe(*req) + ": completed ahead of older " + describe(*older));
       break;
     }

@@ -212,6 +212,25 @@ void exclusive_verdicts(Bench& bench) {
   bench.run_traffic(traffic);
 }
 
+// One port returns its credits slowly, so its responses wait in the slice.
+// Fills forwarded to several targets, reads served from the write-back
+// buffer and write acknowledgements all meet in that port's queue while the
+// other ports go on.
+void rsp_queue_slow_port(Bench& bench) {
+  bench.knobs.slow_port = 0;
+  bench.knobs.slow_credit_lat = 40;
+  bench.knobs.rd_lat_min = 20;
+  bench.knobs.rd_lat_max = 80;
+  Traffic traffic;
+  traffic.lines = pool(bench, {40, 41}, 24);
+  traffic.pct_read = 70;
+  traffic.pct_write = 28;
+  traffic.pct_alloc = 90;
+  traffic.rate = 100;
+  traffic.count = 8000;
+  bench.run_traffic(traffic);
+}
+
 // STRESS
 void stress_mshr_full(Bench& bench) {
   bench.knobs.rd_lat_min = 300;
@@ -648,6 +667,42 @@ void partial_write_merged_into_fill_that_returns_slverr(Bench& bench) {
         bench.issue(after);
         bench.drain();
       }
+    }
+  }
+}
+
+// Four partial writes from three ports reach one pending line before its
+// fill and all merge. When the fill fails, they leave as one write-through,
+// so memory must then hold the bytes of every one of them.
+void writes_merged_into_pending_line(Bench& bench) {
+  const uint64_t masks[4] = {0x00000000000000ffull, 0x0000ff0000000000ull, 0x00ff000000ff0000ull,
+                             0xff00000000000000ull};
+  const int ports[4] = {1, 2, 3, 1};
+  int iteration = 0;
+  for (int error : {RespOkay, RespSlverr}) {
+    for (int repeat = 0; repeat < 4; repeat++) {
+      fixed_memory(bench, 150, 20);
+      uint64_t line = bench.make_line(900 + iteration++, 0x77);
+      if (error != RespOkay) bench.read_error_once[line] = error;
+      ReqPtr miss = bench.read(line, 0);
+      miss->expect_resp = error;
+      bench.issue(miss);
+      bench.run(static_cast<uint64_t>(repeat + 2));
+      uint64_t all = 0;
+      for (int index = 0; index < 4; index++) {
+        ReqPtr write = bench.write(line, ports[index], masks[index]);
+        write->expect_resp = RespOkay;
+        bench.issue(write);
+        all |= masks[index];
+      }
+      bench.drain();
+      if (error != RespOkay) expect_memory(bench, line, all, "write-through of the merged writes");
+      for (int port = 0; port < kPorts; port++) {
+        ReqPtr after = bench.read(line, port);
+        after->expect_resp = RespOkay;
+        bench.issue(after);
+      }
+      bench.drain();
     }
   }
 }
@@ -1689,6 +1744,7 @@ const TestCase kTests[] = {
     {"random_noalloc", random_noalloc, false},
     {"errors_fill_and_write_through", errors_fill_and_write_through, false},
     {"exclusive_verdicts", exclusive_verdicts, false},
+    {"rsp_queue_slow_port", rsp_queue_slow_port, false},
     {"stress_mshr_full", stress_mshr_full, false},
     {"stress_wbb_full", stress_wbb_full, false},
     {"stress_replay_full", stress_replay_full, false},
@@ -1704,6 +1760,7 @@ const TestCase kTests[] = {
     {"write_pending_b_during_lookup", write_pending_b_during_lookup, false},
     {"partial_write_merged_into_fill_that_returns_slverr",
      partial_write_merged_into_fill_that_returns_slverr, false},
+    {"writes_merged_into_pending_line", writes_merged_into_pending_line, false},
     {"partition_way_mask", partition_way_mask, false},
     {"reset_mid_traffic", reset_mid_traffic, false},
     {"ecc_single_bit", ecc_single_bit, false},

@@ -6,6 +6,7 @@ SLICE_SMOKE_SRCS := rtl/pkg/mxl_pkg.sv \
                     rtl/common/mxl_ram_pkg.sv \
                     rtl/common/mxl_secded_pkg.sv \
                     rtl/common/mxl_fifo.sv \
+                    rtl/common/mxl_rr_arb.sv \
                     rtl/common/mxl_ram_array.sv \
                     rtl/common/mxl_ram_sp_macro.sv \
                     rtl/common/mxl_ram_sp_tiles.sv \
@@ -23,12 +24,15 @@ SLICE_SMOKE_SRCS := rtl/pkg/mxl_pkg.sv \
                     rtl/slice/mxl_poison.sv \
                     rtl/slice/mxl_duel.sv \
                     rtl/slice/mxl_replay_queue.sv \
+                    rtl/slice/mxl_rsp_queue.sv \
                     rtl/slice/mxl_wdata_buf.sv \
+                    rtl/slice/mxl_mshr_fill.sv \
                     rtl/slice/mxl_mshr_file.sv \
                     rtl/slice/mxl_wbb.sv \
                     rtl/slice/mxl_wpt.sv \
                     rtl/slice/mxl_slice_mem.sv \
                     rtl/slice/mxl_data_store.sv \
+                    rtl/slice/mxl_data_check.sv \
                     rtl/slice/mxl_data_sched.sv \
                     rtl/slice/mxl_slice_decide.sv \
                     rtl/slice/mxl_slice_err_log.sv \
