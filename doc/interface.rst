@@ -87,9 +87,8 @@ column, and its tests are marked as not written in the test plan.
      - built
      -
    * - Scrubber, and the rewrite of a corrected word
-     - not built
-     - Corrected data is returned, but the stored word keeps its error until
-       the half is next written.
+     - built
+     -
    * - Per-partition counters
      - not built
      - Counters read 0.
@@ -1360,14 +1359,14 @@ Global control
      - ``ENABLE``
      - RW
      - 0
-     - not built
+     - built
      - Scrubber enable, all slices.
    * - ``SCRUB_INTERVAL``
      - 19:0
      - ``CYCLES``
      - RW
      - 4096
-     - not built
+     - built
      - Cycles between two scrub visits in one slice. A visit reads and
        checks one valid way of one set. 0 acts as 1.
 
@@ -2125,6 +2124,34 @@ write to a poisoned half is carried out on the stale data, and the half
 stays poisoned. An entry frees when both halves are clear. With all 8 entries
 in use, a new line's bad half is logged as kind 4 with the address of the
 half, and the data of that half becomes the older memory data.
+
+Scrubber
+~~~~~~~~
+
+While ``SCRUB_CTRL.ENABLE`` is set, each slice makes one scrub visit every
+``SCRUB_INTERVAL`` cycles. A visit is the slice's lowest-priority work and
+goes only in a cycle in which no new request waits at its input, so under
+unbroken traffic visits are delayed. A visit reads the tags of one set and
+takes the next valid way from where the last visit stopped, skipping ways
+held by a pending miss. When no such way is left, the walk moves to the next
+set. A pass over a slice therefore takes at most 1,024 visits plus one per
+valid line (64 plus one per line in the layout build).
+
+Both halves of the chosen way are read and checked as one operation, ordered
+with the requests to its line as a write is. The outcome per half is:
+
+- No error: nothing is written.
+- Single-bit error: the corrected word is written back, logged as kind 0.
+- Uncorrectable, clean line: the line is invalidated by a pass that checks
+  its tag again, logged as kind 1. The next access fetches it from memory.
+- Uncorrectable, dirty line: logged as kind 2, and the half enters the
+  poison table. The line stays valid and dirty, and every later pass logs it
+  again until a write covers the half.
+
+A visit also checks the tag parity of its set like any other pass. Scrub work
+is not counted by the per-partition counters. A rewrite is booked ahead of
+any later fill of its way, so it never lands on a line that replaced the one
+it checked.
 
 Tag parity
 ~~~~~~~~~~

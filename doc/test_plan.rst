@@ -298,6 +298,13 @@ bench.
        hits on a prefetched line, a read merged into a prefetch, prefetch-hit
        events
      - written
+   * - ``slice_scrub_single_bit``, ``slice_scrub_double_bit``,
+       ``slice_scrub_races_writes``
+     - Single-bit flips in idle lines rewritten within one pass, each logged
+       once. Double-bit flips in an idle clean line (invalidated) and dirty
+       line (logged, poisoned, repaired by a write). The scrubber at its
+       shortest interval over a few hot lines under random reads and writes.
+     - written
    * - ``slice_poison_table_full``
      - Nine poisoned victims: the ninth is logged as kind 4 and reads as
        memory, and a write that frees an entry makes room again

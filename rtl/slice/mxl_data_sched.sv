@@ -85,6 +85,7 @@ module mxl_data_sched #(
     output line_req_t                                      ecc_retry_req_o,
     output logic           [        WayW-1:0]              ecc_retry_way_o,
     output logic           [       SlotW-1:0]              ecc_retry_wslot_o,
+    output logic                                           ecc_retry_scrub_o,  // invalidate only
     output logic                                           poison_ins_o,
     output logic           [       LineW-1:0]              poison_ins_line_o,
     output logic                                           poison_ins_half_o,
@@ -144,7 +145,7 @@ module mxl_data_sched #(
     unique case (head.op.kind)
       OpAck: head_steps[2] = 1'b1;
       OpVictim: ;
-      OpRead, OpWrite, OpWbbRead, OpMerge: begin
+      OpRead, OpWrite, OpWbbRead, OpMerge, OpScrub: begin
         head_steps[2] = |head.op.halves;
         head_steps[3] = &head.op.halves;
       end
@@ -204,6 +205,7 @@ module mxl_data_sched #(
           head_micro.free_wslot = head_last_step;
           head_micro.rsp_last   = head_last_step;
         end
+        OpScrub: head_micro.kind = MicroScrub;
         OpAck, OpVictim: begin
           head_micro.kind       = MicroAck;
           head_micro.rsp        = 1'b1;
@@ -255,11 +257,11 @@ module mxl_data_sched #(
 
   // Every check of a clean line in flight may need a retry slot.
   function automatic logic may_retry(micro_e kind, logic dirty);
-    return kind == MicroDsRead || (kind == MicroDsRmw && !dirty);
+    return kind == MicroDsRead || ((kind == MicroDsRmw || kind == MicroScrub) && !dirty);
   endfunction
 
   function automatic logic killable(micro_e kind);
-    return kind == MicroDsRead || kind == MicroDsWrite || kind == MicroDsRmw;
+    return kind == MicroDsRead || kind == MicroDsWrite || kind == MicroDsRmw || kind == MicroScrub;
   endfunction
 
   logic [2:0] reads_in_flight;
@@ -280,7 +282,7 @@ module mxl_data_sched #(
       if (queue_valid_q[slot] && queue_q[slot].op.set == fill_micro_i.op.set &&
           queue_q[slot].op.way == fill_micro_i.op.way &&
           (queue_q[slot].op.victim || queue_q[slot].op.kind == OpRead ||
-           queue_q[slot].op.kind == OpWrite)) begin
+           queue_q[slot].op.kind == OpWrite || queue_q[slot].op.kind == OpScrub)) begin
         fill_conflict = 1'b1;
       end
     end
@@ -300,7 +302,7 @@ module mxl_data_sched #(
   micro_t issue_micro;
 
   assign head_killed = kill && head_valid && head.id == kill_id &&
-      (head.op.kind == OpRead || head.op.kind == OpWrite);
+      (head.op.kind == OpRead || head.op.kind == OpWrite || head.op.kind == OpScrub);
   assign fill_go = fill_valid_i && !fill_conflict && !blocked(fill_micro_i);
   assign head_retry = may_retry(head_micro.kind, head_micro.op.dirty);
   assign head_go = head_valid && !fill_go && !head_killed && !blocked(
@@ -367,7 +369,7 @@ module mxl_data_sched #(
       query_all_o[port] = 1'b0;
       for (int unsigned slot = 0; slot < QueueDepth; slot++) begin
         if (queue_valid_q[slot] && queue_q[slot].op.set == query_set_i[port]) begin
-          if (queue_q[slot].op.kind == OpRead) begin
+          if (queue_q[slot].op.kind == OpRead || queue_q[slot].op.kind == OpScrub) begin
             query_hit_o[port] = 1'b1;
           end
           if (clean_rmw(
@@ -382,7 +384,7 @@ module mxl_data_sched #(
       end
       for (int unsigned stage = 0; stage < 3; stage++) begin
         if (stage_valid_q[stage] && stage_q[stage].op.set == query_set_i[port]) begin
-          if (stage_q[stage].kind == MicroDsRead) begin
+          if (stage_q[stage].kind == MicroDsRead || stage_q[stage].kind == MicroScrub) begin
             query_hit_o[port] = 1'b1;
           end
           if (stage_q[stage].kind == MicroDsRmw && !stage_q[stage].op.dirty) begin
@@ -400,8 +402,8 @@ module mxl_data_sched #(
   /* verilator lint_on UNUSEDSIGNAL */
   assign d0 = stage_q[0];
 
-  assign ds_rd_o        = stage_valid_q[0] &&
-      (d0.kind == MicroDsRead || d0.kind == MicroDsRmw || d0.kind == MicroVictim);
+  assign ds_rd_o        = stage_valid_q[0] && (d0.kind == MicroDsRead || d0.kind == MicroDsRmw ||
+                                                d0.kind == MicroVictim || d0.kind == MicroScrub);
   assign ds_rd_half_o = d0.half;
   assign wbuf_rd_o      = stage_valid_q[0] &&
       (d0.kind == MicroDsWrite || d0.kind == MicroDsRmw || d0.kind == MicroMerge);
@@ -430,8 +432,8 @@ module mxl_data_sched #(
   assign d2 = stage_q[2];
   assign d2_valid = stage_valid_q[2];
   assign d2_killed = stage_killed_q[2];
-  assign uncorr    = ds_uncorr_i &&
-      (d2.kind == MicroDsRead || d2.kind == MicroDsRmw || d2.kind == MicroVictim);
+  assign uncorr    = ds_uncorr_i && (d2.kind == MicroDsRead || d2.kind == MicroDsRmw ||
+                                     d2.kind == MicroVictim || d2.kind == MicroScrub);
 
   // An uncorrectable half of a clean line is dropped, the line invalidated by
   // a pass of its own and the request sent again. A read repeats only the
@@ -459,7 +461,7 @@ module mxl_data_sched #(
               mb_data_i[8*byte_idx+:8] : fill_data_i[8*byte_idx+:8];
         end
       end
-      MicroDsRead, MicroVictim, MicroWbbRead, MicroFwd, MicroAck: merged = ds_data_i;
+      MicroDsRead, MicroVictim, MicroWbbRead, MicroFwd, MicroAck, MicroScrub: merged = ds_data_i;
     endcase
   end
 
@@ -471,7 +473,7 @@ module mxl_data_sched #(
       MicroDsWrite, MicroDsRmw: begin
         if (wr_err_q || (d2.kind == MicroDsRmw && uncorr)) beat_resp = RespSlverr;
       end
-      MicroVictim, MicroMerge, MicroFill, MicroFwd, MicroAck: ;
+      MicroVictim, MicroMerge, MicroFill, MicroFwd, MicroAck, MicroScrub: ;
     endcase
   end
 
@@ -497,7 +499,7 @@ module mxl_data_sched #(
         rsp_o.rsp.kind = RspRead;
         rsp_o.rsp.data = fill_data_i;
       end
-      MicroDsWrite, MicroDsRmw, MicroVictim, MicroMerge, MicroFill, MicroAck: begin
+      MicroDsWrite, MicroDsRmw, MicroVictim, MicroMerge, MicroFill, MicroAck, MicroScrub: begin
         rsp_o.rsp.kind = RspWrite;
       end
     endcase
@@ -537,6 +539,7 @@ module mxl_data_sched #(
   assign ecc_retry_o       = clean_retry;
   assign ecc_retry_way_o   = d2.op.way;
   assign ecc_retry_wslot_o = d2.op.wslot;
+  assign ecc_retry_scrub_o = d2.kind == MicroScrub;
 
   // HIT EVENTS
   assign hit_event_o       = d2_valid && d2.count_hit && !d2_killed && !clean_retry;
@@ -553,8 +556,8 @@ module mxl_data_sched #(
     err_o.syndrome = ds_syndrome_i;
     err_o.resp     = RespOkay;
     err_valid_o    = 1'b0;
-    if (d2_valid && !d2_killed &&
-        (d2.kind == MicroDsRead || d2.kind == MicroDsRmw || d2.kind == MicroVictim)) begin
+    if (d2_valid && !d2_killed && (d2.kind == MicroDsRead || d2.kind == MicroDsRmw ||
+                                   d2.kind == MicroVictim || d2.kind == MicroScrub)) begin
       if (ds_uncorr_i) begin
         err_valid_o = 1'b1;
         err_o.kind  = clean_retry ? ErrEccCleanUncorr : ErrEccDirtyUncorr;
@@ -582,7 +585,9 @@ module mxl_data_sched #(
 
   // POISON ENTRY
   // The written-back victim keeps the stale memory copy of its bad half.
-  assign poison_ins_o      = d2_valid && d2.kind == MicroVictim && ds_uncorr_i;
+  // A scrub that finds a dirty half uncorrectable poisons it as well.
+  assign poison_ins_o      = d2_valid && !d2_killed && ds_uncorr_i &&
+      (d2.kind == MicroVictim || (d2.kind == MicroScrub && d2.op.dirty));
   assign poison_ins_line_o = d2.op.line;
   assign poison_ins_half_o = d2.half;
 
@@ -607,7 +612,8 @@ module mxl_data_sched #(
       wr_err_q <= 1'b0;
     end else begin
       w_ds_q  <= d2_valid && !d2_killed && (d2.kind == MicroDsWrite || d2.kind == MicroFill ||
-                                            (d2.kind == MicroDsRmw && !ds_uncorr_i));
+                                            (d2.kind == MicroDsRmw && !ds_uncorr_i) ||
+                                            (d2.kind == MicroScrub && ds_corr_i && !ds_uncorr_i));
       w_wbb_q <= d2_valid && d2.kind == MicroVictim;
       w_mb_q <= d2_valid && d2.kind == MicroMerge;
       if (d2_valid && (d2.kind == MicroDsWrite || d2.kind == MicroDsRmw)) begin
@@ -646,8 +652,8 @@ module mxl_data_sched #(
   logic                    d2_ds_write;
   logic [1:0][DsAddrW-1:0] ds_addr_q;
 
-  assign d2_ds_write = d2_valid &&
-      (d2.kind == MicroDsWrite || d2.kind == MicroFill || d2.kind == MicroDsRmw);
+  assign d2_ds_write = d2_valid && (d2.kind == MicroDsWrite || d2.kind == MicroFill ||
+                                    d2.kind == MicroDsRmw || d2.kind == MicroScrub);
 
   always_ff @(posedge clk_i) begin
     for (int unsigned half = 0; half < 2; half++) begin

@@ -166,6 +166,7 @@ module mxl_slice #(
   line_req_t                                ecc_retry_req;
   way_t                                     ecc_retry_way;
   logic       [       SlotW-1:0]            ecc_retry_wslot;
+  logic                                     ecc_retry_scrub;
   logic       [             2:0]            ecc_room;
 
   event_t                                   pipe_event;
@@ -299,6 +300,7 @@ module mxl_slice #(
       .ecc_retry_req_i         (ecc_retry_req),
       .ecc_retry_way_i         (ecc_retry_way),
       .ecc_retry_wslot_i       (ecc_retry_wslot),
+      .ecc_retry_scrub_i       (ecc_retry_scrub),
       .ecc_room_o              (ecc_room),
       .poison_ins_i            (poison_ins),
       .poison_ins_line_i       (poison_ins_line),
@@ -628,6 +630,7 @@ module mxl_slice #(
       .ecc_retry_req_o  (ecc_retry_req),
       .ecc_retry_way_o  (ecc_retry_way),
       .ecc_retry_wslot_o(ecc_retry_wslot),
+      .ecc_retry_scrub_o(ecc_retry_scrub),
       .poison_ins_o     (poison_ins),
       .poison_ins_line_o(poison_ins_line),
       .poison_ins_half_o(poison_ins_half),

@@ -64,6 +64,9 @@ module mxl_slice_decide #(
     // POISON TABLE
     output logic                                        poison_clr_o,
     output logic                      [            1:0] poison_clr_halves_o,
+    // SCRUBBER
+    output logic                                        scrub_found_o,
+    output logic                      [       WayW-1:0] scrub_way_o,
     output logic                                        verdict_consume_o,
     // EVENTS AND ERRORS
     output event_t                                      event_o,
@@ -369,6 +372,30 @@ module mxl_slice_decide #(
     end
   end
 
+  // SCRUB VISIT
+  // A visit books the first valid way from its start that no MSHR holds.
+  logic       [Cfg.NumWays-1:0] scrub_ways;
+  // Valid and parity were checked when the way was chosen.
+  /* verilator lint_off UNUSEDSIGNAL */
+  tag_entry_t                   scrub_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int unsigned way = 0; way < Cfg.NumWays; way++) begin
+      scrub_ways[way] = look_i.row[way].valid && !look_i.parity_err[way] && !stage_i.reserved[way] &&
+          WayW'(way) >= stage_i.ecc_way;
+    end
+    scrub_found_o = valid_i && stage_i.src == SrcScrub && (|scrub_ways);
+    scrub_way_o   = '0;
+    for (int way = Cfg.NumWays - 1; way >= 0; way--) begin
+      if (scrub_ways[way]) begin
+        scrub_way_o = WayW'(unsigned'(way));
+      end
+    end
+  end
+
+  assign scrub_entry = look_i.row[scrub_way_o];
+
   // MSHR AND WBB
   always_comb begin
     target_o.port    = req.port;
@@ -477,6 +504,20 @@ module mxl_slice_decide #(
         op_o.free_wslot = 1'b1;
       end
       ActNone, ActReplay, ActDrop, ActTarget: begin
+        if (scrub_found_o) begin
+          op_valid_o     = 1'b1;
+          op_o.kind      = OpScrub;
+          op_o.halves    = 2'b11;
+          op_o.first     = 1'b0;
+          op_o.full      = 2'b00;
+          op_o.way       = scrub_way_o;
+          op_o.line      = mxl_line_of(scrub_entry.tag, set, slice_t'(SliceIdx), cfg_i.hash_plain);
+          op_o.dirty     = scrub_entry.dirty;
+          op_o.part      = scrub_entry.part;
+          op_o.resp      = RespOkay;
+          op_o.hit_event = 1'b0;
+          op_o.poison    = '0;
+        end
         if (valid_i && stage_i.src == SrcDone && !mshr_fill_err_i && mshr_wmerged_i) begin
           op_valid_o   = 1'b1;
           op_o.kind    = OpAck;

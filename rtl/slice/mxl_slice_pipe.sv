@@ -102,6 +102,7 @@ module mxl_slice_pipe #(
     input  line_req_t                                               ecc_retry_req_i,
     input  logic                      [        WayW-1:0]            ecc_retry_way_i,
     input  logic                      [       SlotW-1:0]            ecc_retry_wslot_i,
+    input  logic                                                    ecc_retry_scrub_i,
     output logic                      [             2:0]            ecc_room_o,
     // POISON TABLE
     input  logic                                                    poison_ins_i,
@@ -201,6 +202,7 @@ module mxl_slice_pipe #(
   line_req_t                   ecc_req_q                                    [EccDepth];
   logic      [       WayW-1:0] ecc_way_q                                    [EccDepth];
   logic      [      SlotW-1:0] ecc_wslot_q                                  [EccDepth];
+  logic      [   EccDepth-1:0] ecc_scrub_q;  // invalidate pass only
   logic      [   EccDepth-1:0] ecc_valid_q;
   logic      [    EccPtrW-1:0] ecc_rd_q;
   logic      [    EccPtrW-1:0] ecc_wr_q;
@@ -330,6 +332,31 @@ module mxl_slice_pipe #(
       (op_room_i > RoomW'(pipe_count));
   assign fresh_room = rq_free > RqCountW'(fresh_count);
 
+  // SCRUBBER
+  logic scrub_valid;
+  set_t scrub_set;
+  way_t scrub_way;
+  logic scrub_ok;
+  logic scrub_take;
+  logic scrub_found;
+  way_t scrub_found_way;
+
+  mxl_scrub #(
+      .Cfg        (Cfg),
+      .cfg_bcast_t(cfg_bcast_t)
+  ) u_scrub (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_i        (cfg_i),
+      .visit_valid_o(scrub_valid),
+      .visit_set_o  (scrub_set),
+      .visit_way_o  (scrub_way),
+      .take_i       (scrub_take),
+      .done_i       (s3_valid_q && s3_q.src == SrcScrub),
+      .found_i      (scrub_found),
+      .found_way_i  (scrub_found_way)
+  );
+
   // S0 CANDIDATES
   logic      done_ok;
   logic      ecc_ok;
@@ -348,7 +375,9 @@ module mxl_slice_pipe #(
   assign new_excl_write = new_write && req_i.excl;
 
   assign query_set_o[0] = set_of(rq_out_sreq.req.line);
-  assign query_set_o[1] = set_of(req_i.line);
+  // The scrubber shares the new request's query, so it goes only while no
+  // new request waits.
+  assign query_set_o[1] = req_valid_i ? set_of(req_i.line) : scrub_set;
 
   assign done_ok = mshr_done_valid_i && !set_busy(set_of(mshr_done_line_i));
   // A retry that cannot finish stays at the head of the retry queue and goes
@@ -367,7 +396,13 @@ module mxl_slice_pipe #(
       query_set_o[1], new_write
   ) && !(new_excl_write && verdict_open_q == (VerdictW + 1)'(NumVerdicts));
 
-  assign go = s0_open && (done_ok || ecc_ok || rq_ok || new_ok);
+  assign scrub_ok = scrub_valid && !req_valid_i && !set_busy(
+      scrub_set
+  ) && !query_all_i[1] && !query_hit_i[1] && !ecc_set_busy(
+      scrub_set, 1'b1
+  );
+
+  assign go = s0_open && (done_ok || ecc_ok || rq_ok || new_ok || scrub_ok);
 
   always_comb begin
     s0 = '0;
@@ -383,11 +418,16 @@ module mxl_slice_pipe #(
       s0.src     = SrcReplay;
       s0.sreq    = rq_out_sreq;
       s0.rq_slot = rq_out_slot;
-    end else begin
+    end else if (new_ok) begin
       s0.src          = SrcNew;
       s0.sreq.req     = req_i;
       s0.sreq.wslot   = wdata_line_slot_i[req_i.port];
       s0.sreq.verdict = verdict_assign_q;
+    end else begin
+      // A visit names its set through a line with tag 0, and its first way.
+      s0.src           = SrcScrub;
+      s0.sreq.req.line = LineW'(scrub_set) << NumSliceBits;
+      s0.ecc_way       = scrub_way;
     end
     s0.mshr_hit = (s0.src == SrcDone) || mshr_cam_hit_i;
     s0.mshr_idx = (s0.src == SrcDone) ? mshr_done_idx_i : mshr_cam_idx_i;
@@ -410,6 +450,7 @@ module mxl_slice_pipe #(
   assign mshr_done_take_o = go && s0.src == SrcDone;
   assign rq_take          = go && s0.src == SrcReplay;
   assign req_ready_o      = go && s0.src == SrcNew;
+  assign scrub_take       = go && s0.src == SrcScrub;
 
   always_comb begin
     wdata_line_take_o = '0;
@@ -688,6 +729,8 @@ module mxl_slice_pipe #(
       .quota_add_o        (quota_add),
       .quota_remove_o     (quota_remove),
       .poison_clr_o       (poison_clr),
+      .scrub_found_o      (scrub_found),
+      .scrub_way_o        (scrub_found_way),
       .poison_clr_halves_o(poison_clr_halves),
       .verdict_consume_o  (verdict_consume),
       .event_o            (event_o),
@@ -745,7 +788,11 @@ module mxl_slice_pipe #(
         ecc_valid_q[ecc_wr_q] <= 1'b1;
         ecc_wr_q              <= ecc_wr_q + 1'b1;
       end
-      if (go && s0.src == SrcEccInval) begin
+      // An invalidate left by the scrubber has no retry behind it.
+      if (go && s0.src == SrcEccInval && ecc_scrub_q[ecc_rd_q]) begin
+        ecc_valid_q[ecc_rd_q] <= 1'b0;
+        ecc_rd_q              <= ecc_rd_q + 1'b1;
+      end else if (go && s0.src == SrcEccInval) begin
         ecc_phase_q <= 1'b1;
       end
       if (go && s0.src == SrcEccRetry) begin
@@ -767,6 +814,7 @@ module mxl_slice_pipe #(
       ecc_req_q[ecc_wr_q]   <= ecc_retry_req_i;
       ecc_way_q[ecc_wr_q]   <= ecc_retry_way_i;
       ecc_wslot_q[ecc_wr_q] <= ecc_retry_wslot_i;
+      ecc_scrub_q[ecc_wr_q] <= ecc_retry_scrub_i;
     end
   end
 

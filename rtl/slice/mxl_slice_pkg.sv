@@ -40,7 +40,8 @@ package mxl_slice_pkg;
     SrcReplay   = 3'd1,
     SrcDone     = 3'd2,  // tag pass that finishes an MSHR
     SrcEccInval = 3'd3,  // invalidate after an uncorrectable clean read
-    SrcEccRetry = 3'd4   // the read that found it, sent again
+    SrcEccRetry = 3'd4,  // the read that found it, sent again
+    SrcScrub    = 3'd5   // scrubber visit of one set
   } src_e;
 
   typedef struct packed {
@@ -130,7 +131,8 @@ package mxl_slice_pkg;
     OpWbbRead = 3'd2,  // read served from the write-back buffer
     OpMerge   = 3'd3,  // write data into an MSHR merge buffer
     OpAck     = 3'd4,  // write acknowledgement only
-    OpVictim  = 3'd5   // dirty victim to the write-back buffer only
+    OpVictim  = 3'd5,  // dirty victim to the write-back buffer only
+    OpScrub   = 3'd6   // read, correct and rewrite both halves
   } op_e;
 
   typedef struct packed {
@@ -169,7 +171,8 @@ package mxl_slice_pkg;
     MicroMerge   = 4'd5,
     MicroFill    = 4'd6,
     MicroFwd     = 4'd7,
-    MicroAck     = 4'd8
+    MicroAck     = 4'd8,
+    MicroScrub   = 4'd9
   } micro_e;
 
   // One access of one line half, as it moves through D0 to D2.
@@ -225,7 +228,7 @@ package mxl_slice_pkg;
     loc.half = micro.half;
     loc.addr = '0;
     unique case (micro.kind)
-      MicroDsRead, MicroDsRmw, MicroVictim: begin
+      MicroDsRead, MicroDsRmw, MicroVictim, MicroScrub: begin
         loc.space = LocDs;
         loc.addr  = {micro.op.way, micro.op.set};
       end
@@ -247,7 +250,7 @@ package mxl_slice_pkg;
     loc.half = micro.half;
     loc.addr = '0;
     unique case (micro.kind)
-      MicroDsWrite, MicroDsRmw, MicroFill: begin
+      MicroDsWrite, MicroDsRmw, MicroFill, MicroScrub: begin
         loc.space = LocDs;
         loc.addr  = {micro.op.way, micro.op.set};
       end

@@ -248,6 +248,8 @@ class Bench {
   uint32_t way_disable = 0;
   PartCfg parts[kParts];
   int mshr_threshold = 44;
+  bool scrub_enable = false;
+  uint32_t scrub_interval = 4096;
 
   std::mt19937_64 rng;
   uint64_t cycle = 0;

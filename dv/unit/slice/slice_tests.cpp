@@ -1675,6 +1675,152 @@ void insertion_policies(Bench& bench) {
   }
 }
 
+// SCRUBBER
+// A pass visits every set once and every valid way once more, one visit per
+// interval at most.
+uint64_t scrub_period(Bench& bench, int lines) {
+  return static_cast<uint64_t>(kSets + lines) * std::max<uint64_t>(bench.scrub_interval, 6) + 2000;
+}
+
+struct Flip {
+  uint64_t line;
+  int half;
+  int way;
+  std::vector<uint32_t> word;  // stored word before the flip
+};
+
+// Single-bit flips in idle clean and dirty lines are rewritten by the
+// scrubber within one pass, each logged once as corrected.
+void scrub_single_bit(Bench& bench) {
+  fixed_memory(bench, 20, 20);
+  std::vector<Flip> flips;
+  for (int index = 0; index < 12; index++) {
+    uint64_t line = bench.make_line(37 * index + 5, 0x71);
+    if (index % 2) {
+      bench.issue(bench.write(line, 0, full_mask()));
+    } else {
+      bench.issue(bench.read(line, 0));
+    }
+    bench.drain();
+    int half = index % 3 == 0 ? 1 : 0;
+    int way = bench.locate(line);
+    bench.settle();
+    flips.push_back({line, half, way, bench.data_word(half, set_of(line), way)});
+    bench.flip_data(line, half, {(index * 23) % 266});
+  }
+  bench.scrub_enable = true;
+  bench.scrub_interval = 1;
+  bench.run(scrub_period(bench, 12));
+  bench.scrub_enable = false;
+  bench.run(200);
+  for (const Flip& flip : flips) {
+    if (bench.data_word(flip.half, set_of(flip.line), flip.way) != flip.word) {
+      bench.fail("line " + hex(flip.line) + " half " + std::to_string(flip.half) +
+                 ": the flipped bit is still in the array after a scrub pass");
+    }
+  }
+  std::map<uint64_t, int> corrected;
+  for (const ErrRecord& record : bench.take_errors()) {
+    if (record.kind != ErrEccCorrected) bench.fail("scrub pass logged kind " + std::to_string(record.kind));
+    corrected[record.line]++;
+  }
+  for (const Flip& flip : flips) {
+    if (corrected[flip.line] != 1) {
+      bench.fail("line " + hex(flip.line) + ": " + std::to_string(corrected[flip.line]) + " corrected records");
+    }
+  }
+}
+
+// A double-bit flip in an idle clean line invalidates it, and in an idle
+// dirty line it is logged and the half is poisoned, until a write covers it.
+void scrub_double_bit(Bench& bench) {
+  fixed_memory(bench, 20, 20);
+  uint64_t clean = bench.make_line(60, 0x72);
+  uint64_t dirty = bench.make_line(61, 0x72);
+  bench.issue(bench.read(clean, 0));
+  bench.issue(bench.write(dirty, 1, full_mask()));
+  bench.drain();
+  int clean_way = bench.locate(clean);
+  int dirty_way = bench.locate(dirty);
+  bench.flip_data(clean, 0, {3, 77});
+  bench.flip_data(dirty, 1, {12, 200});
+  bench.state(dirty).bad_half[1] = true;
+
+  bench.scrub_enable = true;
+  bench.scrub_interval = 2;
+  bench.run_until([&] { return bench.find_way(clean) < 0; }, scrub_period(bench, 2), "the scrubber to invalidate the clean line");
+  bench.run_until([&] {
+    for (const ErrRecord& record : bench.ecc_log) {
+      if (record.kind == ErrEccDirtyUncorr) return true;
+    }
+    return false;
+  }, scrub_period(bench, 2), "the scrubber to log the dirty line");
+  bench.scrub_enable = false;
+  bench.run(200);
+  std::vector<ErrRecord> records = bench.take_errors();
+  int clean_seen = 0;
+  int dirty_seen = 0;
+  for (const ErrRecord& record : records) {
+    if (record.kind == ErrEccCleanUncorr && record.line == clean && record.way == clean_way && record.half == 0) {
+      clean_seen++;
+    } else if (record.kind == ErrEccDirtyUncorr && record.line == dirty && record.way == dirty_way &&
+               record.half == 1) {
+      dirty_seen++;
+    } else {
+      bench.fail("scrub pass logged kind " + std::to_string(record.kind) + " line " + hex(record.line));
+    }
+  }
+  if (clean_seen != 1 || dirty_seen != 1) {
+    bench.fail(std::to_string(clean_seen) + " clean and " + std::to_string(dirty_seen) +
+               " dirty uncorrectable records, expected one each");
+  }
+  expect_dirty(bench, dirty, dirty_way, true, "dirty line after the scrub");
+
+  // The clean line is fetched again, the dirty half reads as SLVERR
+  read_okay(bench, clean, 2);
+  bench.issue(bench.read(dirty, 3));
+  bench.drain();
+  for (const ErrRecord& record : bench.take_errors()) {
+    if (record.kind != ErrEccDirtyUncorr || record.line != dirty) {
+      bench.fail("read after the scrub logged kind " + std::to_string(record.kind));
+    }
+  }
+  if (bench.find_way(clean) < 0) bench.fail("the clean line was not fetched again");
+
+  // A write of the whole half repairs it and clears its poison entry
+  ReqPtr repair = bench.write(dirty, 0, half_mask(1));
+  repair->expect_resp = RespOkay;
+  bench.issue(repair);
+  bench.drain();
+  read_okay(bench, dirty, 1);
+  bench.drain();
+  bench.take_errors();
+  int writes_before = bench.state(dirty).mem_writes;
+  one_way(bench, 2, dirty_way);
+  bench.issue(bench.read(bench.make_line(61, 0x73), 2, 2));
+  bench.drain();
+  wait_written_back(bench, dirty, writes_before);
+  read_okay(bench, dirty, 3, 0, false);
+  bench.drain();
+  expect_records(bench, ErrPoisonRead, dirty, 0, 1, 0, 0, "read of the repaired half from memory");
+}
+
+// The scrubber at its shortest interval over a few hot lines loses no write.
+void scrub_races_writes(Bench& bench) {
+  bench.scrub_enable = true;
+  bench.scrub_interval = 0;
+  Traffic traffic;
+  traffic.lines = set_lines(bench, 3, 6, 0x20);
+  auto more = set_lines(bench, 4, 4, 0x20);
+  traffic.lines.insert(traffic.lines.end(), more.begin(), more.end());
+  traffic.pct_read = 40;
+  traffic.pct_write = 55;
+  traffic.rate = 50;
+  traffic.count = 3000;
+  bench.run_traffic(traffic);
+  bench.drain();
+}
+
 struct TestCase {
   const char* name;
   void (*body)(Bench&);
@@ -1720,6 +1866,9 @@ const TestCase kTests[] = {
     {"quota_back_to_back", quota_back_to_back, false},
     {"poison_table_full", poison_table_full, false},
     {"insertion_policies", insertion_policies, false},
+    {"scrub_single_bit", scrub_single_bit, false},
+    {"scrub_double_bit", scrub_double_bit, false},
+    {"scrub_races_writes", scrub_races_writes, false},
 };
 
 const char* plus_arg(int argc, char** argv, const char* prefix) {
