@@ -305,6 +305,13 @@ bench.
        line (logged, poisoned, repaired by a write). The scrubber at its
        shortest interval over a few hot lines under random reads and writes.
      - written
+   * - ``slice_prefetch_drops``
+     - A prefetch dropped without a memory read for a line in a way, an
+       MSHR, the write-back buffer and the write-pending table, and at the
+       MSHR threshold. Below it, a prefetch fetches and installs silently. The
+       quota drop is in ``slice_quota_own_lines`` and the merge of a demand
+       read in ``slice_read_races_prefetch_fill``.
+     - written
    * - ``slice_poison_table_full``
      - Nine poisoned victims: the ninth is logged as kind 4 and reads as
        memory, and a write that frees an entry makes room again

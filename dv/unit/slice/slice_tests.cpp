@@ -1821,6 +1821,77 @@ void scrub_races_writes(Bench& bench) {
   bench.drain();
 }
 
+// PREFETCH DROPS
+// A prefetch is dropped, with no memory read and no wait, when its line is in
+// a way, an MSHR, the write-back buffer or the write-pending table, or when
+// the slice's busy MSHRs reach the threshold.
+void prefetch_drops(Bench& bench) {
+  fixed_memory(bench, 150, 20);
+  one_way(bench, 1, 6);
+  int set = 900;
+  auto dropped = [&](uint64_t line, const std::string& why) {
+    LineState& entry = bench.state(line);
+    int reads_before = entry.mem_reads;
+    int prefetches = bench.events.prefetch[0];
+    uint64_t accepted = bench.accepted[OpPrefetch];
+    bench.issue(bench.prefetch(line, 3));
+    bench.run_until([&] { return bench.accepted[OpPrefetch] > accepted; }, 200, "the prefetch to be accepted");
+    bench.run(40);
+    if (entry.mem_reads != reads_before || bench.events.prefetch[0] != prefetches) {
+      bench.fail("a prefetch of a line " + why + " was not dropped");
+    }
+  };
+
+  // In a way
+  uint64_t held = bench.make_line(set++, 0xd0);
+  fill_clean(bench, {held});
+  dropped(held, "in a way");
+
+  // In an MSHR
+  uint64_t missing = bench.make_line(set++, 0xd0);
+  bench.issue(bench.read(missing, 0));
+  bench.run_until([&] { return bench.state(missing).mem_reads > 0; }, 500, "the miss to reach memory");
+  dropped(missing, "with a pending miss");
+  bench.drain();
+
+  // In the write-back buffer, then in the write-pending table
+  int victim_set = set++;
+  uint64_t victim = bench.make_line(victim_set, 0xd1);
+  bench.issue(bench.write(victim, 0, full_mask(), 1));
+  bench.drain();
+  bench.knobs.wpull_rate = 0;
+  bench.knobs.b_lat_min = bench.knobs.b_lat_max = 600;
+  bench.issue(bench.read(bench.make_line(victim_set, 0xd2), 1, 1));
+  bench.run(30);
+  dropped(victim, "in the write-back buffer");
+  bench.knobs.wpull_rate = 100;
+  bench.run_until([&] { return bench.state(victim).mem_writes > 0; }, 2000, "the write-back to be sent");
+  bench.run(20);
+  dropped(victim, "waiting for its write-back's B");
+  bench.drain();
+  bench.knobs.b_lat_min = bench.knobs.b_lat_max = 20;
+
+  // Busy MSHRs at the threshold
+  bench.mshr_threshold = 2;
+  std::vector<uint64_t> misses = {bench.make_line(set++, 0xd3), bench.make_line(set++, 0xd3)};
+  for (size_t index = 0; index < misses.size(); index++) bench.issue(bench.read(misses[index], static_cast<int>(index)));
+  bench.run_until([&] { return bench.state(misses[1]).mem_reads > 0 && bench.state(misses[0]).mem_reads > 0; },
+                  500, "two misses to reach memory");
+  uint64_t spare = bench.make_line(set++, 0xd3);
+  dropped(spare, "while the busy MSHRs reach the threshold");
+  bench.drain();
+
+  // Below the threshold it allocates and fills without a response
+  int reads_before = bench.state(spare).mem_reads;
+  bench.issue(bench.prefetch(spare, 2));
+  bench.drain();
+  bench.run(300);
+  if (bench.state(spare).mem_reads != reads_before + 1 || bench.find_way(spare) < 0) {
+    bench.fail("a prefetch below the threshold did not fetch and install its line");
+  }
+  bench.mshr_threshold = 44;
+}
+
 struct TestCase {
   const char* name;
   void (*body)(Bench&);
@@ -1869,6 +1940,7 @@ const TestCase kTests[] = {
     {"scrub_single_bit", scrub_single_bit, false},
     {"scrub_double_bit", scrub_double_bit, false},
     {"scrub_races_writes", scrub_races_writes, false},
+    {"prefetch_drops", prefetch_drops, false},
 };
 
 const char* plus_arg(int argc, char** argv, const char* prefix) {
