@@ -1871,6 +1871,14 @@ that merges into a prefetch whose fill is pending, gives one prefetch-hit
 event to its partition. A read that merges counts as that first use, so the
 installed line does not count a second one.
 
+We verify dueling with a cache-fitting class and a stream that share one
+partition, which holds two ways of every set. The fitting class sweeps 256 KB
+in 64-beat reads from two ports, and after one warming sweep the stream reads
+as many new lines from two other ports as the fitting class reads in three
+more sweeps. Under set dueling the fitting class must hit at least 15
+percentage points more often than under forced normal insertion (top-level
+test ``duel_fitting_stream``, which also prints its hit rate alone).
+
 A tag parity error on a line's valid or partition bit can leave the count of
 a partition wrong by one line until reset, because the line is removed under
 the partition its damaged entry names.

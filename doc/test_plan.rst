@@ -312,6 +312,12 @@ bench.
        quota drop is in ``slice_quota_own_lines`` and the merge of a demand
        read in ``slice_read_races_prefetch_fill``.
      - written
+   * - ``slice_error_log_two_uncorrectable``, ``slice_error_log_two_bad_tags``
+     - Two lines of one set with uncorrectable halves, clean or dirty, read
+       or partly written 0 to 6 cycles apart: one record of its own kind
+       each. Two bad tag entries in one row: one kind-5 record naming the
+       lower way, both entries cleared.
+     - written
    * - ``slice_poison_table_full``
      - Nine poisoned victims: the ninth is logged as kind 4 and reads as
        memory, and a write that frees an entry makes room again

@@ -13,12 +13,14 @@ TOP_CHECKS  := smoke single_miss bursts wrap_midline collide rw_same_line victim
                victim_reread same_set_random same_set_collide burst_forms same_id_slices_mshr_full \
                merge_fill_slverr excl_basic excl_race backpressure_one_port reset_first_cycle \
                reset_during_init hash_mode \
-               ecc_single ecc_double_dirty ecc_double_clean invariants
+               ecc_single ecc_double_dirty ecc_double_clean invariants \
+               ecc_dirty_victim duel_fitting_stream
 TOP_MEASURES := perf_latency perf_hit_bw perf_hit_bw_one perf_miss_bw
 
 TOP_SV      := $(TOP_TB)/mxl_tb.sv
 TOP_CPP     := $(abspath $(addprefix $(TOP_TB)/,tb_axi.cpp tb_ref.cpp tb_mem.cpp tb_agent.cpp \
-                 tb_env.cpp tb_ram.cpp tb_traffic.cpp tb_tests.cpp tb_tests_corner.cpp tb_main.cpp) dv/common/mxl_ram_dpi.cpp)
+                 tb_env.cpp tb_ram.cpp tb_traffic.cpp tb_tests.cpp tb_tests_corner.cpp tb_tests_duel.cpp \
+                 tb_tests_poison.cpp tb_main.cpp) dv/common/mxl_ram_dpi.cpp)
 TOP_HDR     := $(wildcard $(TOP_TB)/*.h)
 TOP_MODELS  := $(sort $(wildcard dv/models/*.sv))
 TOP_CFLAGS  := -CFLAGS "-I$(abspath $(TOP_TB)) -I$(abspath dv/common)"

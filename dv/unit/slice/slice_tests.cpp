@@ -1892,6 +1892,97 @@ void prefetch_drops(Bench& bench) {
   bench.mshr_threshold = 44;
 }
 
+// ERROR LOG
+// Two lines of one set, each with an uncorrectable half, accessed a few
+// cycles apart by reads and partial writes. The first line is clean, the
+// second clean or dirty. Each error logs one record of its own kind (1 for a
+// clean line, 2 for a dirty one).
+void error_log_two_uncorrectable(Bench& bench) {
+  fixed_memory(bench, 20, 20);
+  int set = 120;
+  for (int shape = 0; shape < 8; shape++) {
+    for (int gap = 0; gap <= 6; gap++) {
+      std::vector<uint64_t> lines = {bench.make_line(set, 0x41), bench.make_line(set, 0x42)};
+      bool dirty = shape >= 4;
+      std::string what = "shape " + std::to_string(shape) + ", gap " + std::to_string(gap) + ", set " +
+                         std::to_string(set);
+      fill_clean(bench, {lines[0]});
+      if (dirty) {
+        fill_dirty(bench, {lines[1]});
+      } else {
+        fill_clean(bench, {lines[1]});
+      }
+      std::vector<int> ways = {bench.locate(lines[0]), bench.locate(lines[1])};
+      bench.flip_data(lines[0], 0, {9, 140});
+      bench.flip_data(lines[1], 1, {20, 260});
+      if (dirty) bench.state(lines[1]).bad_half[1] = true;
+      int kinds[2] = {ErrEccCleanUncorr, dirty ? ErrEccDirtyUncorr : ErrEccCleanUncorr};
+      for (int index = 0; index < 2; index++) {
+        bool write = (shape >> index) & 1;
+        int half = index;
+        if (write) {
+          ReqPtr req = bench.write(lines[static_cast<size_t>(index)], index, partial_of_half(bench, half));
+          if (kinds[index] == ErrEccCleanUncorr) req->expect_resp = RespOkay;
+          bench.issue(req);
+        } else {
+          ReqPtr req = bench.read_mask(lines[static_cast<size_t>(index)], index, full_mask(), half);
+          if (kinds[index] == ErrEccCleanUncorr) req->expect_resp = RespOkay;
+          bench.issue(req);
+        }
+        if (index == 0) bench.run(static_cast<uint64_t>(gap));
+      }
+      bench.drain();
+      int seen[2] = {0, 0};
+      for (const ErrRecord& record : bench.take_errors()) {
+        int index = record.line == lines[1];
+        if (record.kind != kinds[index] || record.line != lines[static_cast<size_t>(index)] ||
+            record.way != ways[static_cast<size_t>(index)] || record.half != index) {
+          bench.fail(what + ": logged kind " + std::to_string(record.kind) + " line " + hex(record.line) + " way " +
+                     std::to_string(record.way) + " half " + std::to_string(record.half));
+        } else {
+          seen[index]++;
+        }
+      }
+      if (seen[0] != 1 || seen[1] != 1) {
+        bench.fail(what + ": " + std::to_string(seen[0]) + " and " + std::to_string(seen[1]) +
+                   " records, expected one per line");
+      }
+      if (dirty) {
+        ReqPtr repair = bench.write(lines[1], 0, half_mask(1));
+        bench.issue(repair);
+        bench.drain();
+        bench.take_errors();
+      }
+      set++;
+    }
+  }
+}
+
+// Two entries of one row with bad parity give one kind-5 record naming the
+// lower way, and both entries are cleared by that pass.
+void error_log_two_bad_tags(Bench& bench) {
+  fixed_memory(bench, 20, 20);
+  for (int pair = 0; pair < 4; pair++) {
+    int set = 140 + pair;
+    auto lines = set_lines(bench, set, 3, 0x43);
+    fill_clean(bench, lines);
+    int low = std::min(bench.locate(lines[0]), bench.locate(lines[1]));
+    int high = std::max(bench.locate(lines[0]), bench.locate(lines[1]));
+    bench.flip_tag(set, low, pair % 2 ? 0 : 2);
+    bench.flip_tag(set, high, pair % 2 ? 5 : 0);
+    read_okay(bench, lines[2], 1);
+    bench.drain();
+    std::vector<ErrRecord> records = bench.take_errors();
+    if (records.size() != 1 || records[0].kind != ErrTagParity || records[0].set != set || records[0].way != low) {
+      bench.fail("set " + std::to_string(set) + ": " + std::to_string(records.size()) +
+                 " records for two bad entries, expected one kind-5 record naming way " + std::to_string(low));
+    }
+    if (bench.tag_entry(set, low).raw != 0 || bench.tag_entry(set, high).raw != 0) {
+      bench.fail("set " + std::to_string(set) + ": the bad entries were not cleared by the pass that found them");
+    }
+  }
+}
+
 struct TestCase {
   const char* name;
   void (*body)(Bench&);
@@ -1941,6 +2032,8 @@ const TestCase kTests[] = {
     {"scrub_double_bit", scrub_double_bit, false},
     {"scrub_races_writes", scrub_races_writes, false},
     {"prefetch_drops", prefetch_drops, false},
+    {"error_log_two_uncorrectable", error_log_two_uncorrectable, false},
+    {"error_log_two_bad_tags", error_log_two_bad_tags, false},
 };
 
 const char* plus_arg(int argc, char** argv, const char* prefix) {

@@ -15,7 +15,7 @@ SLICE_TESTS := basic_read_write random_mixed random_hash_plain random_backpressu
                ecc_tag_parity clean_uncorrectable_write_behind events_hit_miss_evict error_flood \
                replay_full_behind_ecc_retry quota_own_lines quota_back_to_back \
                poison_table_full insertion_policies scrub_single_bit scrub_double_bit \
-               scrub_races_writes prefetch_drops
+               scrub_races_writes prefetch_drops error_log_two_uncorrectable error_log_two_bad_tags
 
 # The layout build (64 sets, two ports) runs one random and one directed test
 SLICE_LAYOUT_DIR   := $(BUILD)/unit/slice_layout
