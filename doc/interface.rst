@@ -2128,8 +2128,9 @@ instead.
 A write that covers a whole poisoned half clears that half when the slice
 decides it, whether it hits, stashes, merges into a pending fill or goes to
 memory as a write-through. A failed exclusive write clears nothing. A partial
-write to a poisoned half is carried out on the stale data, and the half
-stays poisoned. An entry frees when both halves are clear. With all 8 entries
+write to a poisoned half is carried out on the stale data, whether it merges
+into the cached line or goes to memory as a write-through with its own
+strobes, and the half stays poisoned. Kind-3 records carry way 0. An entry frees when both halves are clear. With all 8 entries
 in use, a new line's bad half is logged as kind 4 with the address of the
 half, and the data of that half becomes the older memory data.
 
