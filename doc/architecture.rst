@@ -56,8 +56,8 @@ Units
      - 1
      - Reset synchronizer.
 
-Not built yet: the prefetcher, the maintenance engine, the scrubber, quotas
-and set dueling, the poison table, the counters, trim walks and power-down.
+Not built yet: the prefetcher, the maintenance engine, the counters, trim
+walks and power-down.
 They are described below as they will be built.
 
 Common cells sit beside the units: FIFOs, skid buffers, the aging round-robin
@@ -295,10 +295,17 @@ invalid candidate goes first, then the lowest-numbered candidate with its
 reference bit clear. If every candidate is referenced, their bits are
 cleared and the lowest is taken.
 
-Set dueling runs per partition and per slice. A few leader sets always
-insert normally (reference bit set on fill) and a few always insert at low
-priority (bit clear), and a saturating counter per partition picks the
-policy of the other sets. A demand hit on a line whose prefetched bit is set
+Set dueling runs per partition and per slice (``mxl_duel``). A few leader
+sets always insert normally (reference bit set on fill) and a few always
+insert at low priority (bit clear), and a saturating counter per partition,
+moved by demand misses in the leader sets, picks the policy of the other
+sets. The policy is read in S2 and registered with the lookup.
+
+Quota counts (``mxl_quota``) follow the S3 tag writes: one addition for a new
+line in a victim way, and one removal for every valid entry that the write
+clears or replaces. Removals are counted by partition a cycle later, which
+only delays them. The at-quota answer for a request is computed in S1 and
+counts the requests in S2 and S3 of the same partition as allocations. A demand hit on a line whose prefetched bit is set
 clears that bit and leaves the reference bit as it is. Later hits set the
 reference bit. Without this, the single demand read of each prefetched
 stream line would mark it as reused and low-priority insertion would protect
@@ -407,10 +414,23 @@ on every pass that reads a set. A bad entry drops out of the compare, and
 the pass logs one record for the set and rewrites the row with every bad
 entry cleared.
 
-The scrubber visits the valid ways of every set at the programmed interval as
-the lowest-priority source and skips ways reserved by MSHRs. A scrub rewrite
-is one read-correct-write booked as a single operation, ordered as a write to
-its line and dropped if the tag has changed.
+The scrubber (``mxl_scrub``) visits the valid ways of every set at the
+programmed interval as the lowest-priority source and skips ways reserved by
+MSHRs. A visit is a tag pass whose S3 books the first such way from where the
+last visit stopped and reports it back, so an empty set costs one pass. It
+shares the new request's data-store query, so it goes only when no new
+request waits. A scrub rewrite is one read-correct-write of both halves
+booked as a single operation, ordered as a write to its line. The data store
+writes a half back only when it was corrected, and a fill of the way waits
+behind the booked scrub, so the rewrite never lands on a line that replaced
+the one it checked. An uncorrectable clean half leaves an invalidate-only
+entry in the ECC retry queue, and an uncorrectable dirty half enters the
+poison table.
+
+The poison table (``mxl_poison``) is searched in S0 with the other tables,
+and its halves travel with the request into the data-store operation and the
+MSHR read target, so a read gets SLVERR whether it is served from the array,
+the write-back buffer or a fill. A half enters in D2 of the victim read.
 
 Memory ports
 ------------
