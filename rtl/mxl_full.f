@@ -24,6 +24,7 @@ rtl/slice/mxl_slice_pkg.sv
 rtl/slice/mxl_data_sched.sv
 rtl/slice/mxl_data_store.sv
 rtl/slice/mxl_duel.sv
+rtl/slice/mxl_ecc_retry.sv
 rtl/slice/mxl_mshr_file.sv
 rtl/slice/mxl_nru.sv
 rtl/slice/mxl_poison.sv

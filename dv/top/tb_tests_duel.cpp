@@ -43,11 +43,15 @@ double fitting_hit_rate(Env &env, int part, int insert, bool stream, uint64_t ba
     uint64_t addr = line * kLineBytes;
     if (addr >= base && addr < base + kFittingSpan) misses++;
   };
-  for (int i = 0; i < sweep_bursts * kFittingSweeps; i++) {
-    push(env, i & 1, fitting_source.next());
-    if (stream) push(env, 2 + (i & 1), stream_source.next());
+  // Each round is drained, so the stream keeps pace with the fitting class,
+  // which hits and would otherwise finish first.
+  for (int i = 0; i < sweep_bursts * kFittingSweeps; i += 2) {
+    for (int port = 0; port < 2; port++) {
+      push(env, port, fitting_source.next());
+      if (stream) push(env, 2 + port, stream_source.next());
+    }
+    env.drain(400000);
   }
-  env.drain(4000000);
   env.mem->on_read = nullptr;
   double lines = double(kFittingSpan / kLineBytes) * kFittingSweeps;
   return 100.0 * (1.0 - double(misses) / lines);

@@ -59,6 +59,9 @@ TOP_TEST(ecc_dirty_victim) {
   push(env, 1, repair);
   env.drain();
   check_resp(*repair, kOkay, "write of the whole poisoned half");
+  // The half no longer holds the flipped bits, so the end-of-test image must
+  // not put them back.
+  env.flips.erase({victim / kLineBytes, 1});
   auto after = make_read(victim, 1, 5, kIncr, 7);
   push(env, 2, after);
   expect_halves(env, after, kOkay, "read after the half was written");

@@ -122,8 +122,6 @@ module mxl_slice_pipe #(
   localparam int unsigned NumSliceBits = $clog2(Cfg.NumSlices);
   localparam int unsigned RqDepth = Cfg.ReplayDepth;
   localparam int unsigned RqCountW = $clog2(Cfg.ReplayDepth + 1);
-  localparam int unsigned EccDepth = 4;
-  localparam int unsigned EccPtrW = 2;
 
   // Takes the whole line address and reads its set field.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -199,18 +197,40 @@ module mxl_slice_pipe #(
   logic                        verdict_consume;
 
   // ECC RETRY QUEUE
-  line_req_t                   ecc_req_q                                    [EccDepth];
-  logic      [       WayW-1:0] ecc_way_q                                    [EccDepth];
-  logic      [      SlotW-1:0] ecc_wslot_q                                  [EccDepth];
-  logic      [   EccDepth-1:0] ecc_scrub_q;  // invalidate pass only
-  logic      [   EccDepth-1:0] ecc_valid_q;
-  logic      [    EccPtrW-1:0] ecc_rd_q;
-  logic      [    EccPtrW-1:0] ecc_wr_q;
-  logic                        ecc_phase_q;  // head invalidate pass sent
-  logic                        ecc_flight_q;  // head retry pass in S1 to S3
+  logic                        ecc_valid;
+  logic                        ecc_retry_pass;
+  line_req_t                   ecc_head;
+  way_t                        ecc_head_way;
+  logic      [      SlotW-1:0] ecc_head_wslot;
   logic                        ecc_keep;
+  logic      [            1:0] ecc_busy;
+  logic                        ecc_take;
+  logic      [            1:0] ecc_query_write;
 
-  assign ecc_room_o = 3'(EccDepth - unsigned'($countones(ecc_valid_q)));
+  mxl_ecc_retry #(
+      .Cfg       (Cfg),
+      .line_req_t(line_req_t)
+  ) u_ecc_retry (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .push_i       (ecc_retry_i),
+      .push_req_i   (ecc_retry_req_i),
+      .push_way_i   (ecc_retry_way_i),
+      .push_wslot_i (ecc_retry_wslot_i),
+      .push_scrub_i (ecc_retry_scrub_i),
+      .room_o       (ecc_room_o),
+      .head_valid_o (ecc_valid),
+      .head_retry_o (ecc_retry_pass),
+      .head_req_o   (ecc_head),
+      .head_way_o   (ecc_head_way),
+      .head_wslot_o (ecc_head_wslot),
+      .take_i       (ecc_take),
+      .done_i       (s3_valid_q && s3_q.src == SrcEccRetry),
+      .keep_i       (ecc_keep),
+      .query_set_i  (query_set_o),
+      .query_write_i(ecc_query_write),
+      .query_busy_o (ecc_busy)
+  );
 
   // REPLAY QUEUE
   logic       [ RqDepth-1:0] rq_cam;
@@ -305,21 +325,6 @@ module mxl_slice_pipe #(
         (s3_valid_q && set_of(s3_q.sreq.req.line) == set);
   endfunction
 
-  // Writes to a set wait for its ECC retries. Every request waits for a write
-  // retry, because until its invalidate pass the line is dirty with a bad half.
-  function automatic logic ecc_set_busy(set_t set, logic write);
-    logic hit;
-    hit = 1'b0;
-    for (int unsigned slot = 0; slot < EccDepth; slot++) begin
-      if (ecc_valid_q[slot] && set_of(
-              ecc_req_q[slot].line
-          ) == set && (write || ecc_req_q[slot].op == ReqWrite)) begin
-        hit = 1'b1;
-      end
-    end
-    return hit;
-  endfunction
-
   always_comb begin
     pipe_count = 2'(s1_valid_q) + 2'(s2_valid_q) + 2'(s3_valid_q);
     fresh_count = 2'(s1_valid_q && fresh(s1_q.src)) + 2'(s2_valid_q && fresh(s2_q.src)) +
@@ -358,18 +363,16 @@ module mxl_slice_pipe #(
   );
 
   // S0 CANDIDATES
-  logic      done_ok;
-  logic      ecc_ok;
-  logic      rq_ok;
-  logic      new_ok;
-  logic      rq_write;
-  logic      new_write;
-  logic      new_excl_write;
-  line_req_t ecc_head;
-  logic      go;
-  stage_t    s0;
+  logic   done_ok;
+  logic   ecc_ok;
+  logic   rq_ok;
+  logic   new_ok;
+  logic   rq_write;
+  logic   new_write;
+  logic   new_excl_write;
+  logic   go;
+  stage_t s0;
 
-  assign ecc_head = ecc_req_q[ecc_rd_q];
   assign rq_write = rq_out_sreq.req.op == ReqWrite;
   assign new_write = req_i.op == ReqWrite;
   assign new_excl_write = new_write && req_i.excl;
@@ -383,24 +386,18 @@ module mxl_slice_pipe #(
   // A retry that cannot finish stays at the head of the retry queue and goes
   // again, rather than taking a replay slot. Replayed writes to its set wait
   // for it, so a retry waiting for replay room could deadlock a full queue.
-  assign ecc_ok = ecc_valid_q[ecc_rd_q] && !ecc_flight_q && !set_busy(set_of(ecc_head.line));
+  assign ecc_ok = ecc_valid && !set_busy(set_of(ecc_head.line));
   assign rq_ok = rq_out_valid && !set_busy(
       query_set_o[0]
-  ) && !query_all_i[0] && !(rq_write && query_hit_i[0]) && !ecc_set_busy(
-      query_set_o[0], rq_write
-  );
+  ) && !query_all_i[0] && !(rq_write && query_hit_i[0]) && !ecc_busy[0];
   assign new_ok = req_valid_i && fresh_room && !set_busy(
       query_set_o[1]
   ) && !query_all_i[1] && !(new_write && (query_hit_i[1] || !wdata_line_ready_i[req_i.port])) &&
-      !ecc_set_busy(
-      query_set_o[1], new_write
-  ) && !(new_excl_write && verdict_open_q == (VerdictW + 1)'(NumVerdicts));
+      !ecc_busy[1] && !(new_excl_write && verdict_open_q == (VerdictW + 1)'(NumVerdicts));
 
   assign scrub_ok = scrub_valid && !req_valid_i && !set_busy(
       scrub_set
-  ) && !query_all_i[1] && !query_hit_i[1] && !ecc_set_busy(
-      scrub_set, 1'b1
-  );
+  ) && !query_all_i[1] && !query_hit_i[1] && !ecc_busy[1];
 
   assign go = s0_open && (done_ok || ecc_ok || rq_ok || new_ok || scrub_ok);
 
@@ -410,10 +407,10 @@ module mxl_slice_pipe #(
       s0.src           = SrcDone;
       s0.sreq.req.line = mshr_done_line_i;
     end else if (ecc_ok) begin
-      s0.src        = ecc_phase_q ? SrcEccRetry : SrcEccInval;
+      s0.src        = ecc_retry_pass ? SrcEccRetry : SrcEccInval;
       s0.sreq.req   = ecc_head;
-      s0.sreq.wslot = ecc_wslot_q[ecc_rd_q];
-      s0.ecc_way    = ecc_way_q[ecc_rd_q];
+      s0.sreq.wslot = ecc_head_wslot;
+      s0.ecc_way    = ecc_head_way;
     end else if (rq_ok) begin
       s0.src     = SrcReplay;
       s0.sreq    = rq_out_sreq;
@@ -451,6 +448,9 @@ module mxl_slice_pipe #(
   assign rq_take          = go && s0.src == SrcReplay;
   assign req_ready_o      = go && s0.src == SrcNew;
   assign scrub_take       = go && s0.src == SrcScrub;
+  assign ecc_take         = go && (s0.src == SrcEccInval || s0.src == SrcEccRetry);
+  // The scrubber uses query 1 only while no new request waits, and is ordered as a write.
+  assign ecc_query_write  = {req_valid_i ? new_write : 1'b1, rq_write};
 
   always_comb begin
     wdata_line_take_o = '0;
@@ -756,7 +756,7 @@ module mxl_slice_pipe #(
   assign wbb_alloc_idx_o     = s3_look_q.wbb_free_idx;
   assign wbb_book_idx_o      = s3_q.wbb_idx;
 
-  // VERDICT AND RETRY STATE
+  // VERDICT STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       verdict_valid_q  <= '0;
@@ -764,11 +764,6 @@ module mxl_slice_pipe #(
       verdict_in_q     <= '0;
       verdict_assign_q <= '0;
       verdict_open_q   <= '0;
-      ecc_valid_q      <= '0;
-      ecc_rd_q         <= '0;
-      ecc_wr_q         <= '0;
-      ecc_phase_q      <= 1'b0;
-      ecc_flight_q     <= 1'b0;
     end else begin
       if (excl_verdict_valid_i) begin
         verdict_valid_q[verdict_in_q] <= 1'b1;
@@ -784,37 +779,6 @@ module mxl_slice_pipe #(
       verdict_open_q <= verdict_open_q + (VerdictW + 1)'(req_ready_o && new_excl_write) -
           (VerdictW + 1)'(verdict_consume);
 
-      if (ecc_retry_i) begin
-        ecc_valid_q[ecc_wr_q] <= 1'b1;
-        ecc_wr_q              <= ecc_wr_q + 1'b1;
-      end
-      // An invalidate left by the scrubber has no retry behind it.
-      if (go && s0.src == SrcEccInval && ecc_scrub_q[ecc_rd_q]) begin
-        ecc_valid_q[ecc_rd_q] <= 1'b0;
-        ecc_rd_q              <= ecc_rd_q + 1'b1;
-      end else if (go && s0.src == SrcEccInval) begin
-        ecc_phase_q <= 1'b1;
-      end
-      if (go && s0.src == SrcEccRetry) begin
-        ecc_flight_q <= 1'b1;
-      end
-      if (s3_valid_q && s3_q.src == SrcEccRetry) begin
-        ecc_flight_q <= 1'b0;
-        if (!ecc_keep) begin
-          ecc_phase_q           <= 1'b0;
-          ecc_valid_q[ecc_rd_q] <= 1'b0;
-          ecc_rd_q              <= ecc_rd_q + 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ecc_retry_i) begin
-      ecc_req_q[ecc_wr_q]   <= ecc_retry_req_i;
-      ecc_way_q[ecc_wr_q]   <= ecc_retry_way_i;
-      ecc_wslot_q[ecc_wr_q] <= ecc_retry_wslot_i;
-      ecc_scrub_q[ecc_wr_q] <= ecc_retry_scrub_i;
     end
   end
 
@@ -832,8 +796,6 @@ module mxl_slice_pipe #(
   assert property (tag_wr |-> s3_valid_q && s3_look_q.tag_write);
   a_set_interlock :
   assert property (go |-> !set_busy(set_of(s0_line)));
-  a_ecc_room :
-  assert property (ecc_retry_i |-> !ecc_valid_q[ecc_wr_q]);
   a_verdict_room :
   assert property (excl_verdict_valid_i |-> !verdict_valid_q[verdict_in_q]);
   a_replay_room :
