@@ -68,14 +68,11 @@ column, and its tests are marked as not written in the test plan.
      - built
      -
    * - Maintenance engine
-     - not built
-     - A ``START``, a ``WAY_DISABLE`` write that sets a bit, or a shrinking
-       partition-table write is accepted, but no operation completes, so
-       ``MAINT_STATUS.BUSY`` stays 1 until reset.
+     - built
+     -
    * - Way-disable walk and power-down
-     - not built
-     - A disabled way leaves allocation but keeps its lines, which still hit
-       and can be written. ``pwr_down_o`` stays low.
+     - built
+     -
    * - Quotas
      - built
      -
@@ -83,9 +80,8 @@ column, and its tests are marked as not written in the test plan.
      - built
      -
    * - Trim walks
-     - not built
-     - A shrinking partition-table write affects later allocations only.
-       Lines already outside the new mask stay until evicted.
+     - mask built, quota not built
+     - A trim that lowers a quota removes only the lines outside the mask.
    * - Poison table
      - built
      -
@@ -2010,15 +2006,16 @@ partition hold no register.
      - Prefetches of the partition that allocated and were sent to memory.
    * - 4
      - ``PF_HIT``
-     - Demand reads of the partition that were the first demand access to
-       hit a line filled by a prefetch. Each is also counted in ``HIT``.
+     - Demand read pieces of the partition that made the first demand hit on
+       a line filled by a prefetch, counted also in ``HIT``, or that merged
+       into a pending prefetch, counted also in ``MISS``.
 
 A line piece is counted once, at its final decision, however often it
 replays. Each demand piece, a failed exclusive write included, therefore
 adds exactly one to ``HIT`` or ``MISS``. Maintenance, scrub and trim actions
 are not counted.
 
-Every slice can report one event of each kind in every cycle, and all eight
+Every slice can report one event of each kind in every cycle, and all slices
 can report for one partition in the same cycle. No event is lost. At 600 MHz
 a counter that all slices step in every cycle wraps after about 16 hours.
 Counters wrap at 2^48.
@@ -2039,8 +2036,9 @@ been in flight for 32 cycles, every counter is exact.
 Maintenance, way disable and trim
 ---------------------------------
 
-None of this section is built yet. It is the behaviour the maintenance
-engine, the way-disable walk and the trim walk must have.
+Operations, way-disable walks and the mask half of trim walks are built.
+The quota half of a trim waits for quotas, and the poison-table clear waits
+for the poison table.
 
 Operations
 ~~~~~~~~~~
@@ -2112,6 +2110,11 @@ the slice before it and before every one that reaches the slice after it. A
 walk (partition, set and way, all, way disable, trim) visits the sets of
 every slice in turn and acts on each set after every request already in the
 pipeline for that set. A line with a miss pending is acted on after its fill.
+While a range line waits for older requests of its line, later requests to
+that line wait at the slice input. While a set pass waits for a miss pending
+in its set, misses in that set do not allocate.
+
+An invalidate completes once every line of the scope has been visited.
 
 A clean, or a clean and invalidate, completes only when all of these hold:
 
@@ -2145,15 +2148,19 @@ with the completion rule of a clean. At completion the bits appear in
 ``PWR_STATUS.WAYS_OFF``, ``MAINT_STATUS.DONE`` is set, and ``pwr_down_o[g]``
 rises for every group g whose ways are all in ``WAYS_OFF``.
 
-A write that clears bits returns those ways to allocation from the fourth
-cycle after the access. ``WAYS_OFF`` bits and ``pwr_down_o`` of their groups
-fall in the cycle after the access. The block does not wait for the macros to
-power up, so an integration whose power switch needs more than three cycles
-must restore power by its own control before software clears the bit.
+A write that clears bits of ways that are not in ``WAYS_OFF`` returns them
+to allocation from the fourth cycle after the access. For ways that are in
+``WAYS_OFF``, ``pwr_down_o`` of their groups falls by the fifth cycle after
+the access, and the ways return to allocation ``PWR_WAKE`` + 1 cycles after
+``pwr_down_o`` falls, so the data macros have that long to power up. Ways
+re-enabled while an earlier wake is counting restart the count, and every
+waking way waits for the new count.
 
 While a way is disabled but not yet walked, its lines still hit and can be
-written. A disabled way is never a victim. With every way disabled, nothing
-allocates and every request behaves as non-allocating.
+written, and the walk cleans what was written. Once walked, the way holds no
+valid line, so no lookup or scrub reads it while it is powered down. A
+disabled way is never a victim. With every way disabled, nothing allocates
+and every request behaves as non-allocating.
 
 Trim
 ~~~~

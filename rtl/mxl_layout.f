@@ -40,6 +40,8 @@ rtl/slice/mxl_slice_err_log.sv
 rtl/slice/mxl_slice_events.sv
 rtl/slice/mxl_slice_mem.sv
 rtl/slice/mxl_slice_pipe.sv
+rtl/slice/mxl_slice_walk.sv
+rtl/slice/mxl_slice_walk_decide.sv
 rtl/slice/mxl_tag_array.sv
 rtl/slice/mxl_victim_sel.sv
 rtl/slice/mxl_wbb.sv
@@ -53,4 +55,5 @@ rtl/ctrl/mxl_ctrl_errlog.sv
 rtl/ctrl/mxl_ctrl_maint.sv
 rtl/ctrl/mxl_ctrl_regs.sv
 rtl/ctrl/mxl_ctrl.sv
+rtl/maint/mxl_maint.sv
 rtl/top/mxl_top.sv

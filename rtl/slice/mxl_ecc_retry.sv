@@ -2,33 +2,34 @@
 module mxl_ecc_retry #(
     parameter mxl_pkg::mxl_cfg_t Cfg = mxl_pkg::MxlCfg,
     parameter type line_req_t = mxl_pkg::line_req_t,
+    parameter int unsigned NumQueries = 3,
     localparam int unsigned SetW = $clog2(Cfg.NumSets),
     localparam int unsigned WayW = $clog2(Cfg.NumWays),
     localparam int unsigned SlotW = mxl_slice_pkg::WslotW
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
     // ENTRY FROM THE DATA STORE
-    input  logic                            push_i,
-    input  line_req_t                       push_req_i,
-    input  logic      [ WayW-1:0]           push_way_i,
-    input  logic      [SlotW-1:0]           push_wslot_i,
-    input  logic                            push_scrub_i,   // invalidate only
-    output logic      [      2:0]           room_o,
+    input  logic                                 push_i,
+    input  line_req_t                            push_req_i,
+    input  logic      [      WayW-1:0]           push_way_i,
+    input  logic      [     SlotW-1:0]           push_wslot_i,
+    input  logic                                 push_scrub_i,   // invalidate only
+    output logic      [           2:0]           room_o,
     // HEAD OFFERED TO S0
-    output logic                            head_valid_o,
-    output logic                            head_retry_o,   // the invalidate pass has gone
-    output line_req_t                       head_req_o,
-    output logic      [ WayW-1:0]           head_way_o,
-    output logic      [SlotW-1:0]           head_wslot_o,
-    input  logic                            take_i,
+    output logic                                 head_valid_o,
+    output logic                                 head_retry_o,   // the invalidate pass has gone
+    output line_req_t                            head_req_o,
+    output logic      [      WayW-1:0]           head_way_o,
+    output logic      [     SlotW-1:0]           head_wslot_o,
+    input  logic                                 take_i,
     // RETRY PASS IN S3
-    input  logic                            done_i,
-    input  logic                            keep_i,         // it must wait, so it goes again
+    input  logic                                 done_i,
+    input  logic                                 keep_i,         // it must wait, so it goes again
     // SETS HELD BY PENDING RETRIES
-    input  logic      [      1:0][SetW-1:0] query_set_i,
-    input  logic      [      1:0]           query_write_i,
-    output logic      [      1:0]           query_busy_o
+    input  logic      [NumQueries-1:0][SetW-1:0] query_set_i,
+    input  logic      [NumQueries-1:0]           query_write_i,
+    output logic      [NumQueries-1:0]           query_busy_o
 );
 
   import mxl_pkg::*;
@@ -58,7 +59,7 @@ module mxl_ecc_retry #(
   // Writes to a set wait for its retries. Every request waits for a write
   // retry, because until its invalidate pass the line is dirty with a bad half.
   always_comb begin
-    for (int unsigned port = 0; port < 2; port++) begin
+    for (int unsigned port = 0; port < NumQueries; port++) begin
       query_busy_o[port] = 1'b0;
       for (int unsigned slot = 0; slot < Depth; slot++) begin
         if (valid_q[slot] && req_q[slot].line[NumSliceBits+:SetW] == query_set_i[port] &&

@@ -9,6 +9,7 @@ module mxl_slice_pipe #(
     parameter type err_t = mxl_pkg::err_t,
     parameter type op_t = mxl_slice_pkg::op_t,
     parameter type target_t = mxl_slice_pkg::target_t,
+    parameter type walk_pass_t = mxl_slice_pkg::walk_pass_t,
     localparam int unsigned NumMshrs = Cfg.NumMshrs,
     localparam int unsigned NumWbb = Cfg.NumWbb,
     localparam int unsigned NumWpt = Cfg.NumWpt,
@@ -110,6 +111,12 @@ module mxl_slice_pipe #(
     input  logic                                                    poison_ins_half_i,
     output logic                                                    poison_err_valid_o,
     output err_t                                                    poison_err_o,
+    // MAINTENANCE
+    input  logic                                                    walk_valid_i,
+    input  walk_pass_t                                              walk_pass_i,
+    output logic                                                    walk_take_o,
+    output logic                                                    walk_result_o,
+    output logic                                                    walk_again_o,
     // EVENTS AND ERRORS
     output event_t                                                  event_o,
     output logic                                                    err_valid_o,
@@ -189,23 +196,24 @@ module mxl_slice_pipe #(
   // EXCLUSIVE VERDICTS
   // Each exclusive write takes the next sequence number when it is admitted,
   // and its verdict is kept until that write has used it.
-  logic      [NumVerdicts-1:0] verdict_valid_q;
-  logic      [NumVerdicts-1:0] verdict_pass_q;
-  logic      [   VerdictW-1:0] verdict_in_q;
-  logic      [   VerdictW-1:0] verdict_assign_q;
-  logic      [     VerdictW:0] verdict_open_q;
-  logic                        verdict_consume;
+  logic      [NumVerdicts-1:0]           verdict_valid_q;
+  logic      [NumVerdicts-1:0]           verdict_pass_q;
+  logic      [   VerdictW-1:0]           verdict_in_q;
+  logic      [   VerdictW-1:0]           verdict_assign_q;
+  logic      [     VerdictW:0]           verdict_open_q;
+  logic                                  verdict_consume;
 
   // ECC RETRY QUEUE
-  logic                        ecc_valid;
-  logic                        ecc_retry_pass;
-  line_req_t                   ecc_head;
-  way_t                        ecc_head_way;
-  logic      [      SlotW-1:0] ecc_head_wslot;
-  logic                        ecc_keep;
-  logic      [            1:0] ecc_busy;
-  logic                        ecc_take;
-  logic      [            1:0] ecc_query_write;
+  logic                                  ecc_valid;
+  logic                                  ecc_retry_pass;
+  line_req_t                             ecc_head;
+  way_t                                  ecc_head_way;
+  logic      [      SlotW-1:0]           ecc_head_wslot;
+  logic                                  ecc_keep;
+  logic      [            2:0]           ecc_busy;
+  logic      [            2:0][SetW-1:0] ecc_query_set;
+  logic                                  ecc_take;
+  logic      [            2:0]           ecc_query_write;
 
   mxl_ecc_retry #(
       .Cfg       (Cfg),
@@ -227,7 +235,7 @@ module mxl_slice_pipe #(
       .take_i       (ecc_take),
       .done_i       (s3_valid_q && s3_q.src == SrcEccRetry),
       .keep_i       (ecc_keep),
-      .query_set_i  (query_set_o),
+      .query_set_i  (ecc_query_set),
       .query_write_i(ecc_query_write),
       .query_busy_o (ecc_busy)
   );
@@ -282,6 +290,12 @@ module mxl_slice_pipe #(
   logic       poison_full;
   logic       poison_clr;
   logic [1:0] poison_clr_halves;
+  logic       maint_unpoison;
+
+  // An invalidate of one line by maintenance discards the line, so it also
+  // discards the record of its lost halves.
+  assign maint_unpoison = s3_valid_q && s3_q.src == SrcMaint && walk_pass_i.line_op &&
+      walk_pass_i.op inside {MaintInvalidate, MaintCleanInvalidate};
 
   mxl_poison #(
       .Cfg(Cfg)
@@ -294,9 +308,9 @@ module mxl_slice_pipe #(
       .ins_line_i  (poison_ins_line_i),
       .ins_half_i  (poison_ins_half_i),
       .ins_full_o  (poison_full),
-      .clr_valid_i (poison_clr),
+      .clr_valid_i (poison_clr || maint_unpoison),
       .clr_line_i  (s3_q.sreq.req.line),
-      .clr_halves_i(poison_clr_halves)
+      .clr_halves_i(maint_unpoison ? 2'b11 : poison_clr_halves)
   );
 
   always_comb begin
@@ -366,6 +380,7 @@ module mxl_slice_pipe #(
   logic   done_ok;
   logic   ecc_ok;
   logic   rq_ok;
+  logic   maint_ok;
   logic   new_ok;
   logic   rq_write;
   logic   new_write;
@@ -390,7 +405,10 @@ module mxl_slice_pipe #(
   assign rq_ok = rq_out_valid && !set_busy(
       query_set_o[0]
   ) && !query_all_i[0] && !(rq_write && query_hit_i[0]) && !ecc_busy[0];
-  assign new_ok = req_valid_i && fresh_room && !set_busy(
+  assign maint_ok = walk_valid_i && !set_busy(set_of(walk_pass_i.line)) && !ecc_busy[2];
+  // A range line that is waiting holds back new requests to its line.
+  assign new_ok = req_valid_i && fresh_room &&
+      !(walk_pass_i.hold_line && req_i.line == walk_pass_i.line) && !set_busy(
       query_set_o[1]
   ) && !query_all_i[1] && !(new_write && (query_hit_i[1] || !wdata_line_ready_i[req_i.port])) &&
       !ecc_busy[1] && !(new_excl_write && verdict_open_q == (VerdictW + 1)'(NumVerdicts));
@@ -399,7 +417,7 @@ module mxl_slice_pipe #(
       scrub_set
   ) && !query_all_i[1] && !query_hit_i[1] && !ecc_busy[1];
 
-  assign go = s0_open && (done_ok || ecc_ok || rq_ok || new_ok || scrub_ok);
+  assign go = s0_open && (done_ok || ecc_ok || rq_ok || maint_ok || new_ok || scrub_ok);
 
   always_comb begin
     s0 = '0;
@@ -415,6 +433,9 @@ module mxl_slice_pipe #(
       s0.src     = SrcReplay;
       s0.sreq    = rq_out_sreq;
       s0.rq_slot = rq_out_slot;
+    end else if (maint_ok) begin
+      s0.src           = SrcMaint;
+      s0.sreq.req.line = walk_pass_i.line;
     end else if (new_ok) begin
       s0.src          = SrcNew;
       s0.sreq.req     = req_i;
@@ -446,11 +467,14 @@ module mxl_slice_pipe #(
 
   assign mshr_done_take_o = go && s0.src == SrcDone;
   assign rq_take          = go && s0.src == SrcReplay;
+  assign walk_take_o      = go && s0.src == SrcMaint;
   assign req_ready_o      = go && s0.src == SrcNew;
   assign scrub_take       = go && s0.src == SrcScrub;
   assign ecc_take         = go && (s0.src == SrcEccInval || s0.src == SrcEccRetry);
-  // The scrubber uses query 1 only while no new request waits, and is ordered as a write.
-  assign ecc_query_write  = {req_valid_i ? new_write : 1'b1, rq_write};
+  // The scrubber uses query 1 only while no new request waits. It and the
+  // maintenance pass are ordered as writes.
+  assign ecc_query_set    = {set_of(walk_pass_i.line), query_set_o[1], query_set_o[0]};
+  assign ecc_query_write  = {1'b1, req_valid_i ? new_write : 1'b1, rq_write};
 
   always_comb begin
     wdata_line_take_o = '0;
@@ -490,6 +514,7 @@ module mxl_slice_pipe #(
   logic                   at_quota;
   logic                   quota_add;
   logic [Cfg.NumWays-1:0] quota_remove;
+  logic [Cfg.NumWays-1:0] walk_remove;  // entries a maintenance pass clears
 
   function automatic logic [Cfg.NumWays-1:0][PartW-1:0] row_parts(tag_row_t row);
     logic [Cfg.NumWays-1:0][PartW-1:0] parts;
@@ -514,7 +539,7 @@ module mxl_slice_pipe #(
       .at_quota_o   (at_quota),
       .add_i        (quota_add),
       .add_part_i   (s3_q.sreq.req.part),
-      .remove_i     (quota_remove),
+      .remove_i     (quota_remove | walk_remove),
       .remove_part_i(row_parts(s3_look_q.row))
   );
 
@@ -575,7 +600,11 @@ module mxl_slice_pipe #(
     s2_look.insert_low = s2_insert_low;
     s2_look.allowed = cfg_i.part[part].way_mask & ~cfg_i.way_disable & ~s2_q.reserved &
         (at_quota ? own : '1);
-    if (cfg_i.part[part].quota == '0) begin
+    if (cfg_i.part[part].quota == '0 || (walk_pass_i.block_set && set_of(
+            walk_pass_i.line
+        ) == set_of(
+            s2_q.sreq.req.line
+        ))) begin
       s2_look.allowed = '0;
     end
 
@@ -604,7 +633,8 @@ module mxl_slice_pipe #(
     is_write = s2_q.sreq.req.op == ReqWrite;
     plain = s2_q.src == SrcNew || s2_q.src == SrcReplay || s2_q.src == SrcEccRetry;
     s2_look.tag_write = s2_valid_q && (
-        s2_q.src == SrcDone || s2_q.src == SrcEccInval || (|tag_parity_err) ||
+        s2_q.src == SrcDone || s2_q.src == SrcEccInval || s2_q.src == SrcMaint ||
+        (|tag_parity_err) ||
         (plain && is_write && s2_look.hit && !tag_row[s2_look.hit_way].dirty) ||
         (plain && !s2_look.hit && !s2_q.mshr_hit && !s2_q.wbb_hit && !s2_q.wpt_hit));
   end
@@ -668,11 +698,17 @@ module mxl_slice_pipe #(
   end
 
   // S3 DECISION
-  logic    mshr_alloc;
-  logic    mshr_target;
-  logic    mshr_wmerge;
-  target_t target;
-  logic    op_valid;
+  logic       mshr_alloc;
+  logic       mshr_target;
+  logic       mshr_wmerge;
+  target_t    target;
+  logic       op_valid;
+  logic       decide_tag_wr;
+  tag_row_t   decide_tag_row;
+  logic       decide_wbb_alloc;
+  line_addr_t decide_wbb_line;
+  logic       decide_op_valid;
+  op_t        decide_op;
 
   assign mshr_view_idx_o = s2_q.mshr_idx;
 
@@ -702,8 +738,8 @@ module mxl_slice_pipe #(
       .mshr_wtarget_i     (mshr_view_wtarget_i),
       .mshr_any_free_i    (!(&mshr_busy_i)),
       .wbb_any_free_i     (!(&wbb_busy_i)),
-      .tag_wr_o           (tag_wr),
-      .tag_row_o          (tag_wr_row),
+      .tag_wr_o           (decide_tag_wr),
+      .tag_row_o          (decide_tag_row),
       .nru_wr_o           (nru_wr),
       .nru_row_o          (nru_wr_row),
       .mshr_alloc_o       (mshr_alloc),
@@ -715,11 +751,11 @@ module mxl_slice_pipe #(
       .target_o           (target),
       .halves_o           (mshr_wmerge_halves_o),
       .mshr_pass_o        (mshr_pass_o),
-      .wbb_alloc_o        (wbb_alloc_o),
-      .wbb_line_o         (wbb_alloc_line_o),
+      .wbb_alloc_o        (decide_wbb_alloc),
+      .wbb_line_o         (decide_wbb_line),
       .wbb_book_o         (wbb_book_o),
-      .op_valid_o         (op_valid),
-      .op_o               (op_o),
+      .op_valid_o         (decide_op_valid),
+      .op_o               (decide_op),
       .rq_insert_o        (rq_insert),
       .rq_requeue_o       (rq_requeue),
       .rq_wait_o          (rq_wait),
@@ -738,6 +774,52 @@ module mxl_slice_pipe #(
       .err_o              (err_o)
   );
 
+  // MAINTENANCE PASS
+  // The pass is no request, so the ordinary decision gives it no work beyond
+  // the parity log, and its own decision replaces the row and data-store op.
+  logic       walk_s3;
+  logic       walk_tag_wr;
+  tag_row_t   walk_tag_row;
+  logic       walk_wbb_alloc;
+  line_addr_t walk_wbb_line;
+  logic       walk_op_valid;
+  op_t        walk_op;
+  // Read by the quota counts once they are built.
+  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign walk_s3 = s3_valid_q && s3_q.src == SrcMaint;
+
+  mxl_slice_walk_decide #(
+      .Cfg        (Cfg),
+      .SliceIdx   (SliceIdx),
+      .walk_pass_t(walk_pass_t),
+      .stage_t    (stage_t),
+      .lookup_t   (lookup_t),
+      .op_t       (op_t)
+  ) u_walk_decide (
+      .valid_i     (walk_s3),
+      .hash_plain_i(cfg_i.hash_plain),
+      .pass_i      (walk_pass_i),
+      .stage_i     (s3_q),
+      .look_i      (s3_look_q),
+      .tag_wr_o    (walk_tag_wr),
+      .tag_row_o   (walk_tag_row),
+      .wbb_alloc_o (walk_wbb_alloc),
+      .wbb_line_o  (walk_wbb_line),
+      .op_valid_o  (walk_op_valid),
+      .op_o        (walk_op),
+      .remove_o    (walk_remove),
+      .again_o     (walk_again_o)
+  );
+
+  assign walk_result_o       = walk_s3;
+  assign tag_wr              = walk_s3 ? walk_tag_wr : decide_tag_wr;
+  assign tag_wr_row          = walk_s3 ? walk_tag_row : decide_tag_row;
+  assign wbb_alloc_o         = walk_s3 ? walk_wbb_alloc : decide_wbb_alloc;
+  assign wbb_alloc_line_o    = walk_s3 ? walk_wbb_line : decide_wbb_line;
+  assign op_valid            = walk_s3 ? walk_op_valid : decide_op_valid;
+  assign op_o                = walk_s3 ? walk_op : decide_op;
   assign op_valid_o          = op_valid;
 
   // An allocating request names the free entry S2 picked for it.
