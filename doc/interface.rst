@@ -2221,7 +2221,7 @@ uncorrectable.
      - 2
    * - Read of a poisoned half
      - SLVERR on the beat of that half, until a write covers the whole half
-       or the line is invalidated by maintenance, which clears the entry.
+       or an address-range invalidate of the line clears the entry.
      - 3
    * - Poison table full
      - The half is not recorded, and a later read returns the older memory
@@ -2251,7 +2251,11 @@ decides it, whether it hits, stashes, merges into a pending fill or goes to
 memory as a write-through. A failed exclusive write clears nothing. A partial
 write to a poisoned half is carried out on the stale data, whether it merges
 into the cached line or goes to memory as a write-through with its own
-strobes, and the half stays poisoned. Kind-3 records carry way 0. An entry frees when both halves are clear. With all 8 entries
+strobes, and the half stays poisoned. Kind-3 records carry way 0.
+
+An address-range invalidate or clean-and-invalidate clears the entry of
+every line it covers, cached or not. Partition, set-and-way and way-disable
+walks leave the table as it is, because a poisoned half need not be cached. An entry frees when both halves are clear. With all 8 entries
 in use, a new line's bad half is logged as kind 4 with the address of the
 half, and the data of that half becomes the older memory data.
 
