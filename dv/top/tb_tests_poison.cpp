@@ -37,6 +37,7 @@ TOP_TEST(ecc_dirty_victim) {
   env.drain();
   if (!flip_data_bits(env, victim, 1, {3, 200})) return;
   env.ecc_lines.insert(victim / kLineBytes);
+  env.allow_ecc_errors = true;
 
   auto evict = make_read(other, 1, 5, kIncr, 2);
   evict->user = part;
