@@ -136,6 +136,17 @@ test that cannot find the arrays logs that the check did not run, and
    * - ``top_ecc_double_dirty``
      - Double-bit error on a dirty line. SLVERR, counted.
      - written
+   * - ``top_ecc_dirty_victim``
+     - The requirements' case of a double-bit error on a dirty victim.
+       Write-back with that half's strobes clear, SLVERR on the half for a
+       non-allocating read, an allocating read and a hit, then OKAY and good
+       data after a write of the half. Kinds 2 and 3 counted.
+     - written
+   * - ``top_duel_fitting_stream``
+     - Cache-fitting class alone, then with a stream in its partition under
+       set dueling and under forced normal insertion. Prints the three hit
+       rates and checks the margin of the specification.
+     - written
    * - ``top_registers``
      - Reset values and read-back of the register map.
      - written
