@@ -33,6 +33,7 @@ rtl/slice/mxl_poison.sv
 rtl/slice/mxl_quota.sv
 rtl/slice/mxl_replay_queue.sv
 rtl/slice/mxl_scrub.sv
+rtl/slice/mxl_verdicts.sv
 rtl/slice/mxl_slice.sv
 rtl/slice/mxl_slice_decide.sv
 rtl/slice/mxl_slice_err_log.sv

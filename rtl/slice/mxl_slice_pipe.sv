@@ -194,26 +194,45 @@ module mxl_slice_pipe #(
   );
 
   // EXCLUSIVE VERDICTS
-  // Each exclusive write takes the next sequence number when it is admitted,
-  // and its verdict is kept until that write has used it.
-  logic      [NumVerdicts-1:0]           verdict_valid_q;
-  logic      [NumVerdicts-1:0]           verdict_pass_q;
-  logic      [   VerdictW-1:0]           verdict_in_q;
-  logic      [   VerdictW-1:0]           verdict_assign_q;
-  logic      [     VerdictW:0]           verdict_open_q;
-  logic                                  verdict_consume;
+  logic                   verdict_consume;
+  logic                   verdict_admit;
+  logic [NumVerdicts-1:0] verdict_valid;
+  logic [NumVerdicts-1:0] verdict_pass;
+  logic [   VerdictW-1:0] verdict_next;
+  logic                   verdict_full;
+  logic                   s2_verdict_valid;
+  logic                   s2_verdict_pass;
+
+  mxl_verdicts #(
+      .excl_verdict_t(excl_verdict_t)
+  ) u_verdicts (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .in_valid_i   (excl_verdict_valid_i),
+      .in_i         (excl_verdict_i),
+      .admit_i      (verdict_admit),
+      .admit_idx_o  (verdict_next),
+      .full_o       (verdict_full),
+      .consume_i    (verdict_consume),
+      .consume_idx_i(s3_q.sreq.verdict),
+      .query_idx_i  (s2_q.sreq.verdict),
+      .query_valid_o(s2_verdict_valid),
+      .query_pass_o (s2_verdict_pass),
+      .valid_o      (verdict_valid),
+      .pass_o       (verdict_pass)
+  );
 
   // ECC RETRY QUEUE
-  logic                                  ecc_valid;
-  logic                                  ecc_retry_pass;
-  line_req_t                             ecc_head;
-  way_t                                  ecc_head_way;
-  logic      [      SlotW-1:0]           ecc_head_wslot;
-  logic                                  ecc_keep;
-  logic      [            2:0]           ecc_busy;
-  logic      [            2:0][SetW-1:0] ecc_query_set;
-  logic                                  ecc_take;
-  logic      [            2:0]           ecc_query_write;
+  logic                            ecc_valid;
+  logic                            ecc_retry_pass;
+  line_req_t                       ecc_head;
+  way_t                            ecc_head_way;
+  logic      [SlotW-1:0]           ecc_head_wslot;
+  logic                            ecc_keep;
+  logic      [      2:0]           ecc_busy;
+  logic      [      2:0][SetW-1:0] ecc_query_set;
+  logic                            ecc_take;
+  logic      [      2:0]           ecc_query_write;
 
   mxl_ecc_retry #(
       .Cfg       (Cfg),
@@ -282,7 +301,7 @@ module mxl_slice_pipe #(
       .wpt_free_i     (wpt_free_i),
       .any_mshr_free_i(|mshr_free_i),
       .any_wbb_free_i (|wbb_free_i),
-      .verdict_valid_i(verdict_valid_q)
+      .verdict_valid_i(verdict_valid)
   );
 
   // POISON TABLE
@@ -411,7 +430,7 @@ module mxl_slice_pipe #(
       !(walk_pass_i.hold_line && req_i.line == walk_pass_i.line) && !set_busy(
       query_set_o[1]
   ) && !query_all_i[1] && !(new_write && (query_hit_i[1] || !wdata_line_ready_i[req_i.port])) &&
-      !ecc_busy[1] && !(new_excl_write && verdict_open_q == (VerdictW + 1)'(NumVerdicts));
+      !ecc_busy[1] && !(new_excl_write && verdict_full);
 
   assign scrub_ok = scrub_valid && !req_valid_i && !set_busy(
       scrub_set
@@ -440,7 +459,7 @@ module mxl_slice_pipe #(
       s0.src          = SrcNew;
       s0.sreq.req     = req_i;
       s0.sreq.wslot   = wdata_line_slot_i[req_i.port];
-      s0.sreq.verdict = verdict_assign_q;
+      s0.sreq.verdict = verdict_next;
     end else begin
       // A visit names its set through a line with tag 0, and its first way.
       s0.src           = SrcScrub;
@@ -470,6 +489,7 @@ module mxl_slice_pipe #(
   assign walk_take_o      = go && s0.src == SrcMaint;
   assign req_ready_o      = go && s0.src == SrcNew;
   assign scrub_take       = go && s0.src == SrcScrub;
+  assign verdict_admit    = req_ready_o && new_excl_write;
   assign ecc_take         = go && (s0.src == SrcEccInval || s0.src == SrcEccRetry);
   // The scrubber uses query 1 only while no new request waits. It and the
   // maintenance pass are ordered as writes.
@@ -653,14 +673,7 @@ module mxl_slice_pipe #(
 
 
   // S3 INPUTS READ IN S2
-  // A verdict arriving in this cycle is counted. No other open exclusive write
-  // holds the same verdict number, so S3 cannot consume it meanwhile.
-  logic                   s2_verdict_arrives;
-  lookup_t                s2_look_full;
-  logic    [VerdictW-1:0] s2_verdict;
-
-  assign s2_verdict = s2_q.sreq.verdict;
-  assign s2_verdict_arrives = excl_verdict_valid_i && verdict_in_q == s2_verdict;
+  lookup_t s2_look_full;
 
   always_comb begin
     s2_look_full = s2_look;
@@ -671,9 +684,8 @@ module mxl_slice_pipe #(
     s2_look_full.victim_dirty  = tag_row[s2_victim_way].valid && tag_row[s2_victim_way].dirty &&
         !tag_parity_err[s2_victim_way];
     s2_look_full.hit_dirty = tag_row[s2_look.hit_way].dirty;
-    s2_look_full.verdict_valid = verdict_valid_q[s2_verdict] || s2_verdict_arrives;
-    s2_look_full.verdict_pass  = s2_verdict_arrives ? excl_verdict_i.pass :
-        verdict_pass_q[s2_verdict];
+    s2_look_full.verdict_valid = s2_verdict_valid;
+    s2_look_full.verdict_pass = s2_verdict_pass;
   end
 
   // PIPELINE
@@ -838,32 +850,6 @@ module mxl_slice_pipe #(
   assign wbb_alloc_idx_o     = s3_look_q.wbb_free_idx;
   assign wbb_book_idx_o      = s3_q.wbb_idx;
 
-  // VERDICT STATE
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      verdict_valid_q  <= '0;
-      verdict_pass_q   <= '0;
-      verdict_in_q     <= '0;
-      verdict_assign_q <= '0;
-      verdict_open_q   <= '0;
-    end else begin
-      if (excl_verdict_valid_i) begin
-        verdict_valid_q[verdict_in_q] <= 1'b1;
-        verdict_pass_q[verdict_in_q]  <= excl_verdict_i.pass;
-        verdict_in_q                  <= verdict_in_q + 1'b1;
-      end
-      if (verdict_consume) begin
-        verdict_valid_q[s3_q.sreq.verdict] <= 1'b0;
-      end
-      if (req_ready_o && new_excl_write) begin
-        verdict_assign_q <= verdict_assign_q + 1'b1;
-      end
-      verdict_open_q <= verdict_open_q + (VerdictW + 1)'(req_ready_o && new_excl_write) -
-          (VerdictW + 1)'(verdict_consume);
-
-    end
-  end
-
   // ASSERTIONS
 `ifndef SYNTHESIS
   default clocking @(posedge clk_i);
@@ -878,8 +864,6 @@ module mxl_slice_pipe #(
   assert property (tag_wr |-> s3_valid_q && s3_look_q.tag_write);
   a_set_interlock :
   assert property (go |-> !set_busy(set_of(s0_line)));
-  a_verdict_room :
-  assert property (excl_verdict_valid_i |-> !verdict_valid_q[verdict_in_q]);
   a_replay_room :
   assert property (rq_insert && !rq_requeue |-> rq_free != '0);
   a_op_room :
@@ -888,9 +872,9 @@ module mxl_slice_pipe #(
   a_verdict_registered :
   assert property (s3_valid_q && s3_q.src != SrcEccRetry && s3_q.sreq.req.op == ReqWrite &&
                    s3_q.sreq.req.excl |->
-                   s3_look_q.verdict_valid == verdict_valid_q[s3_q.sreq.verdict] &&
+                   s3_look_q.verdict_valid == verdict_valid[s3_q.sreq.verdict] &&
                    (!s3_look_q.verdict_valid ||
-                    s3_look_q.verdict_pass == verdict_pass_q[s3_q.sreq.verdict]));
+                    s3_look_q.verdict_pass == verdict_pass[s3_q.sreq.verdict]));
 
   // An offered replay entry is taken within a bound while no MSHR or WBB entry
   // waits on memory, because nothing else then holds it back for long.

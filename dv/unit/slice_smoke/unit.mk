@@ -24,6 +24,7 @@ SLICE_SMOKE_SRCS := rtl/pkg/mxl_pkg.sv \
                     rtl/slice/mxl_duel.sv \
                     rtl/slice/mxl_ecc_retry.sv \
                     rtl/slice/mxl_scrub.sv \
+                    rtl/slice/mxl_verdicts.sv \
                     rtl/slice/mxl_replay_queue.sv \
                     rtl/slice/mxl_wdata_buf.sv \
                     rtl/slice/mxl_mshr_file.sv \
