@@ -86,9 +86,8 @@ column, and its tests are marked as not written in the test plan.
      - built
      -
    * - Scrubber, and the rewrite of a corrected word
-     - not built
-     - Corrected data is returned, but the stored word keeps its error until
-       the half is next written.
+     - built
+     -
    * - Per-partition counters
      - built
      -
@@ -1447,14 +1446,14 @@ Global control
      - ``ENABLE``
      - RW
      - 0
-     - not built
+     - built
      - Scrubber enable, all slices.
    * - ``SCRUB_INTERVAL``
      - 19:0
      - ``CYCLES``
      - RW
      - 4096
-     - not built
+     - built
      - Cycles between two scrub visits in one slice. A visit reads and
        checks one valid way of one set. 0 acts as 1.
 
@@ -1974,6 +1973,14 @@ that merges into a prefetch whose fill is pending, gives one prefetch-hit
 event to its partition. A read that merges counts as that first use, so the
 installed line does not count a second one.
 
+We verify dueling with a cache-fitting class and a stream that share one
+partition, which holds two ways of every set. The fitting class sweeps 256 KB
+in 64-beat reads from two ports, and after one warming sweep the stream reads
+as many new lines from two other ports as the fitting class reads in three
+more sweeps. Under set dueling the fitting class must hit at least 15
+percentage points more often than under forced normal insertion (top-level
+test ``duel_fitting_stream``, which also prints its hit rate alone).
+
 A tag parity error on a line's valid or partition bit can leave the count of
 a partition wrong by one line until reset, because the line is removed under
 the partition its damaged entry names.
@@ -2226,7 +2233,7 @@ uncorrectable.
      - 2
    * - Read of a poisoned half
      - SLVERR on the beat of that half, until a write covers the whole half
-       or the line is invalidated by maintenance, which clears the entry.
+       or an address-range invalidate of the line clears the entry.
      - 3
    * - Poison table full
      - The half is not recorded, and a later read returns the older memory
@@ -2254,10 +2261,43 @@ instead.
 A write that covers a whole poisoned half clears that half when the slice
 decides it, whether it hits, stashes, merges into a pending fill or goes to
 memory as a write-through. A failed exclusive write clears nothing. A partial
-write to a poisoned half is carried out on the stale data, and the half
-stays poisoned. An entry frees when both halves are clear. With all 8 entries
+write to a poisoned half is carried out on the stale data, whether it merges
+into the cached line or goes to memory as a write-through with its own
+strobes, and the half stays poisoned. Kind-3 records carry way 0.
+
+An address-range invalidate or clean-and-invalidate clears the entry of
+every line it covers, cached or not. Partition, set-and-way and way-disable
+walks leave the table as it is, because a poisoned half need not be cached. An entry frees when both halves are clear. With all 8 entries
 in use, a new line's bad half is logged as kind 4 with the address of the
 half, and the data of that half becomes the older memory data.
+
+Scrubber
+~~~~~~~~
+
+While ``SCRUB_CTRL.ENABLE`` is set, each slice makes one scrub visit every
+``SCRUB_INTERVAL`` cycles. A visit is the slice's lowest-priority work and
+goes only in a cycle in which no new request waits at its input, so under
+unbroken traffic visits are delayed. A visit reads the tags of one set and
+takes the next valid way from where the last visit stopped, skipping ways
+held by a pending miss. When no such way is left, the walk moves to the next
+set. A pass over a slice therefore takes at most 1,024 visits plus one per
+valid line (64 plus one per line in the layout build).
+
+Both halves of the chosen way are read and checked as one operation, ordered
+with the requests to its line as a write is. The outcome per half is:
+
+- No error: nothing is written.
+- Single-bit error: the corrected word is written back, logged as kind 0.
+- Uncorrectable, clean line: the line is invalidated by a pass that checks
+  its tag again, logged as kind 1. The next access fetches it from memory.
+- Uncorrectable, dirty line: logged as kind 2, and the half enters the
+  poison table. The line stays valid and dirty, and every later pass logs it
+  again until a write covers the half.
+
+A visit also checks the tag parity of its set like any other pass. Scrub work
+is not counted by the per-partition counters. A rewrite is booked ahead of
+any later fill of its way, so it never lands on a line that replaced the one
+it checked.
 
 Tag parity
 ~~~~~~~~~~

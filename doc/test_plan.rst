@@ -144,6 +144,17 @@ fail in that case.
    * - ``top_ecc_double_dirty``
      - Double-bit error on a dirty line. SLVERR, counted.
      - written
+   * - ``top_ecc_dirty_victim``
+     - The requirements' case of a double-bit error on a dirty victim.
+       Write-back with that half's strobes clear, SLVERR on the half for a
+       non-allocating read, an allocating read and a hit, then OKAY and good
+       data after a write of the half. Kinds 2 and 3 counted.
+     - written
+   * - ``top_duel_fitting_stream``
+     - Cache-fitting class alone, then with a stream in its partition under
+       set dueling and under forced normal insertion. Prints the three hit
+       rates and checks the margin of the specification.
+     - written
    * - ``top_registers``
      - Reset values and read-back of the register map.
      - written
@@ -371,6 +382,26 @@ bench.
        follower sets as the selector moves both ways, first and later demand
        hits on a prefetched line, a read merged into a prefetch, prefetch-hit
        events
+     - written
+   * - ``slice_scrub_single_bit``, ``slice_scrub_double_bit``,
+       ``slice_scrub_races_writes``
+     - Single-bit flips in idle lines rewritten within one pass, each logged
+       once. Double-bit flips in an idle clean line (invalidated) and dirty
+       line (logged, poisoned, repaired by a write). The scrubber at its
+       shortest interval over a few hot lines under random reads and writes.
+     - written
+   * - ``slice_prefetch_drops``
+     - A prefetch dropped without a memory read for a line in a way, an
+       MSHR, the write-back buffer and the write-pending table, and at the
+       MSHR threshold. Below it, a prefetch fetches and installs silently. The
+       quota drop is in ``slice_quota_own_lines`` and the merge of a demand
+       read in ``slice_read_races_prefetch_fill``.
+     - written
+   * - ``slice_error_log_two_uncorrectable``, ``slice_error_log_two_bad_tags``
+     - Two lines of one set with uncorrectable halves, clean or dirty, read
+       or partly written 0 to 6 cycles apart: one record of its own kind
+       each. Two bad tag entries in one row: one kind-5 record naming the
+       lower way, both entries cleared.
      - written
    * - ``slice_poison_table_full``
      - Nine poisoned victims: the ninth is logged as kind 4 and reads as

@@ -27,6 +27,7 @@ rtl/slice/mxl_data_check.sv
 rtl/slice/mxl_data_sched.sv
 rtl/slice/mxl_data_store.sv
 rtl/slice/mxl_duel.sv
+rtl/slice/mxl_ecc_retry.sv
 rtl/slice/mxl_mshr_file.sv
 rtl/slice/mxl_mshr_fill.sv
 rtl/slice/mxl_nru.sv
@@ -34,6 +35,8 @@ rtl/slice/mxl_poison.sv
 rtl/slice/mxl_quota.sv
 rtl/slice/mxl_replay_queue.sv
 rtl/slice/mxl_rsp_queue.sv
+rtl/slice/mxl_scrub.sv
+rtl/slice/mxl_verdicts.sv
 rtl/slice/mxl_slice.sv
 rtl/slice/mxl_slice_decide.sv
 rtl/slice/mxl_slice_err_log.sv

@@ -80,8 +80,8 @@ module mxl_data_check #(
   axi_resp_e             beat_resp;
   logic                  rsp_fire;
 
-  assign uncorr    = ds_uncorr_i &&
-      (d2_i.kind == MicroDsRead || d2_i.kind == MicroDsRmw || d2_i.kind == MicroVictim);
+  assign uncorr    = ds_uncorr_i && (d2_i.kind == MicroDsRead || d2_i.kind == MicroDsRmw ||
+                                     d2_i.kind == MicroVictim || d2_i.kind == MicroScrub);
 
   // An uncorrectable half of a clean line is dropped, the line invalidated by
   // a pass of its own and the request sent again. A read repeats only the
@@ -114,7 +114,7 @@ module mxl_data_check #(
               mb_data_i[8*byte_idx+:8] : fill_data_i[8*byte_idx+:8];
         end
       end
-      MicroDsRead, MicroVictim, MicroWbbRead, MicroFwd, MicroAck: merged = ds_data_i;
+      MicroDsRead, MicroVictim, MicroWbbRead, MicroFwd, MicroAck, MicroScrub: merged = ds_data_i;
     endcase
   end
 
@@ -127,7 +127,7 @@ module mxl_data_check #(
       MicroDsWrite, MicroDsRmw: begin
         if (wr_err_q || (d2_i.kind == MicroDsRmw && uncorr)) beat_resp = RespSlverr;
       end
-      MicroVictim, MicroMerge, MicroFill, MicroFwd, MicroAck: ;
+      MicroVictim, MicroMerge, MicroFill, MicroFwd, MicroAck, MicroScrub: ;
     endcase
   end
 
@@ -153,7 +153,7 @@ module mxl_data_check #(
         rsp_o.rsp.kind = RspRead;
         rsp_o.rsp.data = fill_data_i;
       end
-      MicroDsWrite, MicroDsRmw, MicroVictim, MicroMerge, MicroFill, MicroAck: begin
+      MicroDsWrite, MicroDsRmw, MicroVictim, MicroMerge, MicroFill, MicroAck, MicroScrub: begin
         rsp_o.rsp.kind = RspWrite;
       end
     endcase
@@ -211,7 +211,8 @@ module mxl_data_check #(
     err_o.resp     = RespOkay;
     err_valid_o    = 1'b0;
     if (d2_valid_i && !d2_killed_i &&
-        (d2_i.kind == MicroDsRead || d2_i.kind == MicroDsRmw || d2_i.kind == MicroVictim)) begin
+        (d2_i.kind == MicroDsRead || d2_i.kind == MicroDsRmw || d2_i.kind == MicroVictim ||
+         d2_i.kind == MicroScrub)) begin
       if (ds_uncorr_i) begin
         err_valid_o = 1'b1;
         err_o.kind  = clean_retry ? ErrEccCleanUncorr : ErrEccDirtyUncorr;
@@ -239,7 +240,9 @@ module mxl_data_check #(
 
   // POISON ENTRY
   // The written-back victim keeps the stale memory copy of its bad half.
-  assign poison_ins_o      = d2_valid_i && d2_i.kind == MicroVictim && ds_uncorr_i;
+  // A scrub that finds a dirty half uncorrectable poisons it as well.
+  assign poison_ins_o      = d2_valid_i && !d2_killed_i && ds_uncorr_i &&
+      (d2_i.kind == MicroVictim || (d2_i.kind == MicroScrub && d2_i.op.dirty));
   assign poison_ins_line_o = d2_i.op.line;
   assign poison_ins_half_o = d2_i.half;
 
@@ -257,7 +260,8 @@ module mxl_data_check #(
   logic                w_last_q;
 
   assign ds_write_o = d2_valid_i && !d2_killed_i &&
-      (d2_i.kind == MicroDsWrite || d2_i.kind == MicroFill || (d2_i.kind == MicroDsRmw && !ds_uncorr_i));
+      (d2_i.kind == MicroDsWrite || d2_i.kind == MicroFill || (d2_i.kind == MicroDsRmw && !ds_uncorr_i) ||
+       (d2_i.kind == MicroScrub && ds_corr_i && !ds_uncorr_i));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -91,6 +91,7 @@ module mxl_data_sched #(
     output line_req_t                                      ecc_retry_req_o,
     output logic           [        WayW-1:0]              ecc_retry_way_o,
     output logic           [       SlotW-1:0]              ecc_retry_wslot_o,
+    output logic                                           ecc_retry_scrub_o,  // invalidate only
     output logic                                           poison_ins_o,
     output logic           [       LineW-1:0]              poison_ins_line_o,
     output logic                                           poison_ins_half_o,
@@ -150,7 +151,7 @@ module mxl_data_sched #(
     unique case (head.op.kind)
       OpAck: head_steps[2] = 1'b1;
       OpVictim: ;
-      OpRead, OpWrite, OpWbbRead, OpMerge: begin
+      OpRead, OpWrite, OpWbbRead, OpMerge, OpScrub: begin
         head_steps[2] = |head.op.halves;
         head_steps[3] = &head.op.halves;
       end
@@ -210,6 +211,7 @@ module mxl_data_sched #(
           head_micro.free_wslot = head_last_step;
           head_micro.rsp_last   = head_last_step;
         end
+        OpScrub: head_micro.kind = MicroScrub;
         OpAck, OpVictim: begin
           head_micro.kind       = MicroAck;
           head_micro.rsp        = 1'b1;
@@ -257,7 +259,7 @@ module mxl_data_sched #(
   endfunction
 
   function automatic logic killable(micro_e kind);
-    return kind == MicroDsRead || kind == MicroDsWrite || kind == MicroDsRmw;
+    return kind == MicroDsRead || kind == MicroDsWrite || kind == MicroDsRmw || kind == MicroScrub;
   endfunction
 
   logic [2:0] reads_in_flight;
@@ -280,7 +282,7 @@ module mxl_data_sched #(
       if (queue_valid_q[slot] && queue_q[slot].op.set == fill_micro_i.op.set &&
           queue_q[slot].op.way == fill_micro_i.op.way &&
           (queue_q[slot].op.victim || queue_q[slot].op.kind == OpRead ||
-           queue_q[slot].op.kind == OpWrite)) begin
+           queue_q[slot].op.kind == OpWrite || queue_q[slot].op.kind == OpScrub)) begin
         fill_conflict = 1'b1;
       end
     end
@@ -300,7 +302,7 @@ module mxl_data_sched #(
   micro_t issue_micro;
 
   assign head_killed = kill && head_valid && head.id == kill_id &&
-      (head.op.kind == OpRead || head.op.kind == OpWrite);
+      (head.op.kind == OpRead || head.op.kind == OpWrite || head.op.kind == OpScrub);
   assign fill_go = fill_valid_i && !fill_conflict && !blocked(fill_micro_i);
   assign head_retry = micro_may_retry(head_micro.kind, head_micro.op.dirty);
   assign head_go = head_valid && !fill_go && !head_killed && !blocked(
@@ -367,7 +369,7 @@ module mxl_data_sched #(
       query_all_o[port] = 1'b0;
       for (int unsigned slot = 0; slot < QueueDepth; slot++) begin
         if (queue_valid_q[slot] && queue_q[slot].op.set == query_set_i[port]) begin
-          if (queue_q[slot].op.kind == OpRead) begin
+          if (queue_q[slot].op.kind == OpRead || queue_q[slot].op.kind == OpScrub) begin
             query_hit_o[port] = 1'b1;
           end
           if (clean_rmw(
@@ -382,7 +384,7 @@ module mxl_data_sched #(
       end
       for (int unsigned stage = 0; stage < 3; stage++) begin
         if (stage_valid_q[stage] && stage_q[stage].op.set == query_set_i[port]) begin
-          if (stage_q[stage].kind == MicroDsRead) begin
+          if (stage_q[stage].kind == MicroDsRead || stage_q[stage].kind == MicroScrub) begin
             query_hit_o[port] = 1'b1;
           end
           if (stage_q[stage].kind == MicroDsRmw && !stage_q[stage].op.dirty) begin
@@ -426,6 +428,7 @@ module mxl_data_sched #(
   assign kill_id        = d2.op_id;
   assign mb_held_idx_o  = d2.op.mshr_idx;
   assign mb_held_half_o = d2.half;
+  assign ecc_retry_scrub_o = d2.kind == MicroScrub;
 
   mxl_data_check #(
       .Cfg       (Cfg),
@@ -494,7 +497,7 @@ module mxl_data_sched #(
     for (int unsigned half = 0; half < 2; half++) begin
       rd_next[half]   = issue && issue_micro.half == 1'(half) &&
           (issue_micro.kind == MicroDsRead || issue_micro.kind == MicroDsRmw ||
-           issue_micro.kind == MicroVictim);
+           issue_micro.kind == MicroVictim || issue_micro.kind == MicroScrub);
       wr_next[half] = d2_ds_write && d2.half == 1'(half);
       ds_req_o[half] = rd_next[half] || wr_next[half];
       ds_we_o[half] = wr_next[half];

@@ -103,6 +103,7 @@ module mxl_slice_pipe #(
     input  line_req_t                                               ecc_retry_req_i,
     input  logic                      [        WayW-1:0]            ecc_retry_way_i,
     input  logic                      [       SlotW-1:0]            ecc_retry_wslot_i,
+    input  logic                                                    ecc_retry_scrub_i,
     output logic                      [             2:0]            ecc_room_o,
     // POISON TABLE
     input  logic                                                    poison_ins_i,
@@ -128,8 +129,6 @@ module mxl_slice_pipe #(
   localparam int unsigned NumSliceBits = $clog2(Cfg.NumSlices);
   localparam int unsigned RqDepth = Cfg.ReplayDepth;
   localparam int unsigned RqCountW = $clog2(Cfg.ReplayDepth + 1);
-  localparam int unsigned EccDepth = 4;
-  localparam int unsigned EccPtrW = 2;
 
   // Takes the whole line address and reads its set field.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -195,27 +194,70 @@ module mxl_slice_pipe #(
   );
 
   // EXCLUSIVE VERDICTS
-  // Each exclusive write takes the next sequence number when it is admitted,
-  // and its verdict is kept until that write has used it.
-  logic      [NumVerdicts-1:0] verdict_valid_q;
-  logic      [NumVerdicts-1:0] verdict_pass_q;
-  logic      [   VerdictW-1:0] verdict_in_q;
-  logic      [   VerdictW-1:0] verdict_assign_q;
-  logic      [     VerdictW:0] verdict_open_q;
-  logic                        verdict_consume;
+  logic                   verdict_consume;
+  logic                   verdict_admit;
+  logic [NumVerdicts-1:0] verdict_valid;
+  logic [NumVerdicts-1:0] verdict_pass;
+  logic [   VerdictW-1:0] verdict_next;
+  logic                   verdict_full;
+  logic                   s2_verdict_valid;
+  logic                   s2_verdict_pass;
+
+  mxl_verdicts #(
+      .excl_verdict_t(excl_verdict_t)
+  ) u_verdicts (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .in_valid_i   (excl_verdict_valid_i),
+      .in_i         (excl_verdict_i),
+      .admit_i      (verdict_admit),
+      .admit_idx_o  (verdict_next),
+      .full_o       (verdict_full),
+      .consume_i    (verdict_consume),
+      .consume_idx_i(s3_q.sreq.verdict),
+      .query_idx_i  (s2_q.sreq.verdict),
+      .query_valid_o(s2_verdict_valid),
+      .query_pass_o (s2_verdict_pass),
+      .valid_o      (verdict_valid),
+      .pass_o       (verdict_pass)
+  );
 
   // ECC RETRY QUEUE
-  line_req_t                   ecc_req_q                                    [EccDepth];
-  logic      [       WayW-1:0] ecc_way_q                                    [EccDepth];
-  logic      [      SlotW-1:0] ecc_wslot_q                                  [EccDepth];
-  logic      [   EccDepth-1:0] ecc_valid_q;
-  logic      [    EccPtrW-1:0] ecc_rd_q;
-  logic      [    EccPtrW-1:0] ecc_wr_q;
-  logic                        ecc_phase_q;  // head invalidate pass sent
-  logic                        ecc_flight_q;  // head retry pass in S1 to S3
-  logic                        ecc_keep;
+  logic                            ecc_valid;
+  logic                            ecc_retry_pass;
+  line_req_t                       ecc_head;
+  way_t                            ecc_head_way;
+  logic      [SlotW-1:0]           ecc_head_wslot;
+  logic                            ecc_keep;
+  logic      [      2:0]           ecc_busy;
+  logic      [      2:0][SetW-1:0] ecc_query_set;
+  logic                            ecc_take;
+  logic      [      2:0]           ecc_query_write;
 
-  assign ecc_room_o = 3'(EccDepth - unsigned'($countones(ecc_valid_q)));
+  mxl_ecc_retry #(
+      .Cfg       (Cfg),
+      .line_req_t(line_req_t)
+  ) u_ecc_retry (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .push_i       (ecc_retry_i),
+      .push_req_i   (ecc_retry_req_i),
+      .push_way_i   (ecc_retry_way_i),
+      .push_wslot_i (ecc_retry_wslot_i),
+      .push_scrub_i (ecc_retry_scrub_i),
+      .room_o       (ecc_room_o),
+      .head_valid_o (ecc_valid),
+      .head_retry_o (ecc_retry_pass),
+      .head_req_o   (ecc_head),
+      .head_way_o   (ecc_head_way),
+      .head_wslot_o (ecc_head_wslot),
+      .take_i       (ecc_take),
+      .done_i       (s3_valid_q && s3_q.src == SrcEccRetry),
+      .keep_i       (ecc_keep),
+      .query_set_i  (ecc_query_set),
+      .query_write_i(ecc_query_write),
+      .query_busy_o (ecc_busy)
+  );
 
   // REPLAY QUEUE
   logic       [ RqDepth-1:0] rq_cam;
@@ -259,7 +301,7 @@ module mxl_slice_pipe #(
       .wpt_free_i     (wpt_free_i),
       .any_mshr_free_i(|mshr_free_i),
       .any_wbb_free_i (|wbb_free_i),
-      .verdict_valid_i(verdict_valid_q)
+      .verdict_valid_i(verdict_valid)
   );
 
   // POISON TABLE
@@ -267,6 +309,12 @@ module mxl_slice_pipe #(
   logic       poison_full;
   logic       poison_clr;
   logic [1:0] poison_clr_halves;
+  logic       maint_unpoison;
+
+  // An invalidate of one line by maintenance discards the line, so it also
+  // discards the record of its lost halves.
+  assign maint_unpoison = s3_valid_q && s3_q.src == SrcMaint && walk_pass_i.line_op &&
+      walk_pass_i.op inside {MaintInvalidate, MaintCleanInvalidate};
 
   mxl_poison #(
       .Cfg(Cfg)
@@ -279,9 +327,9 @@ module mxl_slice_pipe #(
       .ins_line_i  (poison_ins_line_i),
       .ins_half_i  (poison_ins_half_i),
       .ins_full_o  (poison_full),
-      .clr_valid_i (poison_clr),
+      .clr_valid_i (poison_clr || maint_unpoison),
       .clr_line_i  (s3_q.sreq.req.line),
-      .clr_halves_i(poison_clr_halves)
+      .clr_halves_i(maint_unpoison ? 2'b11 : poison_clr_halves)
   );
 
   always_comb begin
@@ -310,21 +358,6 @@ module mxl_slice_pipe #(
         (s3_valid_q && set_of(s3_q.sreq.req.line) == set);
   endfunction
 
-  // Writes to a set wait for its ECC retries. Every request waits for a write
-  // retry, because until its invalidate pass the line is dirty with a bad half.
-  function automatic logic ecc_set_busy(set_t set, logic write);
-    logic hit;
-    hit = 1'b0;
-    for (int unsigned slot = 0; slot < EccDepth; slot++) begin
-      if (ecc_valid_q[slot] && set_of(
-              ecc_req_q[slot].line
-          ) == set && (write || ecc_req_q[slot].op == ReqWrite)) begin
-        hit = 1'b1;
-      end
-    end
-    return hit;
-  endfunction
-
   always_comb begin
     pipe_count = 2'(s1_valid_q) + 2'(s2_valid_q) + 2'(s3_valid_q);
     fresh_count = 2'(s1_valid_q && fresh(s1_q.src)) + 2'(s2_valid_q && fresh(s2_q.src)) +
@@ -337,52 +370,73 @@ module mxl_slice_pipe #(
       (op_room_i > RoomW'(pipe_count));
   assign fresh_room = rq_free > RqCountW'(fresh_count);
 
-  // S0 CANDIDATES
-  logic      done_ok;
-  logic      ecc_ok;
-  logic      rq_ok;
-  logic      maint_ok;
-  logic      new_ok;
-  logic      rq_write;
-  logic      new_write;
-  logic      new_excl_write;
-  line_req_t ecc_head;
-  logic      go;
-  stage_t    s0;
+  // SCRUBBER
+  logic scrub_valid;
+  set_t scrub_set;
+  way_t scrub_way;
+  logic scrub_ok;
+  logic scrub_take;
+  logic scrub_found;
+  way_t scrub_found_way;
 
-  assign ecc_head = ecc_req_q[ecc_rd_q];
+  mxl_scrub #(
+      .Cfg        (Cfg),
+      .cfg_bcast_t(cfg_bcast_t)
+  ) u_scrub (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_i        (cfg_i),
+      .visit_valid_o(scrub_valid),
+      .visit_set_o  (scrub_set),
+      .visit_way_o  (scrub_way),
+      .take_i       (scrub_take),
+      .done_i       (s3_valid_q && s3_q.src == SrcScrub),
+      .found_i      (scrub_found),
+      .found_way_i  (scrub_found_way)
+  );
+
+  // S0 CANDIDATES
+  logic   done_ok;
+  logic   ecc_ok;
+  logic   rq_ok;
+  logic   maint_ok;
+  logic   new_ok;
+  logic   rq_write;
+  logic   new_write;
+  logic   new_excl_write;
+  logic   go;
+  stage_t s0;
+
   assign rq_write = rq_out_sreq.req.op == ReqWrite;
   assign new_write = req_i.op == ReqWrite;
   assign new_excl_write = new_write && req_i.excl;
 
   assign query_set_o[0] = set_of(rq_out_sreq.req.line);
-  assign query_set_o[1] = set_of(req_i.line);
+  // The scrubber shares the new request's query, so it goes only while no
+  // new request waits.
+  assign query_set_o[1] = req_valid_i ? set_of(req_i.line) : scrub_set;
 
   assign done_ok = mshr_done_valid_i && !set_busy(set_of(mshr_done_line_i));
   // A retry that cannot finish stays at the head of the retry queue and goes
   // again, rather than taking a replay slot. Replayed writes to its set wait
   // for it, so a retry waiting for replay room could deadlock a full queue.
-  assign ecc_ok = ecc_valid_q[ecc_rd_q] && !ecc_flight_q && !set_busy(set_of(ecc_head.line));
+  assign ecc_ok = ecc_valid && !set_busy(set_of(ecc_head.line));
   assign rq_ok = rq_out_valid && !set_busy(
       query_set_o[0]
-  ) && !query_all_i[0] && !(rq_write && query_hit_i[0]) && !ecc_set_busy(
-      query_set_o[0], rq_write
-  );
-  assign maint_ok = walk_valid_i && !set_busy(
-      set_of(walk_pass_i.line)
-  ) && !ecc_set_busy(
-      set_of(walk_pass_i.line), 1'b1
-  );
+  ) && !query_all_i[0] && !(rq_write && query_hit_i[0]) && !ecc_busy[0];
+  assign maint_ok = walk_valid_i && !set_busy(set_of(walk_pass_i.line)) && !ecc_busy[2];
   // A range line that is waiting holds back new requests to its line.
   assign new_ok = req_valid_i && fresh_room &&
       !(walk_pass_i.hold_line && req_i.line == walk_pass_i.line) && !set_busy(
       query_set_o[1]
   ) && !query_all_i[1] && !(new_write && (query_hit_i[1] || !wdata_line_ready_i[req_i.port])) &&
-      !ecc_set_busy(
-      query_set_o[1], new_write
-  ) && !(new_excl_write && verdict_open_q == (VerdictW + 1)'(NumVerdicts));
+      !ecc_busy[1] && !(new_excl_write && verdict_full);
 
-  assign go = s0_open && (done_ok || ecc_ok || rq_ok || maint_ok || new_ok);
+  assign scrub_ok = scrub_valid && !req_valid_i && !set_busy(
+      scrub_set
+  ) && !query_all_i[1] && !query_hit_i[1] && !ecc_busy[1];
+
+  assign go = s0_open && (done_ok || ecc_ok || rq_ok || maint_ok || new_ok || scrub_ok);
 
   always_comb begin
     s0 = '0;
@@ -390,10 +444,10 @@ module mxl_slice_pipe #(
       s0.src           = SrcDone;
       s0.sreq.req.line = mshr_done_line_i;
     end else if (ecc_ok) begin
-      s0.src        = ecc_phase_q ? SrcEccRetry : SrcEccInval;
+      s0.src        = ecc_retry_pass ? SrcEccRetry : SrcEccInval;
       s0.sreq.req   = ecc_head;
-      s0.sreq.wslot = ecc_wslot_q[ecc_rd_q];
-      s0.ecc_way    = ecc_way_q[ecc_rd_q];
+      s0.sreq.wslot = ecc_head_wslot;
+      s0.ecc_way    = ecc_head_way;
     end else if (rq_ok) begin
       s0.src     = SrcReplay;
       s0.sreq    = rq_out_sreq;
@@ -401,11 +455,16 @@ module mxl_slice_pipe #(
     end else if (maint_ok) begin
       s0.src           = SrcMaint;
       s0.sreq.req.line = walk_pass_i.line;
-    end else begin
+    end else if (new_ok) begin
       s0.src          = SrcNew;
       s0.sreq.req     = req_i;
       s0.sreq.wslot   = wdata_line_slot_i[req_i.port];
-      s0.sreq.verdict = verdict_assign_q;
+      s0.sreq.verdict = verdict_next;
+    end else begin
+      // A visit names its set through a line with tag 0, and its first way.
+      s0.src           = SrcScrub;
+      s0.sreq.req.line = LineW'(scrub_set) << NumSliceBits;
+      s0.ecc_way       = scrub_way;
     end
     s0.mshr_hit = (s0.src == SrcDone) || mshr_cam_hit_i;
     s0.mshr_idx = (s0.src == SrcDone) ? mshr_done_idx_i : mshr_cam_idx_i;
@@ -429,6 +488,13 @@ module mxl_slice_pipe #(
   assign rq_take          = go && s0.src == SrcReplay;
   assign walk_take_o      = go && s0.src == SrcMaint;
   assign req_ready_o      = go && s0.src == SrcNew;
+  assign scrub_take       = go && s0.src == SrcScrub;
+  assign verdict_admit    = req_ready_o && new_excl_write;
+  assign ecc_take         = go && (s0.src == SrcEccInval || s0.src == SrcEccRetry);
+  // The scrubber uses query 1 only while no new request waits. It and the
+  // maintenance pass are ordered as writes.
+  assign ecc_query_set    = {set_of(walk_pass_i.line), query_set_o[1], query_set_o[0]};
+  assign ecc_query_write  = {1'b1, req_valid_i ? new_write : 1'b1, rq_write};
 
   always_comb begin
     wdata_line_take_o = '0;
@@ -468,6 +534,7 @@ module mxl_slice_pipe #(
   logic                   at_quota;
   logic                   quota_add;
   logic [Cfg.NumWays-1:0] quota_remove;
+  logic [Cfg.NumWays-1:0] walk_remove;  // entries a maintenance pass clears
 
   function automatic logic [Cfg.NumWays-1:0][PartW-1:0] row_parts(tag_row_t row);
     logic [Cfg.NumWays-1:0][PartW-1:0] parts;
@@ -492,7 +559,7 @@ module mxl_slice_pipe #(
       .at_quota_o   (at_quota),
       .add_i        (quota_add),
       .add_part_i   (s3_q.sreq.req.part),
-      .remove_i     (quota_remove),
+      .remove_i     (quota_remove | walk_remove),
       .remove_part_i(row_parts(s3_look_q.row))
   );
 
@@ -606,14 +673,7 @@ module mxl_slice_pipe #(
 
 
   // S3 INPUTS READ IN S2
-  // A verdict arriving in this cycle is counted. No other open exclusive write
-  // holds the same verdict number, so S3 cannot consume it meanwhile.
-  logic                   s2_verdict_arrives;
-  lookup_t                s2_look_full;
-  logic    [VerdictW-1:0] s2_verdict;
-
-  assign s2_verdict = s2_q.sreq.verdict;
-  assign s2_verdict_arrives = excl_verdict_valid_i && verdict_in_q == s2_verdict;
+  lookup_t s2_look_full;
 
   always_comb begin
     s2_look_full = s2_look;
@@ -624,9 +684,8 @@ module mxl_slice_pipe #(
     s2_look_full.victim_dirty  = tag_row[s2_victim_way].valid && tag_row[s2_victim_way].dirty &&
         !tag_parity_err[s2_victim_way];
     s2_look_full.hit_dirty = tag_row[s2_look.hit_way].dirty;
-    s2_look_full.verdict_valid = verdict_valid_q[s2_verdict] || s2_verdict_arrives;
-    s2_look_full.verdict_pass  = s2_verdict_arrives ? excl_verdict_i.pass :
-        verdict_pass_q[s2_verdict];
+    s2_look_full.verdict_valid = s2_verdict_valid;
+    s2_look_full.verdict_pass = s2_verdict_pass;
   end
 
   // PIPELINE
@@ -718,6 +777,8 @@ module mxl_slice_pipe #(
       .quota_add_o         (quota_add),
       .quota_remove_o      (quota_remove),
       .poison_clr_o        (poison_clr),
+      .scrub_found_o       (scrub_found),
+      .scrub_way_o         (scrub_found_way),
       .poison_clr_halves_o (poison_clr_halves),
       .verdict_consume_o   (verdict_consume),
       .event_o             (event_o),
@@ -728,16 +789,15 @@ module mxl_slice_pipe #(
   // MAINTENANCE PASS
   // The pass is no request, so the ordinary decision gives it no work beyond
   // the parity log, and its own decision replaces the row and data-store op.
-  logic                         walk_s3;
-  logic                         walk_tag_wr;
-  tag_row_t                     walk_tag_row;
-  logic                         walk_wbb_alloc;
-  line_addr_t                   walk_wbb_line;
-  logic                         walk_op_valid;
-  op_t                          walk_op;
+  logic       walk_s3;
+  logic       walk_tag_wr;
+  tag_row_t   walk_tag_row;
+  logic       walk_wbb_alloc;
+  line_addr_t walk_wbb_line;
+  logic       walk_op_valid;
+  op_t        walk_op;
   // Read by the quota counts once they are built.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic       [Cfg.NumWays-1:0] walk_remove;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign walk_s3 = s3_valid_q && s3_q.src == SrcMaint;
@@ -790,63 +850,6 @@ module mxl_slice_pipe #(
   assign wbb_alloc_idx_o     = s3_look_q.wbb_free_idx;
   assign wbb_book_idx_o      = s3_q.wbb_idx;
 
-  // VERDICT AND RETRY STATE
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      verdict_valid_q  <= '0;
-      verdict_pass_q   <= '0;
-      verdict_in_q     <= '0;
-      verdict_assign_q <= '0;
-      verdict_open_q   <= '0;
-      ecc_valid_q      <= '0;
-      ecc_rd_q         <= '0;
-      ecc_wr_q         <= '0;
-      ecc_phase_q      <= 1'b0;
-      ecc_flight_q     <= 1'b0;
-    end else begin
-      if (excl_verdict_valid_i) begin
-        verdict_valid_q[verdict_in_q] <= 1'b1;
-        verdict_pass_q[verdict_in_q]  <= excl_verdict_i.pass;
-        verdict_in_q                  <= verdict_in_q + 1'b1;
-      end
-      if (verdict_consume) begin
-        verdict_valid_q[s3_q.sreq.verdict] <= 1'b0;
-      end
-      if (req_ready_o && new_excl_write) begin
-        verdict_assign_q <= verdict_assign_q + 1'b1;
-      end
-      verdict_open_q <= verdict_open_q + (VerdictW + 1)'(req_ready_o && new_excl_write) -
-          (VerdictW + 1)'(verdict_consume);
-
-      if (ecc_retry_i) begin
-        ecc_valid_q[ecc_wr_q] <= 1'b1;
-        ecc_wr_q              <= ecc_wr_q + 1'b1;
-      end
-      if (go && s0.src == SrcEccInval) begin
-        ecc_phase_q <= 1'b1;
-      end
-      if (go && s0.src == SrcEccRetry) begin
-        ecc_flight_q <= 1'b1;
-      end
-      if (s3_valid_q && s3_q.src == SrcEccRetry) begin
-        ecc_flight_q <= 1'b0;
-        if (!ecc_keep) begin
-          ecc_phase_q           <= 1'b0;
-          ecc_valid_q[ecc_rd_q] <= 1'b0;
-          ecc_rd_q              <= ecc_rd_q + 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ecc_retry_i) begin
-      ecc_req_q[ecc_wr_q]   <= ecc_retry_req_i;
-      ecc_way_q[ecc_wr_q]   <= ecc_retry_way_i;
-      ecc_wslot_q[ecc_wr_q] <= ecc_retry_wslot_i;
-    end
-  end
-
   // ASSERTIONS
 `ifndef SYNTHESIS
   default clocking @(posedge clk_i);
@@ -861,10 +864,6 @@ module mxl_slice_pipe #(
   assert property (tag_wr |-> s3_valid_q && s3_look_q.tag_write);
   a_set_interlock :
   assert property (go |-> !set_busy(set_of(s0_line)));
-  a_ecc_room :
-  assert property (ecc_retry_i |-> !ecc_valid_q[ecc_wr_q]);
-  a_verdict_room :
-  assert property (excl_verdict_valid_i |-> !verdict_valid_q[verdict_in_q]);
   a_replay_room :
   assert property (rq_insert && !rq_requeue |-> rq_free != '0);
   a_op_room :
@@ -873,9 +872,9 @@ module mxl_slice_pipe #(
   a_verdict_registered :
   assert property (s3_valid_q && s3_q.src != SrcEccRetry && s3_q.sreq.req.op == ReqWrite &&
                    s3_q.sreq.req.excl |->
-                   s3_look_q.verdict_valid == verdict_valid_q[s3_q.sreq.verdict] &&
+                   s3_look_q.verdict_valid == verdict_valid[s3_q.sreq.verdict] &&
                    (!s3_look_q.verdict_valid ||
-                    s3_look_q.verdict_pass == verdict_pass_q[s3_q.sreq.verdict]));
+                    s3_look_q.verdict_pass == verdict_pass[s3_q.sreq.verdict]));
 
   // An offered replay entry is taken within a bound while no MSHR or WBB entry
   // waits on memory, because nothing else then holds it back for long.

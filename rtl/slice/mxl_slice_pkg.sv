@@ -43,6 +43,7 @@ package mxl_slice_pkg;
     SrcDone     = 3'd2,  // tag pass that finishes an MSHR
     SrcEccInval = 3'd3,  // invalidate after an uncorrectable clean read
     SrcEccRetry = 3'd4,  // the read that found it, sent again
+    SrcScrub    = 3'd5,  // scrubber visit of one set
     SrcMaint    = 3'd6   // maintenance pass of a line or a set
   } src_e;
 
@@ -168,7 +169,8 @@ package mxl_slice_pkg;
     OpWbbRead = 3'd2,  // read served from the write-back buffer
     OpMerge   = 3'd3,  // write data into an MSHR merge buffer
     OpAck     = 3'd4,  // write acknowledgement only
-    OpVictim  = 3'd5   // dirty victim to the write-back buffer only
+    OpVictim  = 3'd5,  // dirty victim to the write-back buffer only
+    OpScrub   = 3'd6   // read, correct and rewrite both halves
   } op_e;
 
   typedef struct packed {
@@ -207,7 +209,8 @@ package mxl_slice_pkg;
     MicroMerge   = 4'd5,
     MicroFill    = 4'd6,
     MicroFwd     = 4'd7,
-    MicroAck     = 4'd8
+    MicroAck     = 4'd8,
+    MicroScrub   = 4'd9
   } micro_e;
 
   // One access of one line half, as it moves through D0 to D2.
@@ -263,7 +266,7 @@ package mxl_slice_pkg;
     loc.half = micro.half;
     loc.addr = '0;
     unique case (micro.kind)
-      MicroDsRead, MicroDsRmw, MicroVictim: begin
+      MicroDsRead, MicroDsRmw, MicroVictim, MicroScrub: begin
         loc.space = LocDs;
         loc.addr  = {micro.op.way, micro.op.set};
       end
@@ -289,7 +292,7 @@ package mxl_slice_pkg;
     loc.half = micro.half;
     loc.addr = '0;
     unique case (micro.kind)
-      MicroDsWrite, MicroDsRmw, MicroFill: begin
+      MicroDsWrite, MicroDsRmw, MicroFill, MicroScrub: begin
         loc.space = LocDs;
         loc.addr  = {micro.op.way, micro.op.set};
       end
@@ -309,7 +312,7 @@ package mxl_slice_pkg;
 
   // Every check of a clean line in flight may need an error-retry slot.
   function automatic logic micro_may_retry(micro_e kind, logic dirty);
-    return kind == MicroDsRead || (kind == MicroDsRmw && !dirty);
+    return kind == MicroDsRead || ((kind == MicroDsRmw || kind == MicroScrub) && !dirty);
   endfunction
 
 endpackage

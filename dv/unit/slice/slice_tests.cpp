@@ -1730,6 +1730,314 @@ void insertion_policies(Bench& bench) {
   }
 }
 
+// SCRUBBER
+// A pass visits every set once and every valid way once more, one visit per
+// interval at most.
+uint64_t scrub_period(Bench& bench, int lines) {
+  return static_cast<uint64_t>(kSets + lines) * std::max<uint64_t>(bench.scrub_interval, 6) + 2000;
+}
+
+struct Flip {
+  uint64_t line;
+  int half;
+  int way;
+  std::vector<uint32_t> word;  // stored word before the flip
+};
+
+// Single-bit flips in idle clean and dirty lines are rewritten by the
+// scrubber within one pass, each logged once as corrected.
+void scrub_single_bit(Bench& bench) {
+  fixed_memory(bench, 20, 20);
+  std::vector<Flip> flips;
+  for (int index = 0; index < 12; index++) {
+    uint64_t line = bench.make_line(37 * index + 5, 0x71);
+    if (index % 2) {
+      bench.issue(bench.write(line, 0, full_mask()));
+    } else {
+      bench.issue(bench.read(line, 0));
+    }
+    bench.drain();
+    int half = index % 3 == 0 ? 1 : 0;
+    int way = bench.locate(line);
+    bench.settle();
+    flips.push_back({line, half, way, bench.data_word(half, set_of(line), way)});
+    bench.flip_data(line, half, {(index * 23) % 266});
+  }
+  bench.scrub_enable = true;
+  bench.scrub_interval = 1;
+  bench.run(scrub_period(bench, 12));
+  bench.scrub_enable = false;
+  bench.run(200);
+  for (const Flip& flip : flips) {
+    if (bench.data_word(flip.half, set_of(flip.line), flip.way) != flip.word) {
+      bench.fail("line " + hex(flip.line) + " half " + std::to_string(flip.half) +
+                 ": the flipped bit is still in the array after a scrub pass");
+    }
+  }
+  std::map<uint64_t, int> corrected;
+  for (const ErrRecord& record : bench.take_errors()) {
+    if (record.kind != ErrEccCorrected) bench.fail("scrub pass logged kind " + std::to_string(record.kind));
+    corrected[record.line]++;
+  }
+  for (const Flip& flip : flips) {
+    if (corrected[flip.line] != 1) {
+      bench.fail("line " + hex(flip.line) + ": " + std::to_string(corrected[flip.line]) + " corrected records");
+    }
+  }
+}
+
+// A double-bit flip in an idle clean line invalidates it, and in an idle
+// dirty line it is logged and the half is poisoned, until a write covers it.
+void scrub_double_bit(Bench& bench) {
+  fixed_memory(bench, 20, 20);
+  uint64_t clean = bench.make_line(60, 0x72);
+  uint64_t dirty = bench.make_line(61, 0x72);
+  bench.issue(bench.read(clean, 0));
+  bench.issue(bench.write(dirty, 1, full_mask()));
+  bench.drain();
+  int clean_way = bench.locate(clean);
+  int dirty_way = bench.locate(dirty);
+  bench.flip_data(clean, 0, {3, 77});
+  bench.flip_data(dirty, 1, {12, 200});
+  bench.state(dirty).bad_half[1] = true;
+
+  bench.scrub_enable = true;
+  bench.scrub_interval = 2;
+  bench.run_until([&] { return bench.find_way(clean) < 0; }, scrub_period(bench, 2), "the scrubber to invalidate the clean line");
+  bench.run_until([&] {
+    for (const ErrRecord& record : bench.ecc_log) {
+      if (record.kind == ErrEccDirtyUncorr) return true;
+    }
+    return false;
+  }, scrub_period(bench, 2), "the scrubber to log the dirty line");
+  bench.scrub_enable = false;
+  bench.run(200);
+  std::vector<ErrRecord> records = bench.take_errors();
+  int clean_seen = 0;
+  int dirty_seen = 0;
+  for (const ErrRecord& record : records) {
+    if (record.kind == ErrEccCleanUncorr && record.line == clean && record.way == clean_way && record.half == 0) {
+      clean_seen++;
+    } else if (record.kind == ErrEccDirtyUncorr && record.line == dirty && record.way == dirty_way &&
+               record.half == 1) {
+      dirty_seen++;
+    } else {
+      bench.fail("scrub pass logged kind " + std::to_string(record.kind) + " line " + hex(record.line));
+    }
+  }
+  if (clean_seen != 1 || dirty_seen != 1) {
+    bench.fail(std::to_string(clean_seen) + " clean and " + std::to_string(dirty_seen) +
+               " dirty uncorrectable records, expected one each");
+  }
+  expect_dirty(bench, dirty, dirty_way, true, "dirty line after the scrub");
+
+  // The clean line is fetched again, the dirty half reads as SLVERR
+  read_okay(bench, clean, 2);
+  bench.issue(bench.read(dirty, 3));
+  bench.drain();
+  for (const ErrRecord& record : bench.take_errors()) {
+    if (record.kind != ErrEccDirtyUncorr || record.line != dirty) {
+      bench.fail("read after the scrub logged kind " + std::to_string(record.kind));
+    }
+  }
+  if (bench.find_way(clean) < 0) bench.fail("the clean line was not fetched again");
+
+  // A write of the whole half repairs it and clears its poison entry
+  ReqPtr repair = bench.write(dirty, 0, half_mask(1));
+  repair->expect_resp = RespOkay;
+  bench.issue(repair);
+  bench.drain();
+  read_okay(bench, dirty, 1);
+  bench.drain();
+  bench.take_errors();
+  int writes_before = bench.state(dirty).mem_writes;
+  one_way(bench, 2, dirty_way);
+  bench.issue(bench.read(bench.make_line(61, 0x73), 2, 2));
+  bench.drain();
+  wait_written_back(bench, dirty, writes_before);
+  read_okay(bench, dirty, 3, 0, false);
+  bench.drain();
+  expect_records(bench, ErrPoisonRead, dirty, 0, 1, 0, 0, "read of the repaired half from memory");
+}
+
+// The scrubber at its shortest interval over a few hot lines loses no write.
+void scrub_races_writes(Bench& bench) {
+  bench.scrub_enable = true;
+  bench.scrub_interval = 0;
+  Traffic traffic;
+  traffic.lines = set_lines(bench, 3, 6, 0x20);
+  auto more = set_lines(bench, 4, 4, 0x20);
+  traffic.lines.insert(traffic.lines.end(), more.begin(), more.end());
+  traffic.pct_read = 40;
+  traffic.pct_write = 55;
+  traffic.rate = 50;
+  traffic.count = 3000;
+  bench.run_traffic(traffic);
+  bench.drain();
+}
+
+// PREFETCH DROPS
+// A prefetch is dropped, with no memory read and no wait, when its line is in
+// a way, an MSHR, the write-back buffer or the write-pending table, or when
+// the slice's busy MSHRs reach the threshold.
+void prefetch_drops(Bench& bench) {
+  fixed_memory(bench, 150, 20);
+  one_way(bench, 1, 6);
+  int set = 900;
+  auto dropped = [&](uint64_t line, const std::string& why) {
+    LineState& entry = bench.state(line);
+    int reads_before = entry.mem_reads;
+    int prefetches = bench.events.prefetch[0];
+    uint64_t accepted = bench.accepted[OpPrefetch];
+    bench.issue(bench.prefetch(line, 3));
+    bench.run_until([&] { return bench.accepted[OpPrefetch] > accepted; }, 200, "the prefetch to be accepted");
+    bench.run(40);
+    if (entry.mem_reads != reads_before || bench.events.prefetch[0] != prefetches) {
+      bench.fail("a prefetch of a line " + why + " was not dropped");
+    }
+  };
+
+  // In a way
+  uint64_t held = bench.make_line(set++, 0xd0);
+  fill_clean(bench, {held});
+  dropped(held, "in a way");
+
+  // In an MSHR
+  uint64_t missing = bench.make_line(set++, 0xd0);
+  bench.issue(bench.read(missing, 0));
+  bench.run_until([&] { return bench.state(missing).mem_reads > 0; }, 500, "the miss to reach memory");
+  dropped(missing, "with a pending miss");
+  bench.drain();
+
+  // In the write-back buffer, then in the write-pending table
+  int victim_set = set++;
+  uint64_t victim = bench.make_line(victim_set, 0xd1);
+  bench.issue(bench.write(victim, 0, full_mask(), 1));
+  bench.drain();
+  bench.knobs.wpull_rate = 0;
+  bench.knobs.b_lat_min = bench.knobs.b_lat_max = 600;
+  bench.issue(bench.read(bench.make_line(victim_set, 0xd2), 1, 1));
+  bench.run(30);
+  dropped(victim, "in the write-back buffer");
+  bench.knobs.wpull_rate = 100;
+  bench.run_until([&] { return bench.state(victim).mem_writes > 0; }, 2000, "the write-back to be sent");
+  bench.run(20);
+  dropped(victim, "waiting for its write-back's B");
+  bench.drain();
+  bench.knobs.b_lat_min = bench.knobs.b_lat_max = 20;
+
+  // Busy MSHRs at the threshold
+  bench.mshr_threshold = 2;
+  std::vector<uint64_t> misses = {bench.make_line(set++, 0xd3), bench.make_line(set++, 0xd3)};
+  for (size_t index = 0; index < misses.size(); index++) bench.issue(bench.read(misses[index], static_cast<int>(index)));
+  bench.run_until([&] { return bench.state(misses[1]).mem_reads > 0 && bench.state(misses[0]).mem_reads > 0; },
+                  500, "two misses to reach memory");
+  uint64_t spare = bench.make_line(set++, 0xd3);
+  dropped(spare, "while the busy MSHRs reach the threshold");
+  bench.drain();
+
+  // Below the threshold it allocates and fills without a response
+  int reads_before = bench.state(spare).mem_reads;
+  bench.issue(bench.prefetch(spare, 2));
+  bench.drain();
+  bench.run(300);
+  if (bench.state(spare).mem_reads != reads_before + 1 || bench.find_way(spare) < 0) {
+    bench.fail("a prefetch below the threshold did not fetch and install its line");
+  }
+  bench.mshr_threshold = 44;
+}
+
+// ERROR LOG
+// Two lines of one set, each with an uncorrectable half, accessed a few
+// cycles apart by reads and partial writes. The first line is clean, the
+// second clean or dirty. Each error logs one record of its own kind (1 for a
+// clean line, 2 for a dirty one).
+void error_log_two_uncorrectable(Bench& bench) {
+  fixed_memory(bench, 20, 20);
+  int set = 120;
+  for (int shape = 0; shape < 8; shape++) {
+    for (int gap = 0; gap <= 6; gap++) {
+      std::vector<uint64_t> lines = {bench.make_line(set, 0x41), bench.make_line(set, 0x42)};
+      bool dirty = shape >= 4;
+      std::string what = "shape " + std::to_string(shape) + ", gap " + std::to_string(gap) + ", set " +
+                         std::to_string(set);
+      fill_clean(bench, {lines[0]});
+      if (dirty) {
+        fill_dirty(bench, {lines[1]});
+      } else {
+        fill_clean(bench, {lines[1]});
+      }
+      std::vector<int> ways = {bench.locate(lines[0]), bench.locate(lines[1])};
+      bench.flip_data(lines[0], 0, {9, 140});
+      bench.flip_data(lines[1], 1, {20, 260});
+      if (dirty) bench.state(lines[1]).bad_half[1] = true;
+      int kinds[2] = {ErrEccCleanUncorr, dirty ? ErrEccDirtyUncorr : ErrEccCleanUncorr};
+      for (int index = 0; index < 2; index++) {
+        bool write = (shape >> index) & 1;
+        int half = index;
+        if (write) {
+          ReqPtr req = bench.write(lines[static_cast<size_t>(index)], index, partial_of_half(bench, half));
+          if (kinds[index] == ErrEccCleanUncorr) req->expect_resp = RespOkay;
+          bench.issue(req);
+        } else {
+          ReqPtr req = bench.read_mask(lines[static_cast<size_t>(index)], index, full_mask(), half);
+          if (kinds[index] == ErrEccCleanUncorr) req->expect_resp = RespOkay;
+          bench.issue(req);
+        }
+        if (index == 0) bench.run(static_cast<uint64_t>(gap));
+      }
+      bench.drain();
+      int seen[2] = {0, 0};
+      for (const ErrRecord& record : bench.take_errors()) {
+        int index = record.line == lines[1];
+        if (record.kind != kinds[index] || record.line != lines[static_cast<size_t>(index)] ||
+            record.way != ways[static_cast<size_t>(index)] || record.half != index) {
+          bench.fail(what + ": logged kind " + std::to_string(record.kind) + " line " + hex(record.line) + " way " +
+                     std::to_string(record.way) + " half " + std::to_string(record.half));
+        } else {
+          seen[index]++;
+        }
+      }
+      if (seen[0] != 1 || seen[1] != 1) {
+        bench.fail(what + ": " + std::to_string(seen[0]) + " and " + std::to_string(seen[1]) +
+                   " records, expected one per line");
+      }
+      if (dirty) {
+        ReqPtr repair = bench.write(lines[1], 0, half_mask(1));
+        bench.issue(repair);
+        bench.drain();
+        bench.take_errors();
+      }
+      set++;
+    }
+  }
+}
+
+// Two entries of one row with bad parity give one kind-5 record naming the
+// lower way, and both entries are cleared by that pass.
+void error_log_two_bad_tags(Bench& bench) {
+  fixed_memory(bench, 20, 20);
+  for (int pair = 0; pair < 4; pair++) {
+    int set = 140 + pair;
+    auto lines = set_lines(bench, set, 3, 0x43);
+    fill_clean(bench, lines);
+    int low = std::min(bench.locate(lines[0]), bench.locate(lines[1]));
+    int high = std::max(bench.locate(lines[0]), bench.locate(lines[1]));
+    bench.flip_tag(set, low, pair % 2 ? 0 : 2);
+    bench.flip_tag(set, high, pair % 2 ? 5 : 0);
+    read_okay(bench, lines[2], 1);
+    bench.drain();
+    std::vector<ErrRecord> records = bench.take_errors();
+    if (records.size() != 1 || records[0].kind != ErrTagParity || records[0].set != set || records[0].way != low) {
+      bench.fail("set " + std::to_string(set) + ": " + std::to_string(records.size()) +
+                 " records for two bad entries, expected one kind-5 record naming way " + std::to_string(low));
+    }
+    if (bench.tag_entry(set, low).raw != 0 || bench.tag_entry(set, high).raw != 0) {
+      bench.fail("set " + std::to_string(set) + ": the bad entries were not cleared by the pass that found them");
+    }
+  }
+}
+
 struct TestCase {
   const char* name;
   void (*body)(Bench&);
@@ -1777,6 +2085,12 @@ const TestCase kTests[] = {
     {"quota_back_to_back", quota_back_to_back, false},
     {"poison_table_full", poison_table_full, false},
     {"insertion_policies", insertion_policies, false},
+    {"scrub_single_bit", scrub_single_bit, false},
+    {"scrub_double_bit", scrub_double_bit, false},
+    {"scrub_races_writes", scrub_races_writes, false},
+    {"prefetch_drops", prefetch_drops, false},
+    {"error_log_two_uncorrectable", error_log_two_uncorrectable, false},
+    {"error_log_two_bad_tags", error_log_two_bad_tags, false},
 };
 
 const char* plus_arg(int argc, char** argv, const char* prefix) {
