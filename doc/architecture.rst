@@ -136,12 +136,16 @@ stalls R or B stops only its own port.
 
 The ROB keeps the order of its slots per ID and releases a piece to R once
 it and every older piece of its ID are complete. Different IDs interleave at
-piece boundaries. The data buffer is a 1R1W RAM of 64 half-line entries, and
-a half arriving for the piece at the head of its ID is bypassed straight to
-the R register. B is sent when every piece of the burst is acknowledged,
-with the worst response. Write trackers are taken from a free list and kept
-in a list per ID, and any list head whose burst is complete may send its B,
-so a write waiting on memory holds back only the later writes of its own ID.
+piece boundaries. The data buffer is a 1R1W RAM of 64 half-line entries.
+Each response is registered on entry to the ROB. The start arbiter sees only
+head slots whose first half is stored, and a half that arrives for a head
+slot while no slot is ready starts that slot itself and goes from the
+arrival register straight to the R register.
+
+B is sent when every piece of the burst is acknowledged, with the worst
+response. Write trackers are taken from a free list and kept in a list per
+ID, and any list head whose burst is complete may send its B, so a write
+waiting on memory holds back only the later writes of its own ID.
 
 Crossbar
 --------
@@ -635,11 +639,11 @@ for 266) by 8 deep, and the 1,024 by 448-bit tag array onto eight
 allows about 80,000 um2 of cells. The MSHR merge buffers, write-back data and
 NRU bits are therefore RAMs, not flops.
 
-The crossbar queues stay in flops for the reasons given under Crossbar.
-They came to about 186,000 flops in the full build with write-data queues
-of 16 flits (``make synth-xbar SYNTH_MEMORY_MAX_BITS=8192``), about seven
-times the cell area of one slice. The queues now hold 8 flits, the credit
-round trip, which has not been synthesized yet. This is a known cost of the block, outside the slice area target.
+The crossbar's two-flit queues are flops, for the reasons given under
+Crossbar. At full size the crossbar has 48,976 flops in 247,688 cells and
+35,170 um2 (``make synth-xbar``), about a quarter of what queues sized to
+the round trip cost. It is still larger than the cell area of one slice and
+sits outside the slice area target.
 
 The layout build keeps the slice geometry at 64 sets and cuts the other
 counts until the block fits the layout flow's limit of about 40,000 cells.

@@ -143,20 +143,34 @@ module mxl_rob #(
 
   assign slot_free_o = !(&busy_q);
 
-  // PIECE START ARBITRATION
-  logic  [NumSlots-1:0] ready_slots;
-  logic  [NumSlots-1:0] grant;
-  slot_t                grant_slot;
-  logic                 grant_valid;
+  // PIECE START
+  // The arbiter sees only head slots whose first half is already stored. A
+  // half that arrives for a head slot while none is ready starts that slot
+  // itself, so the arrival never passes through the arbiter.
+  logic   [NumSlots-1:0] ready_slots;
+  logic   [NumSlots-1:0] grant;
+  slot_t                 grant_slot;
+  logic                  grant_valid;
+  piece_t                arrive_piece;
+  logic                  arrive_start;
+  logic                  start_valid;
+  slot_t                 start_slot;
+  piece_t                start_piece;
 
   always_comb begin
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
       logic first_half;
       first_half = piece_q[slot].offset[OffsetWidth-1];
-      ready_slots[slot] = head_q[slot] && (half_valid_q[slot][first_half]
-          || (arrive && arrive_slot == slot_t'(slot) && arrive_half == first_half));
+      ready_slots[slot] = head_q[slot] && half_valid_q[slot][first_half];
     end
   end
+
+  assign arrive_piece = piece_q[arrive_slot];
+  assign arrive_start = arrive && head_q[arrive_slot]
+                     && (arrive_half == arrive_piece.offset[OffsetWidth-1]);
+  assign start_valid = grant_valid || arrive_start;
+  assign start_slot = grant_valid ? grant_slot : arrive_slot;
+  assign start_piece = grant_valid ? piece_q[grant_slot] : arrive_piece;
 
   // BEAT SELECTION
   logic                                     active_q;
@@ -166,6 +180,7 @@ module mxl_rob #(
   logic               [QueueCountWidth-1:0] queue_count_q;
   logic                                     queue_space;
   logic                                     start;
+  logic                                     active_bypass;
   slot_t                                    sel_slot;
   piece_t                                   sel_piece;
   logic               [     BeatsWidth-1:0] sel_left;
@@ -177,7 +192,7 @@ module mxl_rob #(
   mxl_pkg::axi_resp_e                       sel_resp;
 
   assign queue_space = (queue_count_q < QueueCountWidth'(QueueDepth));
-  assign start       = !active_q && grant_valid && queue_space;
+  assign start       = !active_q && start_valid && queue_space;
 
   mxl_rr_arb #(
       .N       (NumSlots),
@@ -187,7 +202,7 @@ module mxl_rob #(
       .rst_ni       (rst_ni),
       .req_i        (ready_slots),
       .age_limit_i  (4'hf),
-      .ack_i        (start),
+      .ack_i        (start && grant_valid),
       .grant_o      (grant),
       .grant_idx_o  (grant_slot),
       .grant_valid_o(grant_valid)
@@ -199,18 +214,22 @@ module mxl_rob #(
       sel_piece = active_piece_q;
       sel_left  = active_left_q;
     end else begin
-      sel_slot  = grant_slot;
-      sel_piece = piece_q[grant_slot];
-      sel_left  = BeatsWidth'(piece_q[grant_slot].beats) + 1'b1;
+      sel_slot  = start_slot;
+      sel_piece = start_piece;
+      sel_left  = BeatsWidth'(start_piece.beats) + 1'b1;
     end
   end
 
-  assign sel_half   = sel_piece.offset[OffsetWidth-1];
-  assign sel_bypass = arrive && (arrive_slot == sel_slot) && (arrive_half == sel_half);
-  assign sel_data   = half_valid_q[sel_slot][sel_half] || sel_bypass;
-  assign take       = queue_space && (active_q ? sel_data : grant_valid);
+  // A slot that the arbiter started has its first half stored already, and
+  // one started by its arrival takes that half from the arrival register.
+  assign active_bypass = arrive && (arrive_slot == active_slot_q)
+                      && (arrive_half == active_piece_q.offset[OffsetWidth-1]);
+  assign sel_half = sel_piece.offset[OffsetWidth-1];
+  assign sel_bypass = active_q ? active_bypass : !grant_valid;
+  assign sel_data = half_valid_q[active_slot_q][active_piece_q.offset[OffsetWidth-1]] || active_bypass;
+  assign take = queue_space && (active_q ? sel_data : start_valid);
   assign take_final = (sel_left == OneBeat);
-  assign sel_resp   = sel_bypass ? rsp_q.resp : half_resp_q[sel_slot][sel_half];
+  assign sel_resp = sel_bypass ? rsp_q.resp : half_resp_q[sel_slot][sel_half];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -254,9 +273,9 @@ module mxl_rob #(
   logic [IdWidth-1:0] start_id;
   logic               alloc_to_head;
 
-  assign start_id       = piece_q[grant_slot].id;
+  assign start_id       = start_piece.id;
   assign start_id_match = start && (start_id == slot_id_i);
-  assign start_empties  = start && !has_next_q[grant_slot];
+  assign start_empties  = start && !has_next_q[start_slot];
   assign alloc_to_head  = !list_busy_q[slot_id_i] || (start_id_match && start_empties);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -282,9 +301,9 @@ module mxl_rob #(
       end
 
       if (start) begin
-        head_q[grant_slot] <= 1'b0;
-        if (has_next_q[grant_slot]) begin
-          head_q[next_q[grant_slot]] <= 1'b1;
+        head_q[start_slot] <= 1'b0;
+        if (has_next_q[start_slot]) begin
+          head_q[next_q[start_slot]] <= 1'b1;
         end else if (!(slot_alloc_i && start_id_match)) begin
           list_busy_q[start_id] <= 1'b0;
         end
@@ -599,7 +618,10 @@ module mxl_rob #(
   a_grant_matches :
   assert property (grant_valid |-> grant[grant_slot]);
   a_start_only_heads :
-  assert property (start |-> head_q[grant_slot] && busy_q[grant_slot]);
+  assert property (start |-> head_q[start_slot] && busy_q[start_slot]);
+  a_arbiter_slot_stored :
+  assert property (start && grant_valid |-> !(arrive && arrive_slot == grant_slot
+                                              && arrive_half == sel_half));
   a_pend_no_overflow :
   assert property (piece_valid_i && piece_sent_i |-> track_pend_q[piece_track_i] != '1);
 
