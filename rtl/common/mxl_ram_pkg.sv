@@ -1,8 +1,13 @@
 // ASAP7 memory macro shapes and the choice of tile for a RAM wrapper.
 package mxl_ram_pkg;
 
-  // Arrays of this size or less are built from flops.
+  // Arrays of this size or less are built from flops. The layout build is
+  // limited by its cell count, so it puts arrays above 1 Kbit into macros.
+`ifdef MXL_LAYOUT
+  localparam int unsigned MaxFlopBits = 1024;
+`else
   localparam int unsigned MaxFlopBits = 4096;
+`endif
 
   typedef longint unsigned area_t;
 
