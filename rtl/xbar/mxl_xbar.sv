@@ -109,6 +109,7 @@ module mxl_xbar #(
     logic      [PortIdxW-1:0] req_grant_idx;
     logic                     req_grant_valid;
     logic                     req_accept;
+    logic                     req_out_ready;
     port_vec_t                req_grant;
     logic                     req_held_q;
     port_vec_t                req_held_grant_q;
@@ -176,7 +177,7 @@ module mxl_xbar #(
     end
 
     // Request arbitration
-    assign req_candidates = req_held_q ? req_held_grant_q : req_head_valid;
+    assign req_accept = req_grant_valid && req_out_ready;
 
     mxl_rr_arb #(
         .N       (NumPorts),
@@ -192,7 +193,9 @@ module mxl_xbar #(
         .grant_valid_o(req_grant_valid)
     );
 
-    assign req_accept           = req_grant_valid && slice_req_ready_i[s];
+    // Held grant and offer to the slice
+    assign req_candidates       = req_held_q ? req_held_grant_q : req_head_valid;
+    assign req_out_ready        = slice_req_ready_i[s];
     assign slice_req_valid_o[s] = req_grant_valid;
     assign req_out              = req_head[req_grant_idx];
     assign slice_req_o[s]       = req_out;
