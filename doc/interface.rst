@@ -56,45 +56,42 @@ column, and its tests are marked as not written in the test plan.
    * - Memory ports, watermarks, write age
      - built
      -
-   * - Control: identification, global control, hash mode, partition way
-       masks, error log, interrupts for memory and ECC errors
+   * - Control: identification, global control, hash mode, partition table,
+       error log, interrupts, maintenance and trim requests, per-partition
+       counters
      - built
      -
    * - Exclusive monitor
      - built
      -
    * - Stream prefetcher
-     - not built
-     - No prefetch is issued.
+     - built
+     -
    * - Maintenance engine
-     - not built
-     - ``MAINT_CTRL.START`` is ignored and ``MAINT_STATUS`` reads 0.
+     - built
+     -
    * - Way-disable walk and power-down
-     - not built
-     - A disabled way leaves allocation but keeps its lines, which still hit
-       and can be written. ``pwr_down_o`` stays low.
+     - built
+     -
    * - Quotas
-     - not built
-     - No partition is limited by quota.
+     - built
+     -
    * - Insertion policy and set dueling
-     - not built
-     - Every fill sets its reference bit (normal insertion).
+     - built
+     -
    * - Trim walks
-     - not built
-     - A shrinking partition-table write affects later allocations only.
-       Lines already outside the new mask stay until evicted.
+     - mask built, quota not built
+     - A trim that lowers a quota removes only the lines outside the mask.
    * - Poison table
-     - not built
-     - A dirty victim with an uncorrectable half is written back with that
-       half's strobes clear, and a later read of the half returns the older
-       memory data with OKAY. This is known data loss.
+     - built
+     -
    * - Scrubber, and the rewrite of a corrected word
      - not built
      - Corrected data is returned, but the stored word keeps its error until
        the half is next written.
    * - Per-partition counters
-     - not built
-     - Counters read 0.
+     - built
+     -
 
 Ports
 -----
@@ -922,6 +919,79 @@ waited ``WR_AGE.CYCLES``, the port issues no read until that write's data has
 been accepted, so a write is never held back by reads for longer than the
 write age plus the reads already issued.
 
+Stream prefetcher
+-----------------
+
+Every subordinate port has a prefetcher of its own with ``NumStreams``
+stream entries (16, and 4 in the layout build). It learns from the read line
+pieces that the port sends to the slices and sends prefetch requests on the
+same path. A prefetch never changes data or any response. It is seen only as
+memory reads of lines that no agent has asked for yet, as later hits, and in
+the ``PREFETCH`` counter. It takes no ROB line and no transaction slot.
+
+Training
+~~~~~~~~
+
+Every read line piece that the port sends trains that port's streams, in the
+order sent. Write pieces, prefetches and other ports' reads do not train, so a
+write to a line of a stream does not disturb it.
+
+- A piece matches a stream when its line is the stream's last line, or the
+  line just above or just below it. Only the line address is compared, so
+  one stream carries on across bursts and AXI IDs, and streams of different
+  IDs stay apart because their addresses differ.
+- When several streams match, the lowest-numbered entry takes the piece.
+- An unconfirmed stream matched by the line above or below its last line is
+  confirmed, as ascending or descending, and that line becomes its last
+  line.
+- A confirmed stream matched by the next line in its direction takes that
+  line as its last line. A repeat of the last line, or the line one step
+  back, changes neither (a WRAP burst of two lines gives both).
+- A piece that matches no stream starts an unconfirmed stream in the first
+  empty entry, or else in the least recently used entry, which is lost.
+- The piece makes its stream the most recently used, and the stream takes
+  the piece's partition.
+
+Issue
+~~~~~
+
+A confirmed stream with last line ``L`` prefetches ``L+1``, ``L+2`` and so on
+when ascending, or ``L-1``, ``L-2`` and so on when descending, in that order,
+while fewer than ``PF_CTRL.DISTANCE`` of its prefetched lines lie beyond
+``L``. Demand that reaches a line already prefetched does not send it again,
+and the stream may then send one more line at its far end. Demand that
+reaches the next line before it was prefetched moves the stream on to the
+line after it.
+
+- A port sends at most one prefetch per cycle, and only in a cycle in which
+  it sends no demand piece. A prefetch also needs a request credit for its
+  slice, like any piece. The order among streams is free.
+- A prefetch is a line request with the prefetch opcode, the stream's
+  partition, a full byte mask and the allocate hint.
+- Streams cross 4 KB boundaries. The block sees physical addresses with only
+  memory behind it, and the long streams it is built for come from buffers
+  that are allocated physically contiguous, where stopping at each 4 KB
+  boundary would leave the first lines of every page uncovered. A line
+  beyond either end of the address space is never prefetched.
+- A demand piece that skips ahead into the prefetched range starts a new
+  stream, which sends some of those lines again. The slice drops them.
+- While ``PF_CTRL.ENABLE`` is 0 no prefetch is sent and every stream is
+  dropped, so streams train afresh after it returns to 1. A ``DISTANCE`` of 0
+  sends nothing, and a smaller ``DISTANCE`` applies to lines not yet sent.
+- Reset empties every stream.
+
+In the slice
+~~~~~~~~~~~~
+
+A slice drops a prefetch, with no effect and no response, when its line is in
+a valid way, an MSHR, the write-back buffer or the write-pending table, or
+waits in the replay queue, and also when ``MSHR_THRESHOLD.VALUE`` or more of
+the slice's MSHRs are busy, when no way of the partition can take it, or when
+it finds no free MSHR, or no free write-back entry for a dirty victim. A
+prefetch that is not dropped allocates like a read miss and fetches the line.
+A demand read that merges into a prefetch still in flight counts as a
+``MISS``, and one that finds the filled line counts as a ``HIT``.
+
 Reset and initialisation
 ------------------------
 
@@ -1104,7 +1174,7 @@ Summary
      - Ways walked and power-down outputs
    * - 0x048
      - ``TRIM_STATUS``
-     - Trim walk running
+     - Trim walk pending or running
    * - 0x050
      - ``MAINT_CTRL``
      - Maintenance operation, scope, start
@@ -1123,6 +1193,9 @@ Summary
    * - 0x06C
      - ``MAINT_SET_WAY``
      - Slice, set and way of a set-and-way operation
+   * - 0x074
+     - ``PWR_WAKE``
+     - Wake time of a powered-down way group
    * - 0x080
      - ``IRQ_STATUS``
      - Interrupt causes
@@ -1153,12 +1226,12 @@ Summary
    * - 0x104 + 8p
      - ``PART_CFG[p]``
      - Quota and insertion policy of partition p
-   * - 0x400 + 32p + 8c
+   * - 0x400 + 64p + 8c
      - ``CNT_LO[p][c]``
-     - Counter c of partition p, bits 31:0
-   * - 0x404 + 32p + 8c
+     - Counter c of partition p, bits 31:0, c = 0 to 4
+   * - 0x404 + 64p + 8c
      - ``CNT_HI[p][c]``
-     - Counter c of partition p, bits 63:32
+     - Counter c of partition p, bits 47:32
 
 Identification and configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1326,14 +1399,14 @@ Global control
      - ``ENABLE``
      - RW
      - 1
-     - not built
+     - built
      - Prefetcher enable, all ports.
    * - ``PF_CTRL``
      - 15:8
      - ``DISTANCE``
      - RW
      - 96
-     - not built
+     - built
      - Lines ahead of the demand stream that a confirmed stream may
        prefetch. 0 issues no prefetch.
    * - ``MSHR_THRESHOLD``
@@ -1341,7 +1414,7 @@ Global control
      - ``VALUE``
      - RW
      - 44
-     - not built
+     - built
      - A slice drops a prefetch when at least ``VALUE`` of its MSHRs are
        busy. The field is 6 bits in both builds. In the layout build (16
        MSHRs) a value above 16 is never reached.
@@ -1435,7 +1508,7 @@ Way disable and power
      - 0
      - not built
      - Bit w is set once way w is disabled and its walk and write-backs are
-       complete.
+       complete. It reads 0 while ``WAY_DISABLE`` bit w is 0.
    * - ``PWR_STATUS``
      - 23:16
      - ``PWR_DOWN``
@@ -1448,15 +1521,23 @@ Way disable and power
      - ``BUSY``
      - RO
      - 0
-     - not built
-     - A trim walk is running.
+     - built
+     - A trim walk is pending or running.
    * - ``TRIM_STATUS``
      - 7:4
      - ``PART``
      - RO
      - 0
+     - built
+     - Partition of the trim walk issued last, valid while ``BUSY``.
+   * - ``PWR_WAKE``
+     - 15:0
+     - ``CYCLES``
+     - RW
+     - 16
      - not built
-     - Partition being trimmed, valid while ``BUSY``.
+     - Cycles from the fall of a group's ``pwr_down_o`` until its ways
+       return to allocation.
 
 Maintenance
 ~~~~~~~~~~~
@@ -1500,8 +1581,9 @@ Maintenance
      - ``BUSY``
      - RO
      - 0
-     - not built
-     - A maintenance operation, way-disable walk or trim walk is running.
+     - built
+     - A maintenance operation, way-disable walk or trim walk is pending or
+       running.
    * - ``MAINT_STATUS``
      - 1
      - ``DONE``
@@ -1613,12 +1695,12 @@ within two cycles.
    * - 3
      - ``POISON_READ``
      - 0
-     - not built
+     - built
      - kind 3, read of a poisoned half
    * - 4
      - ``POISON_FULL``
      - 0
-     - not built
+     - built
      - kind 4, poison table full (uncontained error)
    * - 5
      - ``TAG_PARITY``
@@ -1643,12 +1725,18 @@ within two cycles.
    * - 16
      - ``MAINT_DONE``
      - 0
-     - not built
+     - built
      - ``MAINT_STATUS.DONE`` being set
 
 ``IRQ_STATUS`` bits are W1C. ``IRQ_ENABLE`` bits are RW with reset 0, so
 ``irq_o`` is low after reset until software enables a cause. Reserved bits of
-both read 0.
+both read 0. An event that arrives in the cycle of a clear of its bit sets
+the bit again.
+
+A cause can be raised only when its source exists. Kinds 3 and 4 come from
+the poison table and bit 16 from the maintenance engine, so each of them
+stays 0 until its source is built. A write-back error of a maintenance
+operation sets bit 8 through the error log, not bit 16.
 
 Error log
 ~~~~~~~~~
@@ -1765,7 +1853,7 @@ captured.
      - ``COUNT``
      - RO
      - 0
-     - built for built kinds
+     - built
      - Errors of kind k, saturating at 0xFFFF.
 
 Which record fields are meaningful depends on the kind. The others read 0.
@@ -1833,7 +1921,7 @@ Partition p is the value of AxUSER on the request. There are 16 partitions.
      - ``QUOTA``
      - RW
      - 16384 (layout 1024)
-     - not built
+     - built
      - Most lines partition p may hold in one slice. The field is QuotaW
        bits wide (15 full, 11 layout).
    * - ``PART_CFG[p]``
@@ -1841,7 +1929,7 @@ Partition p is the value of AxUSER on the request. There are 16 partitions.
      - ``INSERT``
      - RW
      - 0
-     - not built
+     - built
      - Insertion policy: 0 set dueling, 1 normal, 2 low priority. 3 acts as
        0.
 
@@ -1850,11 +1938,54 @@ reads and writes behave as non-allocating ones. A partition-table write takes
 effect for every allocation decided from the fourth cycle after the APB
 access completes.
 
+Quotas and insertion
+~~~~~~~~~~~~~~~~~~~~
+
+Each slice counts the lines of every partition that it holds. A line counts
+from the decision that allocates it, while its fill is still pending, until
+the decision that replaces or invalidates it, a failed fill included. A
+request finds its partition at quota when the partition's count in the slice
+reaches ``QUOTA``, counting as made every allocation that an older request of
+the partition still in the slice's pipeline may make. A demand request at
+quota may allocate only by replacing one of the partition's own valid lines
+in its set, within its way mask and as the victim rules choose among them.
+With no such line it does not allocate: a read is served from memory without
+install, and a write goes to memory with its strobes as a write-through. A
+prefetch at quota is dropped. A partition therefore never holds more than
+``QUOTA`` lines in a slice, and while several of its misses are decided in
+consecutive cycles it can be refused allocation up to two lines below it.
+
+A line filled under normal insertion has its NRU reference bit set, and one
+filled under low-priority insertion has it clear, so it is the first
+candidate for replacement in its set. Under set dueling (``INSERT`` 0 or 3) a
+set leads for normal insertion when bits 9:5 of its index equal bits 4:0, and
+for low-priority insertion when they are their complement (bits 5:3 and 2:0
+in the layout build). That makes 32 leader sets of each kind per slice (8 in
+the layout build). Each slice keeps a 10-bit saturating selector per
+partition, 511 after reset. Every demand piece of the partition counted as a
+miss adds one when its set leads for normal insertion and subtracts one when
+it leads for low priority. The other sets fill at low priority while the
+selector is 512 or more, and normally otherwise.
+
+A prefetch fill also sets the line's prefetched bit. The first demand hit on
+a prefetched line clears that bit and leaves the reference bit as it is, and
+later hits set the reference bit. A demand read that makes that first hit, or
+that merges into a prefetch whose fill is pending, gives one prefetch-hit
+event to its partition. A read that merges counts as that first use, so the
+installed line does not count a second one.
+
+A tag parity error on a line's valid or partition bit can leave the count of
+a partition wrong by one line until reset, because the line is removed under
+the partition its damaged entry names.
+
 Per-partition counters
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Every partition has four 64-bit counters summed over all slices. They are
-RO, reset to 0 and not built.
+Every partition has five 48-bit counters summed over all slices. They are
+RO and reset to 0. Counter c of partition p is read at ``CNT_LO`` (bits
+31:0) and ``CNT_HI`` (bits 47:32 in bits 15:0, the rest 0), at the offsets
+of the summary. Offsets 0x28 to 0x3C within the 64-byte block of each
+partition hold no register.
 
 .. list-table::
    :header-rows: 1
@@ -1874,28 +2005,45 @@ RO, reset to 0 and not built.
    * - 2
      - ``EVICT``
      - Valid lines of the partition replaced by an allocation, clean or
-       dirty.
+       dirty. The partition is the one of the line that leaves.
    * - 3
      - ``PREFETCH``
      - Prefetches of the partition that allocated and were sent to memory.
+   * - 4
+     - ``PF_HIT``
+     - Demand read pieces of the partition that made the first demand hit on
+       a line filled by a prefetch, counted also in ``HIT``, or that merged
+       into a pending prefetch, counted also in ``MISS``.
 
 A line piece is counted once, at its final decision, however often it
 replays. Each demand piece, a failed exclusive write included, therefore
 adds exactly one to ``HIT`` or ``MISS``. Maintenance, scrub and trim actions
 are not counted.
 
-A 64-bit value is read as ``CNT_LO`` then ``CNT_HI`` of the same counter. The
-read of ``CNT_LO`` captures all 64 bits, and the following read of
-``CNT_HI`` of that counter returns the captured upper word. A read of
-``CNT_HI`` that does not follow the read of its own ``CNT_LO`` returns the
-live upper word. Writing 1 to ``CNT_CTRL.CLEAR`` (bit 0, W1S, not built)
-clears every counter. Counters wrap at 2^64.
+Every slice can report one event of each kind in every cycle, and all slices
+can report for one partition in the same cycle. No event is lost. At 600 MHz
+a counter that all slices step in every cycle wraps after about 16 hours.
+Counters wrap at 2^48.
+
+We read a 48-bit value as ``CNT_LO`` then ``CNT_HI`` of the same counter.
+The read of ``CNT_LO`` captures all 48 bits. The capture is kept until the
+next ``CNT_LO`` read of any counter or the next clear. A read of ``CNT_HI``
+returns the captured upper bits if the latest ``CNT_LO`` read was of the
+same counter, and the live upper bits otherwise. A counter read takes two
+wait states.
+
+Writing 1 to ``CNT_CTRL.CLEAR`` (bit 0, W1S, built) clears every counter and
+drops the capture. Counts lag the pipeline decisions by a few cycles, so
+events decided within 8 cycles before the clear may or may not be counted.
+Once every R and B has completed and no prefetch, fill or write-back has
+been in flight for 32 cycles, every counter is exact.
 
 Maintenance, way disable and trim
 ---------------------------------
 
-None of this section is built yet. It is the behaviour the maintenance
-engine, the way-disable walk and the trim walk must have.
+Operations, way-disable walks and the mask half of trim walks are built.
+The quota half of a trim waits for quotas, and the poison-table clear waits
+for the poison table.
 
 Operations
 ~~~~~~~~~~
@@ -1949,15 +2097,14 @@ One operation runs at a time, counting maintenance operations, way-disable
 walks and trim walks. These writes complete with ``pslverr`` and change
 nothing:
 
-- ``MAINT_CTRL`` with ``START`` set while ``MAINT_STATUS.BUSY`` is 1.
+- ``MAINT_CTRL`` with ``START`` set while ``MAINT_STATUS.BUSY`` is 1, whatever
+  its ``OP`` and ``SCOPE``.
 - ``MAINT_CTRL`` with ``START`` set, scope 2, and ``SET`` or ``SLICE`` beyond
   the build's sets or slices.
 - Any write to ``WAY_DISABLE`` while ``MAINT_STATUS.BUSY`` is 1.
-- A write to ``PART_WAYS[p]`` that clears a set bit, or to ``PART_CFG[p]``
-  that lowers ``QUOTA``, while ``MAINT_STATUS.BUSY`` is 1.
 
-Until the engine is built, ``BUSY`` never rises and ``START`` does nothing,
-so none of these is refused.
+A partition-table write is never refused. A shrinking one while ``BUSY`` is 1
+leaves its trim walk pending, as described under `Trim`_.
 
 Ordering with traffic
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1968,6 +2115,11 @@ the slice before it and before every one that reaches the slice after it. A
 walk (partition, set and way, all, way disable, trim) visits the sets of
 every slice in turn and acts on each set after every request already in the
 pipeline for that set. A line with a miss pending is acted on after its fill.
+While a range line waits for older requests of its line, later requests to
+that line wait at the slice input. While a set pass waits for a miss pending
+in its set, misses in that set do not allocate.
+
+An invalidate completes once every line of the scope has been visited.
 
 A clean, or a clean and invalidate, completes only when all of these hold:
 
@@ -2001,22 +2153,29 @@ with the completion rule of a clean. At completion the bits appear in
 ``PWR_STATUS.WAYS_OFF``, ``MAINT_STATUS.DONE`` is set, and ``pwr_down_o[g]``
 rises for every group g whose ways are all in ``WAYS_OFF``.
 
-A write that clears bits returns those ways to allocation from the fourth
-cycle after the access. ``WAYS_OFF`` bits and ``pwr_down_o`` of their groups
-fall in the cycle after the access. The block does not wait for the macros to
-power up, so an integration whose power switch needs more than three cycles
-must restore power by its own control before software clears the bit.
+A write that clears bits of ways that are not in ``WAYS_OFF`` returns them
+to allocation from the fourth cycle after the access. For ways that are in
+``WAYS_OFF``, ``pwr_down_o`` of their groups falls by the fifth cycle after
+the access, and the ways return to allocation ``PWR_WAKE`` + 1 cycles after
+``pwr_down_o`` falls, so the data macros have that long to power up. Ways
+re-enabled while an earlier wake is counting restart the count, and every
+waking way waits for the new count.
 
 While a way is disabled but not yet walked, its lines still hit and can be
-written. A disabled way is never a victim. With every way disabled, nothing
-allocates and every request behaves as non-allocating.
+written, and the walk cleans what was written. Once walked, the way holds no
+valid line, so no lookup or scrub reads it while it is powered down. A
+disabled way is never a victim. With every way disabled, nothing allocates
+and every request behaves as non-allocating.
 
 Trim
 ~~~~
 
 A partition-table write that clears a bit of ``PART_WAYS[p]`` or lowers
-``PART_CFG[p].QUOTA`` starts a trim walk of partition p.
-``TRIM_STATUS.BUSY`` and ``MAINT_STATUS.BUSY`` are set while it runs. The
+``PART_CFG[p].QUOTA`` makes a trim walk of partition p pending.
+``TRIM_STATUS.BUSY`` and ``MAINT_STATUS.BUSY`` are set from the write until
+no trim is pending or running. A pending trim starts when no other
+operation runs, lowest partition first. Another shrinking write to p while
+its trim runs makes a second trim of p pending. The
 walk cleans and invalidates the lines of p that lie in ways outside its new
 mask, and in each slice enough further lines of p to bring it within its new
 quota. Which lines go is free. A trim does not set ``DONE`` or raise an
@@ -2066,17 +2225,39 @@ uncorrectable.
        poison table.
      - 2
    * - Read of a poisoned half
-     - SLVERR, until a write covers the whole half or the line is
-       invalidated by maintenance, which clears the entry.
+     - SLVERR on the beat of that half, until a write covers the whole half
+       or the line is invalidated by maintenance, which clears the entry.
      - 3
    * - Poison table full
      - The half is not recorded, and a later read returns the older memory
        data with OKAY. This is an uncontained error.
      - 4
 
-Every detection is logged, so one bad half read twice counts twice. Until
-the poison table is built, a dirty victim's uncorrectable half is written
-back with its strobes clear and nothing more is recorded.
+Every detection is logged, so one bad half read twice counts twice.
+
+Poison table
+~~~~~~~~~~~~
+
+Each slice has a poison table of 8 entries. An entry holds a line address
+and which of its halves are poisoned, and a second bad half of a line joins
+the entry of the first. A half enters the table in the cycle that the dirty
+victim's uncorrectable half is read for the write-back, before the write-back
+is sent, so every later request to the line finds it.
+
+A read of a poisoned half gets SLVERR however it is served: from the
+write-back buffer, from memory by a miss, non-allocating or not, by merging
+into a pending fill, or from the line after it has been fetched again. The
+other half is served normally. Each such beat logs one kind-3 record, unless
+the data of that half is also uncorrectable, which logs the ECC kind
+instead.
+
+A write that covers a whole poisoned half clears that half when the slice
+decides it, whether it hits, stashes, merges into a pending fill or goes to
+memory as a write-through. A failed exclusive write clears nothing. A partial
+write to a poisoned half is carried out on the stale data, and the half
+stays poisoned. An entry frees when both halves are clear. With all 8 entries
+in use, a new line's bad half is logged as kind 4 with the address of the
+half, and the data of that half becomes the older memory data.
 
 Tag parity
 ~~~~~~~~~~

@@ -40,8 +40,21 @@ package mxl_slice_pkg;
     SrcReplay   = 3'd1,
     SrcDone     = 3'd2,  // tag pass that finishes an MSHR
     SrcEccInval = 3'd3,  // invalidate after an uncorrectable clean read
-    SrcEccRetry = 3'd4   // the read that found it, sent again
+    SrcEccRetry = 3'd4,  // the read that found it, sent again
+    SrcMaint    = 3'd6   // maintenance pass of a line or a set
   } src_e;
+
+  // Maintenance pass offered to S0. It stays stable until its S3 result.
+  typedef struct packed {
+    maint_op_e                 op;
+    logic                      line_op;     // one line of a range, else a whole set
+    line_addr_t                line;        // the set's address for a set pass
+    logic [MxlCfg.NumWays-1:0] ways;
+    logic                      match_part;
+    part_t                     part;
+    logic                      hold_line;   // new requests to the line wait
+    logic                      block_set;   // the set allocates nothing
+  } walk_pass_t;
 
   typedef struct packed {
     line_req_t           req;
@@ -78,6 +91,7 @@ package mxl_slice_pkg;
     logic [WptW-1:0]               wpt_idx;
     logic [MxlCfg.ReplayDepth-1:0] rq_match;
     logic [MxlCfg.NumWays-1:0]     reserved;
+    logic [1:0]                    poison;    // halves in the poison table
   } stage_t;
 
   // Lookup results registered at the end of S2.
@@ -99,6 +113,8 @@ package mxl_slice_pkg;
     logic                      wbb_free;
     logic [WbbW-1:0]           wbb_free_idx;
     logic                      over_threshold;
+    logic                      at_quota;        // the partition takes only its own lines
+    logic                      insert_low;      // a fill leaves its reference bit clear
     logic                      tag_write;       // S3 may write the tag row
     logic                      verdict_valid;
     logic                      verdict_pass;
@@ -117,6 +133,7 @@ package mxl_slice_pkg;
     logic [1:0]         halves;
     logic               crit;
     logic               excl;
+    logic [1:0]         poison;   // halves answered with SLVERR
   } target_t;
 
   // DATA-STORE WORK
@@ -152,6 +169,8 @@ package mxl_slice_pkg;
     logic               alloc;
     logic               excl;
     logic [IdW-1:0]     axi_id;
+    logic [1:0]         poison;      // halves read with SLVERR
+    logic               pf_hit;      // first demand read of a prefetched line
   } op_t;
 
   typedef enum logic [3:0] {

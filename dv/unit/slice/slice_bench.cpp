@@ -168,7 +168,9 @@ void Bench::mid_reset(int cycles) {
     entry.mem_busy = false;
     entry.thru_error_owed = false;
     entry.bad_half[0] = entry.bad_half[1] = false;
+    entry.poisoned[0] = entry.poisoned[1] = false;
   }
+  poison_lines.clear();
   for (int count = 0; count < cycles; count++) tick();
   top->rst_ni = 1;
   in_reset = false;
@@ -640,6 +642,7 @@ void Bench::on_error() {
   }
   int kind = record.kind;
   uint64_t line = record.line;
+  if (kind == ErrTagParity) tag_parity_logged = true;
   if (kind <= ErrTagParity) {
     ecc_log.push_back(record);
     return;
@@ -677,11 +680,42 @@ void Bench::on_event() {
   if (top->event_miss_o) events.miss[part]++;
   if (top->event_prefetch_o) events.prefetch[part]++;
   if (top->event_evict_o) events.evict[top->event_evict_part_o]++;
+  if (top->event_pf_hit_o) events.pf_hit[part]++;
   if (trace && (demand_events || top->event_evict_o)) {
     std::printf("%llu event%s%s%s part %d%s\n", static_cast<unsigned long long>(cycle),
                 top->event_hit_o ? " hit" : "", top->event_miss_o ? " miss" : "",
                 top->event_prefetch_o ? " prefetch" : "", part,
                 top->event_evict_o ? (" evict part " + std::to_string(top->event_evict_part_o)).c_str() : "");
+  }
+}
+
+// QUOTA COUNTS
+// Each partition's count must equal its valid entries in the tag array.
+int Bench::quota_count(int part) {
+  return static_cast<int>((top->quota_count_o[part / 2] >> (16 * (part % 2))) & 0xffff);
+}
+
+void Bench::check_quota_counts() {
+  if (tag_parity_logged) {
+    std::printf("quota count check skipped: a tag parity error can hide the partition of the line it removes\n");
+    return;
+  }
+  int held[kParts] = {};
+  for (int set = 0; set < kSets; set++) {
+    for (int way = 0; way < kWays; way++) {
+      TagEntry entry = tag_entry(set, way);
+      if (entry.valid) held[entry.part]++;
+    }
+  }
+  for (int part = 0; part < kParts; part++) {
+    if (held[part] > static_cast<int>(parts[part].quota)) {
+      fail("partition " + std::to_string(part) + " holds " + std::to_string(held[part]) +
+           " lines, over its quota of " + std::to_string(parts[part].quota));
+    }
+    if (quota_count(part) != held[part]) {
+      fail("partition " + std::to_string(part) + " holds " + std::to_string(held[part]) +
+           " lines in the tag array, its quota count is " + std::to_string(quota_count(part)));
+    }
   }
 }
 
@@ -698,6 +732,10 @@ void Bench::find_arrays() {
     if (tags && ram.depth == unsigned(kSets) && ram.width == unsigned(kWays * kEntryBits)) {
       tag_ram = &ram;
     }
+    if (ram.name.find("nru") != std::string::npos && ram.depth == unsigned(kSets) &&
+        ram.width == unsigned(2 * kWays)) {
+      nru_ram = &ram;
+    }
     for (int half = 0; half < 2; half++) {
       bool named = ram.name.find("data") != std::string::npos &&
                    ram.name.find("half[" + std::to_string(half) + "]") != std::string::npos;
@@ -706,14 +744,20 @@ void Bench::find_arrays() {
       }
     }
   }
-  if (!tag_ram || !data_ram[0] || !data_ram[1]) {
+  if (!tag_ram || !nru_ram || !data_ram[0] || !data_ram[1]) {
     std::string names;
     for (const mxl::RamInstance& ram : mxl::ram_list()) {
       names += " " + ram.name + " (" + std::to_string(ram.depth) + "x" + std::to_string(ram.width) + ")";
     }
-    fail("cannot find the tag array and both data halves among:" + names);
+    fail("cannot find the tag and NRU arrays and both data halves among:" + names);
     throw TestAbort("arrays");
   }
+}
+
+std::pair<uint32_t, uint32_t> Bench::nru_bits(int set) {
+  find_arrays();
+  std::vector<uint32_t> row = mxl::ram_read(*nru_ram, static_cast<unsigned>(set));
+  return {row[0] >> kWays, row[0] & ((1u << kWays) - 1)};
 }
 
 TagEntry Bench::tag_entry(int set, int way) {
@@ -828,13 +872,18 @@ void Bench::accept_request(const ReqPtr& req) {
   demand[req->part]++;
   if (req->op == OpRead) {
     req->expect = entry.versions.back();
-    req->bad_half[0] = entry.bad_half[0];
-    req->bad_half[1] = entry.bad_half[1];
+    req->bad_half[0] = entry.bad_half[0] || entry.poisoned[0];
+    req->bad_half[1] = entry.bad_half[1] || entry.poisoned[1];
   } else {
     // A write covering a bad half replaces it, and a partial one is dropped
-    // for that half with SLVERR.
+    // for that half with SLVERR. A write covering a poisoned half removes it
+    // from the table, and a partial one merges into the stale data.
     for (int half = 0; half < 2; half++) {
       uint64_t touched = req->mask & half_mask(half);
+      if (entry.poisoned[half] && touched == half_mask(half) && (!req->excl || req->excl_pass)) {
+        entry.poisoned[half] = false;
+        if (!entry.poisoned[half ^ 1]) poison_lines.erase(req->line);
+      }
       if (!entry.bad_half[half] || touched == 0) continue;
       if (touched == half_mask(half)) {
         entry.bad_half[half] = false;
@@ -1173,9 +1222,19 @@ void Bench::check_mem_write(MemTxn& txn) {
   }
   memory[txn.line] = image;
 
-  // Until the poison table is built, a bad half written back with its strobes
-  // clear reads as the older memory data from now on.
+  // A bad half written back with its strobes clear enters the poison table,
+  // and reads of it get SLVERR until a write covers it. With the table full,
+  // it reads as the older memory data from then on.
   if (txn.src == SrcWbb && bad) {
+    for (int half = 0; half < 2; half++) {
+      if (!entry.bad_half[half]) continue;
+      if (poison_lines.count(txn.line) || static_cast<int>(poison_lines.size()) < kPoison) {
+        poison_lines.insert(txn.line);
+        entry.poisoned[half] = true;
+      } else {
+        poison_full++;
+      }
+    }
     entry.bad_half[0] = entry.bad_half[1] = false;
     rebase(txn.line, bad);
   }
@@ -1248,7 +1307,9 @@ void Bench::readback() {
               "a free read tag for the read-back");
     ReqPtr req = read(line, port, 0, chance(50));
     LineState& entry = state(line);
-    if (!entry.bad_half[0] && !entry.bad_half[1]) req->expect_resp = RespOkay;
+    if (!entry.bad_half[0] && !entry.bad_half[1] && !entry.poisoned[0] && !entry.poisoned[1]) {
+      req->expect_resp = RespOkay;
+    }
     issue(req);
   }
   drain();
@@ -1294,6 +1355,8 @@ void Bench::finish() {
   }
   if (!mem_txns.empty()) fail(std::to_string(mem_txns.size()) + " memory transactions never completed");
   for (const ErrRecord& record : ecc_log) {
+    // The read-back of every line reads each poisoned half once more.
+    if (record.kind == ErrPoisonRead && state(record.line).poisoned[record.half]) continue;
     fail("error log of kind " + std::to_string(record.kind) + " for line " + hex(record.line) + " set " +
          std::to_string(record.set) + " way " + std::to_string(record.way) + " at cycle " +
          std::to_string(record.cycle) + " with no error injected");
@@ -1310,6 +1373,7 @@ void Bench::finish() {
     }
   }
   if (check_tags) scan_tags();
+  check_quota_counts();
   std::printf(
       "cycles %llu, accepted %llu reads %llu writes %llu prefetches, memory %llu reads %llu "
       "writes, peak %d MSHR reads %d write-backs before W %d before B, %zu lines\n",

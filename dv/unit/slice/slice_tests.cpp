@@ -908,8 +908,9 @@ void ecc_double_bit_dirty(Bench& bench) {
   }
 }
 
-// The victim's bad half leaves with its strobes clear. Until the poison table
-// is built, a later read of that half returns the older memory data with OKAY.
+// The victim's bad half leaves with its strobes clear and enters the poison
+// table. Later reads of that half get SLVERR, served from memory or from the
+// refetched line, until a write covers the half.
 void ecc_dirty_victim(Bench& bench) {
   fixed_memory(bench, 20, 20);
   one_way(bench, 1, 3);
@@ -941,11 +942,28 @@ void ecc_dirty_victim(Bench& bench) {
         if (bench.find_way(victim) >= 0) bench.fail(what + ": the victim is still valid");
         expect_memory(bench, victim, full_mask(), what.c_str());
 
-        read_okay(bench, victim, 2, 0, false);
+        if (bits == 1) {
+          read_okay(bench, victim, 2, 0, false);
+          bench.drain();
+          read_okay(bench, victim, 3);
+          bench.drain();
+          expect_records(bench, ErrEccDirtyUncorr, victim, 3, half, 0, 0, what + ", reads after the write-back");
+          continue;
+        }
+        bench.issue(bench.read(victim, 2, 0, false));
         bench.drain();
-        read_okay(bench, victim, 3);
+        bench.issue(bench.read(victim, 3));
         bench.drain();
-        expect_records(bench, ErrEccDirtyUncorr, victim, 3, half, 0, 0, what + ", reads after the write-back");
+        bench.issue(bench.read(victim, 1));
+        bench.drain();
+        expect_records(bench, ErrPoisonRead, victim, 0, half, 3, 3, what + ", reads after the write-back");
+        ReqPtr repair = bench.write(victim, 0, half_mask(half));
+        repair->expect_resp = RespOkay;
+        bench.issue(repair);
+        bench.drain();
+        read_okay(bench, victim, 1);
+        bench.drain();
+        expect_records(bench, ErrPoisonRead, victim, 0, half, 0, 0, what + ", read after a write of the half");
       }
     }
   }
@@ -1335,6 +1353,328 @@ void reset_mid_traffic(Bench& bench) {
   bench.run_traffic(traffic);
 }
 
+// REPLAY AND ECC RETRY
+// Requests to a line with a write merged into its miss fill the replay queue,
+// the oldest of them a write. A read of another line of the set finds an
+// uncorrectable clean half, and reads behind it take the last replay slots
+// before its retry. Writes to the set wait for that retry.
+void replay_full_behind_ecc_retry(Bench& bench) {
+  fixed_memory(bench, 300, 20);
+  int iteration = 0;
+  for (int before = 12; before <= 15; before++) {
+    for (int gap = 0; gap <= 3; gap++) {
+      int set = 700 + iteration++;
+      uint64_t bad = bench.make_line(set, 0x61);
+      uint64_t busy = bench.make_line(set, 0x62);
+      std::string what = std::to_string(before) + " replays ahead of the read, gap " + std::to_string(gap);
+      bench.issue(bench.read(bad, 0));
+      bench.drain();
+      int way = bench.locate(bad);
+      bench.flip_data(bad, 0, {40, 41});
+
+      bench.issue(bench.read(busy, 0));
+      bench.issue(bench.write(busy, 0, partial_of_half(bench, 0)));
+      for (int index = 0; index < before; index++) {
+        if (index % 2 == 0) {
+          bench.issue(bench.write(busy, 0, partial_of_half(bench, index % 4 == 0)));
+        } else {
+          bench.issue(bench.read(busy, 0));
+        }
+      }
+      ReqPtr read = bench.read_mask(bad, 0, full_mask(), 0);
+      read->expect_resp = RespOkay;
+      bench.issue(read);
+      bench.run(static_cast<uint64_t>(gap));
+      for (int index = 0; index < 4; index++) bench.issue(bench.read(busy, 0));
+      bench.drain(5000);
+      expect_records(bench, ErrEccCleanUncorr, bad, way, 0, 1, 1, what);
+    }
+  }
+}
+
+// QUOTAS
+int lines_of(Bench& bench, int part) {
+  int held = 0;
+  for (int set = 0; set < kSets; set++) {
+    for (int way = 0; way < kWays; way++) {
+      TagEntry entry = bench.tag_entry(set, way);
+      held += entry.valid && entry.part == part;
+    }
+  }
+  return held;
+}
+
+void expect_count(Bench& bench, int part, int count, const std::string& what) {
+  bench.run(8);
+  if (lines_of(bench, part) != count || bench.quota_count(part) != count) {
+    bench.fail(what + ": partition " + std::to_string(part) + " holds " + std::to_string(lines_of(bench, part)) +
+               " lines and counts " + std::to_string(bench.quota_count(part)) + ", expected " +
+               std::to_string(count));
+  }
+}
+
+// A partition at its quota replaces only its own lines of the set. With none
+// there, a read is served without install, a write goes to memory and a
+// prefetch is dropped.
+void quota_own_lines(Bench& bench) {
+  fixed_memory(bench, 30, 20);
+  bench.parts[1].quota = 3;
+  std::vector<uint64_t> held = {bench.make_line(10, 0x81), bench.make_line(11, 0x81), bench.make_line(12, 0x81)};
+  fill_clean(bench, held, 1);
+  expect_count(bench, 1, 3, "three reads under a quota of three");
+
+  uint64_t outside = bench.make_line(13, 0x81);
+  fill_clean(bench, set_lines(bench, 13, 4, 0x90), 0);
+  bench.issue(bench.read(outside, 0, 1));
+  bench.drain();
+  if (bench.find_way(outside) >= 0) bench.fail("a read at quota allocated in a set without own lines");
+  int writes_before = bench.state(outside).mem_writes;
+  bench.issue(bench.write(outside, 1, full_mask(), 1));
+  bench.drain();
+  if (bench.find_way(outside) >= 0) bench.fail("a full write at quota was stashed in a set without own lines");
+  if (bench.state(outside).mem_writes != writes_before + 1) bench.fail("the write at quota did not go to memory");
+  uint64_t fetched = bench.make_line(14, 0x81);
+  int reads_before = bench.state(fetched).mem_reads;
+  bench.issue(bench.prefetch(fetched, 2, 1));
+  bench.drain();
+  bench.run(100);
+  if (bench.state(fetched).mem_reads != reads_before) bench.fail("a prefetch at quota was sent to memory");
+  expect_count(bench, 1, 3, "requests at quota in other sets");
+
+  uint64_t replacing = bench.make_line(10, 0x82);
+  bench.issue(bench.read(replacing, 3, 1));
+  bench.drain();
+  if (bench.find_way(replacing) < 0 || bench.find_way(held[0]) >= 0) {
+    bench.fail("a read at quota did not replace the partition's own line of its set");
+  }
+  expect_count(bench, 1, 3, "a replacement at quota");
+
+  // Other partitions are not limited, and a larger quota allocates again
+  fill_clean(bench, set_lines(bench, 15, 8, 0xa0), 2);
+  expect_count(bench, 2, 8, "partition 2 without a quota");
+  bench.parts[1].quota = 4;
+  bench.run(8);
+  bench.issue(bench.read(outside, 0, 1));
+  bench.drain();
+  if (bench.find_way(outside) < 0) bench.fail("a read below the raised quota did not allocate");
+  expect_count(bench, 1, 4, "a raised quota");
+
+  bench.parts[3].quota = 0;
+  bench.run(8);
+  bench.issue(bench.write(bench.make_line(16, 0x81), 0, full_mask(), 3));
+  bench.issue(bench.read(bench.make_line(17, 0x81), 1, 3));
+  bench.drain();
+  expect_count(bench, 3, 0, "a quota of zero");
+}
+
+// Misses of one partition back to back in different sets, stashes and failed
+// fills among them, never take it past its quota.
+void quota_back_to_back(Bench& bench) {
+  fixed_memory(bench, 40, 20);
+  int set = 200;
+  for (int quota : {1, 2, 5, 9}) {
+    int part = 1 + quota % 3;
+    bench.parts[part].quota = static_cast<uint32_t>(quota);
+    bench.run(8);
+    std::vector<uint64_t> lines;
+    for (int index = 0; index < 24; index++) lines.push_back(bench.make_line(set++, 0xc0));
+    for (size_t index = 0; index < lines.size(); index++) {
+      if (index % 5 == 3) bench.read_error_once[lines[index]] = RespSlverr;
+      if (index % 3 == 1) {
+        bench.issue(bench.write(lines[index], static_cast<int>(index), full_mask(), part));
+      } else {
+        bench.issue(bench.read(lines[index], static_cast<int>(index), part));
+      }
+    }
+    bench.drain();
+    int held = lines_of(bench, part);
+    if (held > quota) {
+      bench.fail("partition " + std::to_string(part) + " holds " + std::to_string(held) + " lines under a quota of " +
+                 std::to_string(quota));
+    }
+    expect_count(bench, part, held, "back-to-back misses");
+    for (uint64_t line : lines) {
+      if (lines_of(bench, part) == quota) break;
+      if (bench.find_way(line) >= 0) continue;
+      bench.issue(bench.read(line, 0, part));
+      bench.drain();
+    }
+    expect_count(bench, part, quota, "single misses up to the quota");
+  }
+}
+
+// POISON TABLE
+// Nine dirty victims with a bad half: eight enter the table, the ninth is
+// logged as uncontained and reads as the older memory data. Freeing an entry
+// by a write of its half makes room for the next one.
+void poison_table_full(Bench& bench) {
+  fixed_memory(bench, 20, 20);
+  one_way(bench, 1, 5);
+  std::vector<uint64_t> victims;
+  auto evict_bad = [&](int set, int half) {
+    uint64_t victim = bench.make_line(set, 0x91);
+    bench.issue(bench.write(victim, 0, full_mask(), 1));
+    bench.drain();
+    bench.flip_data(victim, half, {7, 99});
+    bench.state(victim).bad_half[half] = true;
+    int writes_before = bench.state(victim).mem_writes;
+    bench.issue(bench.read(bench.make_line(set, 0x92), 1, 1));
+    bench.drain();
+    wait_written_back(bench, victim, writes_before);
+    bench.run(20);
+    victims.push_back(victim);
+    return victim;
+  };
+  for (int index = 0; index < kPoison + 1; index++) {
+    uint64_t victim = evict_bad(400 + index, index & 1);
+    std::vector<ErrRecord> records = bench.take_errors();
+    int full = 0;
+    for (const ErrRecord& record : records) {
+      if (record.kind == ErrPoisonFull && record.line == victim && record.half == (index & 1)) full++;
+      else if (record.kind != ErrEccDirtyUncorr) bench.fail("victim " + std::to_string(index) + ": unexpected record of kind " + std::to_string(record.kind));
+    }
+    if (full != (index == kPoison ? 1 : 0)) {
+      bench.fail("victim " + std::to_string(index) + ": " + std::to_string(full) + " poison-full records");
+    }
+  }
+  if (bench.poison_full != 1) bench.fail("the bench expected one victim to find the table full");
+
+  // The uncontained half reads as memory with OKAY, the others get SLVERR
+  for (int index = 0; index <= kPoison; index++) {
+    bench.issue(bench.read(victims[static_cast<size_t>(index)], index % kPorts));
+    bench.drain();
+  }
+  bench.take_errors();
+
+  // A write of a whole poisoned half frees its entry for the next victim
+  ReqPtr repair = bench.write(victims[0], 0, half_mask(0));
+  repair->expect_resp = RespOkay;
+  bench.issue(repair);
+  bench.drain();
+  uint64_t next = evict_bad(420, 1);
+  for (const ErrRecord& record : bench.take_errors()) {
+    if (record.kind == ErrPoisonFull) bench.fail("a victim found the table full after an entry was freed");
+  }
+  bench.issue(bench.read(next, 2, 0, false));
+  bench.drain();
+  expect_records(bench, ErrPoisonRead, next, 0, 1, 1, 1, "read of the victim entered after a write freed an entry");
+}
+
+// INSERTION POLICY AND SET DUELING
+constexpr int kLeadBits = kSetBits / 2;
+constexpr int kLeadMask = (1 << kLeadBits) - 1;
+
+bool normal_leader(int set) { return ((set >> kLeadBits) & kLeadMask) == (set & kLeadMask); }
+bool low_leader(int set) { return ((set >> kLeadBits) & kLeadMask) == (~set & kLeadMask); }
+
+int leader_set(bool low, int index) {
+  int lead = index & kLeadMask;
+  return ((low ? ~lead & kLeadMask : lead) << kLeadBits) | lead;
+}
+
+int follower_set(int index) {
+  for (int set = 3 + index;; set++) {
+    if (!normal_leader(set) && !low_leader(set)) return set;
+  }
+}
+
+// Reference and prefetched bits of the way that holds the line
+std::pair<bool, bool> nru_of(Bench& bench, uint64_t line, const std::string& what) {
+  int way = bench.find_way(line);
+  if (way < 0) {
+    bench.fail(what + ": line " + hex(line) + " was not installed");
+    return {false, false};
+  }
+  auto [refs, prefetched] = bench.nru_bits(set_of(line));
+  return {((refs >> way) & 1) != 0, ((prefetched >> way) & 1) != 0};
+}
+
+void expect_nru(Bench& bench, uint64_t line, bool ref, bool prefetched, const std::string& what) {
+  auto [seen_ref, seen_pf] = nru_of(bench, line, what);
+  if (seen_ref != ref || seen_pf != prefetched) {
+    bench.fail(what + ": reference bit " + std::to_string(seen_ref) + " prefetched bit " + std::to_string(seen_pf) +
+               ", expected " + std::to_string(ref) + " and " + std::to_string(prefetched));
+  }
+}
+
+// Fills under each policy, the first and later demand hits of a prefetched
+// line, and a read merged into a prefetch's fill.
+void insertion_policies(Bench& bench) {
+  fixed_memory(bench, 40, 20);
+  bench.parts[1].insert = 1;
+  bench.parts[2].insert = 2;
+  bench.parts[3].insert = 0;
+  bench.parts[4].insert = 3;
+  bench.apply_cfg();
+  int tag = 0x600;
+  auto fresh = [&](int set) { return bench.make_line(set, static_cast<uint64_t>(tag++)); };
+
+  for (int part : {1, 2}) {
+    bool low = part == 2;
+    std::string name = low ? "low-priority insertion" : "normal insertion";
+    uint64_t line = fresh(follower_set(part));
+    fill_clean(bench, {line}, part);
+    expect_nru(bench, line, !low, false, name + ", demand fill");
+
+    uint64_t fetched = fresh(follower_set(part));
+    int pf_hits = bench.events.pf_hit[part];
+    bench.issue(bench.prefetch(fetched, 0, part));
+    bench.drain();
+    bench.run(100);
+    expect_nru(bench, fetched, !low, true, name + ", prefetch fill");
+    bench.issue(bench.read(fetched, 1, part));
+    bench.drain();
+    bench.run(20);
+    expect_nru(bench, fetched, !low, false, name + ", first demand hit on a prefetched line");
+    bench.issue(bench.read(fetched, 2, part));
+    bench.drain();
+    bench.run(20);
+    expect_nru(bench, fetched, true, false, name + ", second demand hit");
+    if (bench.events.pf_hit[part] != pf_hits + 1) {
+      bench.fail(name + ": " + std::to_string(bench.events.pf_hit[part] - pf_hits) +
+                 " prefetch-hit events for one prefetched line read twice");
+    }
+
+    // A read that merges into the prefetch's pending fill is its first use
+    uint64_t merged = fresh(follower_set(part));
+    LineState& entry = bench.state(merged);
+    pf_hits = bench.events.pf_hit[part];
+    bench.issue(bench.prefetch(merged, 0, part));
+    bench.run_until([&] { return entry.mem_reads > 0; }, 2000, "the prefetch's memory read");
+    bench.issue(bench.read(merged, 3, part));
+    bench.drain();
+    bench.run(20);
+    expect_nru(bench, merged, !low, false, name + ", read merged into a prefetch");
+    if (bench.events.pf_hit[part] != pf_hits + 1) {
+      bench.fail(name + ": a read merged into a prefetch gave " +
+                 std::to_string(bench.events.pf_hit[part] - pf_hits) + " prefetch-hit events");
+    }
+  }
+
+  // Dueling: leaders keep their policy, followers follow the selector, which
+  // a miss in a normal leader moves towards low priority and a miss in a low
+  // leader moves back. Policy value 3 duels like 0.
+  for (int part : {3, 4}) {
+    int selector = 511;
+    int index = 0;
+    auto miss = [&](int set, bool expect_low, const std::string& what) {
+      uint64_t line = fresh(set);
+      fill_clean(bench, {line}, part);
+      expect_nru(bench, line, !expect_low, false, what);
+      if (normal_leader(set)) selector = std::min(selector + 1, 1023);
+      if (low_leader(set)) selector = std::max(selector - 1, 0);
+    };
+    std::string name = "partition " + std::to_string(part) + " dueling";
+    miss(follower_set(index++), selector >= 512, name + ", follower at reset");
+    miss(leader_set(true, index++), true, name + ", low leader");
+    miss(leader_set(false, index++), false, name + ", normal leader");
+    for (int count = 0; count < 3; count++) miss(leader_set(false, index++), false, name + ", normal leader");
+    miss(follower_set(index++), selector >= 512, name + ", follower after normal leaders missed");
+    for (int count = 0; count < 4; count++) miss(leader_set(true, index++), true, name + ", low leader");
+    miss(follower_set(index++), selector >= 512, name + ", follower after low leaders missed");
+  }
+}
+
 struct TestCase {
   const char* name;
   void (*body)(Bench&);
@@ -1375,6 +1715,11 @@ const TestCase kTests[] = {
     {"events_hit_miss_evict", events_hit_miss_evict, false},
     {"random_checked", random_checked, false},
     {"error_flood", error_flood, false},
+    {"replay_full_behind_ecc_retry", replay_full_behind_ecc_retry, false},
+    {"quota_own_lines", quota_own_lines, false},
+    {"quota_back_to_back", quota_back_to_back, false},
+    {"poison_table_full", poison_table_full, false},
+    {"insertion_policies", insertion_policies, false},
 };
 
 const char* plus_arg(int argc, char** argv, const char* prefix) {
