@@ -460,8 +460,6 @@ module mxl_rob #(
   logic                               b_grant_valid;
   logic                               b_load;
   logic               [  IdWidth-1:0] b_id;
-  logic                               b_id_match;
-  logic                               b_empties;
   logic                               track_to_head;
   logic                               b_valid_q;
   axi_s_b_t                           b_q;
@@ -501,9 +499,10 @@ module mxl_rob #(
 
   assign b_load        = b_grant_valid && (!b_valid_q || b_ready_i);
   assign b_id          = track_id_q[b_track];
-  assign b_id_match    = b_load && (b_id == track_id_i);
-  assign b_empties     = b_load && !track_has_next_q[b_track];
-  assign track_to_head = !id_busy_q[track_id_i] || (b_id_match && b_empties);
+  // A new tracker heads its list when the list is empty, or when the B of the
+  // list's only tracker is loaded in the same cycle. Comparing with the tail
+  // keeps the granted ID out of this path.
+  assign track_to_head = !id_busy_q[track_id_i] || (b_load && (b_track == id_tail_q[track_id_i]));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -542,7 +541,7 @@ module mxl_rob #(
         track_head_q[b_track] <= 1'b0;
         if (track_has_next_q[b_track]) begin
           track_head_q[track_next_q[b_track]] <= 1'b1;
-        end else if (!(track_alloc_i && b_id_match)) begin
+        end else begin
           id_busy_q[b_id] <= 1'b0;
         end
       end
@@ -558,7 +557,8 @@ module mxl_rob #(
         id_tail_q[track_id_i]     <= track_o;
         if (track_to_head) begin
           track_head_q[track_o] <= 1'b1;
-        end else begin
+        end
+        if (id_busy_q[track_id_i]) begin
           track_next_q[id_tail_q[track_id_i]]     <= track_o;
           track_has_next_q[id_tail_q[track_id_i]] <= 1'b1;
         end
