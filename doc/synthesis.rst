@@ -230,3 +230,112 @@ the RTL. Register names are those of the flattened netlist.
      - The case above seen whole: response FIFO state, the crossbar's
        port-side arbiter and the ROB arrival logic in one cycle (39 levels).
 
+
+Crossbar and layout build size
+------------------------------
+
+The crossbar was rebuilt with two-flit queues per pair, so we give its size
+at full scale before and after. The earlier figure was taken with the
+memory limit raised, because one write-data queue then held 4,672 bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 16 20
+
+   * - Crossbar, full size
+     - Cells
+     - Cell area
+     - Flops
+     - Setup slack
+   * - Queues sized to the round trip (16-flit write data)
+     - 996,096
+     - 137,084 um2
+     - 186,256
+     - +260.3 ps
+   * - Two-flit queues
+     - 247,688
+     - 35,170 um2
+     - 48,976
+     - +322.8 ps (register to register +856.4 ps)
+
+Both rows come from ``make synth-xbar``, the first with
+``SYNTH_MEMORY_MAX_BITS=8192``. The worst path of the second is the port-end
+queue state through the port arbiter to ``rsp_o``, which the ROB registers
+on entry.
+
+The layout build was broken down per module with
+``make synth-layout SYNTH_HIERARCHICAL=1 SYNTH_MEMORY_MAX_BITS=8192``, which
+keeps the hierarchy in the Yosys statistics
+(``$(BUILD)/syn/reports/asap7/mxl/layout/synth_stat.txt``). Counts are summed
+over the instances of a unit and exclude macros.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Unit (instances)
+     - Cells
+     - Flops
+     - Share
+   * - Slices (2)
+     - 252,861
+     - 38,914
+     - 54%
+   * - Crossbar
+     - 131,700
+     - 24,814
+     - 28%
+   * - Ingress ports with their ROBs (2)
+     - 56,591
+     - 9,548
+     - 12%
+   * - Memory port
+     - 18,499
+     - 3,572
+     - 4%
+   * - Control
+     - 6,945
+     - 1,571
+     - 1%
+   * - Exclusive monitor
+     - 4,385
+     - 658
+     - 1%
+   * - Total
+     - 470,994
+     - 79,080
+     -
+
+These figures are from the RTL before the crossbar rework. Inside each slice
+the largest items were:
+
+* the write-back buffer's data RAM, 8 by 512 bits, 21,775 cells of flops,
+* the NRU array, 2,048 bits, 10,810 cells of flops,
+* the MSHR file's own logic, 18,816 cells (its data is already in macros),
+* the replay queue, 6,928 cells, and the decision logic, 7,159 cells,
+* the memory-side beat queue, 6,476 cells.
+
+The RAM wrappers build every array of up to 4,096 bits from flops, which
+caught both the write-back data and the NRU bits at the layout sizes. In the
+layout build the limit is now 1,024 bits, so both go into macros. The
+crossbar's two-flit queues take it from 131,700 cells towards a quarter of
+that, as at full size.
+
+The layout build has not been synthesized again since these changes, so its
+new total is not yet measured. By the figures above it stays far over the
+flow's limit, because the two slices alone come to well over 150,000 cells
+once their two flop arrays are macros. Reaching the limit needs the slice
+reductions listed above and fewer MSHRs in the layout build. Until then the
+fallback that the requirements allow is to lay out unit by unit from the
+same configuration and constraints. In the layout build the ingress with its
+ROB, the memory port, the control unit and the exclusive monitor are each
+under 40,000 cells, and the crossbar is expected to be after its rework,
+while one slice is not.
+
+The ingress was synthesized again after the ROB began registering each
+response on entry (``make synth-ingress``). The path from ``rsp_i`` now ends
+in that register (input to register +213.7 ps). The worst path then ran from
+the B trackers' pending counts through the B arbiter into the tracker lists
+at -36.1 ps. The lists now take a new tracker's head from the list tail
+instead of the granted ID, which removes the ID compare from that path, and
+the ingress has not been synthesized since.
