@@ -13,9 +13,10 @@ TOP_CHECKS  := smoke single_miss bursts wrap_midline collide rw_same_line victim
                victim_reread same_set_random same_set_collide burst_forms same_id_slices_mshr_full \
                merge_fill_slverr excl_basic excl_race backpressure_one_port reset_first_cycle \
                reset_during_init hash_mode \
-               ecc_single ecc_double_dirty ecc_double_clean invariants bresp_other_ids bresp_same_id
+               ecc_single ecc_double_dirty ecc_double_clean invariants
 TOP_CHECKS  += maint_partition_stream maint_range_race maint_set_way_reserved maint_wbb_full \
                maint_reset_mid_walk maint_start_busy maint_evict_after_pass maint_trim_mask
+TOP_CHECKS  += bresp_other_ids bresp_same_id
 TOP_MEASURES := perf_latency perf_hit_bw perf_hit_bw_one perf_miss_bw
 
 TOP_SV      := $(TOP_TB)/mxl_tb.sv
@@ -28,13 +29,16 @@ TOP_CFLAGS  := -CFLAGS "-I$(abspath $(TOP_TB)) -I$(abspath dv/common)"
 
 TOP_TESTS += $(addprefix top_,$(TOP_CHECKS) $(TOP_MEASURES))
 
-.PHONY: $(addprefix test-top_,$(TOP_CHECKS) $(TOP_MEASURES)) top-harness
+.PHONY: $(addprefix test-top_,$(TOP_CHECKS) $(TOP_MEASURES)) \
+        $(addprefix bench-top_,$(TOP_CHECKS) $(TOP_MEASURES)) top-harness
 
 $(TOP_BIN): $(shell sed -n 's/^\([^+].*\.sv\)$$/\1/p' $(FULL_F) 2>/dev/null) $(TOP_MODELS) $(TOP_SV) \
             $(TOP_CPP) $(TOP_HDR)
 	mkdir -p $(TOP_DIR)
 	$(VERILATOR) $(VFLAGS_TB) $(TOP_DIR) --top-module mxl_tb $(TOP_CFLAGS) \
 	  -f $(FULL_F) $(TOP_MODELS) $(TOP_SV) $(TOP_CPP) -o Vmxl_tb
+
+$(addprefix bench-top_,$(TOP_CHECKS) $(TOP_MEASURES)): $(TOP_BIN)
 
 # Checks run on every seed of TOP_SEEDS from random initial state
 $(addprefix test-top_,$(TOP_CHECKS)): test-top_%: $(TOP_BIN)
