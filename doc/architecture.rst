@@ -621,10 +621,11 @@ The target is 16 cycles from AR handshake to first R beat.
      - First beat valid
 
 Every step names the register that ends it. ``make test-top_perf_latency``
-measures 14 cycles, as counted. The slice input has no register of its own,
-which pays for the ROB arrival register. A second register at the slice
-output, for its per-port response queue, would make 15 and leave one cycle
-of the 16 allowed. A change that spends a cycle needs a new count.
+measures 14 cycles at best, as counted, and 15 at worst. The extra cycle of
+the worst case has not been placed yet. The slice input has no register of
+its own, which pays for the ROB arrival register. A second register at the
+slice output, for its per-port response queue, would make 15 at best and 16
+at worst, which is the limit. A change that spends a cycle needs a new count.
 
 Hit bandwidth
 ~~~~~~~~~~~~~
@@ -635,7 +636,7 @@ per cycle load the eight slices to about half their rate on average, and each
 port's response input to its full rate. The R channel and the response
 network input of a port must therefore sustain one beat per cycle across
 piece and burst boundaries, and the ROB bypass must not insert bubbles.
-``make test-top_perf_hit_bw`` measures 123.5 bytes per cycle from four ports
+``make test-top_perf_hit_bw`` measures 117.7 bytes per cycle from four ports
 and ``make test-top_perf_hit_bw_one`` 31.9 from one.
 
 Miss bandwidth

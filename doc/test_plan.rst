@@ -197,11 +197,11 @@ fails when the target is missed.
      - Status
    * - ``top_perf_latency``
      - Idle read hit, at most 16 cycles
-     - 14 cycles
+     - 14 cycles at best, 15 at worst
      - written
    * - ``top_perf_hit_bw``
      - Four ports, at least 115 bytes per cycle
-     - 123.5
+     - 117.7
      - written
    * - ``top_perf_hit_bw_one``
      - One port, at least 30 bytes per cycle
