@@ -27,8 +27,7 @@ TOP_CFLAGS  := -CFLAGS "-I$(abspath $(TOP_TB)) -I$(abspath dv/common)"
 
 TOP_TESTS += $(addprefix top_,$(TOP_CHECKS) $(TOP_MEASURES))
 
-.PHONY: $(addprefix test-top_,$(TOP_CHECKS) $(TOP_MEASURES)) \
-        $(addprefix bench-top_,$(TOP_CHECKS) $(TOP_MEASURES)) top-harness
+.PHONY: $(addprefix test-top_,$(TOP_CHECKS) $(TOP_MEASURES)) top-harness
 
 $(TOP_BIN): $(shell sed -n 's/^\([^+].*\.sv\)$$/\1/p' $(FULL_F) 2>/dev/null) $(TOP_MODELS) $(TOP_SV) \
             $(TOP_CPP) $(TOP_HDR)
@@ -36,7 +35,9 @@ $(TOP_BIN): $(shell sed -n 's/^\([^+].*\.sv\)$$/\1/p' $(FULL_F) 2>/dev/null) $(T
 	$(VERILATOR) $(VFLAGS_TB) $(TOP_DIR) --top-module mxl_tb $(TOP_CFLAGS) \
 	  -f $(FULL_F) $(TOP_MODELS) $(TOP_SV) $(TOP_CPP) -o Vmxl_tb
 
-$(addprefix bench-top_,$(TOP_CHECKS) $(TOP_MEASURES)): $(TOP_BIN)
+# Every top-level test, and any group of them, runs on the one bench
+bench-top_%: $(TOP_BIN)
+	@:
 
 # Checks run on every seed of TOP_SEEDS from random initial state
 $(addprefix test-top_,$(TOP_CHECKS)): test-top_%: $(TOP_BIN)
