@@ -40,3 +40,12 @@ export PRE_GLOBAL_PLACE_TCL = $(MXL_ROOT)/syn/data_pins_only.tcl
 
 # SIGN-OFF
 export POST_FINAL_REPORT_TCL = $(MXL_ROOT)/syn/signoff.tcl
+
+# SLICE MODEL
+# The block run reads each slice as the timing model and abstract view made
+# from the full-size slice. The model is of the slow corner only.
+ifneq ($(MXL_SLICE_MODEL),)
+  export ADDITIONAL_LEFS += $(MXL_SLICE_MODEL)/mxl_slice.lef
+  export ADDITIONAL_LIBS += $(MXL_SLICE_MODEL)/mxl_slice.lib
+  export CORNERS = WC
+endif

@@ -6,9 +6,8 @@ SYN_FLOW    = env TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
               DESIGN_NICKNAME=mxl MXL_ROOT=$(CURDIR)
 SYN_LAYOUT  = FLOW_VARIANT=layout DESIGN_NAME=mxl_top MXL_FLIST=$(CURDIR)/$(LAYOUT_F)
 
-# Units as variant:top[:extra source]. The block is too large to synthesize
-# here in one run, so make synth takes the slice at full size and every other
-# unit on its own. The ROB and the SECDED decoder can also be timed alone.
+# Units as variant:top[:extra source], each synthesized alone for a quick
+# check. The ROB and the SECDED decoder can also be timed alone.
 SYN_UNITS := slice:mxl_slice \
              ingress:mxl_ingress \
              xbar:mxl_xbar \
@@ -17,7 +16,6 @@ SYN_UNITS := slice:mxl_slice \
              excl:mxl_excl_monitor \
              rob:mxl_rob \
              secded:mxl_secded_dec_regs:syn/mxl_secded_dec_regs.sv
-SYN_BLOCK := slice ingress xbar mem_port ctrl excl
 
 syn_variants = $(foreach unit,$(SYN_UNITS),$(firstword $(subst :, ,$(unit))))
 syn_field    = $(word $(2),$(subst :, ,$(filter $(1):%,$(SYN_UNITS))))
@@ -26,12 +24,34 @@ syn_unit     = FLOW_VARIANT=$(1) DESIGN_NAME=$(call syn_field,$(1),2) \
 syn_report   = MXL_REPORT=$(SYN_WORK)/$(1).rpt RUN_SCRIPT=$(CURDIR)/syn/report.tcl \
                RUN_LOG_NAME_STEM=mxl_report run
 
-.PHONY: synth synth-layout pnr $(addprefix synth-,$(syn_variants))
-.NOTPARALLEL: synth synth-layout pnr
+.PHONY: synth synth-block slice-model synth-layout pnr $(addprefix synth-,$(syn_variants))
+.NOTPARALLEL: synth synth-block slice-model synth-layout pnr
 
-synth: $(addprefix synth-,$(SYN_BLOCK))
-	python3 syn/summary.py --area slice \
-	  $(foreach variant,$(SYN_BLOCK),$(variant)=$(SYN_WORK)/$(variant).rpt)
+# The slice for its area, then the whole block for its timing
+synth: synth-block
+	python3 syn/summary.py --area slice slice=$(SYN_WORK)/slice.rpt block=$(SYN_WORK)/block.rpt
+
+# BLOCK
+# Eight full-size slices flat would be over two million cells, so the slice is
+# synthesized once and its timing model and abstract view stand in for the
+# eight instances. Every other unit is synthesized in place, so the paths
+# between units are timed as they are wired.
+SYN_MODEL := $(SYN_WORK)/slice_model
+SYN_BLOCK  = FLOW_VARIANT=block DESIGN_NAME=mxl_top MXL_SLICE_MODEL=$(SYN_MODEL)
+
+slice-model: synth-slice
+	rm -rf $(SYN_MODEL)
+	mkdir -p $(SYN_MODEL)
+	$(SYN_FLOW) $(call syn_unit,slice) MXL_MODEL_DIR=$(SYN_MODEL) \
+	  RUN_SCRIPT=$(CURDIR)/syn/slice_model.tcl RUN_LOG_NAME_STEM=mxl_model run
+	test -s $(SYN_MODEL)/mxl_slice.lib
+	test -s $(SYN_MODEL)/mxl_slice.lef
+
+synth-block: slice-model
+	rm -f $(SYN_WORK)/block.rpt
+	$(SYN_FLOW) $(SYN_BLOCK) clean_synth synth
+	$(SYN_FLOW) $(SYN_BLOCK) $(call syn_report,block)
+	python3 syn/summary.py block=$(SYN_WORK)/block.rpt || test $$? -eq 2
 
 # A missed target (exit status 2) lets the other units run, and the summary of
 # make synth then fails. A report that does not parse stops at once.
