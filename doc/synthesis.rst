@@ -7,14 +7,31 @@ design config (``syn/config.mk``), the same constraints
 (``syn/constraints.sdc``) and the configuration struct chosen by the file list,
 so a unit synthesized alone sees exactly the widths it has in the block.
 
-The whole 8 MB block is not synthesized in one run. One full-size slice comes
-to about 150,000 cells and took 7 minutes, and the crossbar alone to about a
-million cells and 14 minutes. Eight slices with the crossbar would be well
-over two million cells, which would take hours and more memory than a build
-may use on this machine. ``make synth`` therefore builds one full-size
-``mxl_slice``, which is the unit the area requirement is stated for, and then
-every other unit of the full configuration on its own. Wiring between units is left out, so paths that
-cross a unit boundary are covered only by the port budgets below.
+``make synth`` times the whole 8 MB block with the real paths between its
+units. Eight full-size slices flat would come to well over two million cells
+(one slice is about 150,000 cells and the crossbar alone about a million),
+which is more time and memory than a build may take on this machine. The
+flow is therefore hierarchical at the slice:
+
+* The full-size ``mxl_slice`` is synthesized once (``make synth-slice``). Its
+  area is the one the area requirement is stated for.
+* ``syn/slice_model.tcl`` loads that netlist, buffers it as the report step
+  does, and writes its timing model at the slow corner with OpenSTA's
+  ``write_timing_model`` and an abstract LEF of a plain floorplan
+  (``make slice-model``).
+* ``mxl_top`` is synthesized with every other unit in place and the eight
+  slice instances taken as that model (``make synth-block``). Paths that enter
+  or leave a slice are timed against the model's setup, hold and
+  clock-to-output arcs, so the ports of the slice need no budget.
+
+The flow's SystemVerilog frontend refuses to black-box a module with type
+parameters, which every slice has. In the block run the slice source is
+therefore replaced by ``syn/mxl_slice_shell.sv``, a module with the slice's
+parameters and ports that holds one ``mxl_slice_model`` cell. The shell must
+be kept to the slice's port list by hand.
+
+Every unit can still be synthesized alone for a quick check, with the port
+budgets below.
 
 Running
 -------
@@ -29,11 +46,17 @@ The flow is found through ``FLOW_HOME``. Results, reports and logs go to
    * - Target
      - Result
    * - ``make synth``
-     - Full-size slice and every other unit, then the summary table with the
-       area ratio of the slice
+     - Full-size slice, its model, then the whole block, and the summary
+       table with the area ratio of the slice and the timing of the block
+   * - ``make slice-model``
+     - The slice, then its timing model and abstract view in
+       ``$(BUILD)/syn/slice_model``
+   * - ``make synth-block``
+     - The slice and its model, then ``mxl_top`` with the eight slices as
+       the model
    * - ``make synth-UNIT``
-     - One unit (``slice``, ``ingress``, ``xbar``, ``mem_port``, ``ctrl``,
-       ``excl``, and for early checks ``rob`` and ``secded``)
+     - One unit alone (``slice``, ``ingress``, ``xbar``, ``mem_port``,
+       ``ctrl``, ``excl``, and for early checks ``rob`` and ``secded``)
    * - ``make synth-layout``
      - Synthesis of the layout build (``rtl/mxl_layout.f``) for its cell count
    * - ``make pnr``

@@ -44,8 +44,12 @@ export POST_FINAL_REPORT_TCL = $(MXL_ROOT)/syn/signoff.tcl
 # SLICE MODEL
 # The block run reads each slice as the timing model and abstract view made
 # from the full-size slice. The model is of the slow corner only.
+# The flow cannot black-box a module with type parameters, so the slice source
+# is replaced by a shell that holds the model cell.
 ifneq ($(MXL_SLICE_MODEL),)
-  export ADDITIONAL_LEFS += $(MXL_SLICE_MODEL)/mxl_slice.lef
-  export ADDITIONAL_LIBS += $(MXL_SLICE_MODEL)/mxl_slice.lib
+  export VERILOG_FILES := $(filter-out %/rtl/slice/mxl_slice.sv,$(VERILOG_FILES)) \
+                          $(MXL_ROOT)/syn/mxl_slice_shell.sv
+  export ADDITIONAL_LEFS += $(MXL_SLICE_MODEL)/mxl_slice_model.lef
+  export ADDITIONAL_LIBS += $(MXL_SLICE_MODEL)/mxl_slice_model.lib
   export CORNERS = WC
 endif

@@ -44,8 +44,8 @@ slice-model: synth-slice
 	mkdir -p $(SYN_MODEL)
 	$(SYN_FLOW) $(call syn_unit,slice) MXL_MODEL_DIR=$(SYN_MODEL) \
 	  RUN_SCRIPT=$(CURDIR)/syn/slice_model.tcl RUN_LOG_NAME_STEM=mxl_model run
-	test -s $(SYN_MODEL)/mxl_slice.lib
-	test -s $(SYN_MODEL)/mxl_slice.lef
+	test -s $(SYN_MODEL)/mxl_slice_model.lib
+	test -s $(SYN_MODEL)/mxl_slice_model.lef
 
 synth-block: slice-model
 	rm -f $(SYN_WORK)/block.rpt
