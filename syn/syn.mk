@@ -15,6 +15,7 @@ SYN_UNITS := slice:mxl_slice \
              ctrl:mxl_ctrl \
              excl:mxl_excl_monitor \
              rob:mxl_rob \
+             prefetch:mxl_prefetch \
              secded:mxl_secded_dec_regs:syn/mxl_secded_dec_regs.sv
 
 syn_variants = $(foreach unit,$(SYN_UNITS),$(firstword $(subst :, ,$(unit))))
