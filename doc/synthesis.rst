@@ -56,7 +56,8 @@ The flow is found through ``FLOW_HOME``. Results, reports and logs go to
        the model
    * - ``make synth-UNIT``
      - One unit alone (``slice``, ``ingress``, ``xbar``, ``mem_port``,
-       ``ctrl``, ``excl``, ``prefetch``, and for early checks ``rob`` and ``secded``)
+       ``ctrl``, ``excl``, ``prefetch``, and for early checks ``rob`` and
+       ``secded``)
    * - ``make synth-layout``
      - Synthesis of the layout build (``rtl/mxl_layout.f``) for its cell count
    * - ``make pnr``
