@@ -177,9 +177,9 @@ register-to-register slack is given as well.
      - +260.3 ps (register to register +847.1 ps), with the memory limit
        raised to 8,192 bits (see below)
      - ``make synth-xbar SYNTH_MEMORY_MAX_BITS=8192``
-   * - Whole block in one run
-     - Not run
-     - None
+   * - Whole block, setup slack with the slices as their model
+     - Not measured yet (see below)
+     - ``make synth``
    * - Layout build, cells after synthesis (flow limit about 40,000)
      - 496,887 cells with 224 macros and 85,092 flops, with the memory limit
        raised to 8,192 bits for the crossbar FIFOs
@@ -210,6 +210,24 @@ been synthesized since. With the limit raised to 8,192 bits for one trial
 cells and 137,084 um2, with 186,256 flops. That is seven times the cell area of
 a slice. Its worst path is the response arbiter output ``rsp_o``, which the
 ROB uses in the same cycle (see the layout build case below).
+
+Block run
+---------
+
+The block flow has not yet run to its report. What ran, on a revision
+earlier than the current RTL:
+
+* ``syn/slice_model.tcl`` on a full-size slice netlist wrote a timing model
+  with 2,083 pins and an abstract view of 1,040 by 1,040 um. The model run
+  took about 11 minutes on a loaded machine, most of it ``repair_design``.
+* The block run read the RTL with the slice shell and elaborated
+  without error. Its synthesis was started and had not finished when this
+  note was written.
+
+The model holds the slow corner only, so the block run loads that corner
+alone and reports setup. Hold between slices and the other units is left to
+the layout flow. The abstract view has an outline and pin names but no pin
+shapes, which is enough for synthesis and timing and not for placement.
 
 Known failing paths
 -------------------
