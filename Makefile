@@ -21,9 +21,11 @@ VJOBS := $(if $(JOBS),-j $(JOBS))
 # top model compile no faster at -O0 than at -O1, so one level serves both.
 VOPT ?= -O1
 
-# Verilator flags shared by every testbench
+# Verilator flags shared by every testbench. Output groups are off because
+# Verilator would concatenate its files into groups set by the job count, and
+# one changed file or another JOBS value would then miss ccache for the group.
 VFLAGS_TB := --cc --exe --build $(VJOBS) --assert --timing -Wno-fatal \
-             --x-assign unique --x-initial unique -O2 -CFLAGS -std=c++17 \
+             --x-assign unique --x-initial unique -O2 --output-groups 0 -CFLAGS -std=c++17 \
              -MAKEFLAGS "OPT_FAST=$(VOPT) OPT_SLOW=$(VOPT) OPT_GLOBAL=$(VOPT)" \
              --Mdir
 
