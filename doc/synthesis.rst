@@ -7,14 +7,31 @@ design config (``syn/config.mk``), the same constraints
 (``syn/constraints.sdc``) and the configuration struct chosen by the file list,
 so a unit synthesized alone sees exactly the widths it has in the block.
 
-The whole 8 MB block is not synthesized in one run. One full-size slice comes
-to about 150,000 cells and took 7 minutes, and the crossbar alone to about a
-million cells and 14 minutes. Eight slices with the crossbar would be well
-over two million cells, which would take hours and more memory than a build
-may use on this machine. ``make synth`` therefore builds one full-size
-``mxl_slice``, which is the unit the area requirement is stated for, and then
-every other unit of the full configuration on its own. Wiring between units is left out, so paths that
-cross a unit boundary are covered only by the port budgets below.
+``make synth`` times the whole 8 MB block with the real paths between its
+units. Eight full-size slices flat would come to well over two million cells
+(one slice is about 150,000 cells and the crossbar alone about a million),
+which is more time and memory than a build may take on this machine. The
+flow is therefore hierarchical at the slice:
+
+* The full-size ``mxl_slice`` is synthesized once (``make synth-slice``). Its
+  area is the one the area requirement is stated for.
+* ``syn/slice_model.tcl`` loads that netlist, buffers it as the report step
+  does, and writes its timing model at the slow corner with OpenSTA's
+  ``write_timing_model`` and an abstract LEF of a plain floorplan
+  (``make slice-model``).
+* ``mxl_top`` is synthesized with every other unit in place and the eight
+  slice instances taken as that model (``make synth-block``). Paths that enter
+  or leave a slice are timed against the model's setup, hold and
+  clock-to-output arcs, so the ports of the slice need no budget.
+
+The flow's SystemVerilog frontend refuses to black-box a module with type
+parameters, which every slice has. In the block run the slice source is
+therefore replaced by ``syn/mxl_slice_shell.sv``, a module with the slice's
+parameters and ports that holds one ``mxl_slice_model`` cell. The shell must
+be kept to the slice's port list by hand.
+
+Every unit can still be synthesized alone for a quick check, with the port
+budgets below.
 
 Running
 -------
@@ -29,11 +46,18 @@ The flow is found through ``FLOW_HOME``. Results, reports and logs go to
    * - Target
      - Result
    * - ``make synth``
-     - Full-size slice and every other unit, then the summary table with the
-       area ratio of the slice
+     - Full-size slice, its model, then the whole block, and the summary
+       table with the area ratio of the slice and the timing of the block
+   * - ``make slice-model``
+     - The slice, then its timing model and abstract view in
+       ``$(BUILD)/syn/slice_model``
+   * - ``make synth-block``
+     - The slice and its model, then ``mxl_top`` with the eight slices as
+       the model
    * - ``make synth-UNIT``
-     - One unit (``slice``, ``ingress``, ``xbar``, ``mem_port``, ``ctrl``,
-       ``excl``, and for early checks ``rob`` and ``secded``)
+     - One unit alone (``slice``, ``ingress``, ``xbar``, ``mem_port``,
+       ``ctrl``, ``excl``, ``prefetch``, and for early checks ``rob`` and
+       ``secded``)
    * - ``make synth-layout``
      - Synthesis of the layout build (``rtl/mxl_layout.f``) for its cell count
    * - ``make pnr``
@@ -152,9 +176,9 @@ register-to-register slack is given as well.
      - +260.3 ps (register to register +847.1 ps), with the memory limit
        raised to 8,192 bits (see below)
      - ``make synth-xbar SYNTH_MEMORY_MAX_BITS=8192``
-   * - Whole block in one run
-     - Not run
-     - None
+   * - Whole block, setup slack with the slices as their model
+     - Not measured yet (see below)
+     - ``make synth``
    * - Layout build, cells after synthesis (flow limit about 40,000)
      - 496,887 cells with 224 macros and 85,092 flops, with the memory limit
        raised to 8,192 bits for the crossbar FIFOs
@@ -192,6 +216,24 @@ been synthesized since. With the limit raised to 8,192 bits for one trial
 cells and 137,084 um2, with 186,256 flops. That is seven times the cell area of
 a slice. Its worst path is the response arbiter output ``rsp_o``, which the
 ROB uses in the same cycle (see the layout build case below).
+
+Block run
+---------
+
+The block flow has not yet run to its report. What ran, on a revision
+earlier than the current RTL:
+
+* ``syn/slice_model.tcl`` on a full-size slice netlist wrote a timing model
+  with 2,083 pins and an abstract view of 1,040 by 1,040 um. The model run
+  took about 11 minutes on a loaded machine, most of it ``repair_design``.
+* The block run read the RTL with the slice shell and elaborated
+  without error. Its synthesis was started and had not finished when this
+  note was written.
+
+The model holds the slow corner only, so the block run loads that corner
+alone and reports setup. Hold between slices and the other units is left to
+the layout flow. The abstract view has an outline and pin names but no pin
+shapes, which is enough for synthesis and timing and not for placement.
 
 Known failing paths
 -------------------
