@@ -73,17 +73,20 @@ module mxl_ctrl #(
   end
 
   // APB ACCESS
-  // A register read takes one wait state and a counter read two, because
-  // the counter is picked in the first cycle and its carry added in the
-  // second. The refusal is decided with the read data, so that pslverr and
-  // the write agree.
+  // A register read takes one wait state and a counter read two. The counter
+  // read starts in the setup phase, because its RAM word takes two cycles.
+  // If the setup phase fell in reset, the read answers 0 at once, which is
+  // what reset leaves in every counter. The refusal is decided with the read
+  // data, so that pslverr and the write agree.
   logic      access;
   logic      counter_read;
   logic      respond;
   logic      write_en;
   logic      refused;
   logic      ready_q;
-  logic      second_q;
+  logic      counter_start;
+  logic      counter_started_q;
+  logic      counter_valid;
   reg_data_t read_data;
   reg_data_t counter_data;
   reg_data_t rdata_q;
@@ -94,7 +97,8 @@ module mxl_ctrl #(
   assign wdata = apb_req_i.pwdata;
   assign access = apb_req_i.psel && apb_req_i.penable;
   assign counter_read = sel_cnt && !apb_req_i.pwrite;
-  assign respond = access && !ready_q && (!counter_read || second_q);
+  assign counter_start = apb_req_i.psel && !apb_req_i.penable && counter_read;
+  assign respond = access && !ready_q && (!counter_read || counter_valid || !counter_started_q);
   assign write_en = access && ready_q && apb_req_i.pwrite && !slverr_q;
 
   assign refused = apb_req_i.pwrite && busy &&
@@ -102,13 +106,13 @@ module mxl_ctrl #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ready_q  <= 1'b0;
-      second_q <= 1'b0;
-      slverr_q <= 1'b0;
-      rdata_q  <= '0;
+      ready_q           <= 1'b0;
+      counter_started_q <= 1'b0;
+      slverr_q          <= 1'b0;
+      rdata_q           <= '0;
     end else begin
-      ready_q  <= respond;
-      second_q <= access && !ready_q && counter_read && !second_q;
+      ready_q           <= respond;
+      counter_started_q <= (counter_started_q || counter_start) && !respond;
       if (respond) begin
         slverr_q <= !mapped || refused;
         if (apb_req_i.pwrite || !mapped) begin
@@ -212,14 +216,22 @@ module mxl_ctrl #(
       .rst_ni        (rst_ni),
       .event_i       (event_i),
       .clear_i       (write_en && addr == RegCntCtrl && wdata[0]),
+      .read_i        (counter_start),
       .read_part_i   (cnt_part),
       .read_counter_i(cnt_counter),
-      .capture_i     (respond && counter_read && !addr[2]),
+      .read_valid_o  (counter_valid),
+      .capture_i     (respond && counter_read && counter_started_q && !addr[2]),
       .read_lo_o     (cnt_lo),
       .read_hi_o     (cnt_hi)
   );
 
-  assign counter_data = addr[2] ? {16'd0, cnt_hi} : cnt_lo;
+  always_comb begin
+    if (!counter_started_q) begin
+      counter_data = '0;
+    end else begin
+      counter_data = addr[2] ? {16'd0, cnt_hi} : cnt_lo;
+    end
+  end
 
   // INTERRUPTS
   logic [NumKinds-1:0] irq_enable_q;

@@ -12,6 +12,7 @@
 #include "Vtb_ctrl.h"
 #include "Vtb_ctrl___024root.h"
 #include "ctrl_model.h"
+#include "mxl_ram_dpi.h"
 #include "tb_util.h"
 
 namespace {
@@ -296,6 +297,7 @@ class Bench {
   }
 
   ApbResult read(uint32_t addr) { return access(false, addr, 0, pick_gap()); }
+  ApbResult read_at_once(uint32_t addr) { return access(false, addr, 0, 0); }
   ApbResult write(uint32_t addr, uint32_t data) { return access(true, addr, data, pick_gap()); }
 
   // Start a setup phase and leave it for the caller to carry on
@@ -383,12 +385,43 @@ class Bench {
   }
 
   // EVENTS
-  // Deposits the high part of a quiet counter, keeping its low part, and returns the new value
+  // Deposits the high part of a quiet counter, keeping its low part, and returns the new value. The
+  // difference is added to the counter's RAM word once the word is valid and no fold of it is in flight.
   uint64_t preset_high(uint32_t part, uint32_t kind, uint32_t high) {
-    const uint64_t value = (static_cast<uint64_t>(high) << 16) | (model_.counters().certain(part, kind) & 0xFFFFu);
-    dut_->rootp->tb_ctrl__DOT__u_dut__DOT__u_counters__DOT__high_q[part][kind] = high;
+    const uint64_t current = model_.counters().certain(part, kind);
+    const uint64_t value = (static_cast<uint64_t>(high) << 16) | (current & 0xFFFFu);
+    const unsigned addr = part * 8 + kind;
+    for (unsigned i = 0; !stopped_ && (fold_in_flight(addr) || counter_zero(part, kind)); ++i) {
+      if (i > 1000) {
+        h_.error("counter " + std::to_string(part) + "/" + std::to_string(kind) + " never folded");
+        stopped_ = true;
+        break;
+      }
+      cycle();
+    }
+    const mxl::RamInstance& store = mxl::ram_find("u_counters.u_store.g_array.u_array");
+    std::vector<uint32_t> word = mxl::ram_read(store, addr);
+    uint64_t stored = (static_cast<uint64_t>(word[1]) << 32) | word[0];
+    stored = (stored + value - current) & CounterModel::kMask;
+    word[0] = static_cast<uint32_t>(stored);
+    word[1] = static_cast<uint32_t>(stored >> 32);
+    mxl::ram_write(store, addr, word);
     model_.counters().set(part, kind, value);
     return value;
+  }
+
+  bool fold_in_flight(unsigned addr) {
+    const auto* root = dut_->rootp;
+    return (root->tb_ctrl__DOT__u_dut__DOT__u_counters__DOT__f1_valid_q &&
+            root->tb_ctrl__DOT__u_dut__DOT__u_counters__DOT__f1_addr_q == addr) ||
+           (root->tb_ctrl__DOT__u_dut__DOT__u_counters__DOT__f2_valid_q &&
+            root->tb_ctrl__DOT__u_dut__DOT__u_counters__DOT__f2_addr_q == addr) ||
+           (root->tb_ctrl__DOT__u_dut__DOT__u_counters__DOT__f3_valid_q &&
+            root->tb_ctrl__DOT__u_dut__DOT__u_counters__DOT__f3_addr_q == addr);
+  }
+
+  bool counter_zero(uint32_t part, uint32_t kind) {
+    return dut_->rootp->tb_ctrl__DOT__u_dut__DOT__u_counters__DOT__zero_q[part][kind];
   }
 
   void set_events(Events mode, uint32_t part = 0) {
@@ -1139,6 +1172,24 @@ void test_cnt_clear(Bench& bench) {
   }
 }
 
+// Back-to-back counter reads under a flood of one partition, which take the most slots from the fold service
+void test_cnt_read_flood(Bench& bench) {
+  start(bench);
+  tb::Harness& h = bench.harness();
+  for (int round = 0; round < 4 && !bench.stopped(); ++round) {
+    const uint32_t part = static_cast<uint32_t>(h.below(MXL_PARTITIONS));
+    bench.set_events(Events::kFlood, part);
+    for (int i = 0; i < 600 && !bench.stopped(); ++i) {
+      const uint32_t read_part = h.chance(0.5) ? part : static_cast<uint32_t>(h.below(MXL_PARTITIONS));
+      const uint32_t kind = static_cast<uint32_t>(h.below(MXL_CNT_KINDS));
+      bench.read_at_once(h.chance(0.7) ? MXL_CNT_LO(read_part, kind) : MXL_CNT_HI(read_part, kind));
+    }
+    settle_counters(bench);
+    for (uint32_t kind = 0; kind < MXL_CNT_KINDS; ++kind) read_counter(bench, part, kind);
+  }
+  read_all_counters(bench);
+}
+
 // A CNT_HI read returns the capture only after a CNT_LO read of its own counter
 void test_cnt_capture(Bench& bench) {
   start(bench);
@@ -1433,6 +1484,7 @@ int main(int argc, char** argv) {
       {"cnt_wrap", test_cnt_wrap},
       {"cnt_clear", test_cnt_clear},
       {"cnt_capture", test_cnt_capture},
+      {"cnt_read_flood", test_cnt_read_flood},
       {"maint_requests", test_maint_requests},
       {"maint_trims", test_maint_trims},
       {"irq_maint", test_irq_maint},

@@ -3,16 +3,16 @@ CTRL_DIR    := $(BUILD)/unit/ctrl
 CTRL_KNOWN  := $(CTRL_TB)/known_failures.txt
 CTRL_SEEDS  := $(or $(SEEDS),1 2 3)
 CTRL_TESTS  := reg_reset reg_identity reg_access reg_unaligned reg_unmapped cfg_broadcast init_done err_first_capture err_counts \
-               err_unused_fields irq cnt_all_slices cnt_carry cnt_wrap cnt_clear cnt_capture maint_requests \
+               err_unused_fields irq cnt_all_slices cnt_carry cnt_wrap cnt_clear cnt_capture cnt_read_flood maint_requests \
                maint_trims irq_maint maint_start random reset_mid_traffic reset_access
 
 # Packages first, because Verilator reads the files in order
 CTRL_RTL    := rtl/pkg/mxl_pkg.sv $(sort $(wildcard rtl/common/*_pkg.sv)) rtl/ctrl/mxl_ctrl_pkg.sv \
                $(filter-out %_pkg.sv,$(sort $(wildcard rtl/common/*.sv rtl/ctrl/*.sv)))
-CTRL_CPP    := $(abspath $(CTRL_TB)/tb_ctrl.cpp)
-CTRL_CFLAGS := -CFLAGS "-I$(abspath $(CTRL_TB)) -I$(abspath dv/unit/common) -I$(abspath sw)"
+CTRL_CPP    := $(abspath $(CTRL_TB)/tb_ctrl.cpp) $(abspath dv/common/mxl_ram_dpi.cpp)
+CTRL_CFLAGS := -CFLAGS "-I$(abspath $(CTRL_TB)) -I$(abspath dv/unit/common) -I$(abspath dv/common) -I$(abspath sw)"
 CTRL_DEPS   := $(CTRL_RTL) $(CTRL_TB)/tb_ctrl.vlt $(CTRL_TB)/tb_ctrl.sv $(CTRL_TB)/tb_ctrl.cpp $(CTRL_TB)/ctrl_model.h \
-               dv/unit/common/tb_util.h sw/mxl_regs.h
+               dv/unit/common/tb_util.h dv/common/mxl_ram_dpi.h dv/common/mxl_ram_dpi.cpp sw/mxl_regs.h
 
 UNIT_TESTS += ctrl
 
