@@ -493,12 +493,32 @@ lookup, because the check can still turn the hit into a miss and the piece
 must count once.
 
 The control unit registers the events of all slices, then sums them per
-partition and kind (0 to 8 in a cycle) into a register, and adds each sum to
-its counter. A counter is a 16-bit low part and a 32-bit high part, and the
-low part's carry reaches the high part one cycle later, so no add in the
-path is wider than 32 bits. A counter read picks the counter in its first
-cycle and adds the pending carry in its second, which is why it takes two
-wait states.
+partition and kind (0 to 8 in a cycle) into a register. Each sum is added to
+a small low part held in flops, and the full 48-bit counters live in a
+128-word register file (one word per partition and kind, three words of
+each partition unused). A fold service walks the 80 counters in turn, one
+per cycle:
+
+- F0 reads the counter's RAM word.
+- F1 takes the low part and restarts it from the current sum.
+- F2 adds the low part to the lower 24 bits of the word.
+- F3 adds the carry to the upper 24 bits and writes the word back.
+
+A counter read takes the RAM read port in the APB setup phase, and the
+service skips that cycle. Because a read holds the port for at most one
+cycle in three, every counter is folded at least once in 120 cycles, so a
+10-bit low part (8 bits in the layout build) cannot overflow even when all
+slices report one partition in every cycle. The read takes the zero flag and
+any low part that a fold in flight has removed but not yet written, adds the
+live low part in the first access cycle, and adds the total to the RAM word
+in the second. No add in these paths is wider than 32 bits. A read whose
+setup phase fell in reset answers 0 at once, which is what reset leaves in
+every counter.
+
+A zero flag per counter marks a word that has not been written since reset
+or the last clear. Reset and clear set every flag, empty the low parts and
+drop the folds in flight, so the RAM itself is never cleared and may start
+with any contents.
 
 Error records leave a slice through a short queue per source, lowest source
 first. A record that finds its queue full is owed by kind, with the fields

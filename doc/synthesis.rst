@@ -140,8 +140,9 @@ register-to-register slack is given as well.
      - +389.5 ps
      - ``make synth-mem_port``
    * - Control with its counters, setup slack
-     - +475.9 ps (register to register +598.5 ps), 38,823 cells in
-       5,567 um2
+     - +281.5 ps (register to register +621.5 ps), 22,119 cells in
+       3,208 um2 with 3,821 flops, and one ``fakeregfile_128x64`` for the
+       counters
      - ``make synth-ctrl``
    * - Exclusive monitor, setup slack
      - +370.1 ps
@@ -186,6 +187,11 @@ been synthesized since. With the limit raised to 8,192 bits for one trial
 cells and 137,084 um2, with 186,256 flops. That is seven times the cell area of
 a slice. Its worst path is the response arbiter output ``rsp_o``, which the
 ROB uses in the same cycle (see the layout build case below).
+
+With every per-partition counter in flops, the control unit came to 38,823
+cells with 6,737 flops (``make synth-ctrl``). Keeping the 48-bit values in a
+register file and only the low parts in flops removed 16,704 cells and 2,916
+flops.
 
 Known failing paths
 -------------------
