@@ -360,7 +360,8 @@ Units
      - Control unit in both builds: reset values, access types, ignored
        address bits, unmapped words, broadcast timing, error log and
        counts, every interrupt source, counters with all slices reporting
-       at once, their carry, clear and LO/HI capture, maintenance, way-disable
+       at once, their carry, clear and LO/HI capture, back-to-back counter
+       reads under a flood of one partition, maintenance, way-disable
        and trim requests against a stand-in engine, refused writes, resets
        around accesses
      - written
