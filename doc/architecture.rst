@@ -637,8 +637,10 @@ cycles of memory latency and about 15 of our own, 85% busy needs about 75
 lines in flight per memory port, that is 38 MSHRs in each of its two slices
 out of 48. Demand reads cannot supply that because each port has 32 ROB
 slots, so prefetches must, about 76 lines ahead of demand per port. The
-defaults are a prefetch distance of 96 lines and an MSHR threshold of 44. A
-demand read that merges into an in-flight prefetch counts as a miss. Without
+defaults are a prefetch distance of 96 lines and an MSHR threshold of 47.
+The threshold sits close to the 48 MSHRs because a prefetch dropped at it
+becomes a demand miss, which holds its ID's ROB lines for a memory round
+trip and stalls the port. A demand read that merges into an in-flight prefetch counts as a miss. Without
 the prefetcher, ``make test-top_perf_miss_bw`` measures the memory ports 34%
 busy, which is the ROB limit above.
 

@@ -1401,7 +1401,7 @@ Global control
      - 5:0
      - ``VALUE``
      - RW
-     - 44
+     - 47
      - built
      - A slice drops a prefetch when at least ``VALUE`` of its MSHRs are
        busy. The field is 6 bits in both builds. In the layout build (16
