@@ -159,6 +159,8 @@ module mxl_prefetch #(
   line_t       pf_line;
   logic        pf_wraps;
   logic        out_valid_q;
+  logic        out_take;
+  logic        sent_q;
   pf_req_t     out_q;
 
   always_comb begin
@@ -180,7 +182,7 @@ module mxl_prefetch #(
     end
   end
 
-  assign pick_ready = !pick_q.valid || !out_valid_q || pf_ready_i;
+  assign pick_ready = !pick_q.valid || !out_valid_q || out_take;
   assign pick_valid = enable && (pick != '0) && ((pick & touched) == '0) && pick_ready;
 
   // STREAM UPDATE
@@ -271,13 +273,30 @@ module mxl_prefetch #(
   assign pf_line  = pf_sum[LineWidth-1:0];
   assign pf_wraps = pf_sum[LineWidth];
 
+  // REQUEST OUTPUT
+  // Requests leave at most every other cycle, the rate at which the port's
+  // R channel returns lines. A stream that refills its distance after a
+  // demand stall would otherwise arrive at the slices in a burst and push
+  // their MSHR counts past the drop threshold.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_q <= 1'b0;
+    end else begin
+      sent_q <= out_take;
+    end
+  end
+
+  assign pf_valid_o = out_valid_q && enable && !sent_q;
+  assign pf_o       = out_q;
+  assign out_take   = pf_valid_o && pf_ready_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
       out_q       <= '0;
     end else if (!enable) begin
       out_valid_q <= 1'b0;
-    end else if (!out_valid_q || pf_ready_i) begin
+    end else if (!out_valid_q || out_take) begin
       out_valid_q <= pick_q.valid && !pf_wraps;
       if (pick_q.valid) begin
         out_q.line <= pf_line;
@@ -286,8 +305,6 @@ module mxl_prefetch #(
     end
   end
 
-  assign pf_valid_o = out_valid_q && enable;
-  assign pf_o       = out_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -316,6 +333,8 @@ module mxl_prefetch #(
   assert property (pick_valid |-> stream_q[pick_idx].ahead < cfg_i.pf_distance);
   a_pf_stable :
   assert property (pf_valid_o && !pf_ready_i |=> !cfg_i.pf_enable || (pf_valid_o && $stable(pf_o)));
+  a_pf_spacing :
+  assert property (out_take |=> !pf_valid_o);
   a_disabled_quiet :
   assert property (!cfg_i.pf_enable |=> !pf_valid_o && !pick_q.valid && !train_q.valid);
   for (genvar e = 0; e < NumStreams; e++) begin : g_stream

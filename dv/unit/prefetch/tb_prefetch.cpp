@@ -83,6 +83,8 @@ class Bench {
     if (dut_->pf_valid_o && dut_->pf_ready_i) {
       const uint64_t line = dut_->pf_line_o;
       seen_.push_back(line);
+      h_.check(last_sent_ + 1 != h_.cycle(), "prefetches in consecutive cycles");
+      last_sent_ = h_.cycle();
       if (!enabled_) {
         h_.error("prefetch of " + std::to_string(line) + " while disabled");
       } else {
@@ -107,7 +109,7 @@ class Bench {
 
   // Waits for the streams to reach their distance, then checks that they did.
   void settle(const std::string& what) {
-    idle(std::max<int>(kSettle, streams_ * static_cast<int>(distance_) + 64));
+    idle(std::max<int>(kSettle, 2 * streams_ * static_cast<int>(distance_) + 64));
     const std::string fault = model_.settled(distance_);
     h_.check(fault.empty(), what + ": " + fault);
   }
@@ -145,6 +147,7 @@ class Bench {
   bool enabled_ = true;
   double ready_chance_ = 1.0;
   std::vector<uint64_t> seen_;
+  uint64_t last_sent_ = ~uint64_t{0};
 };
 
 std::vector<uint64_t> run_of(uint64_t first, uint32_t count, bool down) {
