@@ -562,7 +562,7 @@ module mxl_ingress #(
   logic      pf_grant;
 
   assign pf_slice   = mxl_pkg::mxl_slice_of(pf_i.line, cfg_i.hash_plain);
-  assign pf_ready_o = !rd_ready && !wreq_ready && req_credit_ok[pf_slice];
+  assign pf_ready_o = live_q && enable_i && !rd_ready && !wreq_ready && req_credit_ok[pf_slice];
   assign pf_grant   = pf_valid_i && pf_ready_o;
 
   assign wreq_ready = wreq_valid && req_credit_ok[wreq_head.slice];

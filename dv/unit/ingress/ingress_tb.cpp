@@ -96,8 +96,8 @@ struct Rsp {
 
 class IngressBench {
  public:
-  IngressBench(VerilatedContext* context, uint32_t seed, bool hash_plain)
-      : dut_(std::make_unique<Vtb_ingress>(context)), rng_(seed), hash_plain_(hash_plain) {}
+  IngressBench(VerilatedContext* context, uint32_t seed, bool hash_plain, bool prefetch)
+      : dut_(std::make_unique<Vtb_ingress>(context)), rng_(seed), hash_plain_(hash_plain), prefetch_(prefetch) {}
   int run();
 
  private:
@@ -121,6 +121,7 @@ class IngressBench {
   std::unique_ptr<Vtb_ingress> dut_;
   std::mt19937 rng_;
   bool hash_plain_;
+  bool prefetch_;  // offer prefetches and check them and the training output
   uint64_t cycle_ = 0;
   uint64_t last_progress_ = 0;
   unsigned errors_ = 0;
@@ -159,6 +160,15 @@ class IngressBench {
   std::vector<Rsp> rsps_;
   std::map<unsigned, unsigned> slot_pending_;  // read slot to undelivered beats
   unsigned groups_ = 0;
+
+  // Prefetch side
+  bool pf_on_ = false;  // off in the latency and streaming phases, which time demand alone
+  bool pf_shown_ = false;
+  uint64_t pf_line_ = 0;
+  unsigned pf_part_ = 0;
+  std::deque<std::pair<uint64_t, unsigned>> exp_pf_;
+  uint64_t pf_count_ = 0;
+  uint64_t trains_ = 0;
 
   // Counts
   uint64_t ar_count_ = 0;
@@ -284,6 +294,29 @@ void IngressBench::on_request() {
   if (req_fifo_[slice].size() >= kReqDepth) error("request beyond the credits of a slice");
   req_fifo_[slice].push_back(0);
   if (dut_->req_port_o != kPort) error("request port field");
+
+  // A read trains the prefetcher as it leaves, and nothing else does
+  const bool train = dut_->pf_train_valid_o;
+  if (train != (dut_->req_op_o == 0)) error("training output does not follow the read requests");
+  if (train && (dut_->pf_train_line_o != dut_->req_line_o || dut_->pf_train_part_o != dut_->req_part_o ||
+                dut_->pf_train_id_o != dut_->req_axi_id_o)) {
+    error("training fields differ from the read request");
+  }
+  trains_ += train;
+  if (dut_->req_op_o == 2) {
+    if (exp_pf_.empty()) {
+      error("unexpected prefetch request");
+      return;
+    }
+    const auto [line, part] = exp_pf_.front();
+    exp_pf_.pop_front();
+    pf_count_++;
+    if (dut_->req_line_o != line || dut_->req_part_o != part) error("prefetch line or partition");
+    if (slice != axi::slice_of(line, hash_plain_, kSliceBits, kLineBits)) error("prefetch slice hash");
+    if (dut_->req_mask_o != ~uint64_t{0} || !dut_->req_alloc_o || dut_->req_excl_o) error("prefetch fields");
+    return;
+  }
+  if (!exp_pf_.empty()) error("prefetch taken but not sent");
   const bool write = dut_->req_op_o == 1;
   if (dut_->req_op_o > 1) error("request opcode");
   std::deque<ExpectReq>& q = write ? exp_wr_ : exp_rd_;
@@ -492,6 +525,16 @@ void IngressBench::step() {
   dut_->req_credit_i = req_credit;
   dut_->wdata_credit_i = wdata_credit;
   drive_rsp();
+
+  // An offered prefetch stays until the port takes it
+  if (pf_on_ && !pf_shown_ && coin() < 0.5) {
+    pf_shown_ = true;
+    pf_line_ = (uint64_t{rng_()} << 32 | rng_()) & ((uint64_t{1} << kLineBits) - 1);
+    pf_part_ = rng_() % 16;
+  }
+  dut_->pf_valid_i = pf_shown_;
+  dut_->pf_line_i = pf_line_;
+  dut_->pf_part_i = pf_part_;
   dut_->eval();
 
   // Handshakes of this cycle
@@ -567,7 +610,14 @@ void IngressBench::step() {
     w_q_.pop_front();
     w_shown_ = false;
   }
+  if (!dut_->req_valid_o && !exp_pf_.empty()) error("prefetch taken but not sent");
+  if (!dut_->req_valid_o && dut_->pf_train_valid_o) error("training without a read request");
   if (dut_->req_valid_o) on_request();
+  if (pf_shown_ && dut_->pf_ready_o) {
+    if (!enable_) error("prefetch taken while enable_i is low");
+    exp_pf_.push_back({pf_line_, pf_part_});
+    pf_shown_ = false;
+  }
   if (dut_->wdata_valid_o) on_flit();
   if (dut_->r_valid_o && dut_->r_ready_i) on_r();
   if (dut_->b_valid_o && dut_->b_ready_i) on_b();
@@ -661,6 +711,8 @@ void IngressBench::reset_mid_traffic() {
   exp_rd_.clear();
   exp_wr_.clear();
   exp_flit_.clear();
+  exp_pf_.clear();
+  pf_shown_ = false;
   for (auto& q : exp_r_) q.clear();
   for (auto& q : exp_b_) q.clear();
   for (auto& q : req_fifo_) q.clear();
@@ -718,6 +770,7 @@ int IngressBench::run() {
   };
   const Mode modes[] = {{0.9, 0.9, 0.7}, {0.3, 0.4, 0.5}, {1.0, 1.0, 1.0}, {0.8, 0.8, 0.1}};
   const unsigned per_mode = kBursts / 4;
+  pf_on_ = prefetch_;
   for (const Mode& m : modes) {
     r_ready_rate_ = m.r_ready;
     b_ready_rate_ = m.b_ready;
@@ -749,6 +802,11 @@ int IngressBench::run() {
               (unsigned long long)null_pieces_, (unsigned long long)r_beats_,
               (unsigned long long)b_count_, resets_, errors_);
   if (cycle_ >= kMaxCycles) error("cycle watchdog expired");
+  if (prefetch_) {
+    std::printf("ingress: %llu prefetches sent, %llu reads trained\n", (unsigned long long)pf_count_,
+                (unsigned long long)trains_);
+    if (pf_count_ == 0 || trains_ == 0) error("no prefetch sent or no read trained");
+  }
   if (errors_ != 0 || ar_count_ == 0 || aw_count_ == 0 || null_pieces_ == 0 || resets_ == 0) {
     std::printf("FAIL\n");
     return 1;
@@ -763,7 +821,8 @@ int main(int argc, char** argv) {
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
   const char* plain = context->commandArgsPlusMatch("hash_plain");
+  const char* prefetch = context->commandArgsPlusMatch("prefetch");
   IngressBench bench(context.get(), static_cast<uint32_t>(context->randSeed()),
-                     plain != nullptr && *plain != '\0');
+                     plain != nullptr && *plain != '\0', prefetch != nullptr && *prefetch != '\0');
   return bench.run();
 }

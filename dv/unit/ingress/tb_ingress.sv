@@ -71,13 +71,23 @@ module tb_ingress
     input  logic                 rsp_half_i,
     input  logic                 rsp_last_i,
     input  logic [          1:0] rsp_resp_i,
-    input  logic [    DataW-1:0] rsp_data_i
+    input  logic [    DataW-1:0] rsp_data_i,
+    input  logic                 pf_valid_i,
+    input  logic [    LineW-1:0] pf_line_i,
+    input  logic [    PartW-1:0] pf_part_i,
+    output logic                 pf_ready_o,
+    output logic                 pf_train_valid_o,
+    output logic [    LineW-1:0] pf_train_line_o,
+    output logic [    PartW-1:0] pf_train_part_o,
+    output logic [      IdW-1:0] pf_train_id_o
 );
 
   cfg_bcast_t  cfg;
   axi_s_req_t  axi_req;
   axi_s_rsp_t  axi_rsp;
   xbar_req_t   xbar_req;
+  pf_req_t     pf;
+  pf_train_t   pf_train;
   xbar_wdata_t xbar_wdata;
   rsp_t        rsp;
 
@@ -136,42 +146,48 @@ module tb_ingress
       .xbar_wdata_credit_i(wdata_credit_i),
       .rsp_valid_i        (rsp_valid_i),
       .rsp_i              (rsp),
-      .pf_train_valid_o   (),
-      .pf_train_o         (),
-      .pf_valid_i         (1'b0),
-      .pf_i               ('0),
-      .pf_ready_o         ()
+      .pf_train_valid_o   (pf_train_valid_o),
+      .pf_train_o         (pf_train),
+      .pf_valid_i         (pf_valid_i),
+      .pf_i               (pf),
+      .pf_ready_o         (pf_ready_o)
   );
 
-  assign aw_ready_o    = axi_rsp.aw_ready;
-  assign w_ready_o     = axi_rsp.w_ready;
-  assign b_valid_o     = axi_rsp.b_valid;
-  assign b_id_o        = axi_rsp.b.id;
-  assign b_resp_o      = axi_rsp.b.resp;
-  assign ar_ready_o    = axi_rsp.ar_ready;
-  assign r_valid_o     = axi_rsp.r_valid;
-  assign r_id_o        = axi_rsp.r.id;
-  assign r_data_o      = axi_rsp.r.data;
-  assign r_resp_o      = axi_rsp.r.resp;
-  assign r_last_o      = axi_rsp.r.last;
+  assign pf.line         = pf_line_i;
+  assign pf.part         = pf_part_i;
+  assign pf_train_line_o = pf_train.line;
+  assign pf_train_part_o = pf_train.part;
+  assign pf_train_id_o   = pf_train.axi_id;
 
-  assign req_slice_o   = xbar_req.slice;
-  assign req_op_o      = xbar_req.req.op;
-  assign req_line_o    = xbar_req.req.line;
-  assign req_port_o    = xbar_req.req.port;
-  assign req_tag_o     = xbar_req.req.rsp_tag;
-  assign req_crit_o    = xbar_req.req.crit_half;
-  assign req_mask_o    = xbar_req.req.mask;
-  assign req_part_o    = xbar_req.req.part;
-  assign req_alloc_o   = xbar_req.req.alloc;
-  assign req_excl_o    = xbar_req.req.excl;
-  assign req_axi_id_o  = xbar_req.req.axi_id;
+  assign aw_ready_o      = axi_rsp.aw_ready;
+  assign w_ready_o       = axi_rsp.w_ready;
+  assign b_valid_o       = axi_rsp.b_valid;
+  assign b_id_o          = axi_rsp.b.id;
+  assign b_resp_o        = axi_rsp.b.resp;
+  assign ar_ready_o      = axi_rsp.ar_ready;
+  assign r_valid_o       = axi_rsp.r_valid;
+  assign r_id_o          = axi_rsp.r.id;
+  assign r_data_o        = axi_rsp.r.data;
+  assign r_resp_o        = axi_rsp.r.resp;
+  assign r_last_o        = axi_rsp.r.last;
 
-  assign wdata_slice_o = xbar_wdata.slice;
-  assign wdata_port_o  = xbar_wdata.wdata.port;
-  assign wdata_half_o  = xbar_wdata.wdata.half;
-  assign wdata_last_o  = xbar_wdata.wdata.last;
-  assign wdata_strb_o  = xbar_wdata.wdata.strb;
-  assign wdata_data_o  = xbar_wdata.wdata.data;
+  assign req_slice_o     = xbar_req.slice;
+  assign req_op_o        = xbar_req.req.op;
+  assign req_line_o      = xbar_req.req.line;
+  assign req_port_o      = xbar_req.req.port;
+  assign req_tag_o       = xbar_req.req.rsp_tag;
+  assign req_crit_o      = xbar_req.req.crit_half;
+  assign req_mask_o      = xbar_req.req.mask;
+  assign req_part_o      = xbar_req.req.part;
+  assign req_alloc_o     = xbar_req.req.alloc;
+  assign req_excl_o      = xbar_req.req.excl;
+  assign req_axi_id_o    = xbar_req.req.axi_id;
+
+  assign wdata_slice_o   = xbar_wdata.slice;
+  assign wdata_port_o    = xbar_wdata.wdata.port;
+  assign wdata_half_o    = xbar_wdata.wdata.half;
+  assign wdata_last_o    = xbar_wdata.wdata.last;
+  assign wdata_strb_o    = xbar_wdata.wdata.strb;
+  assign wdata_data_o    = xbar_wdata.wdata.data;
 
 endmodule

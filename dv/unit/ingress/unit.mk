@@ -23,3 +23,4 @@ test-ingress:
 	  dv/common/mxl_ram_dpi.cpp -o Vingress_tb
 	$(BUILD)/unit/ingress/Vingress_tb +verilator+rand+reset+2 +verilator+seed+11
 	$(BUILD)/unit/ingress/Vingress_tb +verilator+rand+reset+2 +verilator+seed+12 +hash_plain
+	$(BUILD)/unit/ingress/Vingress_tb +verilator+rand+reset+2 +verilator+seed+13 +prefetch
