@@ -33,7 +33,7 @@ The flow is found through ``FLOW_HOME``. Results, reports and logs go to
        area ratio of the slice
    * - ``make synth-UNIT``
      - One unit (``slice``, ``ingress``, ``xbar``, ``mem_port``, ``ctrl``,
-       ``excl``, and for early checks ``rob`` and ``secded``)
+       ``excl``, ``prefetch``, and for early checks ``rob`` and ``secded``)
    * - ``make synth-layout``
      - Synthesis of the layout build (``rtl/mxl_layout.f``) for its cell count
    * - ``make pnr``
@@ -145,6 +145,9 @@ register-to-register slack is given as well.
    * - Exclusive monitor, setup slack
      - +370.1 ps
      - ``make synth-excl``
+   * - Prefetcher, setup slack
+     - +80.4 ps (register to register +367.9 ps), 9,971 cells
+     - ``make synth-prefetch``
    * - SECDED decoder between registers, setup slack
      - +756.0 ps
      - ``make synth-secded``

@@ -15,9 +15,10 @@ SYN_UNITS := slice:mxl_slice \
              mem_port:mxl_mem_port \
              ctrl:mxl_ctrl \
              excl:mxl_excl_monitor \
+             prefetch:mxl_prefetch \
              rob:mxl_rob \
              secded:mxl_secded_dec_regs:syn/mxl_secded_dec_regs.sv
-SYN_BLOCK := slice ingress xbar mem_port ctrl excl
+SYN_BLOCK := slice ingress xbar mem_port ctrl excl prefetch
 
 syn_variants = $(foreach unit,$(SYN_UNITS),$(firstword $(subst :, ,$(unit))))
 syn_field    = $(word $(2),$(subst :, ,$(filter $(1):%,$(SYN_UNITS))))
