@@ -25,8 +25,11 @@ Units
      - 4
      - AXI4 subordinate. Accepts AR, AW and W, splits bursts into line
        pieces, hashes, gathers write data per line, reserves response space
-       and sends pieces to the crossbar. Contains its ``mxl_rob`` and, later,
-       its prefetcher.
+       and sends pieces to the crossbar. Contains its ``mxl_rob``.
+   * - ``mxl_prefetch``
+     - 4
+     - Stream prefetcher beside each ingress port, trained on the read
+       pieces it sends.
    * - ``mxl_rob``
      - 4
      - Response reorder. 32 line slots, per-ID read order, R beat formatting
@@ -56,7 +59,7 @@ Units
      - 1
      - Reset synchronizer.
 
-Not built yet: the prefetcher, the maintenance engine, the scrubber, quotas
+Not built yet: the maintenance engine, the scrubber, quotas
 and set dueling, the poison table, the counters, trim walks and power-down.
 They are described below as they will be built.
 
@@ -429,15 +432,46 @@ still behind further R beats.
 Prefetcher
 ----------
 
-Each ingress port trains 16 stream entries on its demand read line
-addresses. An access next to a stream's last line, ascending or descending,
-confirms it. A confirmed stream issues prefetches for lines up to the
-programmed distance ahead of demand, at most one per cycle and only in
-cycles when the port has no demand piece to send. A prefetch carries the
+Each ingress port has an ``mxl_prefetch`` with 16 stream entries trained on
+the read pieces that the port has sent. The ingress taps its registered
+request output, so training sees exactly the pieces sent and in their order,
+and writes never reach it. An access next to a stream's last line, ascending
+or descending, confirms it. A confirmed stream issues prefetches for lines up
+to the programmed distance ahead of demand, at most one every other cycle
+and only in cycles when the port has no demand piece to send. A prefetch carries the
 training request's partition and needs no ROB slot. The slice drops a
 prefetch that hits a way, MSHR or write-back entry, that finds the MSHR count
 at or past the threshold, or whose partition is at quota. Prefetch fills use
 the partition's insertion policy and set the prefetched bit.
+
+An entry holds a valid and a confirmed bit, the direction, the last demand
+line, the number of lines prefetched beyond it (8 bits, compared with
+``PF_CTRL.DISTANCE``), the partition and a 4-bit recency rank. The next line
+to prefetch is the last line plus that count plus one, so no second address
+is kept per entry.
+
+- Training takes three cycles. The piece is registered, then the lines
+  above and below it are formed and registered, and then every entry is
+  compared with the three lines for equality only and the matching entry,
+  or the first empty or least recently used one, is updated in the same
+  cycle. Consecutive pieces of one
+  stream therefore always see each other's update.
+- Issue is a three-stage pipeline with its own handshake. A round-robin
+  pick among confirmed entries with room counts the line as sent at once,
+  the next stage adds the count to the last line (with the carry that
+  marks a line past the end of the address space), and an output register
+  holds the request until the ingress takes it. An entry that training
+  writes in a cycle is not picked in that cycle.
+- The output is withheld for one cycle after each request, the time the
+  port's R channel takes for one line. Without that spacing a stream that
+  refills its distance after a demand stall sends a burst of prefetches, and
+  four ports doing so together push the slices' MSHR counts past the drop
+  threshold. Every dropped prefetch becomes a demand miss that holds its
+  ID's ROB lines for a memory round trip and stalls the port again.
+- The ingress hashes the prefetch line and takes it when neither a read nor
+  a write can go and its slice has a request credit. The prefetch leaves on
+  the same request register as demand pieces, with the prefetch opcode and
+  no ROB slot.
 
 Maintenance engine
 ------------------

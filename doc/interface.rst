@@ -965,9 +965,9 @@ and the stream may then send one more line at its far end. Demand that
 reaches the next line before it was prefetched moves the stream on to the
 line after it.
 
-- A port sends at most one prefetch per cycle, and only in a cycle in which
-  it sends no demand piece. A prefetch also needs a request credit for its
-  slice, like any piece. The order among streams is free.
+- A port sends a prefetch only in a cycle in which it sends no demand piece,
+  and never in two consecutive cycles. A prefetch also needs a request
+  credit for its slice, like any piece. The order among streams is free.
 - A prefetch is a line request with the prefetch opcode, the stream's
   partition, a full byte mask and the allocate hint.
 - Streams cross 4 KB boundaries. The block sees physical addresses with only

@@ -316,6 +316,13 @@ Units
      - Exclusive monitor against an age-ordered model, directed and random,
        full and layout builds
      - written
+   * - ``prefetch``, ``prefetch_layout``
+     - Stream prefetcher against a model of the specification's rules, in
+       both builds: training in both directions, repeats and steps back,
+       distance including 0 and changes, 4 KB crossing and both ends of the
+       address space, interleaved IDs, least-recently-used replacement,
+       enable, request stalls, then random streams with jumps and restarts
+     - written
    * - ``xbar``, ``xbar_layout``
      - Crossbar traffic against per-pair order queues: random, streaming,
        contention and idle latency
