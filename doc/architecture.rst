@@ -462,6 +462,15 @@ is kept per entry.
   marks a line past the end of the address space), and an output register
   holds the request until the ingress takes it. An entry that training
   writes in a cycle is not picked in that cycle.
+- A prefetch of a resident line costs a lookup in its slice. When four
+  ports stream over resident data whose lines fall in the same sets, those
+  lookups wait behind the same-set interlock with the demand pieces and cut
+  the hit bandwidth from 127 to 101 bytes per cycle. Every prefetcher
+  therefore keeps a 6-bit balance, raised by two for each prefetch that
+  allocates in any slice (the slices' prefetch events, summed and
+  registered in the top level) and lowered by one for each of its own
+  requests. At zero it sends one request per 32 cycles, enough to notice
+  when its prefetches start to allocate again.
 - The output is withheld for one cycle after each request, the time the
   port's R channel takes for one line. Without that spacing a stream that
   refills its distance after a demand stall sends a burst of prefetches, and

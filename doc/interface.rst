@@ -967,7 +967,15 @@ line after it.
 
 - A port sends a prefetch only in a cycle in which it sends no demand piece,
   and never in two consecutive cycles. A prefetch also needs a request
-  credit for its slice, like any piece. The order among streams is free.
+  credit for its slice, like any piece. Streams that may prefetch are
+  served in turn.
+- Each port keeps a usefulness balance from 0 to 63, which is 0 after reset.
+  It rises by two for every prefetch of any port that allocates in a slice
+  (one ``PREFETCH`` count) and falls by one for each prefetch that the port
+  sends. While it is 0 the port sends at most one prefetch in 32 cycles.
+  Streams over resident data are then trained and advanced as usual but
+  cost the slices few lookups, and the first prefetches that allocate
+  restore the full rate.
 - A prefetch is a line request with the prefetch opcode, the stream's
   partition, a full byte mask and the allocate hint.
 - Streams cross 4 KB boundaries. The block sees physical addresses with only

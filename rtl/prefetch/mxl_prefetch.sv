@@ -3,23 +3,26 @@ module mxl_prefetch #(
     parameter mxl_pkg::mxl_cfg_t Cfg = mxl_pkg::MxlCfg,
     parameter type pf_train_t = mxl_pkg::pf_train_t,
     parameter type pf_req_t = mxl_pkg::pf_req_t,
-    parameter type cfg_bcast_t = mxl_pkg::cfg_bcast_t
+    parameter type cfg_bcast_t = mxl_pkg::cfg_bcast_t,
+    localparam int unsigned AllocWidth = $clog2(Cfg.NumSlices + 1)
 ) (
-    input  logic       clk_i,
+    input  logic                        clk_i,
     // Assertions disable on the reset that also clears the flops
     /* verilator lint_off SYNCASYNCNET */
-    input  logic       rst_ni,
+    input  logic                        rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     // Only the prefetch enable and distance are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_bcast_t cfg_i,
+    input  cfg_bcast_t                  cfg_i,
     // Streams are matched by address alone, so the AXI ID is not read
-    input  logic       train_valid_i,
-    input  pf_train_t  train_i,
+    input  logic                        train_valid_i,
+    input  pf_train_t                   train_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic       pf_valid_o,
-    output pf_req_t    pf_o,
-    input  logic       pf_ready_i
+    output logic                        pf_valid_o,
+    output pf_req_t                     pf_o,
+    input  logic                        pf_ready_i,
+    // Prefetches of every port that allocated in the slices last cycle
+    input  logic       [AllocWidth-1:0] alloc_i
 );
 
   localparam int unsigned NumStreams = Cfg.NumStreams;
@@ -28,6 +31,10 @@ module mxl_prefetch #(
   localparam int unsigned StreamWidth = (NumStreams > 1) ? unsigned'($clog2(NumStreams)) : 1;
   localparam int unsigned AheadWidth = $bits(cfg_i.pf_distance);
   localparam logic [StreamWidth-1:0] OldestAge = StreamWidth'(NumStreams - 1);
+  localparam int unsigned BalanceWidth = 6;
+  localparam logic [BalanceWidth-1:0] BalanceMax = '1;
+  localparam int unsigned ProbeGap = 32;  // cycles between requests while throttled
+  localparam int unsigned GapWidth = $clog2(ProbeGap);
 
   typedef logic [LineWidth-1:0] line_t;
   typedef logic [PartWidth-1:0] part_t;
@@ -160,7 +167,6 @@ module mxl_prefetch #(
   logic        pf_wraps;
   logic        out_valid_q;
   logic        out_take;
-  logic        sent_q;
   pf_req_t     out_q;
 
   always_comb begin
@@ -273,20 +279,49 @@ module mxl_prefetch #(
   assign pf_line  = pf_sum[LineWidth-1:0];
   assign pf_wraps = pf_sum[LineWidth];
 
-  // REQUEST OUTPUT
-  // Requests leave at most every other cycle, the rate at which the port's
-  // R channel returns lines. A stream that refills its distance after a
-  // demand stall would otherwise arrive at the slices in a burst and push
-  // their MSHR counts past the drop threshold.
+  // USEFULNESS
+  // The balance rises by two for every prefetch of any port that allocates
+  // in a slice and falls by one for each request sent here. At zero the
+  // prefetches are only finding resident lines, and sending them at full rate
+  // would cost the slices the lookups that a hitting demand stream needs.
+  logic [BalanceWidth-1:0] balance_q;
+  logic [  BalanceWidth:0] balance_sum;
+  logic                    throttled;
+
+  assign balance_sum = {1'b0, balance_q} + ((BalanceWidth + 1)'(alloc_i) << 1);
+  assign throttled   = (balance_q == '0);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sent_q <= 1'b0;
-    end else begin
-      sent_q <= out_take;
+      balance_q <= '0;
+    end else if (balance_sum > (BalanceWidth + 1)'(BalanceMax)) begin
+      balance_q <= BalanceMax - BalanceWidth'(out_take);
+    end else if (balance_sum != '0) begin
+      balance_q <= balance_sum[BalanceWidth-1:0] - BalanceWidth'(out_take);
     end
   end
 
-  assign pf_valid_o = out_valid_q && enable && !sent_q;
+  // REQUEST OUTPUT
+  // Requests leave at most every other cycle, the rate at which the port's
+  // R channel returns lines, and every ProbeGap cycles while throttled. A
+  // stream that refills its distance after a demand stall would otherwise
+  // reach the slices in a burst and push their MSHR counts past the drop
+  // threshold.
+  logic [GapWidth-1:0] gap_q;
+  logic                spaced;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gap_q <= '0;
+    end else if (out_take) begin
+      gap_q <= GapWidth'(ProbeGap - 1);
+    end else if (gap_q != '0) begin
+      gap_q <= gap_q - 1'b1;
+    end
+  end
+
+  assign spaced     = throttled ? (gap_q == '0) : (gap_q != GapWidth'(ProbeGap - 1));
+  assign pf_valid_o = out_valid_q && enable && spaced;
   assign pf_o       = out_q;
   assign out_take   = pf_valid_o && pf_ready_i;
 

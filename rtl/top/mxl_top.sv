@@ -100,6 +100,27 @@ module mxl_top #(
     end
   end
 
+  // Prefetches that allocated in any slice, for the prefetchers' throttle
+  typedef logic [$clog2(NumSlices+1)-1:0] alloc_count_t;
+
+  alloc_count_t pf_alloc;
+  alloc_count_t pf_alloc_q;
+
+  always_comb begin
+    pf_alloc = '0;
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      pf_alloc = pf_alloc + alloc_count_t'(slice_event[s].prefetch);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      pf_alloc_q <= '0;
+    end else begin
+      pf_alloc_q <= pf_alloc;
+    end
+  end
+
   // Way disable is not built, so no data macro group is ever powered down.
   assign pwr_down_o = '0;
 
@@ -171,7 +192,8 @@ module mxl_top #(
         .train_i      (pf_train),
         .pf_valid_o   (pf_valid),
         .pf_o         (pf),
-        .pf_ready_i   (pf_ready)
+        .pf_ready_i   (pf_ready),
+        .alloc_i      (pf_alloc_q)
     );
   end
 

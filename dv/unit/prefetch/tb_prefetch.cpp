@@ -14,6 +14,9 @@ namespace {
 constexpr uint32_t kDefaultDistance = 96;
 constexpr uint64_t kLateWindow = 64;  // cycles a raced prefetch stays acceptable
 constexpr int kSettle = 400;          // quiet cycles for every stream to reach its distance
+constexpr uint64_t kNever = ~uint64_t{0};
+constexpr uint64_t kProbeGap = 32;    // request spacing while throttled
+constexpr uint32_t kBalanceMax = 63;
 
 struct Train {
   uint64_t line;
@@ -57,6 +60,8 @@ class Bench {
     dut_->eval();
     model_.reset();
     seen_.clear();
+    balance_ = 0;
+    last_sent_ = kNever;
   }
 
   void set_distance(uint32_t distance) {
@@ -72,9 +77,18 @@ class Bench {
 
   void set_ready_chance(double chance) { ready_chance_ = chance; }
 
+  // Allocations reported by the slices each cycle, or a random count up to
+  // the limit when random is set
+  void set_alloc(uint32_t count, bool random = false) {
+    alloc_ = count;
+    alloc_random_ = random;
+  }
+
   // One cycle with an optional training line
   void step(const Train* train) {
     dut_->pf_ready_i = h_.chance(ready_chance_);
+    const uint32_t alloc = alloc_random_ ? static_cast<uint32_t>(h_.below(alloc_ + 1)) : alloc_;
+    dut_->alloc_i = alloc;
     dut_->train_valid_i = train != nullptr;
     dut_->train_line_i = train ? train->line : h_.rng()() & line_max();
     dut_->train_part_i = train ? train->part : static_cast<uint32_t>(h_.below(partitions_));
@@ -83,8 +97,15 @@ class Bench {
     if (dut_->pf_valid_o && dut_->pf_ready_i) {
       const uint64_t line = dut_->pf_line_o;
       seen_.push_back(line);
-      h_.check(last_sent_ + 1 != h_.cycle(), "prefetches in consecutive cycles");
+      const uint64_t gap = h_.cycle() - last_sent_;
+      if (balance_ == 0) {
+        h_.check(last_sent_ == kNever || gap >= kProbeGap, "throttled prefetches " + std::to_string(gap) +
+                                                                " cycles apart");
+      } else {
+        h_.check(last_sent_ == kNever || gap >= 2, "prefetches in consecutive cycles");
+      }
       last_sent_ = h_.cycle();
+      ++sent_;
       if (!enabled_) {
         h_.error("prefetch of " + std::to_string(line) + " while disabled");
       } else {
@@ -93,6 +114,11 @@ class Bench {
       }
     }
     if (train && enabled_) model_.train(train->line, train->part, h_.cycle());
+
+    // Usefulness balance, saturating at 0 and kBalanceMax
+    const bool taken = dut_->pf_valid_o && dut_->pf_ready_i;
+    const uint32_t sum = balance_ + 2 * alloc;
+    balance_ = sum > kBalanceMax ? kBalanceMax - taken : sum != 0 ? sum - taken : 0;
     clock();
   }
 
@@ -147,7 +173,14 @@ class Bench {
   bool enabled_ = true;
   double ready_chance_ = 1.0;
   std::vector<uint64_t> seen_;
-  uint64_t last_sent_ = ~uint64_t{0};
+  uint64_t last_sent_ = kNever;
+  uint64_t sent_ = 0;
+  uint32_t balance_ = 0;
+  uint32_t alloc_ = 2;
+  bool alloc_random_ = false;
+
+ public:
+  uint64_t sent() const { return sent_; }
 };
 
 std::vector<uint64_t> run_of(uint64_t first, uint32_t count, bool down) {
@@ -244,6 +277,31 @@ void directed(Bench& bench) {
   bench.settle("interleaved IDs");
   expect_count(bench, "interleaved IDs", 2 * (d + 2));
 
+  // Streams with room are served in turn: while every stream still has
+  // lines to send, another stream sends at most once between two of its own
+  bench.reset();
+  bench.feed({{0x20000, 0, 0}, {0x30000, 0, 0}, {0x40000, 0, 0}});
+  bench.feed({{0x20001, 0, 0}, {0x30001, 0, 0}, {0x40001, 0, 0}});
+  bench.settle("three streams");
+  {
+    const std::vector<uint64_t> order = bench.seen();
+    std::vector<int> last(3, -1);
+    std::vector<uint32_t> count(3, 0);
+    for (size_t i = 0; i < order.size(); ++i) {
+      const int s = static_cast<int>((order[i] >> 16) - 2);
+      if (s < 0 || s > 2) continue;
+      if (last[s] >= 0 && std::min({count[0], count[1], count[2]}) < d &&
+          static_cast<int>(i) - last[s] > 3) {
+        bench.harness().error("three streams: stream " + std::to_string(s) + " waited for " +
+                              std::to_string(i - last[s] - 1) + " prefetches of others");
+        break;
+      }
+      last[s] = static_cast<int>(i);
+      ++count[s];
+    }
+    expect_count(bench, "three streams", 3 * d);
+  }
+
   // Replacement of the least recently used stream
   bench.reset();
   const int n = bench.streams();
@@ -281,6 +339,20 @@ void directed(Bench& bench) {
   bench.settle("backpressure");
   bench.expect_seen("backpressure", run_of(0x7ffe, d, true));
   bench.set_ready_chance(1.0);
+
+  // Without allocations the balance stays at zero after reset and requests
+  // leave one per probe gap, then at full rate once allocations come back
+  bench.reset();
+  bench.set_alloc(0);
+  bench.feed(trains_of(0x9000, 2, false));
+  bench.idle(20 * static_cast<int>(kProbeGap));
+  const size_t probes = bench.seen().size();
+  bench.harness().check(probes >= 18 && probes <= 21, "throttled: " + std::to_string(probes) +
+                                                          " prefetches in 20 probe gaps");
+  bench.set_alloc(1);
+  bench.settle("throttle released");
+  bench.expect_seen("throttle released", run_of(0x9002, d, false));
+  bench.set_alloc(2);
 }
 
 // RANDOM STREAMS
@@ -305,6 +377,7 @@ void random_streams(Bench& bench, int rounds) {
                          static_cast<uint32_t>(h.below(bench.partitions()))});
     }
     const double busy = 0.2 + 0.7 * double(h.below(8)) / 7.0;
+    bench.set_alloc(round % 3 == 2 ? 1 : 2, round % 3 == 2);
     for (int cycle = 0; cycle < 6000; ++cycle) {
       if (!h.chance(busy)) {
         bench.step(nullptr);
@@ -328,6 +401,7 @@ void random_streams(Bench& bench, int rounds) {
       bench.step(&train);
     }
     bench.set_ready_chance(1.0);
+    bench.set_alloc(2);
     bench.settle("random round " + std::to_string(round));
     bench.clear_seen();
   }

@@ -1,7 +1,9 @@
 // Testbench top for the stream prefetcher, with the struct fields split out.
 module tb_prefetch
   import mxl_pkg::*;
-(
+#(
+    localparam int unsigned AllocW = $clog2(MxlCfg.NumSlices + 1)
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -24,7 +26,8 @@ module tb_prefetch
     output logic             pf_valid_o,
     output logic [LineW-1:0] pf_line_o,
     output logic [PartW-1:0] pf_part_o,
-    input  logic             pf_ready_i
+    input  logic             pf_ready_i,
+    input  logic [      3:0] alloc_i
 );
 
   cfg_bcast_t cfg;
@@ -61,7 +64,8 @@ module tb_prefetch
       .train_i      (train),
       .pf_valid_o   (pf_valid_o),
       .pf_o         (pf),
-      .pf_ready_i   (pf_ready_i)
+      .pf_ready_i   (pf_ready_i),
+      .alloc_i      (alloc_i[AllocW-1:0])
   );
 
 endmodule
