@@ -320,8 +320,9 @@ Units
      - Stream prefetcher against a model of the specification's rules, in
        both builds: training in both directions, repeats and steps back,
        distance including 0 and changes, 4 KB crossing and both ends of the
-       address space, interleaved IDs, least-recently-used replacement,
-       enable, request stalls, then random streams with jumps and restarts
+       address space, interleaved IDs, service in turn, least-recently-used
+       replacement, enable, request stalls, request spacing and the throttle
+       without allocations, then random streams with jumps and restarts
      - written
    * - ``xbar``, ``xbar_layout``
      - Crossbar traffic against per-pair order queues: random, streaming,
@@ -340,7 +341,9 @@ Units
      - written
    * - ``ingress``
      - Ingress port with its ROB: pieces, zero-strobe pieces, request
-       latency, reset in mid-traffic, both hash modes
+       latency, reset in mid-traffic, both hash modes, and in a third run
+       offered prefetches (fields, slice, order after a take) and the
+       training output (every read request and nothing else)
      - written
    * - ``ctrl``
      - Control unit in both builds: reset values, access types, ignored
