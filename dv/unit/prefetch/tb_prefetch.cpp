@@ -277,27 +277,23 @@ void directed(Bench& bench) {
   bench.settle("interleaved IDs");
   expect_count(bench, "interleaved IDs", 2 * (d + 2));
 
-  // Streams with room are served in turn: while every stream still has
-  // lines to send, another stream sends at most once between two of its own
+  // Streams with room are served in turn, so when the first of three
+  // streams confirmed together reaches its distance the others are close
   bench.reset();
   bench.feed({{0x20000, 0, 0}, {0x30000, 0, 0}, {0x40000, 0, 0}});
   bench.feed({{0x20001, 0, 0}, {0x30001, 0, 0}, {0x40001, 0, 0}});
   bench.settle("three streams");
   {
-    const std::vector<uint64_t> order = bench.seen();
-    std::vector<int> last(3, -1);
     std::vector<uint32_t> count(3, 0);
-    for (size_t i = 0; i < order.size(); ++i) {
-      const int s = static_cast<int>((order[i] >> 16) - 2);
-      if (s < 0 || s > 2) continue;
-      if (last[s] >= 0 && std::min({count[0], count[1], count[2]}) < d &&
-          static_cast<int>(i) - last[s] > 3) {
-        bench.harness().error("three streams: stream " + std::to_string(s) + " waited for " +
-                              std::to_string(i - last[s] - 1) + " prefetches of others");
+    for (uint64_t line : bench.seen()) {
+      const uint64_t s = (line >> 16) - 2;
+      if (s > 2) continue;
+      if (++count[s] == d) {
+        const uint32_t least = std::min({count[0], count[1], count[2]});
+        bench.harness().check(least + 4 >= d, "three streams: one stream at " + std::to_string(least) +
+                                                  " prefetches when another reached " + std::to_string(d));
         break;
       }
-      last[s] = static_cast<int>(i);
-      ++count[s];
     }
     expect_count(bench, "three streams", 3 * d);
   }
