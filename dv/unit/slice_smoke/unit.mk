@@ -19,6 +19,9 @@ SLICE_SMOKE_SRCS := rtl/pkg/mxl_pkg.sv \
                     rtl/slice/mxl_tag_array.sv \
                     rtl/slice/mxl_nru.sv \
                     rtl/slice/mxl_victim_sel.sv \
+                    rtl/slice/mxl_quota.sv \
+                    rtl/slice/mxl_poison.sv \
+                    rtl/slice/mxl_duel.sv \
                     rtl/slice/mxl_replay_queue.sv \
                     rtl/slice/mxl_wdata_buf.sv \
                     rtl/slice/mxl_mshr_file.sv \
@@ -31,6 +34,8 @@ SLICE_SMOKE_SRCS := rtl/pkg/mxl_pkg.sv \
                     rtl/slice/mxl_slice_err_log.sv \
                     rtl/slice/mxl_slice_events.sv \
                     rtl/slice/mxl_slice_pipe.sv \
+                    rtl/slice/mxl_slice_walk.sv \
+                    rtl/slice/mxl_slice_walk_decide.sv \
                     rtl/slice/mxl_slice.sv
 
 .PHONY: test-slice_smoke
