@@ -637,20 +637,37 @@ TOP_TEST(perf_hit_bw_one) {
   hit_bandwidth(env, 1, kilobytes << 10, "hit bandwidth, one port", 30);
 }
 
+// Partition counter c of partition p, low word first so that the high word
+// is the one captured with it
+static uint64_t read_counter(Env &env, int part, int counter) {
+  uint32_t addr = 0x400 + 64 * uint32_t(part) + 8 * uint32_t(counter);
+  uint64_t low = env.apb_read(addr);
+  return low | uint64_t(env.apb_read(addr + 4)) << 32;
+}
+
 TOP_TEST(perf_miss_bw) {
+  constexpr int kLinesPerBurst = 32;
+  constexpr uint64_t kMemoryLatency = 160;
   uint64_t lines_per_port = env.top_plusarg("miss_lines", 4096);
+  uint64_t distance = env.top_plusarg("pf_distance", 0);
+  uint64_t threshold = env.top_plusarg("mshr_threshold", 0);
+  if (distance) env.apb_write(0x028, 1 | uint32_t(distance) << 8);
+  if (threshold) env.apb_write(0x02C, uint32_t(threshold));
   std::map<uint64_t, uint64_t> first_memory_read;
   env.mem->on_read = [&](int, uint64_t line, uint64_t now) { first_memory_read.emplace(line, now); };
-  std::vector<TxnPtr> reads;
+  std::vector<std::vector<TxnPtr>> reads(env.num_ports);
   for (int p = 0; p < env.num_ports; p++) {
     uint64_t base = 0x200000000ULL + uint64_t(p) * 0x10000000ULL;
-    for (uint64_t b = 0; b < lines_per_port / 32; b++) {
+    for (uint64_t b = 0; b < lines_per_port / kLinesPerBurst; b++) {
       auto read = make_read(base + b * 2048, 63, 5, kIncr, uint32_t(b & 15));
       read->cache = 0x6;
-      reads.push_back(read);
+      reads[p].push_back(read);
       push(env, p, read);
     }
   }
+  uint64_t hits_before = read_counter(env, 0, 0);
+  uint64_t misses_before = read_counter(env, 0, 1);
+  uint64_t pf_hits_before = read_counter(env, 0, 4);
 
   // Busy fraction over the middle half of the run
   env.run(2000);
@@ -661,22 +678,54 @@ TOP_TEST(perf_miss_bw) {
   for (int k = 0; k < env.num_mem_ports; k++) busy.push_back(double(env.mem->busy_cycles(k)) / double(window));
   env.drain(4000000);
   env.mem->on_read = nullptr;
+  uint64_t hits = read_counter(env, 0, 0) - hits_before;
+  uint64_t misses = read_counter(env, 0, 1) - misses_before;
+  uint64_t pf_hits = read_counter(env, 0, 4) - pf_hits_before;
 
+  // A piece cannot be sent before its burst's AR handshake, nor before the
+  // port has freed a reorder-buffer line for it, that is before the R beats
+  // of all but RobLines - 1 older pieces have gone. The harness sees only a
+  // burst's first and last R beat, so each piece's last beat is placed
+  // evenly between them. A piece counts as a hit when its line came back
+  // from memory before that earliest send.
   uint64_t demand = 0, covered = 0;
-  for (auto &read : reads) {
-    for (int piece = 0; piece < 32; piece++) {
-      uint64_t line = line_of(read->addr) + piece;
-      demand++;
-      auto it = first_memory_read.find(line);
-      if (it != first_memory_read.end() && it->second + 160 < read->t_addr) covered++;
+  uint64_t rob_lines = env.apb_read(0x014) >> 16 & 0xFF;
+  for (int p = 0; p < env.num_ports; p++) {
+    std::vector<uint64_t> freed;
+    for (auto &read : reads[p]) {
+      uint64_t span = read->t_done - read->t_first_r;
+      for (int piece = 0; piece < kLinesPerBurst; piece++)
+        freed.push_back(read->t_first_r + span * uint64_t(2 * piece + 2) / uint64_t(2 * kLinesPerBurst));
+    }
+    std::sort(freed.begin(), freed.end());
+    for (size_t b = 0; b < reads[p].size(); b++) {
+      for (int piece = 0; piece < kLinesPerBurst; piece++) {
+        uint64_t index = b * kLinesPerBurst + uint64_t(piece);
+        uint64_t earliest = reads[p][b]->t_addr;
+        if (index >= rob_lines) earliest = std::max(earliest, freed[index - rob_lines] + 1);
+        uint64_t line = line_of(reads[p][b]->addr) + uint64_t(piece);
+        demand++;
+        auto it = first_memory_read.find(line);
+        if (it != first_memory_read.end() && it->second + kMemoryLatency < earliest) covered++;
+      }
     }
   }
+
   for (int k = 0; k < env.num_mem_ports; k++) {
     char name[48];
     std::snprintf(name, sizeof name, "memory port %d busy", k);
     measure(name, 100.0 * busy[k], "percent", ">=", 85);
   }
-  measure("prefetch coverage", demand ? 100.0 * double(covered) / double(demand) : 0, "percent", ">=", 75);
+  measure("prefetch coverage, harness", demand ? 100.0 * double(covered) / double(demand) : 0, "percent", ">=", 75);
+  // Every line is fresh, so a demand hit can only be on a prefetched line.
+  // PF_HIT also counts the pieces that merged into a pending prefetch.
+  if (hits + misses == 0) {
+    Log::info("NOT RUN prefetch coverage from the HIT and MISS counters: they read 0, the counters are not built");
+  } else {
+    Log::info("counters of partition 0: HIT %llu, MISS %llu, PF_HIT %llu", (unsigned long long)hits,
+              (unsigned long long)misses, (unsigned long long)pf_hits);
+    measure("prefetch coverage, counters", 100.0 * double(hits) / double(hits + misses), "percent", ">=", 75);
+  }
 }
 
 // End-of-test array checks, required to run
