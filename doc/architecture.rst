@@ -662,8 +662,18 @@ out of 48. Demand reads cannot supply that because each port has 32 ROB
 slots, so prefetches must, about 76 lines ahead of demand per port. The
 defaults are a prefetch distance of 96 lines and an MSHR threshold of 44. A
 demand read that merges into an in-flight prefetch counts as a miss. Without
-the prefetcher, ``make test-top_perf_miss_bw`` measures the memory ports 34%
-busy, which is the ROB limit above.
+the prefetcher the memory ports were 34% busy, which is the ROB limit above.
+
+With the prefetcher the demand stream runs close behind the fills, so four
+ports 96 lines ahead can hold 48 MSHRs in a slice, and the threshold of 44
+is reached. A prefetch dropped there leaves a line that the demand stream
+then misses. That miss holds its ID's later ROB lines for a memory round
+trip, the port stops sending demand pieces, its prefetcher stops at its
+distance, and the memory ports run dry until the miss returns. Measured with
+``make test-top_perf_miss_bw``, the ports are 77% busy at the threshold of
+44 and 97% at 47 (``+mshr_threshold=47``), and 96% of the demand reads hit
+in both cases. A threshold of 47 still keeps one MSHR of every slice
+for demand misses.
 
 Per missed line the tag RAM sees a lookup and an allocation write for the
 prefetch and a lookup for the demand hit, about 0.64 accesses per cycle. With

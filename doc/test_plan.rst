@@ -202,7 +202,8 @@ fails when the target is missed.
    * - ``top_perf_miss_bw``
      - Each memory port at least 85% busy, at least 75% of demand reads
        turned into hits
-     - 34% busy, no prefetcher
+     - 77% busy at the ``MSHR_THRESHOLD`` reset value of 44, 97% at 47;
+       96% of demand reads hit
      - known failure
    * - ``make synth``
      - 600 MHz, slice cells at most 20% of slice macro area
