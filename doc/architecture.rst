@@ -701,6 +701,11 @@ distance, and the memory ports run dry until the miss returns. Measured with
 in both cases. A threshold of 47 still keeps one MSHR of every slice
 for demand misses.
 
+Those figures were taken before the crossbar moved to two-flit queues. With
+them the ports are 81% busy on seed 1 and 65% on seed 2, and 52% and 59% of
+the demand reads hit, at a threshold of 44 or 47 alike. The cause has not
+been looked into yet.
+
 Per missed line the tag RAM sees a lookup and an allocation write for the
 prefetch and a lookup for the demand hit, about 0.64 accesses per cycle. With
 dirty victims, a write-back entry is held only for the victim read and the W

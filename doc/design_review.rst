@@ -118,7 +118,7 @@ Findings
      - An entry frees when its W beats are accepted, and a 32-entry
        address-only write-pending table tracks the line until its B.
      - ``test-slice_wbb_freed_at_w_accept``. ``test-top_perf_miss_bw`` is a
-       known failure (77% busy at the MSHR threshold of 44).
+       known failure (81% busy with the prefetcher).
    * - B2
      - Excluding a way taken by an older allocation in S3 puts the S3
        decision and the S2 victim choice in one cycle.

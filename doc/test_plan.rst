@@ -210,8 +210,8 @@ fails when the target is missed.
    * - ``top_perf_miss_bw``
      - Each memory port at least 85% busy, at least 75% of demand reads
        turned into hits
-     - 77% busy at the ``MSHR_THRESHOLD`` reset value of 44, 97% at 47;
-       96% of demand reads hit
+     - 81% busy, 59% of demand reads hit (77% and 96% before the two-flit
+       crossbar queues)
      - known failure
    * - ``make synth``
      - 600 MHz, slice cells at most 20% of slice macro area
