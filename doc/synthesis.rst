@@ -170,6 +170,9 @@ register-to-register slack is given as well.
    * - Exclusive monitor, setup slack
      - +370.1 ps
      - ``make synth-excl``
+   * - Prefetcher, setup slack
+     - +80.4 ps (register to register +367.9 ps), 9,971 cells
+     - ``make synth-prefetch``
    * - SECDED decoder between registers, setup slack
      - +756.0 ps
      - ``make synth-secded``

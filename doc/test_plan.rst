@@ -282,7 +282,8 @@ fails when the target is missed.
    * - ``top_perf_miss_bw``
      - Each memory port at least 85% busy, at least 75% of demand reads
        turned into hits
-     - 34% busy, no prefetcher
+     - 81% busy, 59% of demand reads hit (77% and 96% before the two-flit
+       crossbar queues)
      - known failure
    * - ``make synth``
      - 600 MHz, slice cells at most 20% of slice macro area
@@ -442,6 +443,14 @@ Units
      - Exclusive monitor against an age-ordered model, directed and random,
        full and layout builds
      - written
+   * - ``prefetch``, ``prefetch_layout``
+     - Stream prefetcher against a model of the specification's rules, in
+       both builds: training in both directions, repeats and steps back,
+       distance including 0 and changes, 4 KB crossing and both ends of the
+       address space, interleaved IDs, service in turn, least-recently-used
+       replacement, enable, request stalls, request spacing and the throttle
+       without allocations, then random streams with jumps and restarts
+     - written
    * - ``xbar``, ``xbar_layout``
      - Crossbar traffic against per-pair order queues: random, one pair at
        its credit-limited rate of 0.4 flits per cycle, contention and idle
@@ -462,7 +471,9 @@ Units
    * - ``ingress``
      - Ingress port with its ROB: pieces, zero-strobe pieces, request
        latency, a slow write ahead of writes on other IDs and on its own,
-       reset in mid-traffic, both hash modes
+       reset in mid-traffic, both hash modes, and in a third run offered
+       prefetches (fields, slice, order after a take) and the training
+       output (every read request and nothing else)
      - written
    * - ``ctrl``
      - Control unit in both builds: reset values, access types, ignored

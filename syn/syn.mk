@@ -14,8 +14,8 @@ SYN_UNITS := slice:mxl_slice \
              mem_port:mxl_mem_port \
              ctrl:mxl_ctrl \
              excl:mxl_excl_monitor \
-             rob:mxl_rob \
              prefetch:mxl_prefetch \
+             rob:mxl_rob \
              secded:mxl_secded_dec_regs:syn/mxl_secded_dec_regs.sv
 
 syn_variants = $(foreach unit,$(SYN_UNITS),$(firstword $(subst :, ,$(unit))))

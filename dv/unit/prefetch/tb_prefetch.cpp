@@ -14,6 +14,9 @@ namespace {
 constexpr uint32_t kDefaultDistance = 96;
 constexpr uint64_t kLateWindow = 64;  // cycles a raced prefetch stays acceptable
 constexpr int kSettle = 400;          // quiet cycles for every stream to reach its distance
+constexpr uint64_t kNever = ~uint64_t{0};
+constexpr uint64_t kProbeGap = 32;    // request spacing while throttled
+constexpr uint32_t kBalanceMax = 63;
 
 struct Train {
   uint64_t line;
@@ -57,6 +60,8 @@ class Bench {
     dut_->eval();
     model_.reset();
     seen_.clear();
+    balance_ = 0;
+    last_sent_ = kNever;
   }
 
   void set_distance(uint32_t distance) {
@@ -72,9 +77,18 @@ class Bench {
 
   void set_ready_chance(double chance) { ready_chance_ = chance; }
 
+  // Allocations reported by the slices each cycle, or a random count up to
+  // the limit when random is set
+  void set_alloc(uint32_t count, bool random = false) {
+    alloc_ = count;
+    alloc_random_ = random;
+  }
+
   // One cycle with an optional training line
   void step(const Train* train) {
     dut_->pf_ready_i = h_.chance(ready_chance_);
+    const uint32_t alloc = alloc_random_ ? static_cast<uint32_t>(h_.below(alloc_ + 1)) : alloc_;
+    dut_->alloc_i = alloc;
     dut_->train_valid_i = train != nullptr;
     dut_->train_line_i = train ? train->line : h_.rng()() & line_max();
     dut_->train_part_i = train ? train->part : static_cast<uint32_t>(h_.below(partitions_));
@@ -83,6 +97,15 @@ class Bench {
     if (dut_->pf_valid_o && dut_->pf_ready_i) {
       const uint64_t line = dut_->pf_line_o;
       seen_.push_back(line);
+      const uint64_t gap = h_.cycle() - last_sent_;
+      if (balance_ == 0) {
+        h_.check(last_sent_ == kNever || gap >= kProbeGap, "throttled prefetches " + std::to_string(gap) +
+                                                                " cycles apart");
+      } else {
+        h_.check(last_sent_ == kNever || gap >= 2, "prefetches in consecutive cycles");
+      }
+      last_sent_ = h_.cycle();
+      ++sent_;
       if (!enabled_) {
         h_.error("prefetch of " + std::to_string(line) + " while disabled");
       } else {
@@ -91,6 +114,11 @@ class Bench {
       }
     }
     if (train && enabled_) model_.train(train->line, train->part, h_.cycle());
+
+    // Usefulness balance, saturating at 0 and kBalanceMax
+    const bool taken = dut_->pf_valid_o && dut_->pf_ready_i;
+    const uint32_t sum = balance_ + 2 * alloc;
+    balance_ = sum > kBalanceMax ? kBalanceMax - taken : sum != 0 ? sum - taken : 0;
     clock();
   }
 
@@ -107,7 +135,7 @@ class Bench {
 
   // Waits for the streams to reach their distance, then checks that they did.
   void settle(const std::string& what) {
-    idle(std::max<int>(kSettle, streams_ * static_cast<int>(distance_) + 64));
+    idle(std::max<int>(kSettle, 2 * streams_ * static_cast<int>(distance_) + 64));
     const std::string fault = model_.settled(distance_);
     h_.check(fault.empty(), what + ": " + fault);
   }
@@ -145,6 +173,14 @@ class Bench {
   bool enabled_ = true;
   double ready_chance_ = 1.0;
   std::vector<uint64_t> seen_;
+  uint64_t last_sent_ = kNever;
+  uint64_t sent_ = 0;
+  uint32_t balance_ = 0;
+  uint32_t alloc_ = 2;
+  bool alloc_random_ = false;
+
+ public:
+  uint64_t sent() const { return sent_; }
 };
 
 std::vector<uint64_t> run_of(uint64_t first, uint32_t count, bool down) {
@@ -241,6 +277,27 @@ void directed(Bench& bench) {
   bench.settle("interleaved IDs");
   expect_count(bench, "interleaved IDs", 2 * (d + 2));
 
+  // Streams with room are served in turn, so when the first of three
+  // streams confirmed together reaches its distance the others are close
+  bench.reset();
+  bench.feed({{0x20000, 0, 0}, {0x30000, 0, 0}, {0x40000, 0, 0}});
+  bench.feed({{0x20001, 0, 0}, {0x30001, 0, 0}, {0x40001, 0, 0}});
+  bench.settle("three streams");
+  {
+    std::vector<uint32_t> count(3, 0);
+    for (uint64_t line : bench.seen()) {
+      const uint64_t s = (line >> 16) - 2;
+      if (s > 2) continue;
+      if (++count[s] == d) {
+        const uint32_t least = std::min({count[0], count[1], count[2]});
+        bench.harness().check(least + 4 >= d, "three streams: one stream at " + std::to_string(least) +
+                                                  " prefetches when another reached " + std::to_string(d));
+        break;
+      }
+    }
+    expect_count(bench, "three streams", 3 * d);
+  }
+
   // Replacement of the least recently used stream
   bench.reset();
   const int n = bench.streams();
@@ -278,6 +335,20 @@ void directed(Bench& bench) {
   bench.settle("backpressure");
   bench.expect_seen("backpressure", run_of(0x7ffe, d, true));
   bench.set_ready_chance(1.0);
+
+  // Without allocations the balance stays at zero after reset and requests
+  // leave one per probe gap, then at full rate once allocations come back
+  bench.reset();
+  bench.set_alloc(0);
+  bench.feed(trains_of(0x9000, 2, false));
+  bench.idle(20 * static_cast<int>(kProbeGap));
+  const size_t probes = bench.seen().size();
+  bench.harness().check(probes >= 18 && probes <= 21, "throttled: " + std::to_string(probes) +
+                                                          " prefetches in 20 probe gaps");
+  bench.set_alloc(1);
+  bench.settle("throttle released");
+  bench.expect_seen("throttle released", run_of(0x9002, d, false));
+  bench.set_alloc(2);
 }
 
 // RANDOM STREAMS
@@ -302,6 +373,7 @@ void random_streams(Bench& bench, int rounds) {
                          static_cast<uint32_t>(h.below(bench.partitions()))});
     }
     const double busy = 0.2 + 0.7 * double(h.below(8)) / 7.0;
+    bench.set_alloc(round % 3 == 2 ? 1 : 2, round % 3 == 2);
     for (int cycle = 0; cycle < 6000; ++cycle) {
       if (!h.chance(busy)) {
         bench.step(nullptr);
@@ -325,6 +397,7 @@ void random_streams(Bench& bench, int rounds) {
       bench.step(&train);
     }
     bench.set_ready_chance(1.0);
+    bench.set_alloc(2);
     bench.settle("random round " + std::to_string(round));
     bench.clear_seen();
   }
