@@ -56,8 +56,8 @@ Units
      - 1
      - Reset synchronizer.
 
-Not built yet: the prefetcher, the maintenance engine, the scrubber, quotas
-and set dueling, the poison table, trim walks and power-down.
+Not built yet: the prefetcher, the scrubber, quotas and set dueling, the
+poison table, and the quota half of trim walks.
 They are described below as they will be built.
 
 Common cells sit beside the units: FIFOs, skid buffers, the aging round-robin
@@ -460,6 +460,19 @@ when both sets of entries and every write-back it started have their B. The
 second record catches a dirty line of the scope that traffic evicted while
 the walk was elsewhere. Completion sets the status bit and may raise the
 interrupt. Only one operation runs at a time.
+
+The engine sends every slice a Begin step, then the lines of a range to
+their owning slices, then an End step, through a four-entry queue in each
+slice. The slice's walk source (``mxl_slice_walk``) offers one pass at a time
+to S0. A set pass acts on the ways of its scope with one tag-row write. Clean
+lines of an invalidate go together, and one dirty line per pass moves to the
+write-back buffer as a victim. The pass is repeated 15 cycles later while
+dirty lines remain, while a way of the scope is reserved by an MSHR or while
+no buffer entry is free. A range line is repeated in the same way while
+older requests of its line sit in the replay queue or its miss is pending,
+and new requests to that line wait in S0 meanwhile. Recorded buffer entries
+are followed by index into the write-pending entry reserved when they are
+sent, and are released by their B.
 
 Way disable first removes the way from allocation, then walks it with clean
 and invalidate, then marks it off. ``pwr_down_o`` of a pair of ways rises

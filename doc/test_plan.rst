@@ -168,6 +168,39 @@ test that cannot find the arrays logs that the check did not run, and
    * - ``top_invariants``
      - Random traffic with the end-of-test array checks required.
      - written
+   * - ``top_maint_partition_stream``
+     - The requirements' case: a clean by partition, then a way disable of
+       two power groups, each started while that partition streams writes.
+       Every write acknowledged before the start is in memory at ``DONE``.
+       ``WAYS_OFF``, ``pwr_down_o``, the interrupt, and traffic over every
+       way after a wake.
+     - written
+   * - ``top_maint_range_race``
+     - Clean and clean-and-invalidate by range with writes racing to the
+       same lines, and an empty range.
+     - written
+   * - ``top_maint_set_way_reserved``
+     - Clean and invalidate of every way of a set in turn while reads miss
+       in that set with 600 cycles of memory latency.
+     - written
+   * - ``top_maint_wbb_full``
+     - Clean of all with memory holding back AW and W, so the walk meets a
+       full write-back buffer.
+     - written
+   * - ``top_maint_reset_mid_walk``
+     - Reset during a clean and invalidate of all, then a clean of all.
+     - written
+   * - ``top_maint_start_busy``
+     - ``START`` and a ``WAY_DISABLE`` write while an operation runs.
+     - written
+   * - ``top_maint_evict_after_pass``
+     - Dirty lines of the partition evicted by other traffic during its
+       clean, with slow memory writes.
+     - written
+   * - ``top_maint_trim_mask``
+     - A way mask shrunk after the partition filled, with the array
+       invariants required at the end.
+     - written
 
 The hangs listed above all stop with memory idle and W held on every port
 after its AW was accepted.
@@ -371,23 +404,12 @@ Not written
    * - Test
      - Case
      - Waits for
-   * - ``top_clean_partition_way_disable_streaming``
-     - The requirements' case: clean by partition, then way disable, while
-       that partition streams writes
-     - maintenance
-   * - ``top_maint_ops``, ``top_maint_invalidate``
-     - Every operation and scope, idle and under traffic, completion rule,
-       invalidate without clean
-     - maintenance
-   * - ``top_clean_with_wbb_pending``, ``top_clean_walk_evict_race``
-     - Clean with dirty victims waiting, and a victim evicted during the walk
-     - maintenance
-   * - ``top_way_disable``
-     - Way disable under traffic, ``WAYS_OFF`` and ``pwr_down_o``
-     - way-disable walk
-   * - ``top_trim_shrink``
-     - Mask and quota shrink under traffic, invariant after the trim
-     - trim walk
+   * - ``top_maint_invalidate``
+     - Invalidate without clean under traffic, every scope
+     - a model of discarded dirty data
+   * - ``top_trim_quota``
+     - Quota shrink under traffic, invariant after the trim
+     - quotas
    * - ``top_quota_edge``
      - Two allocations one line below quota
      - quotas

@@ -102,6 +102,17 @@ int check_in_memory(Env &env, const std::vector<TxnPtr> &writes, uint64_t before
 
 uint64_t start_cycle(Env &env) { return env.now(); }
 
+// The case needs writes of the stream on both sides of the start
+void expect_race(const std::vector<TxnPtr> &writes, uint64_t begin, uint64_t end, const char *what) {
+  int before = 0, during = 0;
+  for (auto &write : writes) {
+    if (write->t_done < begin) before++;
+    else if (write->t_done < end) during++;
+  }
+  Log::info("%s: %d stream writes done before the start, %d while it ran", what, before, during);
+  if (before == 0 || during == 0) Log::error("%s: the stream did not overlap the operation", what);
+}
+
 }  // namespace
 
 // The directed case of the requirements: a clean by partition, then a way
@@ -110,14 +121,15 @@ uint64_t start_cycle(Env &env) { return env.now(); }
 TOP_TEST(maint_partition_stream) {
   const int part = 3;
   env.apb_write(kRegIrqEnable, kIrqMaintDone);
-  auto writes = stream_writes(env, 0x200000, 3000, part, env.num_ports);
-  env.run(2500);
+  auto writes = stream_writes(env, 0x200000, 6000, part, env.num_ports);
+  env.run(1200);
 
   env.apb_write(kRegMaintPart, part);
   uint64_t clean_start = start_cycle(env);
   if (!start(env, kClean, kPartition)) Log::error("clean by partition refused while idle");
   if (!(env.apb_read(kRegMaintStatus) & kStatusBusy)) Log::error("BUSY clear right after START");
   if (!wait_idle(env, 200000, "clean by partition")) return;
+  expect_race(writes, clean_start, env.now(), "clean by partition");
   expect_done(env, "clean by partition");
   if (!(env.apb_read(kRegIrqStatus) & kIrqMaintDone)) Log::error("IRQ_STATUS.MAINT_DONE clear after a clean");
   if (!env.top->irq_o) Log::error("irq_o low with MAINT_DONE enabled and set");
@@ -126,11 +138,14 @@ TOP_TEST(maint_partition_stream) {
     Log::error("clean by partition: no write completed before the start, the case was not reached");
 
   // Way disable of two power groups while the stream goes on
-  auto more = stream_writes(env, 0x300000, 3000, part, env.num_ports);
-  env.run(2000);
+  env.drain();
+  auto more = stream_writes(env, 0x300000, 6000, part, env.num_ports);
+  env.run(1200);
   uint32_t ways = 0x00F0;
+  uint64_t disable_start = start_cycle(env);
   env.apb_write(kRegWayDisable, ways);
   if (!wait_idle(env, 300000, "way disable")) return;
+  expect_race(more, disable_start, env.now(), "way disable");
   expect_done(env, "way disable");
   uint32_t pwr = env.apb_read(kRegPwrStatus);
   if ((pwr & 0xFFFF) != ways) Log::error("way disable: PWR_STATUS.WAYS_OFF 0x%04x, expected 0x%04x", pwr & 0xFFFF, ways);

@@ -14,8 +14,9 @@ TOP_CHECKS  := smoke single_miss bursts wrap_midline collide rw_same_line victim
                merge_fill_slverr excl_basic excl_race backpressure_one_port reset_first_cycle \
                reset_during_init hash_mode \
                ecc_single ecc_double_dirty ecc_double_clean invariants
-TOP_CHECKS  += maint_partition_stream maint_range_race maint_set_way_reserved maint_wbb_full \
+TOP_MAINT   := maint_partition_stream maint_range_race maint_set_way_reserved maint_wbb_full \
                maint_reset_mid_walk maint_start_busy maint_evict_after_pass maint_trim_mask
+TOP_CHECKS  += $(TOP_MAINT)
 TOP_MEASURES := perf_latency perf_hit_bw perf_hit_bw_one perf_miss_bw
 
 TOP_SV      := $(TOP_TB)/mxl_tb.sv
@@ -42,6 +43,10 @@ $(addprefix test-top_,$(TOP_CHECKS)): test-top_%: $(TOP_BIN)
 # Measurements run once and print their figures against the targets
 $(addprefix test-top_,$(TOP_MEASURES)): test-top_%: $(TOP_BIN)
 	$(TOP_RUN) $(TOP_BIN) $* 1 $(TOP_KNOWN) $(TOP_DIR)/logs
+
+# Every maintenance test in one target, so that a maintenance mutant row names them all
+.PHONY: test-top_maint_all
+test-top_maint_all: $(addprefix test-top_,$(TOP_MAINT))
 
 # HARNESS SELF-TEST
 # The harness runs against a pass-through test double of the top, so that
