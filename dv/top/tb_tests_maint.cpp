@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <map>
+#include <set>
 #include <vector>
 
 #include "Vmxl_tb.h"
@@ -27,6 +28,8 @@ constexpr uint32_t kRegIrqEnable = 0x084;
 
 constexpr uint32_t kStatusBusy = 1u << 0;
 constexpr uint32_t kStatusDone = 1u << 1;
+constexpr uint32_t kStatusWbErr = 1u << 2;
+constexpr uint32_t kRegErrCountWb = 0x0C0 + 4 * 8;
 constexpr uint32_t kIrqMaintDone = 1u << 16;
 
 enum Op { kClean = 1, kInvalidate = 2, kCleanInvalidate = 3 };
@@ -55,10 +58,12 @@ bool wait_idle(Env &env, uint64_t limit, const char *what) {
   return false;
 }
 
-void expect_done(Env &env, const char *what) {
+void expect_done(Env &env, const char *what, bool wb_err = false) {
   uint32_t status = env.apb_read(kRegMaintStatus);
   if (!(status & kStatusDone)) Log::error("%s: MAINT_STATUS.DONE clear at completion (0x%x)", what, status);
-  env.apb_write(kRegMaintStatus, kStatusDone | 4);
+  if (bool(status & kStatusWbErr) != wb_err)
+    Log::error("%s: MAINT_STATUS.WB_ERR is %d, expected %d", what, int(bool(status & kStatusWbErr)), int(wb_err));
+  env.apb_write(kRegMaintStatus, kStatusDone | kStatusWbErr);
 }
 
 // Full-line writes, each to a line of its own, issued in order over the ports
@@ -326,4 +331,63 @@ TOP_TEST(maint_trim_mask) {
   if (env.apb_read(kRegMaintStatus) & kStatusDone) Log::error("a trim set MAINT_STATUS.DONE");
   env.require_invariants = true;
   random_traffic(env, 300, 0xB000000, 0x40000);
+}
+
+// Write-backs of a clean that memory answers with SLVERR set WB_ERR and are
+// logged as kind 8; the operation still completes
+TOP_TEST(maint_wb_error) {
+  const uint64_t base = 0xC000000;
+  const int lines = 64;
+  stream_writes(env, base / kLineBytes, lines, 0, env.num_ports);
+  env.drain();
+  uint32_t logged = env.apb_read(kRegErrCountWb);
+  env.mem->regions.push_back({base, base + uint64_t(lines) * kLineBytes, kSlverr, false, true});
+  set_range(env, base, base + uint64_t(lines - 1) * kLineBytes);
+  start(env, kClean, kRange);
+  if (!wait_idle(env, 50000, "clean with failing write-backs")) return;
+  expect_done(env, "clean with failing write-backs", true);
+  uint32_t now_logged = env.apb_read(kRegErrCountWb);
+  if (now_logged == logged) Log::error("clean with failing write-backs: ERR_COUNT[8] still %u", now_logged);
+  env.mem->regions.clear();
+
+  // The lines are clean now, so a second clean writes nothing back
+  start(env, kClean, kRange);
+  if (!wait_idle(env, 50000, "second clean")) return;
+  expect_done(env, "second clean");
+}
+
+// Allocation stays off while every way is powered down and for PWR_WAKE
+// cycles after the ways are enabled, and then resumes
+TOP_TEST(maint_wake) {
+  std::set<uint64_t> written;
+  env.mem->on_write = [&](int, uint32_t, uint64_t addr, const std::vector<uint32_t> &, uint64_t) {
+    written.insert(line_of(addr));
+  };
+  auto write_line = [&](uint64_t line) {
+    auto write = make_full_line_write(env.rng, line, 1);
+    push(env, 0, write);
+    env.run_until([&] { return write->t_done != kNever; }, 5000, "full-line write");
+    env.run(400);
+    return written.count(line) != 0;
+  };
+
+  if (write_line(0xCFFFFF)) Log::error("allocating write not cached with every way enabled");
+  env.apb_write(kRegWayDisable, 0xFFFF);
+  if (!wait_idle(env, 100000, "disable of every way")) return;
+  expect_done(env, "disable of every way");
+  if ((env.apb_read(kRegPwrStatus) & 0xFFFF) != 0xFFFF) Log::error("WAYS_OFF not set for every way");
+  if (env.top->pwr_down_o != 0xFF) Log::error("pwr_down_o 0x%02x with every way off", env.top->pwr_down_o);
+  if (!write_line(0xD00000)) Log::error("allocating write cached with every way disabled");
+
+  env.apb_write(kRegPwrWake, 3000);
+  uint64_t enabled = env.now();
+  env.apb_write(kRegWayDisable, 0);
+  env.run(10);
+  if (env.top->pwr_down_o != 0) Log::error("pwr_down_o 0x%02x after the ways were enabled", env.top->pwr_down_o);
+  if (!write_line(0xD00001)) Log::error("allocating write cached during the wake time");
+  if (env.now() - enabled > 2800) Log::error("wake case reached too late (%llu cycles)", (unsigned long long)(env.now() - enabled));
+
+  env.run(3200 - (env.now() - enabled));
+  if (write_line(0xD00002)) Log::error("allocating write not cached after the wake time");
+  env.mem->on_write = nullptr;
 }

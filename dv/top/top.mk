@@ -15,7 +15,8 @@ TOP_CHECKS  := smoke single_miss bursts wrap_midline collide rw_same_line victim
                reset_during_init hash_mode \
                ecc_single ecc_double_dirty ecc_double_clean invariants
 TOP_MAINT   := maint_partition_stream maint_range_race maint_set_way_reserved maint_wbb_full \
-               maint_reset_mid_walk maint_start_busy maint_evict_after_pass maint_trim_mask
+               maint_reset_mid_walk maint_start_busy maint_evict_after_pass maint_trim_mask \
+               maint_wb_error maint_wake
 TOP_CHECKS  += $(TOP_MAINT)
 TOP_MEASURES := perf_latency perf_hit_bw perf_hit_bw_one perf_miss_bw
 
