@@ -201,6 +201,15 @@ test that cannot find the arrays logs that the check did not run, and
      - A way mask shrunk after the partition filled, with the array
        invariants required at the end.
      - written
+   * - ``top_maint_wb_error``
+     - Write-backs of a clean answered with SLVERR: ``WB_ERR``, kind 8 in
+       the log, and a second clean that writes nothing back.
+     - written
+   * - ``top_maint_wake``
+     - Every way disabled and powered down, then enabled with a wake time.
+       Allocating writes go to memory while off and during the wake, and are
+       cached after it. ``pwr_down_o`` falls by the fifth cycle.
+     - written
 
 The hangs listed above all stop with memory idle and W held on every port
 after its AW was accepted.

@@ -382,8 +382,13 @@ TOP_TEST(maint_wake) {
   env.apb_write(kRegPwrWake, 3000);
   uint64_t enabled = env.now();
   env.apb_write(kRegWayDisable, 0);
-  env.run(10);
-  if (env.top->pwr_down_o != 0) Log::error("pwr_down_o 0x%02x after the ways were enabled", env.top->pwr_down_o);
+  int fall = 0;
+  while (env.top->pwr_down_o != 0 && fall < 20) {
+    env.step();
+    fall++;
+  }
+  Log::info("pwr_down_o fell %d cycles after the WAY_DISABLE access", fall);
+  if (fall > 5) Log::error("pwr_down_o fell %d cycles after the access, later than the fifth", fall);
   if (!write_line(0xD00001)) Log::error("allocating write cached during the wake time");
   if (env.now() - enabled > 2800) Log::error("wake case reached too late (%llu cycles)", (unsigned long long)(env.now() - enabled));
 
