@@ -74,19 +74,17 @@ column, and its tests are marked as not written in the test plan.
      - built
      -
    * - Quotas
-     - not built
-     - No partition is limited by quota.
+     - built
+     -
    * - Insertion policy and set dueling
-     - not built
-     - Every fill sets its reference bit (normal insertion).
+     - built
+     -
    * - Trim walks
      - mask built, quota not built
      - A trim that lowers a quota removes only the lines outside the mask.
    * - Poison table
-     - not built
-     - A dirty victim with an uncorrectable half is written back with that
-       half's strobes clear, and a later read of the half returns the older
-       memory data with OKAY. This is known data loss.
+     - built
+     -
    * - Scrubber, and the rewrite of a corrected word
      - not built
      - Corrected data is returned, but the stored word keeps its error until
@@ -1911,7 +1909,7 @@ Partition p is the value of AxUSER on the request. There are 16 partitions.
      - ``QUOTA``
      - RW
      - 16384 (layout 1024)
-     - not built
+     - built
      - Most lines partition p may hold in one slice. The field is QuotaW
        bits wide (15 full, 11 layout).
    * - ``PART_CFG[p]``
@@ -1919,7 +1917,7 @@ Partition p is the value of AxUSER on the request. There are 16 partitions.
      - ``INSERT``
      - RW
      - 0
-     - not built
+     - built
      - Insertion policy: 0 set dueling, 1 normal, 2 low priority. 3 acts as
        0.
 
@@ -1927,6 +1925,46 @@ A partition whose way mask is 0, or whose quota is 0, never allocates. Its
 reads and writes behave as non-allocating ones. A partition-table write takes
 effect for every allocation decided from the fourth cycle after the APB
 access completes.
+
+Quotas and insertion
+~~~~~~~~~~~~~~~~~~~~
+
+Each slice counts the lines of every partition that it holds. A line counts
+from the decision that allocates it, while its fill is still pending, until
+the decision that replaces or invalidates it, a failed fill included. A
+request finds its partition at quota when the partition's count in the slice
+reaches ``QUOTA``, counting as made every allocation that an older request of
+the partition still in the slice's pipeline may make. A demand request at
+quota may allocate only by replacing one of the partition's own valid lines
+in its set, within its way mask and as the victim rules choose among them.
+With no such line it does not allocate: a read is served from memory without
+install, and a write goes to memory with its strobes as a write-through. A
+prefetch at quota is dropped. A partition therefore never holds more than
+``QUOTA`` lines in a slice, and while several of its misses are decided in
+consecutive cycles it can be refused allocation up to two lines below it.
+
+A line filled under normal insertion has its NRU reference bit set, and one
+filled under low-priority insertion has it clear, so it is the first
+candidate for replacement in its set. Under set dueling (``INSERT`` 0 or 3) a
+set leads for normal insertion when bits 9:5 of its index equal bits 4:0, and
+for low-priority insertion when they are their complement (bits 5:3 and 2:0
+in the layout build). That makes 32 leader sets of each kind per slice (8 in
+the layout build). Each slice keeps a 10-bit saturating selector per
+partition, 511 after reset. Every demand piece of the partition counted as a
+miss adds one when its set leads for normal insertion and subtracts one when
+it leads for low priority. The other sets fill at low priority while the
+selector is 512 or more, and normally otherwise.
+
+A prefetch fill also sets the line's prefetched bit. The first demand hit on
+a prefetched line clears that bit and leaves the reference bit as it is, and
+later hits set the reference bit. A demand read that makes that first hit, or
+that merges into a prefetch whose fill is pending, gives one prefetch-hit
+event to its partition. A read that merges counts as that first use, so the
+installed line does not count a second one.
+
+A tag parity error on a line's valid or partition bit can leave the count of
+a partition wrong by one line until reset, because the line is removed under
+the partition its damaged entry names.
 
 Per-partition counters
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1961,15 +1999,16 @@ partition hold no register.
      - Prefetches of the partition that allocated and were sent to memory.
    * - 4
      - ``PF_HIT``
-     - Demand reads of the partition that were the first demand access to
-       hit a line filled by a prefetch. Each is also counted in ``HIT``.
+     - Demand read pieces of the partition that made the first demand hit on
+       a line filled by a prefetch, counted also in ``HIT``, or that merged
+       into a pending prefetch, counted also in ``MISS``.
 
 A line piece is counted once, at its final decision, however often it
 replays. Each demand piece, a failed exclusive write included, therefore
 adds exactly one to ``HIT`` or ``MISS``. Maintenance, scrub and trim actions
 are not counted.
 
-Every slice can report one event of each kind in every cycle, and all eight
+Every slice can report one event of each kind in every cycle, and all slices
 can report for one partition in the same cycle. No event is lost. At 600 MHz
 a counter that all slices step in every cycle wraps after about 16 hours.
 Counters wrap at 2^48.
@@ -2174,17 +2213,39 @@ uncorrectable.
        poison table.
      - 2
    * - Read of a poisoned half
-     - SLVERR, until a write covers the whole half or the line is
-       invalidated by maintenance, which clears the entry.
+     - SLVERR on the beat of that half, until a write covers the whole half
+       or the line is invalidated by maintenance, which clears the entry.
      - 3
    * - Poison table full
      - The half is not recorded, and a later read returns the older memory
        data with OKAY. This is an uncontained error.
      - 4
 
-Every detection is logged, so one bad half read twice counts twice. Until
-the poison table is built, a dirty victim's uncorrectable half is written
-back with its strobes clear and nothing more is recorded.
+Every detection is logged, so one bad half read twice counts twice.
+
+Poison table
+~~~~~~~~~~~~
+
+Each slice has a poison table of 8 entries. An entry holds a line address
+and which of its halves are poisoned, and a second bad half of a line joins
+the entry of the first. A half enters the table in the cycle that the dirty
+victim's uncorrectable half is read for the write-back, before the write-back
+is sent, so every later request to the line finds it.
+
+A read of a poisoned half gets SLVERR however it is served: from the
+write-back buffer, from memory by a miss, non-allocating or not, by merging
+into a pending fill, or from the line after it has been fetched again. The
+other half is served normally. Each such beat logs one kind-3 record, unless
+the data of that half is also uncorrectable, which logs the ECC kind
+instead.
+
+A write that covers a whole poisoned half clears that half when the slice
+decides it, whether it hits, stashes, merges into a pending fill or goes to
+memory as a write-through. A failed exclusive write clears nothing. A partial
+write to a poisoned half is carried out on the stale data, and the half
+stays poisoned. An entry frees when both halves are clear. With all 8 entries
+in use, a new line's bad half is logged as kind 4 with the address of the
+half, and the data of that half becomes the older memory data.
 
 Tag parity
 ~~~~~~~~~~

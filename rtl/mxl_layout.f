@@ -26,8 +26,11 @@ rtl/prefetch/mxl_prefetch.sv
 rtl/slice/mxl_slice_pkg.sv
 rtl/slice/mxl_data_sched.sv
 rtl/slice/mxl_data_store.sv
+rtl/slice/mxl_duel.sv
 rtl/slice/mxl_mshr_file.sv
 rtl/slice/mxl_nru.sv
+rtl/slice/mxl_poison.sv
+rtl/slice/mxl_quota.sv
 rtl/slice/mxl_replay_queue.sv
 rtl/slice/mxl_slice.sv
 rtl/slice/mxl_slice_decide.sv

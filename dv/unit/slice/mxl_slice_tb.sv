@@ -98,6 +98,7 @@ module mxl_slice_tb
     output logic             event_hit_o,
     output logic             event_miss_o,
     output logic             event_prefetch_o,
+    output logic             event_pf_hit_o,
     output logic [PartW-1:0] event_part_o,
     output logic             event_evict_o,
     output logic [PartW-1:0] event_evict_part_o,
@@ -108,7 +109,10 @@ module mxl_slice_tb
     output logic [ WayW-1:0] err_way_o,
     output logic             err_half_o,
     output logic [      1:0] err_resp_o,
-    output logic [ EccW-1:0] err_syndrome_o
+    output logic [ EccW-1:0] err_syndrome_o,
+
+    // QUOTA COUNTS
+    output logic [MxlCfg.NumPartitions*16-1:0] quota_count_o
 );
 
   cfg_bcast_t cfg;
@@ -254,6 +258,7 @@ module mxl_slice_tb
   assign event_hit_o         = slice_event.hit;
   assign event_miss_o        = slice_event.miss;
   assign event_prefetch_o    = slice_event.prefetch;
+  assign event_pf_hit_o      = slice_event.pf_hit;
   assign event_part_o        = slice_event.part;
   assign event_evict_o       = slice_event.evict;
   assign event_evict_part_o  = slice_event.evict_part;
@@ -264,5 +269,11 @@ module mxl_slice_tb
   assign err_half_o          = err.half;
   assign err_resp_o          = err.resp;
   assign err_syndrome_o      = err.syndrome;
+
+  always_comb begin
+    for (int p = 0; p < MxlCfg.NumPartitions; p++) begin
+      quota_count_o[p*16+:16] = 16'(u_slice.u_pipe.u_quota.count_q[p]);
+    end
+  end
 
 endmodule
