@@ -25,6 +25,7 @@ constexpr uint32_t kRegMaintSetWay = 0x06C;
 constexpr uint32_t kRegPwrWake = 0x074;
 constexpr uint32_t kRegIrqStatus = 0x080;
 constexpr uint32_t kRegIrqEnable = 0x084;
+constexpr uint32_t kRegPartCfg = 0x104;
 
 constexpr uint32_t kStatusBusy = 1u << 0;
 constexpr uint32_t kStatusDone = 1u << 1;
@@ -395,4 +396,34 @@ TOP_TEST(maint_wake) {
   env.run(3200 - (env.now() - enabled));
   if (write_line(0xD00002)) Log::error("allocating write not cached after the wake time");
   env.mem->on_write = nullptr;
+}
+
+// A trim that lowers a quota leaves each slice with at most the new quota of
+// the partition's lines: reading them all back misses at least on the rest
+TOP_TEST(maint_trim_quota) {
+  const int part = 8;
+  const int lines = 4000;
+  const uint32_t quota = 100;
+  auto writes = stream_writes(env, 0xE000000 / kLineBytes, lines, part, env.num_ports);
+  env.drain();
+  env.apb_write(kRegPartCfg + 8 * part, quota);
+  env.run(10);
+  uint64_t until = env.now() + 300000;
+  while (env.now() < until && (env.apb_read(kRegTrimStatus) & 1)) env.run(50);
+  if (env.apb_read(kRegTrimStatus) & 1) Log::error("trim still running");
+
+  std::set<uint64_t> fetched;
+  env.mem->on_read = [&](int, uint64_t line, uint64_t) { fetched.insert(line); };
+  for (int i = 0; i < lines; i++) {
+    auto read = make_read(0xE000000 + uint64_t(i) * kLineBytes, 1, 5, kIncr, uint32_t(i & 7));
+    read->user = part;
+    read->cache = 0x2;
+    push(env, i % env.num_ports, read);
+  }
+  env.drain();
+  env.mem->on_read = nullptr;
+  int cached = lines - int(fetched.size());
+  Log::info("trim to quota %u: %d of %d lines still cached", quota, cached, lines);
+  if (cached > int(quota) * 8) Log::error("trim to quota %u: %d lines still cached in eight slices", quota, cached);
+  if (cached == 0) Log::error("trim to quota %u: no line left cached", quota);
 }

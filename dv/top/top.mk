@@ -16,7 +16,7 @@ TOP_CHECKS  := smoke single_miss bursts wrap_midline collide rw_same_line victim
                ecc_single ecc_double_dirty ecc_double_clean invariants
 TOP_MAINT   := maint_partition_stream maint_range_race maint_set_way_reserved maint_wbb_full \
                maint_reset_mid_walk maint_start_busy maint_evict_after_pass maint_trim_mask \
-               maint_wb_error maint_wake
+               maint_wb_error maint_wake maint_trim_quota
 TOP_CHECKS  += $(TOP_MAINT)
 TOP_MEASURES := perf_latency perf_hit_bw perf_hit_bw_one perf_miss_bw
 

@@ -23,7 +23,9 @@ module mxl_quota #(
     input logic add_i,
     input logic [PartW-1:0] add_part_i,
     input logic [Cfg.NumWays-1:0] remove_i,  // valid entries cleared or replaced
-    input logic [Cfg.NumWays-1:0][PartW-1:0] remove_part_i
+    input logic [Cfg.NumWays-1:0][PartW-1:0] remove_part_i,
+    // TRIM
+    output logic [NumParts-1:0] over_o  // more lines than the quota
 );
 
   // S4 REGISTERS
@@ -90,6 +92,12 @@ module mxl_quota #(
   end
 
   assign at_quota_o = at_quota_q;
+
+  always_comb begin
+    for (int unsigned part = 0; part < NumParts; part++) begin
+      over_o[part] = count_q[part] > cfg_i.part[part].quota;
+    end
+  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -465,9 +465,11 @@ module mxl_slice_pipe #(
   endfunction
 
   // QUOTAS
-  logic                   at_quota;
-  logic                   quota_add;
-  logic [Cfg.NumWays-1:0] quota_remove;
+  logic                         at_quota;
+  logic                         quota_add;
+  logic [      Cfg.NumWays-1:0] quota_remove;
+  logic [      Cfg.NumWays-1:0] walk_remove;
+  logic [Cfg.NumPartitions-1:0] quota_over;
 
   function automatic logic [Cfg.NumWays-1:0][PartW-1:0] row_parts(tag_row_t row);
     logic [Cfg.NumWays-1:0][PartW-1:0] parts;
@@ -492,8 +494,9 @@ module mxl_slice_pipe #(
       .at_quota_o   (at_quota),
       .add_i        (quota_add),
       .add_part_i   (s3_q.sreq.req.part),
-      .remove_i     (quota_remove),
-      .remove_part_i(row_parts(s3_look_q.row))
+      .remove_i     (quota_remove | walk_remove),
+      .remove_part_i(row_parts(s3_look_q.row)),
+      .over_o       (quota_over)
   );
 
   // INSERTION POLICY
@@ -553,8 +556,11 @@ module mxl_slice_pipe #(
     s2_look.insert_low = s2_insert_low;
     s2_look.allowed = cfg_i.part[part].way_mask & ~cfg_i.way_disable & ~s2_q.reserved &
         (at_quota ? own : '1);
-    if (cfg_i.part[part].quota == '0 ||
-        (walk_pass_i.block_set && set_of(walk_pass_i.line) == set_of(s2_q.sreq.req.line))) begin
+    if (cfg_i.part[part].quota == '0 || (walk_pass_i.block_set && set_of(
+            walk_pass_i.line
+        ) == set_of(
+            s2_q.sreq.req.line
+        ))) begin
       s2_look.allowed = '0;
     end
 
@@ -725,17 +731,13 @@ module mxl_slice_pipe #(
   // MAINTENANCE PASS
   // The pass is no request, so the ordinary decision gives it no work beyond
   // the parity log, and its own decision replaces the row and data-store op.
-  logic                         walk_s3;
-  logic                         walk_tag_wr;
-  tag_row_t                     walk_tag_row;
-  logic                         walk_wbb_alloc;
-  line_addr_t                   walk_wbb_line;
-  logic                         walk_op_valid;
-  op_t                          walk_op;
-  // Read by the quota counts once they are built.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic       [Cfg.NumWays-1:0] walk_remove;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic       walk_s3;
+  logic       walk_tag_wr;
+  tag_row_t   walk_tag_row;
+  logic       walk_wbb_alloc;
+  line_addr_t walk_wbb_line;
+  logic       walk_op_valid;
+  op_t        walk_op;
 
   assign walk_s3 = s3_valid_q && s3_q.src == SrcMaint;
 
@@ -749,6 +751,7 @@ module mxl_slice_pipe #(
   ) u_walk_decide (
       .valid_i     (walk_s3),
       .hash_plain_i(cfg_i.hash_plain),
+      .over_quota_i(quota_over[walk_pass_i.part]),
       .pass_i      (walk_pass_i),
       .stage_i     (s3_q),
       .look_i      (s3_look_q),

@@ -51,6 +51,7 @@ package mxl_slice_pkg;
     line_addr_t                line;        // the set's address for a set pass
     logic [MxlCfg.NumWays-1:0] ways;
     logic                      match_part;
+    logic                      trim;
     part_t                     part;
     logic                      hold_line;   // new requests to the line wait
     logic                      block_set;   // the set allocates nothing

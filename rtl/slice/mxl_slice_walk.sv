@@ -85,6 +85,7 @@ module mxl_slice_walk #(
   line_addr_t                   line_q;
   logic       [Cfg.NumWays-1:0] ways_q;
   logic                         match_part_q;
+  logic                         trim_q;
   part_t                        part_q;
   set_t                         set_q;
   set_t                         last_set_q;
@@ -117,6 +118,7 @@ module mxl_slice_walk #(
       line_q       <= '0;
       ways_q       <= '0;
       match_part_q <= 1'b0;
+      trim_q       <= 1'b0;
       part_q       <= '0;
       set_q        <= '0;
       last_set_q   <= '0;
@@ -134,6 +136,7 @@ module mxl_slice_walk #(
                 line_op_q    <= 1'b0;
                 ways_q       <= head.ways;
                 match_part_q <= head.scope inside {ScopePartition, ScopeTrim};
+                trim_q       <= head.scope == ScopeTrim;
                 part_q       <= head.part;
                 set_q        <= (head.scope == ScopeSetWay) ? head.set : '0;
                 last_set_q   <= (head.scope == ScopeSetWay) ? head.set : set_t'(Cfg.NumSets - 1);
@@ -187,6 +190,7 @@ module mxl_slice_walk #(
     pass_o.line_op    = line_op_q;
     pass_o.ways       = ways_q;
     pass_o.match_part = match_part_q;
+    pass_o.trim       = trim_q;
     pass_o.part       = part_q;
     if (line_op_q) begin
       pass_o.line = line_q;

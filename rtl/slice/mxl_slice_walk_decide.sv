@@ -11,6 +11,7 @@ module mxl_slice_walk_decide #(
 ) (
     input logic valid_i,
     input logic hash_plain_i,
+    input logic over_quota_i,  // the pass's partition, in this slice
     // The pass reads only the fields it needs from these.
     /* verilator lint_off UNUSEDSIGNAL */
     input walk_pass_t pass_i,
@@ -35,6 +36,8 @@ module mxl_slice_walk_decide #(
   logic                     invalidate;
   logic                     line_wait;
   logic       [NumWays-1:0] scope;
+  logic       [NumWays-1:0] quota_scope;
+  logic       [NumWays-1:0] quota_pick;
   logic       [NumWays-1:0] act;
   logic       [NumWays-1:0] dirty;
   logic                     victim_found;
@@ -62,7 +65,19 @@ module mxl_slice_walk_decide #(
       end
       dirty[way] = look_i.row[way].dirty;
     end
-    act = (line_wait || !valid_i) ? '0 : scope & ~stage_i.reserved;
+  end
+
+  // A trim takes one more line of its partition per pass while the slice
+  // holds more than the quota. The count follows the row write within a few
+  // cycles, well inside the retry gap.
+  always_comb begin
+    for (int unsigned way = 0; way < NumWays; way++) begin
+      quota_scope[way] = pass_i.trim && over_quota_i && look_i.row[way].valid &&
+          !look_i.parity_err[way] && look_i.row[way].part == pass_i.part && !scope[way] &&
+          !stage_i.reserved[way];
+    end
+    quota_pick = quota_scope & ~(quota_scope - 1'b1);
+    act = (line_wait || !valid_i) ? '0 : (scope & ~stage_i.reserved) | quota_pick;
   end
 
   // One dirty line per pass moves to the WBB, the lowest way first.
@@ -113,7 +128,8 @@ module mxl_slice_walk_decide #(
     if (wbb_alloc_o) begin
       dirty_left[victim_way] = 1'b0;
     end
-    again_o = line_wait || (scope & stage_i.reserved) != '0 || dirty_left != '0;
+    again_o = line_wait || (scope & stage_i.reserved) != '0 || dirty_left != '0 ||
+        (quota_scope & ~quota_pick) != '0;
   end
 
   // VICTIM MOVE
