@@ -80,8 +80,8 @@ column, and its tests are marked as not written in the test plan.
      - built
      -
    * - Trim walks
-     - mask built, quota not built
-     - A trim that lowers a quota removes only the lines outside the mask.
+     - built
+     -
    * - Poison table
      - built
      -
@@ -2029,9 +2029,9 @@ been in flight for 32 cycles, every counter is exact.
 Maintenance, way disable and trim
 ---------------------------------
 
-Operations, way-disable walks and the mask half of trim walks are built.
-The quota half of a trim waits for quotas, and the poison-table clear waits
-for the poison table.
+Operations, way-disable walks and trim walks are built. An invalidate does
+not yet clear the poison-table entries of the lines it invalidates, so such
+an entry stays until a write covering its half clears it.
 
 Operations
 ~~~~~~~~~~

@@ -210,6 +210,10 @@ test that cannot find the arrays logs that the check did not run, and
        Allocating writes go to memory while off and during the wake, and are
        cached after it. ``pwr_down_o`` falls by the fifth cycle.
      - written
+   * - ``top_maint_trim_quota``
+     - A quota lowered to 100 lines after the partition filled 500 lines per
+       slice. Reading every line back hits on at most 100 per slice.
+     - written
 
 The hangs listed above all stop with memory idle and W held on every port
 after its AW was accepted.
@@ -437,9 +441,6 @@ Not written
    * - ``top_maint_invalidate``
      - Invalidate without clean under traffic, every scope
      - a model of discarded dirty data
-   * - ``top_trim_quota``
-     - Quota shrink under traffic, invariant after the trim
-     - quotas
    * - ``top_quota_edge``
      - Two allocations one line below quota
      - quotas
