@@ -76,7 +76,7 @@ Findings
      - Each slice records occupied write-back and write-pending entries at
        the start, and the clean completes when they and its own write-backs
        have their B. Writes drain while maintenance waits.
-     - None yet. Needs the maintenance engine, which is not built.
+     - ``top_maint_wbb_full``, ``top_maint_partition_stream``
    * - L2
      - The scrubber reads a way reserved by a pending miss and rewrites old
        data after the fill, or invalidates the way under the MSHR.
@@ -90,7 +90,7 @@ Findings
      - Missed requirement
      - A shrinking write starts a trim walk with a status bit. The
        invariant holds from the end of the trim.
-     - None yet. Needs the trim walk, which is not built.
+     - ``top_maint_trim_mask``, ``top_maint_trim_quota``
    * - L4
      - A dirty line with a double-bit error in half 1 is written back with
        that half's strobes clear, and a later read gets the older memory
@@ -183,8 +183,7 @@ read.
      - Each slice records its occupied write-back and write-pending entries
        again after its last set pass, and the operation completes only when
        these also have their B.
-     - None yet. The maintenance engine is not built, and the rule stands
-       in the interface specification.
+     - ``top_maint_evict_after_pass``
    * - 2
      - A partial write to both halves of A has its reads booked late behind
        busy read slots. A same-set miss picks A as victim and its victim
@@ -240,8 +239,8 @@ read.
        and their walks and write-backs are complete.
      - Built as the ``{way, set}`` addressing, with a check that stops
        elaboration of any build whose data macros and power groups
-       disagree. The power-down outputs exist and are driven low until way
-       disable is built.
+       disagree. ``top_maint_partition_stream`` and ``top_maint_wake``
+       check the outputs.
 
 Crossbar rework
 ---------------

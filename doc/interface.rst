@@ -1473,9 +1473,7 @@ The hardware does not check this. Software reaches that state as follows:
 #. Write ``CTRL.HASH_PLAIN``.
 #. Resume traffic.
 
-Until the maintenance engine is built, the only such state is the one between
-the end of initialisation and the first AXI transfer. A mode change at any
-other time leaves the contents of the cache and of memory unpredictable,
+A mode change at any other time leaves the contents of the cache and of memory unpredictable,
 because a line can then be cached in two slices and a write-back can go to a
 wrong address.
 
@@ -1498,7 +1496,7 @@ Way disable and power
      - ``WAYS``
      - RW
      - 0
-     - built (allocation); walk not built
+     - built
      - Bit w set removes way w from allocation in every slice and starts its
        disable walk.
    * - ``PWR_STATUS``
@@ -1506,7 +1504,7 @@ Way disable and power
      - ``WAYS_OFF``
      - RO
      - 0
-     - not built
+     - built
      - Bit w is set once way w is disabled and its walk and write-backs are
        complete. It reads 0 while ``WAY_DISABLE`` bit w is 0.
    * - ``PWR_STATUS``
@@ -1514,7 +1512,7 @@ Way disable and power
      - ``PWR_DOWN``
      - RO
      - 0
-     - not built
+     - built
      - Copy of ``pwr_down_o``, one bit per power group.
    * - ``TRIM_STATUS``
      - 0
@@ -1535,7 +1533,7 @@ Way disable and power
      - ``CYCLES``
      - RW
      - 16
-     - not built
+     - built
      - Cycles from the fall of a group's ``pwr_down_o`` until its ways
        return to allocation.
 
@@ -1558,21 +1556,21 @@ Maintenance
      - ``OP``
      - RW
      - 0
-     - not built
+     - built
      - 1 clean, 2 invalidate, 3 clean and invalidate.
    * - ``MAINT_CTRL``
      - 6:4
      - ``SCOPE``
      - RW
      - 0
-     - not built
+     - built
      - 0 address range, 1 partition, 2 set and way, 3 all.
    * - ``MAINT_CTRL``
      - 31
      - ``START``
      - W1S
      - 0
-     - not built
+     - built
      - Starts the operation given by ``OP`` and ``SCOPE`` of the same write.
        A write with ``START`` set and ``OP`` 0 or ``SCOPE`` above 3 is
        ignored whole. Nothing is stored and no error is given.
@@ -1589,14 +1587,14 @@ Maintenance
      - ``DONE``
      - W1C
      - 0
-     - not built
+     - built
      - Set when an operation or way-disable walk completes.
    * - ``MAINT_STATUS``
      - 2
      - ``WB_ERR``
      - W1C
      - 0
-     - not built
+     - built
      - Set when a write-back that the operation waited for returned SLVERR or
        DECERR.
    * - ``MAINT_FIRST_LO``
@@ -1604,56 +1602,56 @@ Maintenance
      - ``ADDR``
      - RW
      - 0
-     - not built
+     - built
      - Address bits 31:6 of the first line of the range.
    * - ``MAINT_FIRST_HI``
      - 7:0
      - ``ADDR``
      - RW
      - 0
-     - not built
+     - built
      - Address bits 39:32 of the first line.
    * - ``MAINT_LAST_LO``
      - 31:6
      - ``ADDR``
      - RW
      - 0
-     - not built
+     - built
      - Address bits 31:6 of the last line of the range (inclusive).
    * - ``MAINT_LAST_HI``
      - 7:0
      - ``ADDR``
      - RW
      - 0
-     - not built
+     - built
      - Address bits 39:32 of the last line.
    * - ``MAINT_PART``
      - 3:0
      - ``PART``
      - RW
      - 0
-     - not built
+     - built
      - Partition of scope 1.
    * - ``MAINT_SET_WAY``
      - 9:0 (layout 5:0)
      - ``SET``
      - RW
      - 0
-     - not built
+     - built
      - Set of scope 2.
    * - ``MAINT_SET_WAY``
      - 19:16
      - ``WAY``
      - RW
      - 0
-     - not built
+     - built
      - Way of scope 2.
    * - ``MAINT_SET_WAY``
      - 26:24 (layout 24)
      - ``SLICE``
      - RW
      - 0
-     - not built
+     - built
      - Slice of scope 2.
 
 The behaviour of operations is given under `Maintenance, way disable and
