@@ -247,6 +247,51 @@ fail in that case.
    * - ``top_reset_clears_state``
      - Registers, error counts, counters, interrupts and reservations at
        their reset values after a reset in mid-traffic, and dirty data lost.
+   * - ``top_maint_partition_stream``
+     - The requirements' case: a clean by partition, then a way disable of
+       two power groups, each started while that partition streams writes.
+       Every write acknowledged before the start is in memory at ``DONE``.
+       ``WAYS_OFF``, ``pwr_down_o``, the interrupt, and traffic over every
+       way after a wake.
+     - written
+   * - ``top_maint_range_race``
+     - Clean and clean-and-invalidate by range with writes racing to the
+       same lines, and an empty range.
+     - written
+   * - ``top_maint_set_way_reserved``
+     - Clean and invalidate of every way of a set in turn while reads miss
+       in that set with 600 cycles of memory latency.
+     - written
+   * - ``top_maint_wbb_full``
+     - Clean of all with memory holding back AW and W, so the walk meets a
+       full write-back buffer.
+     - written
+   * - ``top_maint_reset_mid_walk``
+     - Reset during a clean and invalidate of all, then a clean of all.
+     - written
+   * - ``top_maint_start_busy``
+     - ``START`` and a ``WAY_DISABLE`` write while an operation runs.
+     - written
+   * - ``top_maint_evict_after_pass``
+     - Dirty lines of the partition evicted by other traffic during its
+       clean, with slow memory writes.
+     - written
+   * - ``top_maint_trim_mask``
+     - A way mask shrunk after the partition filled, with the array
+       invariants required at the end.
+     - written
+   * - ``top_maint_wb_error``
+     - Write-backs of a clean answered with SLVERR: ``WB_ERR``, kind 8 in
+       the log, and a second clean that writes nothing back.
+     - written
+   * - ``top_maint_wake``
+     - Every way disabled and powered down, then enabled with a wake time.
+       Allocating writes go to memory while off and during the wake, and are
+       cached after it. ``pwr_down_o`` falls by the fifth cycle.
+     - written
+   * - ``top_maint_trim_quota``
+     - A quota lowered to 100 lines after the partition filled 500 lines per
+       slice. Reading every line back hits on at most 100 per slice.
      - written
 
 The hangs listed above all stop with memory idle and W held on every port
@@ -527,6 +572,12 @@ Not written
    * - ``top_way_disable``
      - Way disable under traffic, ``WAYS_OFF`` and ``pwr_down_o``
      - way-disable walk
+   * - ``top_maint_invalidate``
+     - Invalidate without clean under traffic, every scope
+     - a model of discarded dirty data
+   * - ``top_quota_edge``
+     - Two allocations one line below quota
+     - quotas
    * - ``top_scrub_under_miss``
      - Scrubber at its fastest interval under misses with single-bit errors
      - scrubber

@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <map>
+#include <set>
 #include <vector>
 
 #include "Vmxl_tb.h"
@@ -24,9 +25,12 @@ constexpr uint32_t kRegMaintSetWay = 0x06C;
 constexpr uint32_t kRegPwrWake = 0x074;
 constexpr uint32_t kRegIrqStatus = 0x080;
 constexpr uint32_t kRegIrqEnable = 0x084;
+constexpr uint32_t kRegPartCfg = 0x104;
 
 constexpr uint32_t kStatusBusy = 1u << 0;
 constexpr uint32_t kStatusDone = 1u << 1;
+constexpr uint32_t kStatusWbErr = 1u << 2;
+constexpr uint32_t kRegErrCountWb = 0x0C0 + 4 * 8;
 constexpr uint32_t kIrqMaintDone = 1u << 16;
 
 enum Op { kClean = 1, kInvalidate = 2, kCleanInvalidate = 3 };
@@ -55,10 +59,12 @@ bool wait_idle(Env &env, uint64_t limit, const char *what) {
   return false;
 }
 
-void expect_done(Env &env, const char *what) {
+void expect_done(Env &env, const char *what, bool wb_err = false) {
   uint32_t status = env.apb_read(kRegMaintStatus);
   if (!(status & kStatusDone)) Log::error("%s: MAINT_STATUS.DONE clear at completion (0x%x)", what, status);
-  env.apb_write(kRegMaintStatus, kStatusDone | 4);
+  if (bool(status & kStatusWbErr) != wb_err)
+    Log::error("%s: MAINT_STATUS.WB_ERR is %d, expected %d", what, int(bool(status & kStatusWbErr)), int(wb_err));
+  env.apb_write(kRegMaintStatus, kStatusDone | kStatusWbErr);
 }
 
 // Full-line writes, each to a line of its own, issued in order over the ports
@@ -102,6 +108,17 @@ int check_in_memory(Env &env, const std::vector<TxnPtr> &writes, uint64_t before
 
 uint64_t start_cycle(Env &env) { return env.now(); }
 
+// The case needs writes of the stream on both sides of the start
+void expect_race(const std::vector<TxnPtr> &writes, uint64_t begin, uint64_t end, const char *what) {
+  int before = 0, during = 0;
+  for (auto &write : writes) {
+    if (write->t_done < begin) before++;
+    else if (write->t_done < end) during++;
+  }
+  Log::info("%s: %d stream writes done before the start, %d while it ran", what, before, during);
+  if (before == 0 || during == 0) Log::error("%s: the stream did not overlap the operation", what);
+}
+
 }  // namespace
 
 // The directed case of the requirements: a clean by partition, then a way
@@ -110,14 +127,15 @@ uint64_t start_cycle(Env &env) { return env.now(); }
 TOP_TEST(maint_partition_stream) {
   const int part = 3;
   env.apb_write(kRegIrqEnable, kIrqMaintDone);
-  auto writes = stream_writes(env, 0x200000, 3000, part, env.num_ports);
-  env.run(2500);
+  auto writes = stream_writes(env, 0x200000, 6000, part, env.num_ports);
+  env.run(1200);
 
   env.apb_write(kRegMaintPart, part);
   uint64_t clean_start = start_cycle(env);
   if (!start(env, kClean, kPartition)) Log::error("clean by partition refused while idle");
   if (!(env.apb_read(kRegMaintStatus) & kStatusBusy)) Log::error("BUSY clear right after START");
   if (!wait_idle(env, 200000, "clean by partition")) return;
+  expect_race(writes, clean_start, env.now(), "clean by partition");
   expect_done(env, "clean by partition");
   if (!(env.apb_read(kRegIrqStatus) & kIrqMaintDone)) Log::error("IRQ_STATUS.MAINT_DONE clear after a clean");
   if (!env.top->irq_o) Log::error("irq_o low with MAINT_DONE enabled and set");
@@ -126,11 +144,14 @@ TOP_TEST(maint_partition_stream) {
     Log::error("clean by partition: no write completed before the start, the case was not reached");
 
   // Way disable of two power groups while the stream goes on
-  auto more = stream_writes(env, 0x300000, 3000, part, env.num_ports);
-  env.run(2000);
+  env.drain();
+  auto more = stream_writes(env, 0x300000, 6000, part, env.num_ports);
+  env.run(1200);
   uint32_t ways = 0x00F0;
+  uint64_t disable_start = start_cycle(env);
   env.apb_write(kRegWayDisable, ways);
   if (!wait_idle(env, 300000, "way disable")) return;
+  expect_race(more, disable_start, env.now(), "way disable");
   expect_done(env, "way disable");
   uint32_t pwr = env.apb_read(kRegPwrStatus);
   if ((pwr & 0xFFFF) != ways) Log::error("way disable: PWR_STATUS.WAYS_OFF 0x%04x, expected 0x%04x", pwr & 0xFFFF, ways);
@@ -311,4 +332,98 @@ TOP_TEST(maint_trim_mask) {
   if (env.apb_read(kRegMaintStatus) & kStatusDone) Log::error("a trim set MAINT_STATUS.DONE");
   env.require_invariants = true;
   random_traffic(env, 300, 0xB000000, 0x40000);
+}
+
+// Write-backs of a clean that memory answers with SLVERR set WB_ERR and are
+// logged as kind 8; the operation still completes
+TOP_TEST(maint_wb_error) {
+  const uint64_t base = 0xC000000;
+  const int lines = 64;
+  stream_writes(env, base / kLineBytes, lines, 0, env.num_ports);
+  env.drain();
+  uint32_t logged = env.apb_read(kRegErrCountWb);
+  env.mem->regions.push_back({base, base + uint64_t(lines) * kLineBytes, kSlverr, false, true});
+  set_range(env, base, base + uint64_t(lines - 1) * kLineBytes);
+  start(env, kClean, kRange);
+  if (!wait_idle(env, 50000, "clean with failing write-backs")) return;
+  expect_done(env, "clean with failing write-backs", true);
+  uint32_t now_logged = env.apb_read(kRegErrCountWb);
+  if (now_logged == logged) Log::error("clean with failing write-backs: ERR_COUNT[8] still %u", now_logged);
+  env.mem->regions.clear();
+
+  // The lines are clean now, so a second clean writes nothing back
+  start(env, kClean, kRange);
+  if (!wait_idle(env, 50000, "second clean")) return;
+  expect_done(env, "second clean");
+}
+
+// Allocation stays off while every way is powered down and for PWR_WAKE
+// cycles after the ways are enabled, and then resumes
+TOP_TEST(maint_wake) {
+  std::set<uint64_t> written;
+  env.mem->on_write = [&](int, uint32_t, uint64_t addr, const std::vector<uint32_t> &, uint64_t) {
+    written.insert(line_of(addr));
+  };
+  auto write_line = [&](uint64_t line) {
+    auto write = make_full_line_write(env.rng, line, 1);
+    push(env, 0, write);
+    env.run_until([&] { return write->t_done != kNever; }, 5000, "full-line write");
+    env.run(400);
+    return written.count(line) != 0;
+  };
+
+  if (write_line(0xCFFFFF)) Log::error("allocating write not cached with every way enabled");
+  env.apb_write(kRegWayDisable, 0xFFFF);
+  if (!wait_idle(env, 100000, "disable of every way")) return;
+  expect_done(env, "disable of every way");
+  if ((env.apb_read(kRegPwrStatus) & 0xFFFF) != 0xFFFF) Log::error("WAYS_OFF not set for every way");
+  if (env.top->pwr_down_o != 0xFF) Log::error("pwr_down_o 0x%02x with every way off", env.top->pwr_down_o);
+  if (!write_line(0xD00000)) Log::error("allocating write cached with every way disabled");
+
+  env.apb_write(kRegPwrWake, 3000);
+  uint64_t enabled = env.now();
+  env.apb_write(kRegWayDisable, 0);
+  int fall = 0;
+  while (env.top->pwr_down_o != 0 && fall < 20) {
+    env.step();
+    fall++;
+  }
+  Log::info("pwr_down_o fell %d cycles after the WAY_DISABLE access", fall);
+  if (fall > 5) Log::error("pwr_down_o fell %d cycles after the access, later than the fifth", fall);
+  if (!write_line(0xD00001)) Log::error("allocating write cached during the wake time");
+  if (env.now() - enabled > 2800) Log::error("wake case reached too late (%llu cycles)", (unsigned long long)(env.now() - enabled));
+
+  env.run(3200 - (env.now() - enabled));
+  if (write_line(0xD00002)) Log::error("allocating write not cached after the wake time");
+  env.mem->on_write = nullptr;
+}
+
+// A trim that lowers a quota leaves each slice with at most the new quota of
+// the partition's lines: reading them all back misses at least on the rest
+TOP_TEST(maint_trim_quota) {
+  const int part = 8;
+  const int lines = 4000;
+  const uint32_t quota = 100;
+  auto writes = stream_writes(env, 0xE000000 / kLineBytes, lines, part, env.num_ports);
+  env.drain();
+  env.apb_write(kRegPartCfg + 8 * part, quota);
+  env.run(10);
+  uint64_t until = env.now() + 300000;
+  while (env.now() < until && (env.apb_read(kRegTrimStatus) & 1)) env.run(50);
+  if (env.apb_read(kRegTrimStatus) & 1) Log::error("trim still running");
+
+  std::set<uint64_t> fetched;
+  env.mem->on_read = [&](int, uint64_t line, uint64_t) { fetched.insert(line); };
+  for (int i = 0; i < lines; i++) {
+    auto read = make_read(0xE000000 + uint64_t(i) * kLineBytes, 1, 5, kIncr, uint32_t(i & 7));
+    read->user = part;
+    read->cache = 0x2;
+    push(env, i % env.num_ports, read);
+  }
+  env.drain();
+  env.mem->on_read = nullptr;
+  int cached = lines - int(fetched.size());
+  Log::info("trim to quota %u: %d of %d lines still cached", quota, cached, lines);
+  if (cached > int(quota) * 8) Log::error("trim to quota %u: %d lines still cached in eight slices", quota, cached);
+  if (cached == 0) Log::error("trim to quota %u: no line left cached", quota);
 }

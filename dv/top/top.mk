@@ -19,8 +19,10 @@ TOP_CHECKS  += counters counters_prefetch merge_fill_slverr_many dirty_victim_po
                irq_tag_parity irq_fill_resp irq_write_thru_resp irq_write_back_resp irq_maint_done \
                reset_access_in_reset reset_clears_state invariants_clean quota_limit trim_shrink
 TOP_CHECKS  += ecc_dirty_victim duel_fitting_stream
-TOP_CHECKS  += maint_partition_stream maint_range_race maint_set_way_reserved maint_wbb_full \
-               maint_reset_mid_walk maint_start_busy maint_evict_after_pass maint_trim_mask
+TOP_MAINT   := maint_partition_stream maint_range_race maint_set_way_reserved maint_wbb_full \
+               maint_reset_mid_walk maint_start_busy maint_evict_after_pass maint_trim_mask \
+               maint_wb_error maint_wake maint_trim_quota
+TOP_CHECKS  += $(TOP_MAINT)
 TOP_CHECKS  += bresp_other_ids bresp_same_id
 TOP_MEASURES := perf_latency perf_hit_bw perf_hit_bw_one perf_miss_bw
 
@@ -52,6 +54,10 @@ $(addprefix test-top_,$(TOP_CHECKS)): test-top_%: $(TOP_BIN)
 # Measurements run once and print their figures against the targets
 $(addprefix test-top_,$(TOP_MEASURES)): test-top_%: $(TOP_BIN)
 	$(TOP_RUN) $(TOP_BIN) $* 1 $(TOP_KNOWN) $(TOP_DIR)/logs
+
+# Every maintenance test in one target, so that a maintenance mutant row names them all
+.PHONY: test-top_maint_all
+test-top_maint_all: $(addprefix test-top_,$(TOP_MAINT))
 
 # HARNESS SELF-TEST
 # The harness runs against a pass-through test double of the top, so that

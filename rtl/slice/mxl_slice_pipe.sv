@@ -531,10 +531,11 @@ module mxl_slice_pipe #(
   endfunction
 
   // QUOTAS
-  logic                   at_quota;
-  logic                   quota_add;
-  logic [Cfg.NumWays-1:0] quota_remove;
-  logic [Cfg.NumWays-1:0] walk_remove;  // entries a maintenance pass clears
+  logic                         at_quota;
+  logic                         quota_add;
+  logic [      Cfg.NumWays-1:0] quota_remove;
+  logic [      Cfg.NumWays-1:0] walk_remove;
+  logic [Cfg.NumPartitions-1:0] quota_over;
 
   function automatic logic [Cfg.NumWays-1:0][PartW-1:0] row_parts(tag_row_t row);
     logic [Cfg.NumWays-1:0][PartW-1:0] parts;
@@ -560,7 +561,8 @@ module mxl_slice_pipe #(
       .add_i        (quota_add),
       .add_part_i   (s3_q.sreq.req.part),
       .remove_i     (quota_remove | walk_remove),
-      .remove_part_i(row_parts(s3_look_q.row))
+      .remove_part_i(row_parts(s3_look_q.row)),
+      .over_o       (quota_over)
   );
 
   // INSERTION POLICY
@@ -796,9 +798,6 @@ module mxl_slice_pipe #(
   line_addr_t walk_wbb_line;
   logic       walk_op_valid;
   op_t        walk_op;
-  // Read by the quota counts once they are built.
-  /* verilator lint_off UNUSEDSIGNAL */
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign walk_s3 = s3_valid_q && s3_q.src == SrcMaint;
 
@@ -812,6 +811,7 @@ module mxl_slice_pipe #(
   ) u_walk_decide (
       .valid_i     (walk_s3),
       .hash_plain_i(cfg_i.hash_plain),
+      .over_quota_i(quota_over[walk_pass_i.part]),
       .pass_i      (walk_pass_i),
       .stage_i     (s3_q),
       .look_i      (s3_look_q),
