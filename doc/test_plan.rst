@@ -179,18 +179,18 @@ fail in that case.
    * - ``top_invariants_clean``
      - The same, with the clean of scope all at the end required, after
        which memory must equal the model and no line may be dirty.
-     - known failure
+     - written
    * - ``top_counters``
      - Directed hits, misses, stashes, non-allocating misses and evictions
        in known partitions with the prefetcher off, compared exactly. Then
        random traffic, where hit plus miss equals the demand pieces of every
        partition. Clear, and the unmapped words of each counter block.
-     - known failure
+     - written
    * - ``top_counters_prefetch``
      - Streams with the prefetcher on. Hit plus miss per partition, prefetch
        hits within the demand reads, some prefetches counted, and memory
        reads between the prefetches and the misses plus prefetches.
-     - known failure
+     - written
    * - ``top_irq_*``
      - One test per interrupt cause (``ecc_corrected``,
        ``ecc_clean_uncorr``, ``ecc_dirty_uncorr``, ``poison_read``,
@@ -198,7 +198,7 @@ fail in that case.
        ``write_back_resp``, ``maint_done``). The cause is raised while
        disabled, then masked, enabled, kept by a write of 0 and cleared,
        with ``irq_o`` checked within two cycles of each register write.
-     - written, or known failure where the source is not built
+     - written
    * - ``top_merge_fill_slverr_many``
      - Four partial writes from three ports and four IDs merge into a fill
        that returns SLVERR. One write-through with exactly their strobes,
@@ -208,17 +208,20 @@ fail in that case.
      - Double-bit error on a dirty victim. Write-back with that half's
        strobes clear, SLVERR and kind 3 on every later read of the half, good
        data in the other half and after a write of the whole half.
-     - known failure
+     - written
    * - ``top_quota_limit``
      - A partition with a quota of 20 reads 60 lines of one slice with the
        allocate hint. Exactly 40 of them go to memory again on a second
        read. Four allocating misses at once two lines below a raised quota
        leave 21 or 22 lines.
-     - known failure
+     - written
    * - ``top_trim_shrink``
      - A partition that fills every way of three sets shrinks its mask under
-       its own traffic, then its quota. New lines follow the new mask, and
-       the end-of-test check runs after the trim walks.
+       its own traffic. New lines follow the new mask, and the end-of-test
+       check runs after the trim walk.
+     - written
+   * - ``top_trim_quota``
+     - The same with a quota lowered to 30 lines per slice.
      - known failure
    * - ``top_reset_access_in_reset``
      - AR, AW and W offered and an APB read started while ``rst_ni`` is low.

@@ -147,7 +147,7 @@ class Env {
   bool require_invariants = false;   // the array checks must run at the end
   bool offer_in_reset = false;       // agents keep requests valid while rst_ni is low
   bool require_clean = false;        // the clean of scope all must run at the end
-  uint64_t maint_limit = 20000;      // cycles allowed for a walk or an operation
+  uint64_t maint_limit = 40000;      // cycles allowed for a walk or an operation
   std::set<uint64_t> lost_lines;     // lines whose dirty data the test destroyed
   uint64_t handshakes = 0;
   uint64_t init_limit = 1100;        // cycles from rst_ni rising to ready

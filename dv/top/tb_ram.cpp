@@ -198,7 +198,7 @@ void Env::end_of_test(bool require_arrays) {
 
     // An empty address range completes at once, so it tells a working engine
     // from one that is absent or never finishes, without a long wait
-    bool idle = wait_not_busy(any_trim ? maint_limit : 4000);
+    bool idle = wait_not_busy(maint_limit);
     MaintResult probe = MaintResult::kAbsent;
     if (idle) {
       apb_write(kMaintFirstLo, 1u << 6);

@@ -818,9 +818,9 @@ TOP_TEST(quota_limit) {
 
 // Partition 7 fills every way of three sets of slice 1 with dirty lines,
 // then shrinks to ways 0 to 3 under its own traffic. New allocations must
-// follow the new mask four cycles after the write. Its quota then drops to
-// 30, and after the trim walks the end-of-test check finds no line of 7
-// outside its mask or above its quota, and no dirty data lost.
+// follow the new mask four cycles after the write, and after the trim walk
+// the end-of-test check finds no line of 7 outside its mask and no dirty
+// data lost.
 TOP_TEST(trim_shrink) {
   env.require_invariants = true;
   for (uint32_t set = 0; set < 3; set++)
@@ -846,12 +846,24 @@ TOP_TEST(trim_shrink) {
       Log::error("trim_shrink: line 0x%llx of partition 7 allocated in way %d after its mask became 0x000f",
                  (unsigned long long)line, place.way);
   }
-  env.apb_write(kRegPartCfg + 8 * 7, 30);
-  for (int i = 0; i < 100; i++) {
-    auto txn = random_burst(env.rng, env.rng.pct(50), 0xE800000, 0x20000, 8);
-    txn->user = 7;
+}
+
+// Partition 8 holds 48 dirty lines in three sets of slice 5 and more under
+// random traffic when its quota drops to 30. After the trim walk no slice
+// holds more than 30 of its lines and no dirty data is lost.
+TOP_TEST(trim_quota) {
+  env.require_invariants = true;
+  for (uint32_t set = 0; set < 3; set++)
+    for (uint32_t tag = 0; tag < 16; tag++)
+      push(env, int(tag % 4), line_write(env, line_addr(5, 0x60 + set, 0x2400 + tag), 0xF, 8, tag));
+  env.drain();
+  for (int i = 0; i < 200; i++) {
+    auto txn = random_burst(env.rng, env.rng.pct(50), 0xEA00000, 0x20000, 8);
+    txn->user = 8;
     push(env, int(env.rng.below(env.num_ports)), txn);
   }
+  env.run(150);
+  env.apb_write(kRegPartCfg + 8 * 8, 30);
   env.drain();
 }
 

@@ -17,7 +17,8 @@ TOP_CHECKS  := smoke single_miss bursts wrap_midline collide rw_same_line victim
 TOP_CHECKS  += counters counters_prefetch merge_fill_slverr_many dirty_victim_poison \
                irq_ecc_corrected irq_ecc_clean_uncorr irq_ecc_dirty_uncorr irq_poison_read irq_poison_full \
                irq_tag_parity irq_fill_resp irq_write_thru_resp irq_write_back_resp irq_maint_done \
-               reset_access_in_reset reset_clears_state invariants_clean quota_limit trim_shrink
+               reset_access_in_reset reset_clears_state invariants_clean quota_limit trim_shrink \
+               trim_quota
 TOP_CHECKS  += maint_partition_stream maint_range_race maint_set_way_reserved maint_wbb_full \
                maint_reset_mid_walk maint_start_busy maint_evict_after_pass maint_trim_mask
 TOP_MEASURES := perf_latency perf_hit_bw perf_hit_bw_one perf_miss_bw
