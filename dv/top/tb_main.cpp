@@ -37,6 +37,8 @@ int main(int argc, char **argv) {
   try {
     env.reset(8);
     env.wait_init();
+    uint64_t prefetch = env.top_plusarg("pf_ctrl", ~0ULL);
+    if (prefetch != ~0ULL) env.apb_write(0x028, uint32_t(prefetch));
     it->second(env);
     env.drain();
     env.end_of_test(require_arrays || env.require_invariants || name == "invariants");
