@@ -257,8 +257,8 @@ fails when the target is missed.
      - written
    * - ``top_perf_hit_bw``
      - Four ports, at least 115 bytes per cycle
-     - 127.4
-     - written
+     - 100.7, and 127.4 with ``+pf_ctrl=0``
+     - known failure
    * - ``top_perf_hit_bw_one``
      - One port, at least 30 bytes per cycle
      - 31.9
