@@ -25,7 +25,6 @@ constexpr uint32_t kRegMaintSetWay = 0x06C;
 constexpr uint32_t kRegPwrWake = 0x074;
 constexpr uint32_t kRegIrqStatus = 0x080;
 constexpr uint32_t kRegIrqEnable = 0x084;
-constexpr uint32_t kRegPartCfg = 0x104;
 
 constexpr uint32_t kStatusBusy = 1u << 0;
 constexpr uint32_t kStatusDone = 1u << 1;
