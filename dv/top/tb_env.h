@@ -146,7 +146,7 @@ class Env {
   bool double_build = false;
   bool require_invariants = false;   // the array checks must run at the end
   bool offer_in_reset = false;       // agents keep requests valid while rst_ni is low
-  bool require_clean = false;        // the clean of scope all must run at the end
+  bool require_clean = true;         // the clean of scope all must run at the end
   uint64_t maint_limit = 40000;      // cycles allowed for a walk or an operation
   std::set<uint64_t> lost_lines;     // lines whose dirty data the test destroyed
   uint64_t handshakes = 0;

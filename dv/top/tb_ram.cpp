@@ -180,8 +180,8 @@ void Env::end_of_test(bool require_arrays) {
   }
 
   // A maintenance operation or trim that never completes leaves the clean
-  // unrun; the tests that require it fail on that. The clean is allowed a
-  // walk of every set and two memory beats per dirty line on one port.
+  // unrun, and the test fails on that. The clean is allowed a walk of every
+  // set and two memory beats per dirty line on one port.
   bool cleaned = false;
   if (!double_build && unchecked_parts.empty()) {
     uint64_t dirty_lines = 0;
@@ -233,7 +233,7 @@ void Env::end_of_test(bool require_arrays) {
       }
     }
   }
-  if (require_clean && !cleaned) Log::error("clean of scope all could not run");
+  if (require_clean && !cleaned && !double_build) Log::error("clean of scope all could not run");
 
   model.collapse(cycle_);
   for (int k = 0; k < num_mem_ports; k++)
