@@ -59,6 +59,7 @@ include $(wildcard dv/top/top.mk)
 include $(wildcard model/model.mk)
 include $(wildcard syn/syn.mk)
 include $(wildcard scripts/mutants.mk)
+include $(wildcard dv/formal/formal.mk)
 
 # The CI command. Every check runs under the caller's job server, with the
 # top and slice benches first because the longest runs wait on them.

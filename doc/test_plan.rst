@@ -669,6 +669,30 @@ mutants`` runs the mutant table of the units whose tests pass. Each row is
 applied to a copy of the tree, its bench is built, and then its test runs one
 seed at a time up to the first failure. Only a failing test kills a mutant. A
 bench that does not build is reported as such, and a run that reaches its
-wall-clock limit has no verdict, so both fail the run like a survivor. ``make
-coverage`` (90% of lines and branches plus the cover points) and ``make
-formal`` do not exist yet.
+wall-clock limit has no verdict, so both fail the run like a survivor.
+
+A survivor listed in ``dv/mutants/proofs.tsv`` is proved equivalent instead.
+It counts only when its proof target passes in the same run, and a proof that
+fails, is undecided or cannot run fails the row. The proof writes the row's
+mutant copy into the build folder and checks it against the product module in
+a miter, both copies sharing every input, reset included. The two must agree
+on every output in every cycle. The one exception is the walk's pass line,
+which is compared only while a pass is open (``hold_line`` or ``block_set``),
+because the slice reads it at no other time. The first cycle is held in reset,
+and the command step is assumed to be one of the three defined steps, as the
+engine sends them. The proof is by k-induction with yices (depth 4). Further
+assertions tie the registers of the two copies together so that the output
+checks are inductive.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Target
+     - Result
+   * - M37
+     - ``make mutant-proof-M37``
+     - Proved, unbounded, at the layout configuration (64 sets)
+
+``make coverage`` (90% of lines and branches plus the cover points) and
+``make formal`` do not exist yet.

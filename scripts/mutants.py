@@ -10,6 +10,7 @@ import sys
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
+PROOFS = os.path.join(ROOT, "dv", "mutants", "proofs.tsv")
 MAX_WAIVERS = 2
 HEADER = ("# Deliberate test bugs. Each row is a one-line fault that is applied to a\n"
           "# copy of the RTL, never to the product, and run against the named test,\n"
@@ -121,13 +122,14 @@ def draw(args):
 # A build or run that passes these wall-clock limits has no verdict, so the run fails
 BUILD_LIMIT = 1800
 RUN_LIMIT = 3600
+PROOF_LIMIT = 1800
 TIMEOUT_MARK = "wall-clock time-out"
 
 
-def make(work, target, log, limit, extra=()):
+def make(work, target, log, limit, extra=(), build="build"):
     """Runs one make target in a mutant copy, its output appended to the row's log."""
     env = dict(os.environ, FAIL_FAST="1")
-    command = ["make", "--no-print-directory", "--no-keep-going", *extra, target, "BUILD=build"]
+    command = ["make", "--no-print-directory", "--no-keep-going", *extra, target, "BUILD=" + build]
     with open(log, "a") as handle:
         handle.write("$ " + " ".join(command) + "\n")
         handle.flush()
@@ -140,27 +142,34 @@ def make(work, target, log, limit, extra=()):
     return result.returncode
 
 
-def run_one(row, build):
-    ident, _unit, _kind, path, number, old, new, test = row
-    work = os.path.join(build, ident)
-    log = os.path.join(build, ident + ".log")
-    shutil.rmtree(work, ignore_errors=True)
-    if os.path.exists(log):
-        os.remove(log)
-    shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", ".git"))
-    target = os.path.join(work, path)
+def apply(row, target):
+    """Writes the row's fault into one file, False when its line is gone."""
+    _ident, _unit, _kind, _path, number, old, new, _test = row
     with open(target) as handle:
         lines = handle.readlines()
 
     # Edits above a row move its line, so take the matching line nearest to it
     matches = [index for index, text in enumerate(lines) if text.strip() == old]
     if not matches:
-        return "line gone"
+        return False
     line_index = min(matches, key=lambda index: abs(index - (int(number) - 1)))
     indent = lines[line_index][:len(lines[line_index]) - len(lines[line_index].lstrip())]
     lines[line_index] = indent + new + "\n"
     with open(target, "w") as handle:
         handle.writelines(lines)
+    return True
+
+
+def run_one(row, build):
+    ident, _unit, _kind, path, _number, _old, _new, test = row
+    work = os.path.join(build, ident)
+    log = os.path.join(build, ident + ".log")
+    shutil.rmtree(work, ignore_errors=True)
+    if os.path.exists(log):
+        os.remove(log)
+    shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", ".git"))
+    if not apply(row, os.path.join(work, path)):
+        return "line gone"
 
     # Build and run are separate steps, so that a build failure is never taken for a kill
     status = make(work, f"bench-{test}", log, BUILD_LIMIT)
@@ -172,6 +181,12 @@ def run_one(row, build):
     # One test at a time, stopping at the first failing seed. Recipes are not
     # echoed, so the time-out mark in the log comes from a run alone.
     status = make(work, f"test-{test}", log, RUN_LIMIT, extra=("-j1", "--silent"))
+    proofs = read_proofs()
+    if status == 0 and ident in proofs:
+        # The proof target makes its own mutant copy from the product RTL, so
+        # it runs in the checkout, never in the mutated copy.
+        status = make(ROOT, proofs[ident], log, PROOF_LIMIT, build=os.path.join(build, "proofs"))
+        return "proved equivalent" if status == 0 else "proof failed"
     if status == 0:
         return "survived"
     with open(log) as handle:
@@ -189,6 +204,18 @@ def read_waivers():
                     ident, reason = line.rstrip("\n").split("\t", 1)
                     waivers[ident] = reason
     return waivers
+
+
+def read_proofs():
+    """Survivors shown equivalent by a formal proof, each with its make target."""
+    proofs = {}
+    if os.path.exists(PROOFS):
+        with open(PROOFS) as handle:
+            for line in handle:
+                if line.strip() and not line.startswith("#"):
+                    ident, target, _reason = line.rstrip("\n").split("\t", 2)
+                    proofs[ident] = target
+    return proofs
 
 
 def select(rows, args):
@@ -233,6 +260,7 @@ def report(args):
         return 1
     failed = 0
     killed = 0
+    proved = 0
     for row in rows:
         ident = row[0]
         path = os.path.join(args.build, ident + ".verdict")
@@ -243,14 +271,40 @@ def report(args):
         note = ""
         if verdict == "killed":
             killed += 1
+        elif verdict == "proved equivalent":
+            proved += 1
         elif verdict == "survived" and ident in waivers:
             note = "\twaived: " + waivers[ident]
         else:
             failed += 1
             note = f"\tlog {os.path.join(args.build, ident + '.log')}"
         print(f"{ident}\t{row[1]}\t{row[7]}\t{verdict}{note}")
-    print(f"mutants: {killed} of {len(rows)} killed, {len(rows) - killed - failed} waived, {failed} failed")
+    waived = len(rows) - killed - proved - failed
+    print(f"mutants: {killed} of {len(rows)} killed, {proved} proved equivalent, {waived} waived, {failed} failed")
     return 1 if failed else 0
+
+
+def copy(args):
+    """Writes one row's mutant copy of its file, its module renamed to sit beside the original."""
+    rows = select(read_table(), args)
+    if len(rows) != 1:
+        print("mutants: copy takes exactly one row")
+        return 1
+    row = rows[0]
+    os.makedirs(os.path.dirname(os.path.abspath(args.out)), exist_ok=True)
+    shutil.copyfile(os.path.join(ROOT, row[3]), args.out)
+    if not apply(row, args.out):
+        print(f"mutants: {row[0]}: line gone")
+        return 1
+    with open(args.out) as handle:
+        text = handle.read()
+    text, count = re.subn(r"^module (\w+)", r"module \1_mutant", text, count=1, flags=re.M)
+    if count != 1:
+        print(f"mutants: {row[0]}: no module in {row[3]}")
+        return 1
+    with open(args.out, "w") as handle:
+        handle.write(text)
+    return 0
 
 
 def run(args):
@@ -274,17 +328,19 @@ def main():
     draw_parser.add_argument("--test", required=True)
     draw_parser.add_argument("--count", type=int, required=True)
     draw_parser.add_argument("files", nargs="+")
-    for name in ("run", "one", "report"):
+    for name in ("run", "one", "report", "copy"):
         sub_parser = sub.add_parser(name)
         sub_parser.add_argument("--build", default="build/mutants")
         sub_parser.add_argument("--jobs", type=int, default=4)
         sub_parser.add_argument("--units", help="comma-separated units, all when absent")
         sub_parser.add_argument("--ids", help="comma-separated row ids, all when absent")
+        if name == "copy":
+            sub_parser.add_argument("--out", required=True)
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
         return 0
-    return {"run": run, "one": one, "report": report}[args.command](args)
+    return {"run": run, "one": one, "report": report, "copy": copy}[args.command](args)
 
 
 if __name__ == "__main__":
