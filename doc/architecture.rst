@@ -59,9 +59,6 @@ Units
      - 1
      - Reset synchronizer.
 
-Not built yet: the quota half of trim walks.
-They are described below as they will be built.
-
 Common cells sit beside the units: FIFOs, skid buffers, the aging round-robin
 arbiter, SECDED encode and decode, and the RAM wrappers ``mxl_ram_sp`` and
 ``mxl_ram_1r1w``, which map arrays over 4,096 bits onto ASAP7 macros and

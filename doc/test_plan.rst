@@ -222,7 +222,7 @@ fail in that case.
      - Four partial writes from three ports and four IDs merge into a fill
        that returns SLVERR. One write-through with exactly their strobes,
        every B with its response, kinds 6 and 7 counted.
-     - known failure
+     - written
    * - ``top_dirty_victim_poison``
      - Double-bit error on a dirty victim. Write-back with that half's
        strobes clear, SLVERR and kind 3 on every later read of the half, good
@@ -241,7 +241,7 @@ fail in that case.
      - written
    * - ``top_trim_quota``
      - The same with a quota lowered to 30 lines per slice.
-     - known failure
+     - written
    * - ``top_reset_access_in_reset``
      - AR, AW and W offered and an APB read started while ``rst_ni`` is low.
        Nothing is accepted in reset, the APB read ends within 6 cycles after
@@ -330,9 +330,9 @@ fails when the target is missed.
    * - ``top_perf_miss_bw``
      - Each memory port at least 85% busy, at least 75% of demand reads
        turned into hits
-     - 81% busy, 59% of demand reads hit (77% and 96% before the two-flit
+     - 92% busy, 17% of demand reads hit (77% and 96% before the two-flit
        crossbar queues)
-     - known failure
+     - known failure (coverage)
    * - ``make synth``
      - 600 MHz, slice cells at most 20% of slice macro area
      - See the synthesis note

@@ -38,20 +38,19 @@ macros.
 |---|---|
 | Four AXI4 subordinate ports: INCR, WRAP and FIXED bursts of every length and size, narrow and unaligned, 16 IDs, 64 bursts outstanding | built |
 | Slice hash (XOR fold or plain bits 8:6), partition from AxUSER, allocate hints from AxCACHE | built |
-| Reorder buffer per port: per-ID read order, interleaving at line boundaries, one B per burst | built |
-| Crossbar with credits and round-robin arbitration with aging | built |
+| Reorder buffer per port: per-ID read order, interleaving at line boundaries, one B per burst in order per ID | built |
+| Crossbar with two-flit queues per port and slice, credits and round-robin arbitration with aging | built |
 | Exclusive-access monitor, 16 reservations | built |
-| Slice pipeline with hazard rules and replay queue, 1,024 sets by 16 ways per slice, NRU within the partition's way mask, way disable for allocation | built |
-| Data store with SECDED (266,256), read-modify-write, uncorrectable-error handling | built |
-| 48 MSHRs per slice with merging, stashing of full-line allocating writes, write-through of partial writes | built |
-| Write-back buffer and write-pending table | built |
+| Slice pipeline with hazard rules and replay queue, 1,024 sets by 16 ways per slice, NRU within the partition's way mask | built |
+| Quotas per partition and slice, set dueling between normal and low-priority insertion | built |
+| Data store with SECDED (266,256), read-modify-write, uncorrectable-error handling, poison table, scrubber | built |
+| 48 MSHRs per slice with merging of reads and up to four writes, stashing of full-line allocating writes, write-through of partial writes | built |
+| Write-back buffer, write-pending table, response queue per destination port | built |
 | Memory ports with read priority, watermarks and write age | built |
-| Registers: identification, control, hash mode, partition table, watermarks, write age, error log, interrupts | built |
-| Quotas and set dueling (insertion policy registers are stored, fills use normal insertion) | not built |
-| Stream prefetcher | not built |
-| Maintenance engine, way-disable walks and power-down, trim walks | not built |
-| Scrubber and poison table | not built |
-| Per-partition counters | not built |
+| Stream prefetcher, 16 streams per port | built |
+| Maintenance engine: clean, invalidate and clean-and-invalidate by range, partition or set and way; way disable with power-down; trim walks | built |
+| Registers, error log, interrupts, per-partition counters (hit, miss, eviction, prefetch, prefetch hit) | built |
+| A read of one data half in the same cycle as a write of the other | not built |
 
 Each register's build state is given in `doc/interface.rst`.
 
@@ -59,16 +58,17 @@ Each register's build state is given in `doc/interface.rst`.
 
 | command | what it does |
 |---|---|
-| `make ci` | the test command: `lint`, `test`, `elab` and `mutants`, one after the other |
+| `make ci` | the test command: `lint`, `test`, `elab` and `mutants`, run side by side under one job server |
 | `make lint` | Verilator `-Wall` and slang on the full and the layout builds |
 | `make test` | unit, slice and top-level tests on fixed seeds, with the target measurements |
 | `make elab` | Yosys reads each build and fails on latches, loops, undriven or multiply driven nets |
-| `make mutants` | runs the mutant table, `dv/mutants/mutants.tsv` (deliberate test bugs applied to copies) |
+| `make mutants` | runs the mutant table, `dv/mutants/mutants.tsv` (deliberate test bugs applied to copies); each row builds its bench in a copy and runs its test to the first failure, and `-jN` runs rows in parallel |
 | `make model` | Murphi ordering models of the slice (rumur; outside CI, about 9 minutes) |
-| `make synth` | synthesis and timing on ASAP7: one full-size slice and every other unit on its own (outside CI) |
+| `make synth` | synthesis and timing on ASAP7: the full-size slice, its timing model, then the whole block with eight slices as that model (outside CI); `make synth-UNIT` takes one unit alone |
 | `make pnr` | the layout build through the OpenROAD flow (outside CI) |
 
-`bash .ci/run` installs what the checks use and runs `make ci`. Sources are
+`bash .ci/run` installs what the checks use (ccache among them) and runs `make ci`
+with one job per core. Sources are
 listed per build in `rtl/mxl_full.f` and `rtl/mxl_layout.f`; the layout build
 (`+define+MXL_LAYOUT`) has two ingress ports, two 64 KB slices and one memory
 port, with 16 MSHRs, 8 WBB entries, 16 write-pending entries, 16 reorder-buffer
