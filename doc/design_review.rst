@@ -267,26 +267,27 @@ shown.
        ports 0 and 2. A per-port response queue in one single-write-port
        RAM cannot take all three, and memory R is never refused.
      - Hang, data corruption
-     - The slice's per-port response queue must give every beat, whatever
-       its source, a write slot booked in S3, or have a second write port.
-       That queue is not built yet. The current slice sends a response only
-       with a credit in hand and holds its data-store queue otherwise, so
-       no beat can be lost.
-     - None yet for the queue. ``test-top_perf_hit_bw``,
-       ``test-top_same_id_slices_mshr_full`` and ``test-top_workloads``
-       cover the current path.
+     - Every response beat leaves the slice's D2 stage, forwarded fill
+       halves included, so at most one beat is written to the per-port
+       response queue (``mxl_rsp_queue``) in a cycle. Its entry is booked
+       when the access is issued to the data store, and a beat whose port
+       queue is empty and has credit bypasses the RAM.
+     - ``test-slice_rsp_queue_slow_port``, ``test-top_perf_hit_bw``,
+       ``test-top_same_id_slices_mshr_full``, ``test-top_workloads``
    * - X2
      - In plain hash mode port 0 strides 512 bytes, so every line goes to
        slice 0, whose queue for port 0 grows to every ROB line of the port
        (64 beats). A smaller queue fills, and a fill, a read from the
        write-back buffer or a write acknowledgement then has no space.
      - Hang, stall of other ports
-     - The per-port queue must hold 64 beats, which every read source then
-       fits, and write acknowledgements must be carried apart from read
-       data, coalesced per burst tracker. Both belong to the queue above,
-       which is not built yet.
-     - None yet. The rate of such a port is stated in the specification
-       (Performance, Port-to-slice rate) and measured by ``test-xbar``.
+     - The per-port queue holds 64 beats, one for every ROB half-line of the
+       port, so every read source fits. Write acknowledgements share the
+       queue and are not carried apart, so a port whose 64 entries are all
+       booked holds the slice's data-store queue until its credits return.
+       That stall is in the README's known issues.
+     - ``test-slice_rsp_queue_slow_port``. The rate of such a port is stated
+       in the specification (Performance, Port-to-slice rate) and measured
+       by ``test-xbar``.
    * - X3
      - Port 0 sends a partial write W1 that replays on a write-pending match
        and then a full-line hit W2 to the same slice. W1's two flits use both

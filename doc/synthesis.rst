@@ -147,17 +147,19 @@ register-to-register slack is given as well.
      - Figure
      - Make target
    * - Slice cell area at most 20% of its macro area
-     - 5.3% (21,709 um2 of cells, 411,287 um2 in 158 macros)
+     - 5.8% (23,911 um2 of cells, 411,287 um2 in 158 macros)
      - ``make synth-slice``
    * - Slice setup slack at 1,667 ps
-     - +23.3 ps, from ``req_i`` to the tag macro addresses (register to
-       register +55.1 ps, to ``rsp_o`` +186.4 ps)
+     - -585.1 ps, from ``req_valid_i`` to the tag macro addresses (register
+       to register -172.3 ps). An earlier revision, before the quota,
+       dueling, scrubber, poison and maintenance-walk logic, had +23.3 ps.
      - ``make synth-slice``
    * - Ingress with its ROB, setup slack
-     - -468.9 ps (register to register +43.9 ps)
+     - +107.8 ps (input to register +307.6 ps)
      - ``make synth-ingress``
    * - ROB alone, setup slack
-     - -398.2 ps (register to register +103.1 ps)
+     - -398.2 ps (register to register +103.1 ps), on a revision before the
+       ROB arrival register
      - ``make synth-rob``
    * - Memory port, setup slack
      - +389.5 ps
@@ -196,15 +198,14 @@ register-to-register slack is given as well.
 
 The slice has 112 ``fakeram7_2048x39`` macros for the data halves, 8
 ``fakeram7_256x256`` for the tags and 38 register-file macros, of which ten
-hold the response queue. Its 165,687 cells are counted after
+hold the response queue. Its 181,205 cells are counted after
 ``repair_design``. Synthesis of the slice took 7 minutes with a peak of
 0.6 GB on an idle machine and 22 minutes on a loaded one, and synthesis of
 the layout build 15 minutes with a peak of 1.8 GB. The layout build figures were taken from an earlier
 revision of the slice and memory port than the other figures.
 
-The slice's two failing path families are gone. The data-macro chip enables
-had failed by 153.6 ps, driven through one gate with a fan-out of 57, and now
-leave flops registered per row of macros. The response data had reached
+The data-macro chip enables had failed by 153.6 ps, driven through one gate
+with a fan-out of 57, and now leave flops registered per row of macros. The response data had reached
 ``rsp_o`` straight from the SECDED correction, and now leaves the slice from
 the response queue's output register.
 
@@ -259,21 +260,30 @@ the RTL. Register names are those of the flattened netlist.
      - End
      - Slack
      - Logic on the path
-   * - Ingress, ROB
-     - ``rsp_i`` (response tag)
-     - ``u_rob.ram_pipe_q``, ROB RAM ``ren_in``
-     - -468.9 ps
-     - Arriving tag compared with every slot, 32-way start arbiter, 32:1
-       piece mux, bypass compare, ``take``, then the RAM read enable
-       (31 levels). The ROB uses about 1.6 ns of the cycle from its input, so
-       little is left for the crossbar's response arbiter that drives
-       ``rsp_i`` in the same cycle.
-   * - Layout build
-     - ``u_xbar...u_rsp_fifo.count_o``
-     - ``u_ingress.u_rob.ram_pipe_q``
-     - -516.0 ps
-     - The case above seen whole: response FIFO state, the crossbar's
-       port-side arbiter and the ROB arrival logic in one cycle (39 levels).
+   * - Slice
+     - ``req_valid_i``
+     - tag macro ``addr_in``
+     - -585.1 ps
+     - S0 source choice, which now also weighs the maintenance source, the
+       hold of lines waiting behind a range operation and the scrubber,
+       then the tag RAM address (27 levels).
+   * - Slice
+     - ``cfg_i`` (partition table)
+     - tag macro ``wd_in``
+     - -325.0 ps
+     - Way mask, quota and insertion policy of the partition into the tag
+       row written in S3 (29 levels). The broadcast is registered in the
+       control unit, so the 500 ps input budget is pessimistic here, but no
+       exception is taken.
+   * - Slice
+     - register
+     - register
+     - -172.3 ps
+     - Register to register inside the slice pipeline, not yet broken down.
+
+The ingress path of the earlier table (ROB arrival logic and the crossbar's
+port-side arbiter in one cycle, -468.9 ps) is gone, because the ROB now
+registers each response on arrival.
 
 
 Crossbar and layout build size

@@ -83,45 +83,52 @@ target is also in the known-issues list.
 
 | target | requirement | measured | make target |
 |---|---|---|---|
-| Idle read hit, AR handshake to first R beat | at most 16 cycles | 14 cycles | `make test-top_perf_latency` |
-| Hit bandwidth, four ports, 64-beat reads over 4 MB | at least 115 B/cycle | 127.4 B/cycle | `make test-top_perf_hit_bw` |
-| Hit bandwidth, one port | at least 30 B/cycle | 31.9 B/cycle | `make test-top_perf_hit_bw_one` |
-| Miss bandwidth, each memory port busy | at least 85% | 34.4% (missed, no prefetcher) | `make test-top_perf_miss_bw` |
-| Demand reads turned into hits by the prefetcher | at least 75% | 0% (missed, not built) | `make test-top_perf_miss_bw` |
-| Slice non-macro cell area against its macro area | at most 20% | 4.8% (19,617 of 408,478 um2, before placement) | `make synth-slice` |
-| Slice setup slack at 600 MHz, slow corner | 0 ps or more | -231.0 ps (missed; best -100.4 ps on an earlier revision) | `make synth-slice` |
-| Ingress with reorder buffer, setup slack | 0 ps or more | -468.9 ps on its response input (missed; register to register +43.9 ps) | `make synth-ingress` |
-| Memory port, control, exclusive monitor, setup slack | 0 ps or more | +389.5, +404.4, +370.1 ps | `make synth-mem_port`, `synth-ctrl`, `synth-excl` |
-| Layout build within the flow's limit | about 40,000 cells | 496,887 cells on an earlier revision (missed) | `make synth-layout SYNTH_MEMORY_MAX_BITS=8192` |
+| Idle read hit, AR handshake to first R beat | at most 16 cycles | 15 cycles | `make test-top_perf_latency` |
+| Hit bandwidth, four ports, 64-beat reads over 4 MB | at least 115 B/cycle | 127.1 B/cycle | `make test-top_perf_hit_bw` |
+| Hit bandwidth, one port | at least 30 B/cycle | 31.8 B/cycle | `make test-top_perf_hit_bw_one` |
+| Miss bandwidth, each memory port busy | at least 85% | 92.1% | `make test-top_perf_miss_bw` |
+| Demand reads turned into hits by the prefetcher | at least 75% | 17.0% from the counters, 16.8% from the harness (missed) | `make test-top_perf_miss_bw` |
+| Slice non-macro cell area against its macro area | at most 20% | 5.8% (23,911 of 411,287 um2, before placement) | `make synth-slice` |
+| Slice setup slack at 600 MHz, slow corner | 0 ps or more | -585.1 ps, register to register -172.3 ps (missed; +23.3 ps on an earlier revision) | `make synth-slice` |
+| Crossbar at full size | fits the slice's cell budget | 247,688 cells, 48,976 flops, +322.8 ps (was 996,096 cells, 186,256 flops) | `make synth-xbar` |
+| Control with counters, setup slack | 0 ps or more | +281.5 ps, 22,119 cells | `make synth-ctrl` |
+| Prefetcher, setup slack | 0 ps or more | +80.4 ps | `make synth-prefetch` |
+| Ingress with reorder buffer, setup slack | 0 ps or more | +107.8 ps (was -468.9 ps on its response input) | `make synth-ingress` |
+| Memory port, exclusive monitor, setup slack | 0 ps or more | +389.5, +370.1 ps (earlier revision) | `make synth-mem_port`, `synth-excl` |
+| Layout build within the flow's limit | about 40,000 cells | 470,994 cells before the crossbar rework (missed), not synthesized since | `make synth-layout SYNTH_HIERARCHICAL=1 SYNTH_MEMORY_MAX_BITS=8192` |
 | Layout routed clean at both corners | no DRC, no negative slack | not run | `make pnr` |
+| Whole 8 MB block, synthesis and timing | 600 MHz | not run to its report | `make synth` |
+| CI run on a clean clone, eight cores | aim 10 minutes | CI_FIGURE | `bash .ci/run` |
 
 The synthesis figures are from OpenROAD-flow-scripts on ASAP7 before
 placement, with 500 ps input and output budgets on every port of a unit
-synthesized alone (`doc/synthesis.rst`). The whole 8 MB block has not been
-synthesized in one run; `make synth` takes one full-size slice and every other
-unit on its own.
+synthesized alone (`doc/synthesis.rst`). `make synth` synthesizes the slice,
+extracts its timing model with OpenSTA and then synthesizes the top with eight
+slice instances as that model; the model extraction has run on an earlier
+revision, and the block run was stopped in technology mapping.
 
 ## Known issues
 
-- Miss bandwidth and prefetch coverage are missed (34.4% busy, 0% of demand reads hit), because the stream prefetcher is not built and demand reads alone are bounded by the 32-line reorder buffer of each port.
-- The slice misses 600 MHz in synthesis after two timing rounds: -231.0 ps, nearly all of it the data-macro chip enables driven through one gate; registering the enable per half is the next step.
-- The reorder buffer's arrival logic and the crossbar's port-side response arbitration share one cycle, so the ingress fails its input budget by -468.9 ps and the path measured -516 ps across the two units in the layout build; a register on one side is needed.
-- The crossbar keeps its queues in flops (about 186,000 flops with 16-flit write-data queues, now 8); the register-file macros have one write port while up to four ports push into one slice input in a cycle, so a different queue structure is needed.
-- The layout build synthesizes to about 497,000 cells against the flow's limit of about 40,000, so `make pnr` has not been run; its counts must come down further.
-- The maintenance engine, way-disable walks, power-down (`pwr_down_o` held low) and trim walks are not built, so review findings L1 and L3 and the clean-by-walk case stay open, and the end-of-test check compares memory plus the dirty lines read from the arrays instead of memory after a full clean.
-- The scrubber is not built (finding L2): a corrected word keeps its error until its half is written again.
-- The poison table is not built (finding L4): a dirty victim with an uncorrectable half is written back with that half's strobes off, and a later read of that half returns older memory data with OKAY. This is known data corruption.
-- Quotas and set dueling are not built; the insertion-policy and quota fields are stored and broadcast but fills use normal insertion and no quota applies.
-- Per-partition counters are not built and read 0.
-- The slice's data store issues one half access per cycle, so a read and a write of different operations never overlap, and the head of its operation queue can wait on one port's response credits while other work could go.
-- A slice could deadlock if its replay queue is full and the entry it offers next waits behind a pending ECC retry of its set. This was found by reasoning; no test reaches it.
-- Two uncorrectable errors in one set within a few cycles can log kind 2 instead of kind 1, and two bad tag entries in one row give one kind-5 record.
-- A full-line allocating write miss is stashed in its own pipeline pass rather than through an MSHR, and an MSHR takes one merged write; a second one replays and then hits.
-- `mxl_slice.sv`, `mxl_data_sched.sv`, `mxl_ingress.sv`, `mxl_slice_pipe.sv`, `mxl_mshr_file.sv` and `mxl_mem_port.sv` are 650 to 870 lines with their ports and assertions, over the guideline of about 600 lines of logic per file.
-- The ingress returns B in AW order across all IDs, so a slow burst delays B of other IDs; reads issue in AR order; W is not taken before its AW.
-- Formal proofs of the reorder buffer and the MSHR hazard logic, and coverage, are not written or run yet.
+- Prefetch coverage is 17% against 75% while every memory port is 92% busy (`make test-top_perf_miss_bw`). Before the crossbar moved to two-flit queues the same prefetcher gave 96% coverage at 77% busy; the cause of the change has not been found.
+- The slice misses 600 MHz: -585.1 ps from `req_valid_i` through the S0 source choice to the tag RAM address, and -172.3 ps register to register (`make synth-slice`). The per-row data-macro commands brought an earlier revision to +23.3 ps; the quota, dueling, scrubber, poison and maintenance-walk logic merged since then added the compares in S0 and S2 that fail. No further attempt was made.
+- The layout build came to 470,994 cells before the crossbar rework and has not been synthesized since, so `make pnr` has not been run. The two slices alone stay above 150,000 cells with their write-back data and NRU arrays in macros. The fallback is layout unit by unit from the same configuration and constraints.
+- The whole-block run of `make synth` has not produced its report: the slice model was extracted on an earlier revision, and the block synthesis was stopped in technology mapping after 46 minutes.
+- The data store issues one half access per cycle; a read of one half alongside a write of the other is not built.
+- The slice's response register adds one cycle over the budget's count: the idle read hit is 15 cycles of the 16 allowed, and the architecture note's budget table does not place that cycle yet.
+- A slice whose per-port response queue is fully booked holds its data-store queue until that port's credits return, because write acknowledgements share the queue (review case X2).
+- At most four writes merge into one pending fill; a fifth waits in the replay queue for the fill.
+- A full-line allocating write miss is stashed in its own pipeline pass rather than through an MSHR.
+- A tag parity error on a line's valid or partition bit can leave that partition's quota count one line off until reset.
+- The scrubber runs only in cycles with no new request at the slice input, so unbroken traffic delays it.
+- Partition, set-and-way and way-disable walks leave poison-table entries; only address-range invalidates clear them, as the specification states.
+- A range operation steps through every line address at one per cycle, so a range much larger than the cache is slow, and a range line waiting for a fill holds later requests at that slice's input.
+- The prefetch throttle is global, so a port streaming resident data prefetches at full rate while another port's prefetches allocate. Only adjacent lines confirm a stream.
+- The per-partition counters keep a low part per counter in flops that is folded into a register file at least every 120 cycles; the bound is checked by an assertion in simulation only.
+- `mxl_slice.sv` (832 lines, mostly declarations and port maps), `mxl_slice_pipe.sv` (about 900), `mxl_ingress.sv` and `mxl_mem_port.sv` are over the guideline of about 600 lines of logic per file.
+- Reads issue in AR order and W is not taken before its AW.
+- Formal proofs of the reorder buffer and the MSHR hazard logic, and coverage, are not written or run yet. The one proof in the tree shows mutant M37 equivalent (`make mutant-proof-M37`, k-induction), on the condition, checked by reading the slice and not proved, that the slice reads the walk's pass line only while a pass is open.
 - The exclusive monitor's unit model was written with its RTL; the top-level exclusive tests come from the specification alone.
-- Mutant M09 survives and is waived without a proof, because by reading the RTL the reset value it changes is never read.
-- The error-log latency bound of the specification (32 cycles) is not checked by any test.
+- Mutants M09 and M32 survive and are waived without a proof: by reading the RTL, the reset value M09 changes is never read, and the recency ranks M32 compares stay a permutation.
+- No top-level test reads a 48-bit counter across a carry of bit 31 (the control testbench does), and the error-log latency bound of the specification (32 cycles) is not checked by any test.
 - The hardware does not check that the block is empty when the hash mode changes; the specification leaves that to software.
-- A full CI run (`bash .ci/run`) took 35 minutes on eight cores, against the aim of ten; the unit and top-level builds and the mutant runs take most of it.
+- `top_duel_fitting_stream` takes about four minutes a seed and is the longest top-level test.
