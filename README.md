@@ -113,6 +113,7 @@ revision, and the block run was stopped in technology mapping.
 - The slice misses 600 MHz: -585.1 ps from `req_valid_i` through the S0 source choice to the tag RAM address, and -172.3 ps register to register (`make synth-slice`). The per-row data-macro commands brought an earlier revision to +23.3 ps; the quota, dueling, scrubber, poison and maintenance-walk logic merged since then added the compares in S0 and S2 that fail. No further attempt was made.
 - The layout build came to 470,994 cells before the crossbar rework and has not been synthesized since, so `make pnr` has not been run. The two slices alone stay above 150,000 cells with their write-back data and NRU arrays in macros. The fallback is layout unit by unit from the same configuration and constraints.
 - The whole-block run of `make synth` has not produced its report: the slice model was extracted on an earlier revision, and the block synthesis was stopped in technology mapping after 46 minutes.
+- `syn/mxl_slice_shell.sv`, the slice's stand-in for the block run, repeats the slice's port list by hand and must follow every port change of `mxl_slice`.
 - The data store issues one half access per cycle; a read of one half alongside a write of the other is not built.
 - The slice's response register adds one cycle over the budget's count: the idle read hit is 15 cycles of the 16 allowed, and the architecture note's budget table does not place that cycle yet.
 - A slice whose per-port response queue is fully booked holds its data-store queue until that port's credits return, because write acknowledgements share the queue (review case X2).
