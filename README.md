@@ -98,7 +98,8 @@ target is also in the known-issues list.
 | Layout build within the flow's limit | about 40,000 cells | 470,994 cells before the crossbar rework (missed), not synthesized since | `make synth-layout SYNTH_HIERARCHICAL=1 SYNTH_MEMORY_MAX_BITS=8192` |
 | Layout routed clean at both corners | no DRC, no negative slack | not run | `make pnr` |
 | Whole 8 MB block, synthesis and timing | 600 MHz | not run to its report | `make synth` |
-| CI run on a clean clone, eight cores | aim 10 minutes | CI_FIGURE | `bash .ci/run` |
+| CI run on a clean clone, eight cores | aim 10 minutes | 18 min 56 s (124 CPU-minutes) | `bash .ci/run` |
+| CI run on a clean clone, two cores | within 60 minutes | 61.3 min on an earlier revision with fewer tests, under load from other jobs; not measured on this revision | `taskset -c 0,1 bash .ci/run` |
 
 The synthesis figures are from OpenROAD-flow-scripts on ASAP7 before
 placement, with 500 ps input and output budgets on every port of a unit
@@ -133,3 +134,4 @@ revision, and the block run was stopped in technology mapping.
 - No top-level test reads a 48-bit counter across a carry of bit 31 (the control testbench does), and the error-log latency bound of the specification (32 cycles) is not checked by any test.
 - The hardware does not check that the block is empty when the hash mode changes; the specification leaves that to software.
 - `top_duel_fitting_stream` takes about four minutes a seed and is the longest top-level test.
+- A full CI run takes 18 min 56 s on eight cores (124 CPU-minutes, `bash .ci/run` on a clean clone), over the 15 minutes asked and the aim of ten. On two cores the same CPU time would take over 60 minutes; the last two-core run, on an earlier revision with fewer tests, took 61.3 minutes. The top-level tests at three seeds and the mutant copies of the top bench take most of it.
