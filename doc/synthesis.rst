@@ -221,8 +221,9 @@ earlier than the current RTL:
   with 2,083 pins and an abstract view of 1,040 by 1,040 um. The model run
   took about 11 minutes on a loaded machine, most of it ``repair_design``.
 * The block run read the RTL with the slice shell and elaborated
-  without error. Its synthesis was started and had not finished when this
-  note was written.
+  without error. Its synthesis ran for 46 minutes on a loaded machine, at
+  about 2 GB, into technology mapping, and was stopped there. No block
+  netlist, timing or report exists yet.
 
 The model holds the slow corner only, so the block run loads that corner
 alone and reports setup. Hold between slices and the other units is left to
