@@ -72,7 +72,8 @@ with one job per core. Sources are
 listed per build in `rtl/mxl_full.f` and `rtl/mxl_layout.f`; the layout build
 (`+define+MXL_LAYOUT`) has two ingress ports, two 64 KB slices and one memory
 port, with 16 MSHRs, 8 WBB entries, 16 write-pending entries, 16 reorder-buffer
-lines, 16 outstanding bursts, 4 prefetch streams and 8 exclusive reservations.
+lines, 16 outstanding bursts, 4 prefetch streams and 8 exclusive reservations,
+and it keeps every array over 1 Kbit in RAM macros rather than flops.
 The specification is `doc/interface.rst`, the microarchitecture
 `doc/architecture.rst`, and software sees the block through `sw/mxl_regs.h`.
 
