@@ -80,8 +80,7 @@ module mxl_data_check #(
   axi_resp_e             beat_resp;
   logic                  rsp_fire;
 
-  assign uncorr    = ds_uncorr_i && (d2_i.kind == MicroDsRead || d2_i.kind == MicroDsRmw ||
-                                     d2_i.kind == MicroVictim || d2_i.kind == MicroScrub);
+  assign uncorr = ds_uncorr_i && micro_reads_ds(d2_i.kind);
 
   // An uncorrectable half of a clean line is dropped, the line invalidated by
   // a pass of its own and the request sent again. A read repeats only the
@@ -210,9 +209,7 @@ module mxl_data_check #(
     err_o.syndrome = ds_syndrome_i;
     err_o.resp     = RespOkay;
     err_valid_o    = 1'b0;
-    if (d2_valid_i && !d2_killed_i &&
-        (d2_i.kind == MicroDsRead || d2_i.kind == MicroDsRmw || d2_i.kind == MicroVictim ||
-         d2_i.kind == MicroScrub)) begin
+    if (d2_valid_i && !d2_killed_i && micro_reads_ds(d2_i.kind)) begin
       if (ds_uncorr_i) begin
         err_valid_o = 1'b1;
         err_o.kind  = clean_retry ? ErrEccCleanUncorr : ErrEccDirtyUncorr;

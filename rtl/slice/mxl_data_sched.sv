@@ -422,12 +422,12 @@ module mxl_data_sched #(
   logic   d2_killed;
   logic   d2_ds_write;
 
-  assign d2             = stage_q[2];
-  assign d2_valid       = stage_valid_q[2];
-  assign d2_killed      = stage_killed_q[2];
-  assign kill_id        = d2.op_id;
-  assign mb_held_idx_o  = d2.op.mshr_idx;
-  assign mb_held_half_o = d2.half;
+  assign d2                = stage_q[2];
+  assign d2_valid          = stage_valid_q[2];
+  assign d2_killed         = stage_killed_q[2];
+  assign kill_id           = d2.op_id;
+  assign mb_held_idx_o     = d2.op.mshr_idx;
+  assign mb_held_half_o    = d2.half;
   assign ecc_retry_scrub_o = d2.kind == MicroScrub;
 
   mxl_data_check #(
@@ -495,9 +495,7 @@ module mxl_data_sched #(
 
   always_comb begin
     for (int unsigned half = 0; half < 2; half++) begin
-      rd_next[half]   = issue && issue_micro.half == 1'(half) &&
-          (issue_micro.kind == MicroDsRead || issue_micro.kind == MicroDsRmw ||
-           issue_micro.kind == MicroVictim || issue_micro.kind == MicroScrub);
+      rd_next[half] = issue && issue_micro.half == 1'(half) && micro_reads_ds(issue_micro.kind);
       wr_next[half] = d2_ds_write && d2.half == 1'(half);
       ds_req_o[half] = rd_next[half] || wr_next[half];
       ds_we_o[half] = wr_next[half];

@@ -311,6 +311,11 @@ package mxl_slice_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Micro-operations that read the data store, whose check may find an error
+  function automatic logic micro_reads_ds(micro_e kind);
+    return kind == MicroDsRead || kind == MicroDsRmw || kind == MicroVictim || kind == MicroScrub;
+  endfunction
+
   // Every check of a clean line in flight may need an error-retry slot.
   function automatic logic micro_may_retry(micro_e kind, logic dirty);
     return kind == MicroDsRead || ((kind == MicroDsRmw || kind == MicroScrub) && !dirty);
