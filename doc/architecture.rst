@@ -46,7 +46,8 @@ Units
      - 8
      - Tag pipeline, replay queue, tag and NRU arrays, victim choice, data
        store with SECDED, MSHR file, write-back buffer and write-pending
-       table, write-data buffer.
+       table, write-data buffer. The pipeline sits between a data side
+       (``mxl_slice_data``) and a miss side (``mxl_slice_miss``).
    * - ``mxl_mem_port``
      - 4
      - AXI4 manager for slices 2k and 2k + 1. Reads first, writes drained

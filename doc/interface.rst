@@ -2474,15 +2474,15 @@ formats below. None of this is visible at the ports. Instances are under
    * - NRU bits, one set per word
      - ``u_pipe.u_nru.u_ram``
    * - Data, line half h
-     - ``u_data.g_half[h].u_ram``
+     - ``u_data_side.u_data.g_half[h].u_ram``
    * - MSHR fill data
-     - ``u_mshrs.u_fill_ram``
+     - ``u_miss_side.u_mshrs.u_fill_ram``
    * - MSHR merge buffer
-     - ``u_mshrs.u_merge_ram``
+     - ``u_miss_side.u_mshrs.u_merge_ram``
    * - Write-back buffer data
-     - ``u_wbb.u_ram``
+     - ``u_miss_side.u_wbb.u_ram``
    * - Write-data buffer
-     - ``u_wdata_buf.u_ram``
+     - ``u_data_side.u_wdata_buf.u_ram``
 
 Tags
 ~~~~

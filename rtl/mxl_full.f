@@ -38,10 +38,12 @@ rtl/slice/mxl_rsp_queue.sv
 rtl/slice/mxl_scrub.sv
 rtl/slice/mxl_verdicts.sv
 rtl/slice/mxl_slice.sv
+rtl/slice/mxl_slice_data.sv
 rtl/slice/mxl_slice_decide.sv
 rtl/slice/mxl_slice_err_log.sv
 rtl/slice/mxl_slice_events.sv
 rtl/slice/mxl_slice_mem.sv
+rtl/slice/mxl_slice_miss.sv
 rtl/slice/mxl_slice_pipe.sv
 rtl/slice/mxl_slice_walk.sv
 rtl/slice/mxl_slice_walk_decide.sv

@@ -52,7 +52,7 @@ Arrays find_arrays() {
         arrays.tags[slice] = tags;
     }
     for (int half = 0; half < 2; half++) {
-      auto *data = array_at(base + "u_data.g_half[" + std::to_string(half) + "].u_ram", &arrays.problem);
+      auto *data = array_at(base + "u_data_side.u_data.g_half[" + std::to_string(half) + "].u_ram", &arrays.problem);
       if (!data) continue;
       if (data->depth != unsigned(kSets * kWays) || data->width != 266u)
         arrays.problem = data->name + " is " + std::to_string(data->depth) + " by " + std::to_string(data->width) +

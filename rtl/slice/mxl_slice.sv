@@ -69,7 +69,6 @@ module mxl_slice #(
   localparam int unsigned RoomW = $clog2(OpQueueDepth + 1);
   localparam int unsigned NumErrSources = 5;
   localparam int unsigned ErrDepth = 4;
-  localparam int unsigned HitQueueDepth = 16;
 
   // The slice's internal structs are sized by the package build.
   if (Cfg.NumSets != MxlCfg.NumSets || Cfg.NumWays != MxlCfg.NumWays ||
@@ -137,8 +136,6 @@ module mxl_slice #(
   logic                                     wbb_cam_hit;
   logic       [        WbbW-1:0]            wbb_cam_idx;
   logic       [      NumWbb-1:0]            wbb_busy;
-  logic       [      NumWbb-1:0]            wbb_unsent;
-  logic       [      NumWpt-1:0]            wpt_pending;
   logic                                     walk_valid;
   walk_pass_t                               walk_pass;
   logic                                     walk_take;
@@ -178,39 +175,43 @@ module mxl_slice #(
   logic                                     poison_err_valid;
   err_t                                     poison_err;
 
-  // WRITE DATA
+  // DATA AND MISS SIDES
   logic                                     wdata_ready_raw;
-  logic                                     wbuf_rd;
-  logic       [       SlotW-1:0]            wbuf_rd_slot;
-  logic                                     wbuf_rd_half;
-  logic       [       DataW-1:0]            wbuf_data;
-  logic       [       StrbW-1:0]            wbuf_strb;
-  logic                                     wslot_free;
-  logic       [       SlotW-1:0]            wslot_free_idx;
-
-  mxl_wdata_buf #(
-      .Cfg    (Cfg),
-      .wdata_t(wdata_t)
-  ) u_wdata_buf (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .wdata_valid_i(wdata_valid_i && init_done_o),
-      .wdata_i      (wdata_i),
-      .wdata_ready_o(wdata_ready_raw),
-      .line_ready_o (line_ready),
-      .line_slot_o  (line_slot),
-      .line_take_i  (line_take),
-      .rd_req_i     (wbuf_rd),
-      .rd_slot_i    (wbuf_rd_slot),
-      .rd_half_i    (wbuf_rd_half),
-      .rd_data_o    (wbuf_data),
-      .rd_strb_o    (wbuf_strb),
-      .free_valid_i (wslot_free),
-      .free_slot_i  (wslot_free_idx)
-  );
-
-  // No transfer is taken while the tag arrays initialize.
-  assign wdata_ready_o = wdata_ready_raw && init_done_o;
+  logic                                     fill_valid;
+  micro_t                                   fill_micro;
+  logic                                     fill_ready;
+  logic                                     fill_rd;
+  logic                                     mb_rd;
+  logic       [       MshrW-1:0]            mshr_rd_idx;
+  logic                                     mshr_rd_half;
+  logic       [       DataW-1:0]            fill_data;
+  logic       [       DataW-1:0]            mb_data;
+  logic       [       StrbW-1:0]            mb_mask;
+  logic       [       MshrW-1:0]            mb_held_idx;
+  logic                                     mb_held_half;
+  logic                                     mb_held;
+  logic                                     mb_wr;
+  logic       [       MshrW-1:0]            mb_wr_idx;
+  logic                                     mb_wr_half;
+  logic       [       StrbW-1:0]            mb_wr_mask;
+  logic                                     mb_wr_last;
+  logic       [       DataW-1:0]            wr_data;
+  logic                                     wbb_vic_wr;
+  logic       [        WbbW-1:0]            wbb_vic_idx;
+  logic                                     wbb_vic_half;
+  logic                                     wbb_vic_poison;
+  logic                                     wbb_rd;
+  logic       [        WbbW-1:0]            wbb_rd_idx;
+  logic                                     wbb_rd_half;
+  logic                                     wbb_rd_done;
+  logic       [       DataW-1:0]            wbb_data;
+  logic       [             1:0]            wbb_rd_poison;
+  logic                                     sched_err_valid;
+  err_t                                     sched_err;
+  logic                                     mshr_err_valid;
+  err_t                                     mshr_err;
+  logic                                     wb_err_valid;
+  err_t                                     wb_err;
 
   // TAG PIPELINE
   mxl_slice_pipe #(
@@ -317,366 +318,33 @@ module mxl_slice #(
       .err_o                    (pipe_err)
   );
 
-
-  // MSHR FILE
-  logic                      fill_rd;
-  logic                      mb_rd;
-  logic       [   MshrW-1:0] mshr_rd_idx;
-  logic                      mshr_rd_half;
-  logic       [   DataW-1:0] fill_data;
-  logic       [   DataW-1:0] mb_data;
-  logic       [   StrbW-1:0] mb_mask;
-  logic                      beat_mb_rd;
-  logic       [   MshrW-1:0] beat_mb_idx;
-  logic                      beat_mb_half;
-  logic                      beat_mb_gnt;
-  logic       [         1:0] beat_mb_halves;
-  logic                      fill_valid;
-  micro_t                    fill_micro;
-  logic                      fill_ready;
-  logic       [NumMshrs-1:0] fetch_pending;
-  logic       [NumMshrs-1:0] wthru_pending;
-  logic                      fetch_issued;
-  logic                      wthru_issued;
-  logic       [   MshrW-1:0] mem_mshr_idx;
-  line_addr_t                mem_mshr_line;
-  logic                      mem_mshr_crit;
-  logic                      mb_wr;
-  logic       [   MshrW-1:0] mb_wr_idx;
-  logic                      mb_wr_half;
-  logic       [   StrbW-1:0] mb_wr_mask;
-  logic                      mb_wr_last;
-  logic                      mb_held;
-  logic       [   MshrW-1:0] mb_held_idx;
-  logic                      mb_held_half;
-  logic       [   DataW-1:0] wr_data;
-  logic                      mshr_err_valid;
-  err_kind_e                 mshr_err_kind;
-  line_addr_t                mshr_err_line;
-  axi_resp_e                 mshr_err_resp;
-
-  mxl_mshr_file #(
-      .Cfg      (Cfg),
-      .mem_rsp_t(mem_rsp_t),
-      .target_t (target_t),
-      .micro_t  (micro_t)
-  ) u_mshrs (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .cam_line_i          (mshr_cam_line),
-      .cam_hit_o           (mshr_cam_hit),
-      .cam_idx_o           (mshr_cam_idx),
-      .cam_set_i           (mshr_cam_set),
-      .reserved_ways_o     (mshr_reserved),
-      .busy_o              (mshr_busy),
-      .busy_count_o        (mshr_busy_count),
-      .view_idx_i          (view_idx),
-      .view_kind_o         (view_kind),
-      .view_closed_o       (view_closed),
-      .view_wmerged_o      (view_wmerged),
-      .view_targets_full_o (view_targets_full),
-      .view_has_way_o      (view_has_way),
-      .view_way_o          (view_way),
-      .view_fill_err_o     (view_fill_err),
-      .view_wtargets_full_o(view_wtargets_full),
-      .alloc_i             (mshr_alloc),
-      .alloc_idx_i         (mshr_alloc_idx),
-      .alloc_line_i        (mshr_alloc_line),
-      .alloc_kind_i        (mshr_alloc_kind),
-      .alloc_has_way_i     (mshr_alloc_has_way),
-      .alloc_way_i         (mshr_alloc_way),
-      .alloc_crit_i        (mshr_alloc_crit),
-      .target_i            (mshr_target),
-      .target_idx_i        (mshr_target_idx),
-      .target_read_i       (mshr_target_read),
-      .wmerge_i            (mshr_wmerge),
-      .wmerge_idx_i        (mshr_wmerge_idx),
-      .wmerge_target_i     (mshr_target_read),
-      .wmerge_halves_i     (mshr_wmerge_halves),
-      .pass_i              (mshr_pass),
-      .pass_idx_i          (mshr_pass_idx),
-      .s3_match_i          (s3_match),
-      .s3_match_idx_i      (s3_match_idx),
-      .pin_i               (mshr_pin),
-      .done_valid_o        (done_valid),
-      .done_idx_o          (done_idx),
-      .done_line_o         (done_line),
-      .done_take_i         (done_take),
-      .mb_wr_i             (mb_wr),
-      .mb_wr_idx_i         (mb_wr_idx),
-      .mb_wr_half_i        (mb_wr_half),
-      .mb_wr_data_i        (wr_data),
-      .mb_wr_mask_i        (mb_wr_mask),
-      .mb_wr_last_i        (mb_wr_last),
-      .mb_held_idx_i       (mb_held_idx),
-      .mb_held_half_i      (mb_held_half),
-      .mb_held_o           (mb_held),
-      .fill_rd_i           (fill_rd),
-      .fill_rd_idx_i       (mshr_rd_idx),
-      .fill_rd_half_i      (mshr_rd_half),
-      .fill_rd_data_o      (fill_data),
-      .mb_rd_i             (mb_rd),
-      .mb_rd_idx_i         (mshr_rd_idx),
-      .mb_rd_half_i        (mshr_rd_half),
-      .beat_rd_i           (beat_mb_rd),
-      .beat_rd_idx_i       (beat_mb_idx),
-      .beat_rd_half_i      (beat_mb_half),
-      .beat_rd_gnt_o       (beat_mb_gnt),
-      .mb_rd_data_o        (mb_data),
-      .mb_rd_mask_o        (mb_mask),
-      .beat_halves_o       (beat_mb_halves),
-      .fill_valid_o        (fill_valid),
-      .fill_micro_o        (fill_micro),
-      .fill_ready_i        (fill_ready),
-      .fetch_pending_o     (fetch_pending),
-      .wthru_pending_o     (wthru_pending),
-      .fetch_issued_i      (fetch_issued),
-      .wthru_issued_i      (wthru_issued),
-      .issued_idx_i        (mem_mshr_idx),
-      .mem_view_idx_i      (mem_mshr_idx),
-      .mem_view_line_o     (mem_mshr_line),
-      .mem_view_crit_o     (mem_mshr_crit),
-      .mem_rsp_valid_i     (mem_rsp_valid_i),
-      .mem_rsp_i           (mem_rsp_i),
-      .free_o              (mshr_free),
-      .err_valid_o         (mshr_err_valid),
-      .err_kind_o          (mshr_err_kind),
-      .err_line_o          (mshr_err_line),
-      .err_resp_o          (mshr_err_resp)
-  );
-
-  // WRITE-BACK BUFFER
-  logic                    wbb_vic_wr;
-  logic       [  WbbW-1:0] wbb_vic_idx;
-  logic                    wbb_vic_half;
-  logic                    wbb_vic_poison;
-  logic                    wbb_rd;
-  logic       [  WbbW-1:0] wbb_rd_idx;
-  logic                    wbb_rd_half;
-  logic                    wbb_rd_done;
-  logic       [ DataW-1:0] wbb_data;
-  logic       [       1:0] wbb_rd_poison;
-  logic       [NumWbb-1:0] wbb_ready;
-  logic                    wbb_sent;
-  logic       [  WbbW-1:0] wbb_mem_idx;
-  line_addr_t              wbb_mem_line;
-  logic                    beat_wbb_rd;
-  logic       [  WbbW-1:0] beat_wbb_idx;
-  logic                    beat_wbb_half;
-  logic                    beat_wbb_gnt;
-  logic       [       1:0] beat_wbb_poison;
-  logic                    wbb_wdone;
-  logic       [  WbbW-1:0] wbb_wdone_idx;
-
-  mxl_wbb #(
-      .Cfg(Cfg)
-  ) u_wbb (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .cam_line_i     (cam_line),
-      .cam_hit_o      (wbb_cam_hit),
-      .cam_idx_o      (wbb_cam_idx),
-      .busy_o         (wbb_busy),
-      .unsent_o       (wbb_unsent),
-      .alloc_i        (wbb_alloc),
-      .alloc_idx_i    (wbb_alloc_idx),
-      .alloc_line_i   (wbb_alloc_line),
-      .read_book_i    (wbb_book),
-      .read_book_idx_i(wbb_book_idx),
-      .pin_i          (wbb_pin),
-      .vic_wr_i       (wbb_vic_wr),
-      .vic_idx_i      (wbb_vic_idx),
-      .vic_half_i     (wbb_vic_half),
-      .vic_data_i     (wr_data),
-      .vic_poison_i   (wbb_vic_poison),
-      .rd_i           (wbb_rd),
-      .rd_idx_i       (wbb_rd_idx),
-      .rd_half_i      (wbb_rd_half),
-      .rd_done_i      (wbb_rd_done),
-      .rd_data_o      (wbb_data),
-      .rd_poison_o    (wbb_rd_poison),
-      .ready_o        (wbb_ready),
-      .sent_i         (wbb_sent),
-      .sent_idx_i     (wbb_mem_idx),
-      .view_idx_i     (wbb_mem_idx),
-      .view_line_o    (wbb_mem_line),
-      .beat_rd_i      (beat_wbb_rd),
-      .beat_rd_idx_i  (beat_wbb_idx),
-      .beat_rd_half_i (beat_wbb_half),
-      .beat_rd_gnt_o  (beat_wbb_gnt),
-      .beat_poison_o  (beat_wbb_poison),
-      .wdone_i        (wbb_wdone),
-      .wdone_idx_i    (wbb_wdone_idx),
-      .free_o         (wbb_free)
-  );
-
-  // WRITE-PENDING TABLE
-  logic                  wpt_have_free;
-  logic       [WptW-1:0] wpt_free_idx;
-  logic                  wpt_reserve;
-  logic                  wpt_activate;
-  logic       [WptW-1:0] wpt_activate_idx;
-  logic                  wpt_b;
-  line_addr_t            wpt_b_line;
-
-  assign wpt_b = mem_rsp_valid_i && mem_rsp_i.write && mem_rsp_i.src == MemSrcWbb;
-
-  mxl_wpt #(
-      .Cfg(Cfg)
-  ) u_wpt (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .cam_line_i    (cam_line),
-      .cam_hit_o     (wpt_cam_hit),
-      .cam_idx_o     (wpt_cam_idx),
-      .have_free_o   (wpt_have_free),
-      .free_idx_o    (wpt_free_idx),
-      .reserve_i     (wpt_reserve),
-      .reserve_line_i(wbb_mem_line),
-      .activate_i    (wpt_activate),
-      .activate_idx_i(wpt_activate_idx),
-      .b_i           (wpt_b),
-      .b_idx_i       (mem_rsp_i.idx[WptW-1:0]),
-      .b_line_o      (wpt_b_line),
-      .pin_i         (wpt_pin),
-      .free_o        (wpt_free),
-      .pending_o     (wpt_pending)
-  );
-
-  // MAINTENANCE
-  mxl_slice_walk #(
-      .Cfg        (Cfg),
-      .SliceIdx   (SliceIdx),
-      .maint_cmd_t(maint_cmd_t),
-      .walk_pass_t(walk_pass_t)
-  ) u_walk (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .cmd_valid_i      (maint_valid_i),
-      .cmd_i            (maint_i),
-      .cmd_ready_o      (maint_ready_o),
-      .done_o           (maint_done_o),
-      .wb_err_o         (maint_wb_err_o),
-      .drain_o          (maint_drain_o),
-      .pass_valid_o     (walk_valid),
-      .pass_o           (walk_pass),
-      .pass_take_i      (walk_take),
-      .result_valid_i   (walk_result),
-      .result_again_i   (walk_again),
-      .wbb_unsent_i     (wbb_unsent),
-      .wbb_alloc_i      (wbb_alloc),
-      .wbb_alloc_idx_i  (wbb_alloc_idx),
-      .wbb_sent_i       (wbb_sent),
-      .wbb_sent_idx_i   (wbb_mem_idx),
-      .wpt_reserve_idx_i(wpt_free_idx),
-      .wpt_pending_i    (wpt_pending),
-      .wpt_b_i          (wpt_b),
-      .wpt_b_idx_i      (mem_rsp_i.idx[WptW-1:0]),
-      .wpt_b_err_i      (mem_rsp_i.resp != RespOkay)
-  );
-
-  // DATA STORE
-  logic [      1:0]              ds_req;
-  logic [      1:0]              ds_we;
-  logic [DataW-1:0]              ds_data;
-  logic [ EccW-1:0]              ds_syndrome;
-  logic                          ds_corr;
-  logic                          ds_uncorr;
-  logic [      1:0][DsAddrW-1:0] ds_addr;
-
-  mxl_data_store #(
-      .Cfg(Cfg)
-  ) u_data (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (ds_req),
-      .we_i         (ds_we),
-      .addr_i       (ds_addr),
-      .rd_data_o    (ds_data),
-      .rd_syndrome_o(ds_syndrome),
-      .rd_corr_o    (ds_corr),
-      .rd_uncorr_o  (ds_uncorr),
-      .wr_data_i    (wr_data)
-  );
-
-  logic sched_err_valid;
-  err_t sched_err;
-  logic [Cfg.NumPorts-1:0] rsp_room;
-  logic rsp_book;
-  logic [PortW-1:0] rsp_book_port;
-  logic d2_rsp_valid;
-  xbar_rsp_t d2_rsp;
-  logic d2_rsp_drop;
-  logic sched_hit;
-  part_t sched_hit_part;
-  logic sched_hit_pf;
-
-  mxl_data_sched #(
+  // DATA SIDE
+  mxl_slice_data #(
       .Cfg       (Cfg),
       .line_req_t(line_req_t),
+      .wdata_t   (wdata_t),
+      .rsp_t     (rsp_t),
       .xbar_rsp_t(xbar_rsp_t),
+      .event_t   (event_t),
       .err_t     (err_t),
       .op_t      (op_t),
       .micro_t   (micro_t)
-  ) u_sched (
+  ) u_data_side (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
+      .wdata_valid_i    (wdata_valid_i && init_done_o),
+      .wdata_i          (wdata_i),
+      .wdata_ready_o    (wdata_ready_raw),
+      .line_ready_o     (line_ready),
+      .line_slot_o      (line_slot),
+      .line_take_i      (line_take),
       .op_valid_i       (op_valid),
       .op_i             (op),
       .op_room_o        (op_room),
       .query_set_i      (query_set),
       .query_hit_o      (query_hit),
       .query_all_o      (query_all),
-      .fill_valid_i     (fill_valid),
-      .fill_micro_i     (fill_micro),
-      .fill_ready_o     (fill_ready),
-      .rsp_room_i       (rsp_room),
-      .rsp_book_o       (rsp_book),
-      .rsp_book_port_o  (rsp_book_port),
       .ecc_room_i       (ecc_room),
-      .ds_req_o         (ds_req),
-      .ds_we_o          (ds_we),
-      .ds_addr_o        (ds_addr),
-      .wbuf_rd_o        (wbuf_rd),
-      .wbuf_rd_slot_o   (wbuf_rd_slot),
-      .wbuf_rd_half_o   (wbuf_rd_half),
-      .fill_rd_o        (fill_rd),
-      .mb_rd_o          (mb_rd),
-      .mshr_rd_idx_o    (mshr_rd_idx),
-      .mshr_rd_half_o   (mshr_rd_half),
-      .wbb_rd_o         (wbb_rd),
-      .wbb_rd_idx_o     (wbb_rd_idx),
-      .wbb_rd_half_o    (wbb_rd_half),
-      .wbb_rd_done_o    (wbb_rd_done),
-      .wbb_rd_poison_i  (wbb_rd_poison),
-      .ds_data_i        (ds_data),
-      .ds_syndrome_i    (ds_syndrome),
-      .ds_corr_i        (ds_corr),
-      .ds_uncorr_i      (ds_uncorr),
-      .wbuf_data_i      (wbuf_data),
-      .wbuf_strb_i      (wbuf_strb),
-      .fill_data_i      (fill_data),
-      .mb_data_i        (mb_data),
-      .mb_mask_i        (mb_mask),
-      .mb_held_i        (mb_held),
-      .mb_held_idx_o    (mb_held_idx),
-      .mb_held_half_o   (mb_held_half),
-      .wbb_data_i       (wbb_data),
-      .wr_data_o        (wr_data),
-      .wbb_wr_o         (wbb_vic_wr),
-      .wbb_wr_idx_o     (wbb_vic_idx),
-      .wbb_wr_half_o    (wbb_vic_half),
-      .wbb_wr_poison_o  (wbb_vic_poison),
-      .mb_wr_o          (mb_wr),
-      .mb_wr_idx_o      (mb_wr_idx),
-      .mb_wr_half_o     (mb_wr_half),
-      .mb_wr_mask_o     (mb_wr_mask),
-      .mb_wr_last_o     (mb_wr_last),
-      .rsp_valid_o      (d2_rsp_valid),
-      .rsp_o            (d2_rsp),
-      .rsp_drop_o       (d2_rsp_drop),
-      .wslot_free_o     (wslot_free),
-      .wslot_free_idx_o (wslot_free_idx),
       .ecc_retry_o      (ecc_retry),
       .ecc_retry_req_o  (ecc_retry_req),
       .ecc_retry_way_o  (ecc_retry_way),
@@ -685,120 +353,179 @@ module mxl_slice #(
       .poison_ins_o     (poison_ins),
       .poison_ins_line_o(poison_ins_line),
       .poison_ins_half_o(poison_ins_half),
-      .hit_event_o      (sched_hit),
-      .hit_event_part_o (sched_hit_part),
-      .hit_event_pf_o   (sched_hit_pf),
+      .fill_valid_i     (fill_valid),
+      .fill_micro_i     (fill_micro),
+      .fill_ready_o     (fill_ready),
+      .fill_rd_o        (fill_rd),
+      .mb_rd_o          (mb_rd),
+      .mshr_rd_idx_o    (mshr_rd_idx),
+      .mshr_rd_half_o   (mshr_rd_half),
+      .fill_data_i      (fill_data),
+      .mb_data_i        (mb_data),
+      .mb_mask_i        (mb_mask),
+      .mb_held_idx_o    (mb_held_idx),
+      .mb_held_half_o   (mb_held_half),
+      .mb_held_i        (mb_held),
+      .mb_wr_o          (mb_wr),
+      .mb_wr_idx_o      (mb_wr_idx),
+      .mb_wr_half_o     (mb_wr_half),
+      .mb_wr_mask_o     (mb_wr_mask),
+      .mb_wr_last_o     (mb_wr_last),
+      .wr_data_o        (wr_data),
+      .wbb_vic_wr_o     (wbb_vic_wr),
+      .wbb_vic_idx_o    (wbb_vic_idx),
+      .wbb_vic_half_o   (wbb_vic_half),
+      .wbb_vic_poison_o (wbb_vic_poison),
+      .wbb_rd_o         (wbb_rd),
+      .wbb_rd_idx_o     (wbb_rd_idx),
+      .wbb_rd_half_o    (wbb_rd_half),
+      .wbb_rd_done_o    (wbb_rd_done),
+      .wbb_data_i       (wbb_data),
+      .wbb_rd_poison_i  (wbb_rd_poison),
+      .rsp_valid_o      (rsp_valid_o),
+      .rsp_o            (rsp_o),
+      .rsp_credit_i     (rsp_credit_i),
+      .pipe_event_i     (pipe_event),
+      .event_o          (event_o),
       .err_valid_o      (sched_err_valid),
       .err_o            (sched_err)
   );
 
-  // RESPONSE QUEUE
-  mxl_rsp_queue #(
-      .Cfg       (Cfg),
-      .rsp_t     (rsp_t),
-      .xbar_rsp_t(xbar_rsp_t),
-      .Depth     (RspQueueDepth)
-  ) u_rsp_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .room_o      (rsp_room),
-      .book_i      (rsp_book),
-      .book_port_i (rsp_book_port),
-      .in_valid_i  (d2_rsp_valid),
-      .in_i        (d2_rsp),
-      .drop_i      (d2_rsp_drop),
-      .rsp_valid_o (rsp_valid_o),
-      .rsp_o       (rsp_o),
-      .rsp_credit_i(rsp_credit_i)
-  );
+  // No transfer is taken while the tag arrays initialize.
+  assign wdata_ready_o = wdata_ready_raw && init_done_o;
 
-  // EVENTS
-  mxl_slice_events #(
-      .event_t(event_t),
-      .Depth  (HitQueueDepth)
-  ) u_events (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .pipe_event_i(pipe_event),
-      .hit_i       (sched_hit),
-      .hit_part_i  (sched_hit_part),
-      .hit_pf_i    (sched_hit_pf),
-      .event_o     (event_o)
-  );
-
-  // MEMORY SIDE
-  mxl_slice_mem #(
+  // MISS SIDE
+  mxl_slice_miss #(
       .Cfg        (Cfg),
+      .SliceIdx   (SliceIdx),
       .mem_req_t  (mem_req_t),
-      .mem_wbeat_t(mem_wbeat_t)
-  ) u_mem (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .fetch_pending_i   (fetch_pending),
-      .wthru_pending_i   (wthru_pending),
-      .fetch_issued_o    (fetch_issued),
-      .wthru_issued_o    (wthru_issued),
-      .mshr_idx_o        (mem_mshr_idx),
-      .mshr_line_i       (mem_mshr_line),
-      .mshr_crit_i       (mem_mshr_crit),
-      .wbb_ready_i       (wbb_ready),
-      .wbb_sent_o        (wbb_sent),
-      .wbb_idx_o         (wbb_mem_idx),
-      .wbb_line_i        (wbb_mem_line),
-      .wpt_have_free_i   (wpt_have_free),
-      .wpt_free_idx_i    (wpt_free_idx),
-      .wpt_reserve_o     (wpt_reserve),
-      .mem_req_valid_o   (mem_req_valid_o),
-      .mem_req_o         (mem_req_o),
-      .mem_req_ready_i   (mem_req_ready_i),
-      .mem_wpull_i       (mem_wpull_i),
-      .mem_wbeat_valid_o (mem_wbeat_valid_o),
-      .mem_wbeat_o       (mem_wbeat_o),
-      .mem_wbeat_ready_i (mem_wbeat_ready_i),
-      .mb_rd_o           (beat_mb_rd),
-      .mb_rd_idx_o       (beat_mb_idx),
-      .mb_rd_half_o      (beat_mb_half),
-      .mb_rd_gnt_i       (beat_mb_gnt),
-      .mb_halves_i       (beat_mb_halves),
-      .mb_rd_data_i      (mb_data),
-      .mb_rd_mask_i      (mb_mask),
-      .wbb_rd_o          (beat_wbb_rd),
-      .wbb_rd_idx_o      (beat_wbb_idx),
-      .wbb_rd_half_o     (beat_wbb_half),
-      .wbb_rd_gnt_i      (beat_wbb_gnt),
-      .wbb_poison_i      (beat_wbb_poison),
-      .wbb_rd_data_i     (wbb_data),
-      .wbb_wdone_o       (wbb_wdone),
-      .wbb_wdone_idx_o   (wbb_wdone_idx),
-      .wpt_activate_o    (wpt_activate),
-      .wpt_activate_idx_o(wpt_activate_idx)
+      .mem_wbeat_t(mem_wbeat_t),
+      .mem_rsp_t  (mem_rsp_t),
+      .maint_cmd_t(maint_cmd_t),
+      .err_t      (err_t),
+      .target_t   (target_t),
+      .micro_t    (micro_t),
+      .walk_pass_t(walk_pass_t)
+  ) u_miss_side (
+      .clk_i                    (clk_i),
+      .rst_ni                   (rst_ni),
+      .mshr_cam_line_i          (mshr_cam_line),
+      .mshr_cam_hit_o           (mshr_cam_hit),
+      .mshr_cam_idx_o           (mshr_cam_idx),
+      .mshr_cam_set_i           (mshr_cam_set),
+      .mshr_reserved_o          (mshr_reserved),
+      .mshr_busy_o              (mshr_busy),
+      .mshr_busy_count_o        (mshr_busy_count),
+      .mshr_view_idx_i          (view_idx),
+      .mshr_view_kind_o         (view_kind),
+      .mshr_view_closed_o       (view_closed),
+      .mshr_view_wmerged_o      (view_wmerged),
+      .mshr_view_targets_full_o (view_targets_full),
+      .mshr_view_has_way_o      (view_has_way),
+      .mshr_view_way_o          (view_way),
+      .mshr_view_fill_err_o     (view_fill_err),
+      .mshr_view_wtargets_full_o(view_wtargets_full),
+      .mshr_alloc_i             (mshr_alloc),
+      .mshr_alloc_idx_i         (mshr_alloc_idx),
+      .mshr_alloc_line_i        (mshr_alloc_line),
+      .mshr_alloc_kind_i        (mshr_alloc_kind),
+      .mshr_alloc_has_way_i     (mshr_alloc_has_way),
+      .mshr_alloc_way_i         (mshr_alloc_way),
+      .mshr_alloc_crit_i        (mshr_alloc_crit),
+      .mshr_target_i            (mshr_target),
+      .mshr_target_idx_i        (mshr_target_idx),
+      .mshr_target_read_i       (mshr_target_read),
+      .mshr_wmerge_i            (mshr_wmerge),
+      .mshr_wmerge_idx_i        (mshr_wmerge_idx),
+      .mshr_wmerge_halves_i     (mshr_wmerge_halves),
+      .mshr_pass_i              (mshr_pass),
+      .mshr_pass_idx_i          (mshr_pass_idx),
+      .mshr_s3_match_i          (s3_match),
+      .mshr_s3_match_idx_i      (s3_match_idx),
+      .mshr_pin_i               (mshr_pin),
+      .mshr_free_o              (mshr_free),
+      .mshr_done_valid_o        (done_valid),
+      .mshr_done_idx_o          (done_idx),
+      .mshr_done_line_o         (done_line),
+      .mshr_done_take_i         (done_take),
+      .cam_line_i               (cam_line),
+      .wbb_cam_hit_o            (wbb_cam_hit),
+      .wbb_cam_idx_o            (wbb_cam_idx),
+      .wbb_busy_o               (wbb_busy),
+      .wbb_alloc_i              (wbb_alloc),
+      .wbb_alloc_idx_i          (wbb_alloc_idx),
+      .wbb_alloc_line_i         (wbb_alloc_line),
+      .wbb_book_i               (wbb_book),
+      .wbb_book_idx_i           (wbb_book_idx),
+      .wbb_pin_i                (wbb_pin),
+      .wbb_free_o               (wbb_free),
+      .wpt_cam_hit_o            (wpt_cam_hit),
+      .wpt_cam_idx_o            (wpt_cam_idx),
+      .wpt_pin_i                (wpt_pin),
+      .wpt_free_o               (wpt_free),
+      .maint_valid_i            (maint_valid_i),
+      .maint_i                  (maint_i),
+      .maint_ready_o            (maint_ready_o),
+      .maint_done_o             (maint_done_o),
+      .maint_wb_err_o           (maint_wb_err_o),
+      .maint_drain_o            (maint_drain_o),
+      .walk_valid_o             (walk_valid),
+      .walk_pass_o              (walk_pass),
+      .walk_take_i              (walk_take),
+      .walk_result_i            (walk_result),
+      .walk_again_i             (walk_again),
+      .fill_valid_o             (fill_valid),
+      .fill_micro_o             (fill_micro),
+      .fill_ready_i             (fill_ready),
+      .fill_rd_i                (fill_rd),
+      .mb_rd_i                  (mb_rd),
+      .mshr_rd_idx_i            (mshr_rd_idx),
+      .mshr_rd_half_i           (mshr_rd_half),
+      .fill_data_o              (fill_data),
+      .mb_data_o                (mb_data),
+      .mb_mask_o                (mb_mask),
+      .mb_held_idx_i            (mb_held_idx),
+      .mb_held_half_i           (mb_held_half),
+      .mb_held_o                (mb_held),
+      .mb_wr_i                  (mb_wr),
+      .mb_wr_idx_i              (mb_wr_idx),
+      .mb_wr_half_i             (mb_wr_half),
+      .mb_wr_mask_i             (mb_wr_mask),
+      .mb_wr_last_i             (mb_wr_last),
+      .wr_data_i                (wr_data),
+      .wbb_vic_wr_i             (wbb_vic_wr),
+      .wbb_vic_idx_i            (wbb_vic_idx),
+      .wbb_vic_half_i           (wbb_vic_half),
+      .wbb_vic_poison_i         (wbb_vic_poison),
+      .wbb_rd_i                 (wbb_rd),
+      .wbb_rd_idx_i             (wbb_rd_idx),
+      .wbb_rd_half_i            (wbb_rd_half),
+      .wbb_rd_done_i            (wbb_rd_done),
+      .wbb_data_o               (wbb_data),
+      .wbb_rd_poison_o          (wbb_rd_poison),
+      .mem_req_valid_o          (mem_req_valid_o),
+      .mem_req_o                (mem_req_o),
+      .mem_req_ready_i          (mem_req_ready_i),
+      .mem_wpull_i              (mem_wpull_i),
+      .mem_wbeat_valid_o        (mem_wbeat_valid_o),
+      .mem_wbeat_o              (mem_wbeat_o),
+      .mem_wbeat_ready_i        (mem_wbeat_ready_i),
+      .mem_rsp_valid_i          (mem_rsp_valid_i),
+      .mem_rsp_i                (mem_rsp_i),
+      .mshr_err_valid_o         (mshr_err_valid),
+      .mshr_err_o               (mshr_err),
+      .wb_err_valid_o           (wb_err_valid),
+      .wb_err_o                 (wb_err)
   );
 
   // ERROR LOG
   err_t [NumErrSources-1:0] err_in;
   logic [NumErrSources-1:0] err_push;
 
-  always_comb begin
-    err_in = '0;
-    err_push = {
-      poison_err_valid,
-      wpt_b && mem_rsp_i.resp != RespOkay,
-      mshr_err_valid,
-      sched_err_valid,
-      pipe_err_valid
-    };
-    err_in[0] = pipe_err;
-    err_in[1] = sched_err;
-    err_in[2].kind = mshr_err_kind;
-    err_in[2].line = mshr_err_line;
-    err_in[2].set = mxl_set_of(mshr_err_line);
-    err_in[2].resp = mshr_err_resp;
-    err_in[3].kind = ErrWriteBackResp;
-    err_in[3].line = wpt_b_line;
-    err_in[3].set = mxl_set_of(wpt_b_line);
-    err_in[3].resp = mem_rsp_i.resp;
-    err_in[4] = poison_err;
-  end
+  assign err_push = {
+    poison_err_valid, wb_err_valid, mshr_err_valid, sched_err_valid, pipe_err_valid
+  };
+  assign err_in = {poison_err, wb_err, mshr_err, sched_err, pipe_err};
 
   mxl_slice_err_log #(
       .err_t     (err_t),

@@ -43,6 +43,8 @@ SLICE_SMOKE_SRCS := rtl/pkg/mxl_pkg.sv \
                     rtl/slice/mxl_slice_pipe.sv \
                     rtl/slice/mxl_slice_walk.sv \
                     rtl/slice/mxl_slice_walk_decide.sv \
+                    rtl/slice/mxl_slice_miss.sv \
+                    rtl/slice/mxl_slice_data.sv \
                     rtl/slice/mxl_slice.sv
 
 SLICE_SMOKE_BIN  := $(SLICE_SMOKE_DIR)/slice_smoke
