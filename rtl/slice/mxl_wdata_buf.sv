@@ -30,6 +30,7 @@ module mxl_wdata_buf #(
   localparam int unsigned WordW = Cfg.DataWidth + StrbW;
   localparam int unsigned LocalW = $clog2(PortLines);
   localparam int unsigned CountW = $clog2(PortLines + 1);
+  localparam int unsigned PortIdxW = (Cfg.NumPorts > 1) ? $clog2(Cfg.NumPorts) : 1;
 
   // A slot number is the port followed by its line within the port's share.
   if (PortLines != (1 << LocalW) || NumLines != (1 << SlotW)) begin : g_size_check
@@ -50,6 +51,8 @@ module mxl_wdata_buf #(
   logic [Cfg.NumPorts-1:0]                fifo_in_ready;
   logic [       WordW-1:0]                rd_word;
   logic [Cfg.NumPorts-1:0][   CountW-1:0] line_count;
+  logic [    PortIdxW-1:0]                free_port;
+  logic [      LocalW-1:0]                free_local;
 
   // SLOT FOR THE FLIT
   always_comb begin
@@ -62,7 +65,16 @@ module mxl_wdata_buf #(
   end
 
   assign port_has_free = |free_q[wdata_i.port];
-  assign new_slot      = {wdata_i.port, new_local};
+
+  // With one port the slot has no port field.
+  if (Cfg.NumPorts > 1) begin : g_port_field
+    assign new_slot  = {wdata_i.port[PortIdxW-1:0], new_local};
+    assign free_port = free_slot_i[LocalW+:PortIdxW];
+  end else begin : g_no_port_field
+    assign new_slot  = new_local;
+    assign free_port = '0;
+  end
+  assign free_local    = free_slot_i[LocalW-1:0];
 
   // A flit that continues a line never needs a free slot, so ready looks at its port.
   assign wdata_ready_o = open_q[wdata_i.port] || port_has_free;
@@ -88,7 +100,7 @@ module mxl_wdata_buf #(
         free_q[wdata_i.port][new_local] <= 1'b0;
       end
       if (free_valid_i) begin
-        free_q[free_slot_i[LocalW+:SlotW-LocalW]][free_slot_i[LocalW-1:0]] <= 1'b1;
+        free_q[free_port][free_local] <= 1'b1;
       end
       if (flit_take) begin
         open_q[wdata_i.port]      <= !wdata_i.last;
@@ -144,8 +156,7 @@ module mxl_wdata_buf #(
   a_fifo_room :
   assert property ((push & ~fifo_in_ready) == '0);
   a_free_was_taken :
-  assert property (free_valid_i |->
-                   !free_q[free_slot_i[LocalW+:SlotW-LocalW]][free_slot_i[LocalW-1:0]]);
+  assert property (free_valid_i |-> !free_q[free_port][free_local]);
   // A port may have at most PortLines lines waiting for their requests. A
   // refused flit then waits only for slots that taken requests will free,
   // never for the request channel.
