@@ -411,12 +411,22 @@ before writing the merged line into the array.
 - Reads merge into a pending read miss while no write has merged. After a
   write merges, later reads wait in the replay queue, because they must see
   the write and the earlier reads must not.
-- Up to four writes (``NumWriteTargets``) merge into a pending allocating
-  read miss until its first fill beat. Their bytes accumulate in the merge
-  buffer, each merge reading the half first when an earlier merge has
-  written it, and the byte mask is the union of their strobes. The fill path
-  acknowledges every merged write once both halves are installed, and the
-  MSHR's tag pass then marks the line dirty. A fifth write replays.
+- Any number of writes merge into a pending allocating read miss until its
+  first fill beat. Their bytes accumulate in the merge buffer, each merge
+  reading the half first when an earlier merge has written it, and the byte
+  mask is the union of their strobes. The fill path acknowledges every
+  merged write once both halves are installed, one a cycle in arrival order,
+  and the MSHR's tag pass then marks the line dirty.
+- The response target of an MSHR's first merged write is kept in the entry.
+  Later ones go to a store shared by the slice (``mxl_mshr_wlist``,
+  ``NumMergeTargets`` entries, twice the MSHR count) and are linked in
+  arrival order from a head and tail in the entry, so that a few hot lines
+  can take many writes without every MSHR paying for them. A write that
+  would need a store entry while fewer than two are free replays. Two are
+  kept back because S3 sees the count of the cycle before, when a merge into
+  another MSHR may be taking one.
+- When the fill fails, the tag pass turns the MSHR into a write-through of
+  the merge buffer, and its B is passed on to every listed write in order.
 - A full-line write with the allocate hint that misses is stashed, allocating
   without a fetch.
 - A read miss that finds every candidate way reserved fetches without

@@ -2379,15 +2379,20 @@ resource, or says that the order is free.
        read waits for the fill to finish and then hits, or fetches again if
        the fill did not install.
    * - Write while a fill of the same line is pending
-     - Up to four writes merge into the pending fill, from any ports, and
-       each is acknowledged once the line is installed, dirty. A fifth
-       write, or a write that arrives after the first fill beat, waits for
-       the fill to finish and then hits, or misses again if the fill did
-       not install.
+     - Writes merge into the pending fill, from any ports and in any number,
+       until its first fill beat arrives. Their bytes are applied in arrival
+       order, and each write is acknowledged once the line is installed,
+       dirty. A write that arrives after the first fill beat waits for the
+       fill to finish and then hits, or misses again if the fill did not
+       install. A write may also wait in this way once its slice holds 95
+       merged writes (31 in the layout build) beyond the first write of
+       each pending fill.
    * - Partial write merged into a fill that returns SLVERR
-     - The fill's readers get SLVERR. The merged writes go to memory as one
-       write-through with the union of their strobes, and each B carries
-       that write-through's response.
+     - The fill's readers get SLVERR. The merged writes, however many, go to
+       memory as one write-through carrying the union of their strobes and
+       the last written value of each byte. Every merged write then gets its
+       own acknowledgement, in arrival order, with that write-through's
+       response.
    * - Exclusive write against plain writes from other ports
      - Decided by arrival order at the slice. A plain write that arrives
        first makes the exclusive fail. One that arrives after overwrites the

@@ -411,6 +411,15 @@ bench.
    * - ``slice_partial_write_merged_into_fill_that_returns_slverr``
      - The requirements' merged-write case at the slice
      - written
+   * - ``slice_writes_merged_many_into_pending_line``
+     - Twelve partial writes from four ports, some to the same bytes, merged
+       into one pending fill that succeeds, fails, or fails with a failing
+       write-through. No memory write or exactly one write-through.
+     - written
+   * - ``slice_merged_write_store_full``
+     - Sixteen writes to each of eight pending lines, past the shared store
+       of merged-write targets, with half of the fills failing
+     - written
    * - ``slice_partition_way_mask``
      - Victims stay inside each partition's way mask
      - written

@@ -111,7 +111,8 @@ module mxl_mshr_file #(
   import mxl_pkg::*;
   import mxl_slice_pkg::*;
 
-  localparam int unsigned PendW = $clog2(NumWriteTargets + 1);
+  // Merges still to be written are bounded by the targets an entry can hold.
+  localparam int unsigned PendW = $clog2(NumMergeTargets + 2);
   localparam int unsigned NumSliceBits = $clog2(Cfg.NumSlices);
 
   // ENTRY STATE
@@ -134,8 +135,9 @@ module mxl_mshr_file #(
   logic [NumMshrs-1:0] free_pend_q;
   logic [NumReadTargets-1:0] tvalid_q[NumMshrs];
   target_t [NumReadTargets-1:0] targets_q[NumMshrs];
-  logic [NumWriteTargets-1:0] wvalid_q[NumMshrs];
-  target_t [NumWriteTargets-1:0] wtargets_q[NumMshrs];
+  logic [NumMshrs-1:0] wpending;
+  logic [NumMshrs-1:0] wfirst_valid;
+  logic wstore_low;
 
   // LOOKUP
   always_comb begin
@@ -232,7 +234,7 @@ module mxl_mshr_file #(
       view_fill_err_o     <= (half_resp_q[view_idx_i][0] != RespOkay) ||
           (half_resp_q[view_idx_i][1] != RespOkay) ||
           (view_beat && mem_rsp_i.resp != RespOkay);
-      view_wtargets_full_o <= &wvalid_q[view_idx_i];
+      view_wtargets_full_o <= wfirst_valid[view_idx_i] && wstore_low;
     end
   end
 
@@ -266,12 +268,16 @@ module mxl_mshr_file #(
   assign {mb_rd_mask_o, mb_rd_data_o} = mb_rd_word;
 
   // FILL ENGINE
-  logic            finish;
-  logic            finish_half;
-  logic            finish_bresp;
-  logic            finish_other_done;
-  logic [IdxW-1:0] head_idx;
-  logic [IdxW-1:0] cur_idx;
+  logic                       finish;
+  logic                       finish_half;
+  logic                       finish_bresp;
+  logic                       finish_other_done;
+  logic            [IdxW-1:0] head_idx;
+  logic            [IdxW-1:0] cur_idx;
+  logic                       ack_pop;
+  mshr_fill_view_t            cur_view;
+  logic                       ack_last;
+  target_t                    ack_target;
 
   function automatic mshr_fill_view_t view_of(logic [IdxW-1:0] idx);
     mshr_fill_view_t view;
@@ -285,8 +291,9 @@ module mxl_mshr_file #(
     view.merge_pending = mb_pending_q[idx] != '0;
     view.tvalid        = tvalid_q[idx];
     view.targets       = targets_q[idx];
-    view.wvalid        = wvalid_q[idx];
-    view.wtargets      = wtargets_q[idx];
+    view.ack_pending   = wpending[idx];
+    view.ack_last      = 1'b0;
+    view.ack_target    = '0;
     return view;
   endfunction
 
@@ -300,7 +307,7 @@ module mxl_mshr_file #(
       .event_i            (event_in),
       .head_idx_o         (head_idx),
       .head_view_i        (view_of(head_idx)),
-      .cur_view_i         (view_of(cur_idx)),
+      .cur_view_i         (cur_view),
       .cur_idx_o          (cur_idx),
       .s3_match_i         (s3_match_i),
       .s3_match_idx_i     (s3_match_idx_i),
@@ -310,7 +317,36 @@ module mxl_mshr_file #(
       .finish_o           (finish),
       .finish_half_o      (finish_half),
       .finish_bresp_o     (finish_bresp),
-      .finish_other_done_o(finish_other_done)
+      .finish_other_done_o(finish_other_done),
+      .ack_pop_o          (ack_pop)
+  );
+
+  // Only the current entry's view carries its oldest merged write.
+  always_comb begin
+    cur_view            = view_of(cur_idx);
+    cur_view.ack_last   = ack_last;
+    cur_view.ack_target = ack_target;
+  end
+
+  // MERGED WRITES
+  mxl_mshr_wlist #(
+      .Cfg     (Cfg),
+      .target_t(target_t)
+  ) u_wlist (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .alloc_i       (alloc_i),
+      .alloc_idx_i   (alloc_idx_i),
+      .merge_i       (wmerge_i),
+      .merge_idx_i   (wmerge_idx_i),
+      .merge_target_i(wmerge_target_i),
+      .pop_i         (ack_pop),
+      .pending_o     (wpending),
+      .first_valid_o (wfirst_valid),
+      .store_low_o   (wstore_low),
+      .cur_idx_i     (cur_idx),
+      .cur_last_o    (ack_last),
+      .cur_target_o  (ack_target)
   );
 
   // COMPLETION
@@ -391,19 +427,6 @@ module mxl_mshr_file #(
     end
   end
 
-  // Slot of a merged write; an entry allocated in the same cycle starts at zero.
-  logic [$clog2(NumWriteTargets)-1:0] wtarget_slot;
-  always_comb begin
-    wtarget_slot = '0;
-    if (!(alloc_i && alloc_idx_i == wmerge_idx_i)) begin
-      for (int w = NumWriteTargets - 1; w >= 0; w--) begin
-        if (!wvalid_q[wmerge_idx_i][w]) begin
-          wtarget_slot = ($clog2(NumWriteTargets))'(unsigned'(w));
-        end
-      end
-    end
-  end
-
   // ENTRY UPDATES
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -420,7 +443,6 @@ module mxl_mshr_file #(
         mb_pending_q[idx] <= '0;
         mb_halves_q[idx]  <= '0;
         mb_held_q[idx]    <= '0;
-        wvalid_q[idx]     <= '0;
         half_done_q[idx]  <= '0;
         half_resp_q[idx]  <= {RespOkay, RespOkay};
         b_resp_q[idx]     <= RespOkay;
@@ -439,7 +461,6 @@ module mxl_mshr_file #(
         wmerged_q[alloc_idx_i]    <= 1'b0;
         mb_halves_q[alloc_idx_i]  <= '0;
         mb_held_q[alloc_idx_i]    <= '0;
-        wvalid_q[alloc_idx_i]     <= '0;
         fetch_done_q[alloc_idx_i] <= (alloc_kind_i == MshrWriteThru);
         wthru_done_q[alloc_idx_i] <= 1'b0;
         half_done_q[alloc_idx_i]  <= '0;
@@ -462,10 +483,8 @@ module mxl_mshr_file #(
         wmerged_q[wmerge_idx_i] <= 1'b1;
         if (alloc_i && alloc_idx_i == wmerge_idx_i) begin
           mb_halves_q[wmerge_idx_i] <= wmerge_halves_i;
-          wvalid_q[wmerge_idx_i]    <= NumWriteTargets'(1);
         end else begin
-          mb_halves_q[wmerge_idx_i]            <= mb_halves_q[wmerge_idx_i] | wmerge_halves_i;
-          wvalid_q[wmerge_idx_i][wtarget_slot] <= 1'b1;
+          mb_halves_q[wmerge_idx_i] <= mb_halves_q[wmerge_idx_i] | wmerge_halves_i;
         end
       end
 
@@ -529,9 +548,6 @@ module mxl_mshr_file #(
     if (target_i) begin
       targets_q[target_idx_i][target_slot] <= target_read_i;
     end
-    if (wmerge_i) begin
-      wtargets_q[wmerge_idx_i][wtarget_slot] <= wmerge_target_i;
-    end
   end
 
   // ERRORS
@@ -555,8 +571,7 @@ module mxl_mshr_file #(
   a_rsp_owner :
   assert property (rsp_mine |-> valid_q[rsp_idx]);
   a_merge_open :
-  assert property (wmerge_i && !alloc_i |-> valid_q[wmerge_idx_i] && !closed_q[wmerge_idx_i] &&
-                   !(&wvalid_q[wmerge_idx_i]));
+  assert property (wmerge_i && !alloc_i |-> valid_q[wmerge_idx_i] && !closed_q[wmerge_idx_i]);
   a_merge_written_once :
   assert property (mb_wr_i && mb_wr_last_i |-> mb_pending_q[mb_wr_idx_i] != '0);
   a_target_open :
@@ -571,8 +586,10 @@ module mxl_mshr_file #(
                    view_closed_o == closed_q[view_idx_q] && view_wmerged_o == wmerged_q[view_idx_q] &&
                    view_kind_o == kind_q[view_idx_q] && view_has_way_o == has_way_q[view_idx_q] &&
                    view_targets_full_o == (&tvalid_q[view_idx_q]) &&
-                   view_way_o == way_q[view_idx_q] &&
-                   view_wtargets_full_o == (&wvalid_q[view_idx_q]));
+                   view_way_o == way_q[view_idx_q]);
+  // Every merged write is acknowledged before its entry frees.
+  a_acked_before_free :
+  assert property ((free_o & wpending) == '0);
 
   // One owner per line and per reserved way.
   for (genvar i = 0; i < NumMshrs; i++) begin : g_unique

@@ -30,16 +30,18 @@ module mxl_mshr_fill #(
     output logic                                      finish_o,
     output logic                                      finish_half_o,
     output logic                                      finish_bresp_o,
-    output logic                                      finish_other_done_o  // both halves are done
+    output logic                                      finish_other_done_o,  // both halves are done
+    output logic                                      ack_pop_o
 );
 
   import mxl_pkg::*;
   import mxl_slice_pkg::*;
 
-  // Step 0 installs a fill half, then two steps per read target, then one
-  // acknowledgement per merged write.
+  // Step 0 installs a fill half, then two steps per read target. The last
+  // step acknowledges the merged writes, one a cycle, and lasts until the
+  // entry's list is empty.
   localparam int unsigned AckStep = 1 + 2 * NumReadTargets;
-  localparam int unsigned Steps = AckStep + NumWriteTargets;
+  localparam int unsigned Steps = AckStep + 1;
   localparam int unsigned NumSliceBits = $clog2(Cfg.NumSlices);
 
   // FILL EVENTS
@@ -88,7 +90,7 @@ module mxl_mshr_fill #(
     logic [Steps-1:0] todo;
     todo = '0;
     if (bresp) begin
-      todo[AckStep+:NumWriteTargets] = view.wvalid;
+      todo[AckStep] = view.ack_pending;
     end else begin
       todo[0] = view.has_way && view.half_resp[half] == RespOkay;
       for (int unsigned t = 0; t < NumReadTargets; t++) begin
@@ -108,7 +110,7 @@ module mxl_mshr_fill #(
       // Merged writes are acknowledged once both halves have installed.
       if (half_other_done && view.has_way && view.half_resp[half] == RespOkay &&
           view.half_resp[!half] == RespOkay) begin
-        todo[AckStep+:NumWriteTargets] = view.wvalid;
+        todo[AckStep] = view.ack_pending;
       end
     end
     return todo;
@@ -135,7 +137,12 @@ module mxl_mshr_fill #(
     end
   end
 
-  assign cur_finish = cur_valid_q && ((todo_q == '0) || (fill_ready_i && todo_q == step_onehot));
+  // The acknowledgement step ends with the entry's last merged write.
+  logic step_ends;
+  assign step_ends = !step_onehot[AckStep] || cur_view_i.ack_last;
+  assign cur_finish = cur_valid_q &&
+      ((todo_q == '0) || (fill_ready_i && todo_q == step_onehot && step_ends));
+  assign ack_pop_o = fill_valid_o && fill_ready_i && step_onehot[AckStep];
 
   // Micro-operation of the lowest pending step.
   always_comb begin
@@ -146,14 +153,12 @@ module mxl_mshr_fill #(
     logic                    first;
     axi_resp_e               resp;
     int unsigned             tidx;
-    int unsigned             widx;
     logic        [LineW-1:0] line;
     fill_micro_o = '0;
     resp = RespOkay;
     both = 1'b0;
     first = 1'b0;
     tidx = 0;
-    widx = 0;
     half = cur_q.half;
     last = 1'b1;
     line = cur_view_i.line;
@@ -162,18 +167,13 @@ module mxl_mshr_fill #(
         tidx = t;
       end
     end
-    for (int unsigned w = 0; w < NumWriteTargets; w++) begin
-      if (step_onehot[AckStep+w]) begin
-        widx = w;
-      end
-    end
     target                   = cur_view_i.targets[tidx];
     fill_micro_o.op.set      = line[NumSliceBits+:SetW];
     fill_micro_o.op.line     = line;
     fill_micro_o.op.way      = cur_view_i.way;
     fill_micro_o.op.mshr_idx = cur_q.idx;
-    if (step_onehot[AckStep+:NumWriteTargets] != '0) begin
-      target = cur_view_i.wtargets[widx];
+    if (step_onehot[AckStep]) begin
+      target = cur_view_i.ack_target;
       resp   = cur_q.bresp ? cur_view_i.b_resp : RespOkay;
       if (resp == RespOkay && target.excl) begin
         resp = RespExokay;
@@ -232,7 +232,7 @@ module mxl_mshr_fill #(
       end else if (cur_finish) begin
         cur_valid_q <= 1'b0;
         todo_q      <= '0;
-      end else if (fill_valid_o && fill_ready_i) begin
+      end else if (fill_valid_o && fill_ready_i && step_ends) begin
         todo_q <= todo_q & ~step_onehot;
       end
     end
@@ -257,6 +257,8 @@ module mxl_mshr_fill #(
   assert property (event_valid_i |-> event_in_ready);
   a_fill_taken_when_offered :
   assert property (fill_ready_i |-> fill_valid_o);
+  a_ack_has_target :
+  assert property (fill_valid_o && step_onehot[AckStep] |-> cur_view_i.ack_pending);
 `endif
 
 endmodule

@@ -11,7 +11,7 @@ package mxl_slice_pkg;
   localparam int unsigned NumVerdicts = 16;  // exclusive writes awaiting a verdict
   localparam int unsigned VerdictW = $clog2(NumVerdicts);
   localparam int unsigned NumReadTargets = 4;  // per MSHR
-  localparam int unsigned NumWriteTargets = 4;  // merged writes per MSHR
+  localparam int unsigned NumMergeTargets = 2 * MxlCfg.NumMshrs;  // merged writes past each MSHR's first
   localparam int unsigned OpQueueDepth = 8;
   localparam int unsigned OpIdW = 4;
   localparam int unsigned DsAddrW = WayW + SetW;
@@ -149,18 +149,19 @@ package mxl_slice_pkg;
 
   // The fields of an MSHR entry that its fill engine reads
   typedef struct packed {
-    line_addr_t                    line;
-    way_t                          way;
-    logic                          has_way;
-    axi_resp_e [1:0]               half_resp;
-    axi_resp_e                     b_resp;
-    logic [1:0]                    mb_halves;
-    logic [1:0]                    half_done;
-    logic                          merge_pending;
-    logic [NumReadTargets-1:0]     tvalid;
-    target_t [NumReadTargets-1:0]  targets;
-    logic [NumWriteTargets-1:0]    wvalid;
-    target_t [NumWriteTargets-1:0] wtargets;
+    line_addr_t                   line;
+    way_t                         way;
+    logic                         has_way;
+    axi_resp_e [1:0]              half_resp;
+    axi_resp_e                    b_resp;
+    logic [1:0]                   mb_halves;
+    logic [1:0]                   half_done;
+    logic                         merge_pending;
+    logic [NumReadTargets-1:0]    tvalid;
+    target_t [NumReadTargets-1:0] targets;
+    logic                         ack_pending;    // a merged write awaits its acknowledgement
+    logic                         ack_last;
+    target_t                      ack_target;     // the oldest one
   } mshr_fill_view_t;
 
   // DATA-STORE WORK

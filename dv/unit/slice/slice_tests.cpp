@@ -707,6 +707,120 @@ void writes_merged_into_pending_line(Bench& bench) {
   }
 }
 
+// Twelve partial writes from all four ports, some to the same bytes, reach a
+// pending line before its fill. Every one merges, so the line leaves the slice
+// in no write at all when the fill is good and in exactly one write-through
+// when it fails. The model checks the bytes and each write's response.
+void writes_merged_many_into_pending_line(Bench& bench) {
+  const int kWrites = 12;
+  int iteration = 0;
+  for (int error : {RespOkay, RespSlverr, RespDecerr}) {
+    for (int through_error = 0; through_error < (error == RespOkay ? 1 : 2); through_error++) {
+      fixed_memory(bench, 200, 20);
+      uint64_t line = bench.make_line(860 + iteration++, 0x78);
+      if (error != RespOkay) bench.read_error_once[line] = error;
+      if (through_error) bench.write_error_lines[line] = RespSlverr;
+      ReqPtr miss = bench.read(line, 0);
+      miss->expect_resp = error;
+      bench.issue(miss);
+      bench.run(3);
+      LineState& entry = bench.state(line);
+      int writes_before = entry.mem_writes;
+      uint64_t all = 0;
+      for (int index = 0; index < kWrites; index++) {
+        uint64_t mask = 0xffull << (8 * ((index * 3) % 8));
+        if (index % 4 == 3) mask |= 0xf0ull << 32;
+        ReqPtr write = bench.write(line, index % kPorts, mask);
+        write->expect_resp = through_error ? RespSlverr : RespOkay;
+        if (!bench.issue(write)) bench.fail("write " + std::to_string(index) + " found no free tag");
+        all |= mask;
+      }
+      bench.drain();
+      bench.write_error_lines.erase(line);
+      int writes = entry.mem_writes - writes_before;
+      if (writes != (error == RespOkay ? 0 : 1)) {
+        bench.fail("line " + hex(line) + " left in " + std::to_string(writes) + " memory writes after " +
+                   std::to_string(kWrites) + " merged writes");
+      }
+      if (error != RespOkay && !through_error) expect_memory(bench, line, all, "write-through of the merged writes");
+      for (int port = 0; port < kPorts; port++) {
+        ReqPtr after = bench.read(line, port);
+        after->expect_resp = RespOkay;
+        bench.issue(after);
+      }
+      bench.drain();
+    }
+  }
+}
+
+// Eight pending lines take sixteen writes each, more than the slice keeps
+// beyond the first write of each MSHR, so some writes wait for their fill.
+// Half of the fills fail. Nothing may be lost, and every line must read back
+// the model's bytes.
+void merged_write_store_full(Bench& bench) {
+  const int kLines = 8;
+  const int kWritesPerLine = 16;
+  for (int round = 0; round < 2; round++) {
+    fixed_memory(bench, 700, 20);
+    std::vector<uint64_t> lines;
+    std::vector<int> writes_before;
+    for (int index = 0; index < kLines; index++) {
+      uint64_t line = bench.make_line(800 + 16 * round + index, 0x79);
+      lines.push_back(line);
+      writes_before.push_back(bench.state(line).mem_writes);
+      int error = (index + round) % 2 ? RespSlverr : RespOkay;
+      if (error != RespOkay) bench.read_error_once[line] = error;
+      ReqPtr miss = bench.read(line, index % kPorts);
+      miss->expect_resp = error;
+      bench.issue(miss);
+    }
+    bench.run(4);
+    // A port keeps few requests ahead of the slice, as the ingress does, so
+    // that its data never holds more write-data lines than the port owns.
+    std::vector<ReqPtr> issued[kPorts];
+    auto queued = [&](int port) {
+      int count = 0;
+      for (const ReqPtr& req : issued[port]) count += !req->accepted;
+      return count;
+    };
+    for (int index = 0; index < kWritesPerLine; index++) {
+      for (int line_index = 0; line_index < kLines; line_index++) {
+        int port = (index + line_index) % kPorts;
+        bench.run_until([&] { return queued(port) < 4 && bench.tag_free(port, OpWrite); }, 5000,
+                        "room for a write request");
+        ReqPtr write = bench.write(lines[line_index], port, 0xffull << (8 * (index % 8)));
+        write->expect_resp = RespOkay;
+        must_issue(bench, write);
+        issued[port].push_back(write);
+      }
+    }
+    bench.drain();
+
+    // A write that waited out a failed fill leaves in a write-through of its
+    // own, so the failed lines must show more writes than there are of them.
+    int failed = 0;
+    int through = 0;
+    for (int index = 0; index < kLines; index++) {
+      if ((index + round) % 2 == 0) continue;
+      failed++;
+      through += bench.state(lines[index]).mem_writes - writes_before[index];
+    }
+    if (through <= failed) {
+      bench.fail("no write waited for the merged-write store: " + std::to_string(through) +
+                 " write-throughs for " + std::to_string(failed) + " failed fills");
+    }
+
+    for (uint64_t line : lines) {
+      for (int port = 0; port < kPorts; port++) {
+        ReqPtr after = bench.read(line, port);
+        after->expect_resp = RespOkay;
+        bench.issue(after);
+      }
+    }
+    bench.drain();
+  }
+}
+
 // ECC
 // Syndromes are checked only for what any linear SECDED code gives: the same
 // nonzero value for a bit wherever it is flipped, distinct values for distinct
@@ -2069,6 +2183,8 @@ const TestCase kTests[] = {
     {"partial_write_merged_into_fill_that_returns_slverr",
      partial_write_merged_into_fill_that_returns_slverr, false},
     {"writes_merged_into_pending_line", writes_merged_into_pending_line, false},
+    {"writes_merged_many_into_pending_line", writes_merged_many_into_pending_line, false},
+    {"merged_write_store_full", merged_write_store_full, false},
     {"partition_way_mask", partition_way_mask, false},
     {"reset_mid_traffic", reset_mid_traffic, false},
     {"ecc_single_bit", ecc_single_bit, false},

@@ -15,13 +15,14 @@ SLICE_TESTS := basic_read_write random_mixed random_hash_plain random_backpressu
                ecc_tag_parity clean_uncorrectable_write_behind events_hit_miss_evict error_flood \
                replay_full_behind_ecc_retry quota_own_lines quota_back_to_back \
                poison_table_full insertion_policies rsp_queue_slow_port \
-               writes_merged_into_pending_line scrub_single_bit scrub_double_bit \
+               writes_merged_into_pending_line writes_merged_many_into_pending_line merged_write_store_full \
+               scrub_single_bit scrub_double_bit \
                scrub_races_writes prefetch_drops error_log_two_uncorrectable error_log_two_bad_tags
 
-# The layout build (64 sets, two ports) runs one random and one directed test
+# The layout build (64 sets, two ports) runs one random and two directed tests
 SLICE_LAYOUT_DIR   := $(BUILD)/unit/slice_layout
 SLICE_LAYOUT_BIN   := $(SLICE_LAYOUT_DIR)/Vmxl_slice_tb
-SLICE_LAYOUT_TESTS := random_mixed ecc_single_bit
+SLICE_LAYOUT_TESTS := random_mixed ecc_single_bit merged_write_store_full
 
 # Packages first, because Verilator reads the files in order
 SLICE_PKG := rtl/pkg/mxl_pkg.sv $(sort $(wildcard rtl/common/*_pkg.sv rtl/slice/*_pkg.sv))

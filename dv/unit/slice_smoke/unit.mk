@@ -31,6 +31,7 @@ SLICE_SMOKE_SRCS := rtl/pkg/mxl_pkg.sv \
                     rtl/slice/mxl_wdata_buf.sv \
                     rtl/slice/mxl_mshr_fill.sv \
                     rtl/slice/mxl_mshr_file.sv \
+                    rtl/slice/mxl_mshr_wlist.sv \
                     rtl/slice/mxl_wbb.sv \
                     rtl/slice/mxl_wpt.sv \
                     rtl/slice/mxl_slice_mem.sv \
