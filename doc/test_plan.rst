@@ -333,6 +333,12 @@ fails when the target is missed.
      - 92% busy, 17% of demand reads hit (77% and 96% before the two-flit
        crossbar queues)
      - known failure (coverage)
+   * - ``top_perf_mixed_rw``
+     - None. Ports 0 and 1 read a resident fitting set while ports 2 and 3
+       stream full-line allocating writes. Read, write and total bytes per
+       cycle are printed, and only a data or protocol error fails it.
+     - 63.7 read, 61.6 write, 125.2 in total
+     - written
    * - ``make synth``
      - 600 MHz, slice cells at most 20% of slice macro area
      - See the synthesis note
