@@ -223,6 +223,17 @@ fail in that case.
        that returns SLVERR. One write-through with exactly their strobes,
        every B with its response, kinds 6 and 7 counted.
      - written
+   * - ``top_merge_many_writes``
+     - Eight partial writes from four ports and two IDs each meet one line
+       whose allocating fill is pending, then a read arrives behind them and
+       every port reads the line. With a good fill every B follows the fill
+       and the line leaves only at the final clean. With a fill that returns
+       SLVERR, four writes leave in one write-through with their strobes and
+       the other four alone, every B carries its write-through's response,
+       the late read fetches again with OKAY, kind 7 counts once per failed
+       write-through, and kind 6 once or twice for the fill whose two beats
+       fail, because the specification does not say which.
+     - written
    * - ``top_dirty_victim_poison``
      - Double-bit error on a dirty victim. Write-back with that half's
        strobes clear, SLVERR and kind 3 on every later read of the half, good
