@@ -234,6 +234,12 @@ fail in that case.
        write-through, and kind 6 once or twice for the fill whose two beats
        fail, because the specification does not say which.
      - written
+   * - ``top_errlog_latency``
+     - Kinds 0, 1, 2, 3, 5, 6, 7 and 8 raised alone. ``IRQ_STATUS``,
+       ``ERR_COUNT`` and the first-error record are each polled from the R
+       beat, B or memory B that shows the error, and each must hold it
+       within 32 cycles.
+     - written
    * - ``top_dirty_victim_poison``
      - Double-bit error on a dirty victim. Write-back with that half's
        strobes clear, SLVERR and kind 3 on every later read of the half, good

@@ -1,0 +1,237 @@
+#include <functional>
+
+#include "mxl_ram_dpi.h"
+#include "tb_env.h"
+#include "tb_mem.h"
+#include "tb_tests.h"
+#include "tb_traffic.h"
+
+namespace {
+
+constexpr uint32_t kRegIrqStatus = 0x080;
+constexpr uint32_t kIrqAll = 0x101FF;
+constexpr uint64_t kLogBound = 32;   // cycles from the port transfer to the log
+constexpr uint8_t kOneWay = 12;      // partition with way 0 only, for certain victims
+constexpr int kTagEntryBits = 28;
+
+enum class Shown { kIrqStatus, kCount, kRecord };
+const char *const kShownNames[] = {"IRQ_STATUS", "ERR_COUNT", "ERR_STATUS record"};
+
+uint32_t err_count(Env &env, int kind) { return env.apb_read(kRegErrCount + 4 * uint32_t(kind)) & 0xFFFF; }
+
+TxnPtr half_read(uint64_t addr, int half, uint32_t id) {
+  auto read = make_read(addr + 32 * uint64_t(half), 0, 5, kIncr, id);
+  read->cache = 0x2;
+  return read;
+}
+
+TxnPtr full_write(Env &env, uint64_t addr, uint8_t part, uint32_t id) {
+  auto write = make_full_line_write(env.rng, line_of(addr), id);
+  write->cache = 0xF;
+  write->user = part;
+  return write;
+}
+
+// Another line of the same slice and set
+uint64_t same_set(Env &env, uint64_t addr) {
+  int slice = slice_of(addr, env.hash_plain);
+  return line_addr(slice, uint32_t(addr >> 9) & 0x3FF, (uint32_t(addr >> 19) & 0x1FFFFF) ^ 0x40);
+}
+
+// Steps one cycle at a time until the transfer that shows the error, and
+// returns its cycle
+uint64_t wait_event(Env &env, const std::function<uint64_t()> &time, const char *what) {
+  for (int cycle = 0; cycle < 20000; cycle++) {
+    if (time() != kNever) return time();
+    env.step();
+  }
+  Log::error("errlog_latency: %s never happened", what);
+  return kNever;
+}
+
+// Flips one bit of the tag entry of a valid line
+bool flip_tag_bit(Env &env, uint64_t addr, int bit) {
+  int slice = slice_of(addr, env.hash_plain);
+  uint32_t set = uint32_t(addr >> 9) & 0x3FF;
+  uint32_t tag = uint32_t(addr >> 19) & 0x1FFFFF;
+  std::string path = "u_dut.g_slice[" + std::to_string(slice) + "].u_slice.u_pipe.u_tags.u_ram";
+  for (auto &ram : mxl::ram_list()) {
+    if (ram.name.find(path) == std::string::npos || ram.depth != 1024) continue;
+    auto row = mxl::ram_read(ram, set);
+    for (int way = 0; way < 16; way++) {
+      uint32_t entry = 0;
+      for (int b = 0; b < kTagEntryBits; b++) {
+        int at = way * kTagEntryBits + b;
+        entry |= ((row[at / 32] >> (at % 32)) & 1u) << b;
+      }
+      if (!((entry >> 27) & 1) || ((entry >> 1) & 0x1FFFFF) != tag) continue;
+      mxl::ram_flip(ram, set, unsigned(way * kTagEntryBits + bit));
+      return true;
+    }
+  }
+  Log::error("errlog_latency: line 0x%llx not found valid in its tag array", (unsigned long long)addr);
+  return false;
+}
+
+// One error of the kind on a line of its own; returns the cycle of the
+// transfer that shows it at a port
+using Raise = std::function<uint64_t(Env &, uint64_t addr)>;
+
+struct LogCase {
+  int kind;
+  const char *name;
+  Raise raise;
+};
+
+uint64_t read_event(Env &env, const TxnPtr &read, int port, const char *what) {
+  push(env, port, read);
+  return wait_event(env, [&] { return read->t_first_r; }, what);
+}
+
+std::vector<LogCase> log_cases() {
+  return {
+      {0, "corrected data error",
+       [](Env &env, uint64_t addr) {
+         push(env, 0, full_write(env, addr, 0, 1));
+         env.drain();
+         flip_data_bits(env, addr, 0, {41});
+         return read_event(env, half_read(addr, 0, 2), 1, "read of a half with one flipped bit");
+       }},
+      {1, "uncorrectable error on a clean line",
+       [](Env &env, uint64_t addr) {
+         auto fill = make_read(addr, 1, 5, kIncr, 1);
+         push(env, 0, fill);
+         env.drain();
+         flip_data_bits(env, addr, 1, {12, 13});
+         return read_event(env, half_read(addr, 1, 2), 2, "read of a clean half with two flipped bits");
+       }},
+      {2, "uncorrectable error on a dirty line",
+       [](Env &env, uint64_t addr) {
+         push(env, 0, full_write(env, addr, 0, 1));
+         env.drain();
+         flip_data_bits(env, addr, 0, {100, 260});
+         env.ecc_lines.insert(line_of(addr));
+         return read_event(env, half_read(addr, 0, 2), 3, "read of a dirty half with two flipped bits");
+       }},
+      {3, "read of a poisoned half",
+       [](Env &env, uint64_t addr) {
+         push(env, 0, full_write(env, addr, kOneWay, 1));
+         env.drain();
+         flip_data_bits(env, addr, 1, {8, 190});
+         env.ecc_lines.insert(line_of(addr));
+         push(env, 1, full_write(env, same_set(env, addr), kOneWay, 2));
+         env.drain();
+         env.run(100);
+         env.apb_write(kRegIrqStatus, kIrqAll);
+         env.apb_write(kRegErrStatus, 1);
+         return read_event(env, half_read(addr, 1, 3), 2, "read of a poisoned half");
+       }},
+      {5, "tag parity error",
+       [](Env &env, uint64_t addr) {
+         auto fill = make_read(addr, 1, 5, kIncr, 1);
+         push(env, 0, fill);
+         env.drain();
+         flip_tag_bit(env, addr, 3);
+         return read_event(env, half_read(addr, 0, 2), 3, "read of a set with a bad tag entry");
+       }},
+      {6, "fill that returns SLVERR",
+       [](Env &env, uint64_t addr) {
+         env.mem->regions.push_back({addr, addr + kLineBytes, kSlverr, true, false});
+         auto read = half_read(addr, 0, 1);
+         read->cache = 0xF;
+         return read_event(env, read, 0, "read whose fill fails");
+       }},
+      {7, "write-through that returns SLVERR",
+       [](Env &env, uint64_t addr) {
+         env.mem->regions.push_back({addr, addr + kLineBytes, kSlverr, false, true});
+         auto write = make_write(env.rng, addr + 8, 0, 3, kIncr, 1);
+         write->cache = 0x2;
+         push(env, 1, write);
+         return wait_event(env, [&] { return write->t_done; }, "B of a failing write-through");
+       }},
+      {8, "write-back that returns SLVERR",
+       [](Env &env, uint64_t addr) {
+         push(env, 0, full_write(env, addr, kOneWay, 1));
+         env.drain();
+         env.mem->regions.push_back({addr, addr + kLineBytes, kSlverr, false, true});
+         // The memory model records a failed write once when its data is in
+         // and once per beat at its B handshake, so the third record is the B
+         size_t before = env.mem->errors.size();
+         uint64_t line = line_of(addr);
+         push(env, 1, full_write(env, same_set(env, addr), kOneWay, 2));
+         return wait_event(
+             env,
+             [&]() -> uint64_t {
+               int seen = 0;
+               for (size_t n = before; n < env.mem->errors.size(); n++)
+                 if (env.mem->errors[n].line == line && env.mem->errors[n].write && ++seen == 3)
+                   return env.mem->errors[n].time;
+               return kNever;
+             },
+             "memory B of a failing write-back");
+       }},
+  };
+}
+
+}  // namespace
+
+// ERROR-LOG LATENCY
+// Every error kind that the ports can show is raised alone, once for each of
+// IRQ_STATUS, ERR_COUNT and the first-error record, and that register is
+// polled from the transfer that shows the error. A read sampled 32 or more
+// cycles after the transfer must show it.
+TOP_TEST(errlog_latency) {
+  env.apb_write(kRegPartWays + 8 * kOneWay, 0x0001);
+  uint64_t worst = 0;
+  uint32_t round = 0;
+  for (auto &item : log_cases()) {
+    for (int shown = 0; shown < 3; shown++, round++) {
+      uint64_t addr = line_addr(int(round % 8), 0x100 + round, 0x3A0 + round);
+      env.apb_write(kRegIrqStatus, kIrqAll);
+      env.apb_write(kRegErrStatus, 1);
+      uint32_t count_before = err_count(env, item.kind);
+      uint64_t event = item.raise(env, addr);
+      env.mem->regions.clear();
+      if (event == kNever) continue;
+
+      uint64_t latency = kNever;
+      for (;;) {
+        uint32_t value = 0;
+        bool hit = false;
+        switch (Shown(shown)) {
+          case Shown::kIrqStatus:
+            value = env.apb_read(kRegIrqStatus);
+            hit = (value >> item.kind) & 1;
+            break;
+          case Shown::kCount:
+            value = err_count(env, item.kind);
+            hit = value > count_before;
+            break;
+          case Shown::kRecord:
+            value = env.apb_read(kRegErrStatus);
+            hit = (value & 1) && int((value >> 8) & 15) == item.kind;
+            break;
+        }
+        uint64_t sampled = env.now() - 1;
+        if (hit) {
+          latency = sampled > event ? sampled - event : 0;
+          break;
+        }
+        if (sampled >= event + kLogBound) {
+          Log::error("errlog_latency: %s, %s reads 0x%x %llu cycles after the port transfer", item.name,
+                     kShownNames[shown], value, (unsigned long long)(sampled - event));
+          break;
+        }
+      }
+      if (latency != kNever) {
+        worst = std::max(worst, latency);
+        Log::info("errlog_latency: kind %d %s in %s within %llu cycles", item.kind, item.name, kShownNames[shown],
+                  (unsigned long long)latency);
+      }
+      env.drain();
+      env.run(40);
+    }
+  }
+  Log::info("errlog_latency: longest observed %llu cycles, bound %llu", (unsigned long long)worst,
+            (unsigned long long)kLogBound);
+}
