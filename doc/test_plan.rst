@@ -240,6 +240,12 @@ fail in that case.
        beat, B or memory B that shows the error, and each must hold it
        within 32 cycles.
      - written
+   * - ``top_ecc_halves_random``
+     - Reads, partial and full writes of halves and lines from every port
+       over two sets of every slice, with more lines than ways, while single
+       bits of stored data and check bits are flipped. Data checked against
+       the model, and no uncorrectable error may be logged.
+     - written
    * - ``top_dirty_victim_poison``
      - Double-bit error on a dirty victim. Write-back with that half's
        strobes clear, SLVERR and kind 3 on every later read of the half, good
