@@ -2384,9 +2384,9 @@ resource, or says that the order is free.
        order, and each write is acknowledged once the line is installed,
        dirty. A write that arrives after the first fill beat waits for the
        fill to finish and then hits, or misses again if the fill did not
-       install. A write may also wait in this way once its slice holds 95
-       merged writes (31 in the layout build) beyond the first write of
-       each pending fill.
+       install. A write may also wait in this way once its slice holds
+       2 * ``NUM_MSHRS`` - 1 merged writes beyond the first write of each
+       pending fill (95 in the full build).
    * - Partial write merged into a fill that returns SLVERR
      - The fill's readers get SLVERR. The merged writes, however many, go to
        memory as one write-through carrying the union of their strobes and

@@ -9,7 +9,7 @@
 namespace {
 
 constexpr int kMergeWrites = 8;   // two IDs on each of four ports
-constexpr int kMergeLimit = 4;    // writes that may merge into one pending fill
+constexpr int kMergeLimit = kMergeWrites;  // every one of them merges into the pending fill
 constexpr uint64_t kMergeSettle = 60;
 
 uint32_t err_count(Env &env, int kind) { return env.apb_read(kRegErrCount + 4 * uint32_t(kind)) & 0xFFFF; }
