@@ -379,6 +379,27 @@ merge read, once D2 has corrected the old data. Fills take free write slots
 ahead of new work, because an MSHR frees only after its fill is in the
 array.
 
+The scheduler has two issue lanes, so that one half can be read while the
+other is written:
+
+- The head lane takes every kind of access, in booking order.
+- The write lane takes a fill half, or the first half of a full-line write
+  booked right behind the head op, and only in a cycle in which the head
+  lane issues a read hit or a read from the write-back buffer.
+- A read reaches the macro when it issues and a write reaches it from D2,
+  three cycles later. A head-lane read therefore waits while a write of
+  either lane to its half is in D2, or to its place is in D0 to D2.
+- The write lane never takes an access to the set and way of the head op,
+  and a fill waits for older booked work on its way, so every access to one
+  half of one way of one set keeps its booking order.
+- The last half of a write stays in the head lane. Its acknowledgement,
+  hit event and write-data slot release then never meet a read beat in D2,
+  and the op never finishes ahead of the head.
+
+Because the head access beside a write-lane access only reads, the two lanes
+never write in the same cycle, and the write register, write-data buffer
+port, fill RAM port and response queue input each keep one user per cycle.
+
 Response queue
 ~~~~~~~~~~~~~~
 

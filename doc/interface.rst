@@ -2524,6 +2524,13 @@ Each half has its own array of 266-bit words, with data in bits 255:0 and
 check bits in 265:256. The word address is ``{way, set}``, that is
 ``way * NumSets + set``.
 
+In one cycle a half is read or written, never both, and one half may be read
+in the same cycle as the other is written. Every access to one half of one
+way of one set takes effect in the order in which the slice booked it, victim
+reads, fills and stash writes included, so a read returns every older write
+of that half and no younger one. Accesses to different halves, ways or sets
+are not ordered by this rule.
+
 Check bit j is the XOR of the data bits selected by row j of ``CheckRow``,
 the generated table of ``mxl_secded_pkg``. On a read the syndrome is the
 recomputed check XOR the stored check:

@@ -398,6 +398,17 @@ bench.
    * - ``slice_write_behind_read_same_line``
      - A write right behind a read of its line
      - written
+   * - ``slice_write_after_read_same_half``
+     - A read and a full-line write of the same half of one way, of the same
+       line or of a line that evicts it, queued behind 0 to 6 read hits to
+       another set. The read returns the old line and the victim's write-back
+       carries it.
+     - written
+   * - ``slice_read_beside_write_mixed``
+     - Read hits, full-line write hits and misses on a few sets. Fails if the
+       data store never reads one half in a cycle in which it writes the
+       other, and prints the count of such cycles.
+     - written
    * - ``slice_wbb_freed_at_w_accept``
      - Write-back entries freed at W acceptance, lines held in the
        write-pending table

@@ -23,6 +23,11 @@ module mxl_data_check #(
     /* verilator lint_off UNUSEDSIGNAL */
     input micro_t d2_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    // WRITE LANE D2, beside a head read
+    input logic side_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input micro_t side_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [1:0] wbb_poison_i,
     // DATA IN D2
     input logic [DataW-1:0] ds_data_i,
@@ -91,9 +96,16 @@ module mxl_data_check #(
   ) && !d2_i.op.dirty && uncorr;
   assign kill_o = clean_retry;
 
+  // The write lane's access owns the write register, because the head
+  // access beside it only reads.
+  /* verilator lint_off UNUSEDSIGNAL */
+  micro_t writer;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign writer = side_valid_i ? side_i : d2_i;
+
   always_comb begin
     merged = '0;
-    unique case (d2_i.kind)
+    unique case (writer.kind)
       MicroDsRmw: begin
         for (int unsigned byte_idx = 0; byte_idx < StrbW; byte_idx++) begin
           merged[8*byte_idx+:8] = wbuf_strb_i[byte_idx] ? wbuf_data_i[8*byte_idx+:8] :
@@ -109,7 +121,7 @@ module mxl_data_check #(
       end
       MicroFill: begin
         for (int unsigned byte_idx = 0; byte_idx < StrbW; byte_idx++) begin
-          merged[8*byte_idx+:8] = (d2_i.merged && mb_mask_i[byte_idx]) ?
+          merged[8*byte_idx+:8] = (writer.merged && mb_mask_i[byte_idx]) ?
               mb_data_i[8*byte_idx+:8] : fill_data_i[8*byte_idx+:8];
         end
       end
@@ -256,9 +268,9 @@ module mxl_data_check #(
   logic                w_poison_q;
   logic                w_last_q;
 
-  assign ds_write_o = d2_valid_i && !d2_killed_i &&
+  assign ds_write_o = side_valid_i || (d2_valid_i && !d2_killed_i &&
       (d2_i.kind == MicroDsWrite || d2_i.kind == MicroFill || (d2_i.kind == MicroDsRmw && !ds_uncorr_i) ||
-       (d2_i.kind == MicroScrub && ds_corr_i && !ds_uncorr_i));
+       (d2_i.kind == MicroScrub && ds_corr_i && !ds_uncorr_i)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -174,67 +174,95 @@ module mxl_data_sched #(
 
   assign head_last_step = (head_left & ~step_onehot) == '0;
 
-  always_comb begin
-    logic main_half;
-    logic only_half;
-    only_half = head.op.halves[1];
-    main_half = (&head.op.halves) ? (step_idx[0] ? !head.op.first : head.op.first) : only_half;
-    head_micro = '0;
-    head_micro.op = head.op;
-    head_micro.op_id = head.id;
-    head_micro.other_sent = step_idx == 2'd3;
-    head_micro.count_hit = head_last_step && head.op.hit_event;
-    if (step_idx < 2'd2) begin
-      head_micro.kind = MicroVictim;
-      head_micro.half = step_idx[0];
+  function automatic micro_t step_micro(entry_t entry, logic [1:0] step, logic last);
+    micro_t micro;
+    logic   main_half;
+    main_half = (&entry.op.halves) ? (step[0] ? !entry.op.first : entry.op.first) :
+        entry.op.halves[1];
+    micro = '0;
+    micro.op = entry.op;
+    micro.op_id = entry.id;
+    micro.other_sent = step == 2'd3;
+    micro.count_hit = last && entry.op.hit_event;
+    if (step < 2'd2) begin
+      micro.kind = MicroVictim;
+      micro.half = step[0];
     end else begin
-      head_micro.half = main_half;
-      unique case (head.op.kind)
+      micro.half = main_half;
+      unique case (entry.op.kind)
         OpRead: begin
-          head_micro.kind     = MicroDsRead;
-          head_micro.rsp      = 1'b1;
-          head_micro.rsp_last = head_last_step;
+          micro.kind     = MicroDsRead;
+          micro.rsp      = 1'b1;
+          micro.rsp_last = last;
         end
         OpWrite: begin
-          head_micro.kind       = head.op.full[main_half] ? MicroDsWrite : MicroDsRmw;
-          head_micro.rsp        = head_last_step && head.op.ack;
-          head_micro.rsp_last   = 1'b1;
-          head_micro.free_wslot = head_last_step;
+          micro.kind       = entry.op.full[main_half] ? MicroDsWrite : MicroDsRmw;
+          micro.rsp        = last && entry.op.ack;
+          micro.rsp_last   = 1'b1;
+          micro.free_wslot = last;
         end
         OpWbbRead: begin
-          head_micro.kind     = MicroWbbRead;
-          head_micro.rsp      = 1'b1;
-          head_micro.rsp_last = head_last_step;
+          micro.kind     = MicroWbbRead;
+          micro.rsp      = 1'b1;
+          micro.rsp_last = last;
         end
         OpMerge: begin
-          head_micro.kind       = MicroMerge;
-          head_micro.free_wslot = head_last_step;
-          head_micro.rsp_last   = head_last_step;
+          micro.kind       = MicroMerge;
+          micro.free_wslot = last;
+          micro.rsp_last   = last;
         end
-        OpScrub: head_micro.kind = MicroScrub;
+        OpScrub: micro.kind = MicroScrub;
         OpAck, OpVictim: begin
-          head_micro.kind       = MicroAck;
-          head_micro.rsp        = 1'b1;
-          head_micro.rsp_last   = 1'b1;
-          head_micro.free_wslot = head.op.free_wslot;
+          micro.kind       = MicroAck;
+          micro.rsp        = 1'b1;
+          micro.rsp_last   = 1'b1;
+          micro.free_wslot = entry.op.free_wslot;
         end
       endcase
     end
-  end
+    return micro;
+  endfunction
+
+  assign head_micro = step_micro(head, step_idx, head_last_step);
+
+  // SECOND OP
+  // The first half of a full-line write queued right behind the head may be
+  // written beside a read of the head. Its last half stays with the head
+  // lane, so the op never finishes ahead of the head and its acknowledgement
+  // never meets a read beat in D2.
+  logic              second_valid;
+  logic   [PtrW-1:0] second_ptr;
+  entry_t            second;
+  logic              second_started_q;  // first half already issued beside the head
+  logic              second_ready;
+  micro_t            second_micro;
+
+  assign second_valid = count_q > RoomW'(1'b1);
+  assign second_ptr = (rd_ptr_q == PtrW'(QueueDepth - 1)) ? '0 : rd_ptr_q + 1'b1;
+  assign second = queue_q[second_ptr];
+  assign second_micro = step_micro(second, 2'd2, 1'b0);
+  assign second_ready = second_valid && !second_started_q && second.op.kind == OpWrite &&
+      !second.op.victim && (&second.op.halves) && (&second.op.full) &&
+      !(second.op.set == head.op.set && second.op.way == head.op.way);
 
   // PIPELINE REGISTERS
   logic   [2:0] stage_valid_q;  // D0, D1, D2
-  micro_t       stage_q                      [3];
+  micro_t       stage_q                               [3];
   logic   [2:0] stage_killed_q;
-  logic   [1:0] wbb_poison_q                 [2];  // D1, D2
+  logic   [1:0] wbb_poison_q                          [2];  // D1, D2
+  logic   [2:0] side_valid_q;  // write lane, D0 to D2
+  micro_t       side_q                                [3];
 
   // HAZARDS
-  // A read waits while a write to the same place is in D0 to D2, and a data
-  // store read may not meet the write register on the same half.
-  loc_t         stage_wr                     [3];
+  // A read waits while a write to the same place is in D0 to D2 of either
+  // lane, and a data store read may not meet the write register on the same
+  // half.
+  loc_t         stage_wr                              [3];
+  loc_t         side_wr                               [3];
   always_comb begin
     for (int unsigned stage = 0; stage < 3; stage++) begin
       stage_wr[stage] = micro_wr_loc(stage_q[stage]);
+      side_wr[stage]  = micro_wr_loc(side_q[stage]);
     end
   end
 
@@ -247,9 +275,15 @@ module mxl_data_sched #(
       if (stage_valid_q[stage] && rd.space != LocNone && stage_wr[stage] == rd) begin
         hit = 1'b1;
       end
+      if (side_valid_q[stage] && rd.space != LocNone && side_wr[stage] == rd) begin
+        hit = 1'b1;
+      end
     end
     if (rd.space == LocDs && stage_valid_q[2] && stage_wr[2].space == LocDs &&
         stage_wr[2].half == rd.half) begin
+      hit = 1'b1;
+    end
+    if (rd.space == LocDs && side_valid_q[2] && side_q[2].half == rd.half) begin
       hit = 1'b1;
     end
     if (micro.rsp && !rsp_room_i[micro.op.port]) begin
@@ -292,25 +326,48 @@ module mxl_data_sched #(
   end
 
   // ISSUE
+  // The head lane takes any access. The write lane takes a fill or the first
+  // half of the second op, and only beside a head read that needs neither
+  // the write register, the write-data buffer nor the fill RAM, so every
+  // shared port still has one user per cycle.
   logic kill;
   logic [OpIdW-1:0] kill_id;
   logic head_killed;
   logic head_retry;
+  logic head_ok;
+  logic head_reads;
+  logic fill_ok;
+  logic fill_beside;
   logic fill_go;
   logic head_go;
+  logic second_go;
   logic issue;
   micro_t issue_micro;
+  logic side_issue;
+  micro_t side_micro;
 
   assign head_killed = kill && head_valid && head.id == kill_id &&
       (head.op.kind == OpRead || head.op.kind == OpWrite || head.op.kind == OpScrub);
-  assign fill_go = fill_valid_i && !fill_conflict && !blocked(fill_micro_i);
   assign head_retry = micro_may_retry(head_micro.kind, head_micro.op.dirty);
-  assign head_go = head_valid && !fill_go && !head_killed && !blocked(
+  assign head_ok = head_valid && !head_killed && !blocked(
       head_micro
   ) && !(head_retry && ecc_room_i <= reads_in_flight);
+  assign head_reads = head_micro.kind == MicroDsRead || head_micro.kind == MicroWbbRead;
+
+  // A booking that arrives with an empty queue is not in the conflict search
+  // yet, so the fill is not placed beside it on the same way.
+  assign fill_ok = fill_valid_i && !fill_conflict && !blocked(fill_micro_i);
+  assign fill_beside = fill_ok && fill_micro_i.kind == MicroFill && head_ok && head_reads &&
+      !(bypass && head.op.set == fill_micro_i.op.set && head.op.way == fill_micro_i.op.way);
+  assign fill_go = fill_ok;
+  assign head_go = head_ok && (!fill_ok || fill_beside);
+  assign second_go = head_go && head_reads && !fill_beside && second_ready;
+
   assign fill_ready_o = fill_go;
   assign issue = fill_go || head_go;
-  assign issue_micro = fill_go ? fill_micro_i : head_micro;
+  assign issue_micro = (fill_ok && !fill_beside) ? fill_micro_i : head_micro;
+  assign side_issue = fill_beside || second_go;
+  assign side_micro = fill_beside ? fill_micro_i : second_micro;
 
   // QUEUE UPDATE
   assign pop = head_valid && !bypass && (head_killed || (head_go && head_last_step));
@@ -318,12 +375,13 @@ module mxl_data_sched #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      queue_valid_q <= '0;
-      rd_ptr_q      <= '0;
-      wr_ptr_q      <= '0;
-      count_q       <= '0;
-      next_id_q     <= '0;
-      done_steps_q  <= '0;
+      queue_valid_q    <= '0;
+      rd_ptr_q         <= '0;
+      wr_ptr_q         <= '0;
+      count_q          <= '0;
+      next_id_q        <= '0;
+      done_steps_q     <= '0;
+      second_started_q <= 1'b0;
     end else begin
       if (op_valid_i) begin
         next_id_q <= next_id_q + 1'b1;
@@ -338,7 +396,15 @@ module mxl_data_sched #(
       end
       count_q <= count_q + RoomW'(push) - RoomW'(pop);
 
-      if (pop || (bypass && !push)) begin
+      if (pop) begin
+        second_started_q <= 1'b0;
+      end else if (second_go) begin
+        second_started_q <= 1'b1;
+      end
+
+      if (pop) begin
+        done_steps_q <= {1'b0, second_started_q || second_go, 2'b00};
+      end else if (bypass && !push) begin
         done_steps_q <= '0;
       end else if (bypass) begin
         done_steps_q <= head_go ? step_onehot : '0;
@@ -396,21 +462,34 @@ module mxl_data_sched #(
   end
 
   // D0 READS
-  // D0 drives only the RAM addresses.
+  // D0 drives only the RAM addresses. A write-lane access in D0 sits beside
+  // a head read that uses none of these RAMs, so it takes their addresses.
   /* verilator lint_off UNUSEDSIGNAL */
   micro_t d0;
+  micro_t side_d0;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign d0 = stage_q[0];
+  logic   d0_wbuf;
+  logic   d0_mshr;
+  logic   side_d0_wbuf;
+  logic   side_d0_mshr;
 
-  assign wbuf_rd_o      = stage_valid_q[0] &&
+  assign d0 = stage_q[0];
+  assign side_d0 = side_q[0];
+  assign d0_wbuf = stage_valid_q[0] &&
       (d0.kind == MicroDsWrite || d0.kind == MicroDsRmw || d0.kind == MicroMerge);
-  assign wbuf_rd_slot_o = d0.op.wslot;
-  assign wbuf_rd_half_o = d0.half;
-  assign fill_rd_o = stage_valid_q[0] && (d0.kind == MicroFill || d0.kind == MicroFwd);
-  assign mb_rd_o = stage_valid_q[0] &&
-      ((d0.kind == MicroFill && d0.merged) || d0.kind == MicroMerge);
-  assign mshr_rd_idx_o = d0.op.mshr_idx;
-  assign mshr_rd_half_o = d0.half;
+  assign d0_mshr = stage_valid_q[0] && (d0.kind == MicroFill || d0.kind == MicroFwd);
+  assign side_d0_wbuf = side_valid_q[0] && side_d0.kind == MicroDsWrite;
+  assign side_d0_mshr = side_valid_q[0] && side_d0.kind == MicroFill;
+
+  assign wbuf_rd_o = d0_wbuf || side_d0_wbuf;
+  assign wbuf_rd_slot_o = side_d0_wbuf ? side_d0.op.wslot : d0.op.wslot;
+  assign wbuf_rd_half_o = side_d0_wbuf ? side_d0.half : d0.half;
+  assign fill_rd_o = d0_mshr || side_d0_mshr;
+  assign mb_rd_o = (stage_valid_q[0] &&
+      ((d0.kind == MicroFill && d0.merged) || d0.kind == MicroMerge)) ||
+      (side_d0_mshr && side_d0.merged);
+  assign mshr_rd_idx_o = side_d0_mshr ? side_d0.op.mshr_idx : d0.op.mshr_idx;
+  assign mshr_rd_half_o = side_d0_mshr ? side_d0.half : d0.half;
   assign wbb_rd_o = stage_valid_q[0] && d0.kind == MicroWbbRead;
   assign wbb_rd_idx_o = d0.op.wbb_idx;
   assign wbb_rd_half_o = d0.half;
@@ -430,6 +509,12 @@ module mxl_data_sched #(
   assign mb_held_half_o    = d2.half;
   assign ecc_retry_scrub_o = d2.kind == MicroScrub;
 
+  micro_t side_d2;
+  logic   side_d2_valid;
+
+  assign side_d2       = side_q[2];
+  assign side_d2_valid = side_valid_q[2];
+
   mxl_data_check #(
       .Cfg       (Cfg),
       .line_req_t(line_req_t),
@@ -442,6 +527,8 @@ module mxl_data_sched #(
       .d2_valid_i       (d2_valid),
       .d2_killed_i      (d2_killed),
       .d2_i             (d2),
+      .side_valid_i     (side_d2_valid),
+      .side_i           (side_d2),
       .wbb_poison_i     (wbb_poison_q[1]),
       .ds_data_i        (ds_data_i),
       .ds_syndrome_i    (ds_syndrome_i),
@@ -488,18 +575,25 @@ module mxl_data_sched #(
   // MACRO COMMANDS
   // Each half gets its command a cycle ahead, registered per macro row in the
   // data store: a read from the access being issued, or the write that D2
-  // hands to the write register. A read never meets that write on its half,
-  // and a write dropped after its check leaves the half idle.
-  logic [1:0] rd_next;
-  logic [1:0] wr_next;
+  // of either lane hands to the write register. A read never meets that
+  // write on its half, and a write dropped after its check leaves the half
+  // idle. The two lanes never write in the same cycle, because the head
+  // access beside a write-lane access only reads.
+  logic   [1:0] rd_next;
+  logic   [1:0] wr_next;
+  /* verilator lint_off UNUSEDSIGNAL */
+  micro_t       writer;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign writer = side_d2_valid ? side_d2 : d2;
 
   always_comb begin
     for (int unsigned half = 0; half < 2; half++) begin
       rd_next[half] = issue && issue_micro.half == 1'(half) && micro_reads_ds(issue_micro.kind);
-      wr_next[half] = d2_ds_write && d2.half == 1'(half);
+      wr_next[half] = d2_ds_write && writer.half == 1'(half);
       ds_req_o[half] = rd_next[half] || wr_next[half];
       ds_we_o[half] = wr_next[half];
-      ds_addr_o[half] = wr_next[half] ? {d2.op.way, d2.op.set} :
+      ds_addr_o[half] = wr_next[half] ? {writer.op.way, writer.op.set} :
           {issue_micro.op.way, issue_micro.op.set};
     end
   end
@@ -509,8 +603,10 @@ module mxl_data_sched #(
     if (!rst_ni) begin
       stage_valid_q  <= '0;
       stage_killed_q <= '0;
+      side_valid_q   <= '0;
     end else begin
       stage_valid_q <= {stage_valid_q[1:0], issue};
+      side_valid_q <= {side_valid_q[1:0], side_issue};
       stage_killed_q[0] <= 1'b0;
       stage_killed_q[1] <= stage_killed_q[0] || (kill && stage_q[0].op_id == kill_id && killable(
           stage_q[0].kind
@@ -525,6 +621,9 @@ module mxl_data_sched #(
     stage_q[0]      <= issue_micro;
     stage_q[1]      <= stage_q[0];
     stage_q[2]      <= stage_q[1];
+    side_q[0]       <= side_micro;
+    side_q[1]       <= side_q[0];
+    side_q[2]       <= side_q[1];
     wbb_poison_q[0] <= wbb_rd_poison_i;
     wbb_poison_q[1] <= wbb_poison_q[0];
   end
@@ -553,6 +652,16 @@ module mxl_data_sched #(
   assert property (!(&rd_next));
   a_fill_hazard_free :
   assert property (fill_ready_o |-> fill_valid_i);
+  a_side_beside_read :
+  assert property (side_issue |-> head_go && head_reads);
+  a_side_quiet :
+  assert property (side_issue |-> !side_micro.rsp && !side_micro.count_hit && !side_micro.free_wslot);
+  a_side_writes :
+  assert property (side_issue |-> side_micro.kind == MicroDsWrite || side_micro.kind == MicroFill);
+  a_one_writer :
+  assert property (side_d2_valid |-> !(d2_valid && micro_wr_loc(d2).space == LocDs));
+  c_read_beside_write :
+  cover property ((rd_next != '0) && (wr_next != '0));
 `endif
 
 endmodule

@@ -112,7 +112,10 @@ module mxl_slice_tb
     output logic [ EccW-1:0] err_syndrome_o,
 
     // QUOTA COUNTS
-    output logic [MxlCfg.NumPartitions*16-1:0] quota_count_o
+    output logic [MxlCfg.NumPartitions*16-1:0] quota_count_o,
+
+    // DATA STORE ACTIVITY
+    output logic ds_read_write_o  // one half read while the other is written
 );
 
   cfg_bcast_t cfg;
@@ -275,5 +278,8 @@ module mxl_slice_tb
       quota_count_o[p*16+:16] = 16'(u_slice.u_pipe.u_quota.count_q[p]);
     end
   end
+
+  assign ds_read_write_o = ((u_slice.u_data.req_i & ~u_slice.u_data.we_i) != '0) &&
+      ((u_slice.u_data.req_i & u_slice.u_data.we_i) != '0);
 
 endmodule

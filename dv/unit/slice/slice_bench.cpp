@@ -586,6 +586,7 @@ void Bench::sample() {
     if (top->init_done_o) fail("init_done_o is high during reset");
     return;
   }
+  if (top->ds_read_write_o) ds_read_write++;
 
   // Credits return before this cycle's response is counted
   for (int port = 0; port < kPorts; port++) {

@@ -2038,6 +2038,86 @@ void error_log_two_bad_tags(Bench& bench) {
   }
 }
 
+// DATA STORE OVERLAP
+// Read hits, full-line write hits and misses with fills on a few sets. The
+// data store must read one half while it writes the other in some cycles.
+void read_beside_write_mixed(Bench& bench) {
+  Traffic traffic;
+  traffic.lines = pool(bench, {9, 10, 300, 301, 700, 701}, 12);
+  auto thrash = set_lines(bench, 702, 24, 0x400);
+  fill_clean(bench, traffic.lines);
+  traffic.lines.insert(traffic.lines.end(), thrash.begin(), thrash.end());
+  traffic.pct_read = 50;
+  traffic.pct_write = 45;
+  traffic.pct_full = 100;
+  traffic.pct_alloc = 100;
+  traffic.rate = 90;
+  traffic.count = 8000;
+  uint64_t before = bench.ds_read_write;
+  uint64_t start = bench.cycle;
+  bench.run_traffic(traffic);
+  bench.drain();
+  uint64_t overlap = bench.ds_read_write - before;
+  std::printf("data store read beside write in %llu of %llu cycles\n",
+              static_cast<unsigned long long>(overlap),
+              static_cast<unsigned long long>(bench.cycle - start));
+  if (overlap == 0) bench.fail("the data store never read one half while writing the other");
+}
+
+// An older read of a way and a younger full-line write to the same half of
+// that way, queued behind read hits to other sets so that the write could be
+// paired ahead of its turn. The read must see the old line and the victim's
+// write-back must carry it.
+void write_after_read_same_half(Bench& bench) {
+  fixed_memory(bench, 20, 20);
+  auto busy = set_lines(bench, 610, 8, 0x90);
+  fill_clean(bench, busy);
+  int iteration = 0;
+
+  // SAME LINE
+  for (int hits : {0, 1, 3, 6}) {
+    for (int crit = 0; crit < 2; crit++) {
+      uint64_t line = bench.make_line(620 + iteration++, 0x91);
+      fill_dirty(bench, {line});
+      for (int index = 0; index < hits; index++) bench.issue(bench.read(busy[index], 1));
+      bench.issue(bench.read_mask(line, 1, full_mask(), crit));
+      bench.issue(bench.write(line, 1, full_mask()));
+      bench.issue(bench.read(line, 1));
+      bench.drain();
+    }
+  }
+
+  // SAME WAY, NEW LINE
+  // The partition has one way, so the write evicts the line just read.
+  one_way(bench, 1, 0);
+  for (int hits : {0, 1, 3, 6}) {
+    for (int dirty = 0; dirty < 2; dirty++) {
+      int set = 640 + iteration++;
+      uint64_t old_line = bench.make_line(set, 0x92);
+      uint64_t new_line = bench.make_line(set, 0x93);
+      if (dirty) {
+        fill_dirty(bench, {old_line}, 1);
+      } else {
+        fill_clean(bench, {old_line}, 1);
+      }
+      expect_way(bench, old_line, 0);
+      int writes_before = bench.state(old_line).mem_writes;
+      for (int index = 0; index < hits; index++) bench.issue(bench.read(busy[index], 1));
+      bench.issue(bench.read(old_line, 1, 1));
+      bench.issue(bench.write(new_line, 1, full_mask(), 1));
+      bench.drain();
+      expect_way(bench, new_line, 0);
+      if (dirty) {
+        wait_written_back(bench, old_line, writes_before);
+        expect_memory(bench, old_line, full_mask(), "victim written back behind a read");
+      }
+      read_okay(bench, new_line, 2, 1);
+      read_okay(bench, old_line, 3, 0, false);
+      bench.drain();
+    }
+  }
+}
+
 struct TestCase {
   const char* name;
   void (*body)(Bench&);
@@ -2091,6 +2171,8 @@ const TestCase kTests[] = {
     {"prefetch_drops", prefetch_drops, false},
     {"error_log_two_uncorrectable", error_log_two_uncorrectable, false},
     {"error_log_two_bad_tags", error_log_two_bad_tags, false},
+    {"read_beside_write_mixed", read_beside_write_mixed, false},
+    {"write_after_read_same_half", write_after_read_same_half, false},
 };
 
 const char* plus_arg(int argc, char** argv, const char* prefix) {

@@ -16,7 +16,8 @@ SLICE_TESTS := basic_read_write random_mixed random_hash_plain random_backpressu
                replay_full_behind_ecc_retry quota_own_lines quota_back_to_back \
                poison_table_full insertion_policies rsp_queue_slow_port \
                writes_merged_into_pending_line scrub_single_bit scrub_double_bit \
-               scrub_races_writes prefetch_drops error_log_two_uncorrectable error_log_two_bad_tags
+               scrub_races_writes prefetch_drops error_log_two_uncorrectable error_log_two_bad_tags \
+               read_beside_write_mixed write_after_read_same_half
 
 # The layout build (64 sets, two ports) runs one random and one directed test
 SLICE_LAYOUT_DIR   := $(BUILD)/unit/slice_layout
