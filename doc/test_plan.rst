@@ -223,6 +223,29 @@ fail in that case.
        that returns SLVERR. One write-through with exactly their strobes,
        every B with its response, kinds 6 and 7 counted.
      - written
+   * - ``top_merge_many_writes``
+     - Eight partial writes from four ports and two IDs each meet one line
+       whose allocating fill is pending, then a read arrives behind them and
+       every port reads the line. With a good fill every B follows the fill
+       and the line leaves only at the final clean. With a fill that returns
+       SLVERR, four writes leave in one write-through with their strobes and
+       the other four alone, every B carries its write-through's response,
+       the late read fetches again with OKAY, kind 7 counts once per failed
+       write-through, and kind 6 once or twice for the fill whose two beats
+       fail, because the specification does not say which.
+     - written
+   * - ``top_errlog_latency``
+     - Kinds 0, 1, 2, 3, 5, 6, 7 and 8 raised alone. ``IRQ_STATUS``,
+       ``ERR_COUNT`` and the first-error record are each polled from the R
+       beat, B or memory B that shows the error, and each must hold it
+       within 32 cycles.
+     - written
+   * - ``top_ecc_halves_random``
+     - Reads, partial and full writes of halves and lines from every port
+       over two sets of every slice, with more lines than ways, while single
+       bits of stored data and check bits are flipped. Data checked against
+       the model, and no uncorrectable error may be logged.
+     - written
    * - ``top_dirty_victim_poison``
      - Double-bit error on a dirty victim. Write-back with that half's
        strobes clear, SLVERR and kind 3 on every later read of the half, good
@@ -333,6 +356,12 @@ fails when the target is missed.
      - 92% busy, 17% of demand reads hit (77% and 96% before the two-flit
        crossbar queues)
      - known failure (coverage)
+   * - ``top_perf_mixed_rw``
+     - None. Ports 0 and 1 read a resident fitting set while ports 2 and 3
+       stream full-line allocating writes. Read, write and total bytes per
+       cycle are printed, and only a data or protocol error fails it.
+     - 63.7 read, 61.6 write, 125.2 in total
+     - written
    * - ``make synth``
      - 600 MHz, slice cells at most 20% of slice macro area
      - See the synthesis note
