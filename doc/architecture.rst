@@ -369,8 +369,8 @@ address) a cycle before the access. The RAM wrapper registers it once per row
 of macros, and only in the row it selects, so every chip enable and address
 leaves a flop that drives the seven macros of one row. A read command comes
 from the access being issued, and a write command from the check in D2 that
-loads the write register, whose data reaches the macros a cycle after its
-command.
+loads the data-store write register, whose data reaches the macros a cycle
+after its command.
 
 S3 books data-store cycles in a reservation table under the ordering rule
 above. A read hit reads the critical half, then the other. A full-line write
@@ -384,22 +384,34 @@ The scheduler has two issue lanes, so that one half can be read while the
 other is written:
 
 - The head lane takes every kind of access, in booking order.
-- The write lane takes a fill half, or the first half of a full-line write
-  booked right behind the head op, and only in a cycle in which the head
-  lane issues a read hit or a read from the write-back buffer.
+- The write lane takes a fill half, a full write half of the head op, or the
+  first half of a full-line write booked right behind the head op. It issues
+  only beside a head-lane read hit, read from the write-back buffer or
+  victim read.
 - A read reaches the macro when it issues and a write reaches it from D2,
   three cycles later. A head-lane read therefore waits while a write of
   either lane to its half is in D2, or to its place is in D0 to D2.
-- The write lane never takes an access to the set and way of the head op,
-  and a fill waits for older booked work on its way, so every access to one
-  half of one way of one set keeps its booking order.
-- The last half of a write stays in the head lane. Its acknowledgement,
-  hit event and write-data slot release then never meet a read beat in D2,
-  and the op never finishes ahead of the head.
+- A write half of the head op issues once the victim read of that half has
+  issued or issues in the same cycle, so the victim is read before the new
+  data lands. A stash write with a dirty victim then issues in two cycles,
+  one per half.
+- The write lane never takes an access of the op behind the head to the set
+  and way of the head op, and a fill waits for older booked work on its way,
+  so every access to one half of one way of one set keeps its booking order.
+- The last half of the op behind the head stays in the head lane, so that op
+  never finishes ahead of the head.
+- A write-lane access that carries an acknowledgement, a hit event or a
+  write-data slot release issues only beside a victim read, which carries
+  none of them. D2 then gives at most one response beat, one hit event and
+  one slot release per cycle, and the response queue books one entry per
+  cycle.
 
-Because the head access beside a write-lane access only reads, the two lanes
-never write in the same cycle, and the write register, write-data buffer
-port, fill RAM port and response queue input each keep one user per cycle.
+The data-store write data has a register of its own, apart from the one that
+feeds the write-back buffer and the merge buffer, because a victim read and a
+write-lane write can leave D2 in the same cycle. The two lanes never write
+the data store in the same cycle, since the head access beside a write-lane
+access only reads, and the write-data buffer and fill RAM ports keep one
+user per cycle.
 
 Response queue
 ~~~~~~~~~~~~~~

@@ -44,8 +44,9 @@ module mxl_data_check #(
     // CHECK RESULT
     output logic kill_o,
     output logic ds_write_o,  // data-store write in the next cycle
-    // WRITE REGISTER
-    output logic [DataW-1:0] wr_data_o,
+    // WRITE REGISTERS
+    output logic [DataW-1:0] ds_wr_data_o,
+    output logic [DataW-1:0] wr_data_o,  // to the write-back buffer and the merge buffer
     output logic wbb_wr_o,
     output logic [WbbIdxW-1:0] wbb_wr_idx_o,
     output logic wbb_wr_half_o,
@@ -79,6 +80,7 @@ module mxl_data_check #(
   import mxl_slice_pkg::*;
 
   logic      [DataW-1:0] merged;
+  logic      [DataW-1:0] ds_merged;
   logic                  uncorr;
   logic                  clean_retry;
   logic                  wr_err_q;
@@ -96,62 +98,79 @@ module mxl_data_check #(
   ) && !d2_i.op.dirty && uncorr;
   assign kill_o = clean_retry;
 
-  // The write lane's access owns the write register, because the head
-  // access beside it only reads.
+  // WRITE LANE
+  // A write-lane access sits beside a head read, so it owns the data-store
+  // write, and its acknowledgement, hit event and slot release meet none
+  // from the head lane.
   /* verilator lint_off UNUSEDSIGNAL */
   micro_t writer;
+  micro_t answer;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign writer = side_valid_i ? side_i : d2_i;
+  logic   side_rsp;
+  logic   side_free;
+  logic   side_hit;
 
+  assign writer    = side_valid_i ? side_i : d2_i;
+  assign side_rsp  = side_valid_i && side_i.rsp;
+  assign side_free = side_valid_i && side_i.free_wslot;
+  assign side_hit  = side_valid_i && side_i.count_hit;
+  assign answer    = side_rsp ? side_i : d2_i;
+
+  // WRITE DATA
   always_comb begin
-    merged = '0;
+    ds_merged = '0;
     unique case (writer.kind)
       MicroDsRmw: begin
         for (int unsigned byte_idx = 0; byte_idx < StrbW; byte_idx++) begin
-          merged[8*byte_idx+:8] = wbuf_strb_i[byte_idx] ? wbuf_data_i[8*byte_idx+:8] :
+          ds_merged[8*byte_idx+:8] = wbuf_strb_i[byte_idx] ? wbuf_data_i[8*byte_idx+:8] :
               ds_data_i[8*byte_idx+:8];
         end
       end
-      MicroDsWrite: merged = wbuf_data_i;
-      MicroMerge: begin
-        for (int unsigned byte_idx = 0; byte_idx < StrbW; byte_idx++) begin
-          merged[8*byte_idx+:8] = (mb_held_i && !wbuf_strb_i[byte_idx]) ?
-              mb_data_i[8*byte_idx+:8] : wbuf_data_i[8*byte_idx+:8];
-        end
-      end
+      MicroDsWrite: ds_merged = wbuf_data_i;
       MicroFill: begin
         for (int unsigned byte_idx = 0; byte_idx < StrbW; byte_idx++) begin
-          merged[8*byte_idx+:8] = (writer.merged && mb_mask_i[byte_idx]) ?
+          ds_merged[8*byte_idx+:8] = (writer.merged && mb_mask_i[byte_idx]) ?
               mb_data_i[8*byte_idx+:8] : fill_data_i[8*byte_idx+:8];
         end
       end
-      MicroDsRead, MicroVictim, MicroWbbRead, MicroFwd, MicroAck, MicroScrub: merged = ds_data_i;
+      MicroDsRead, MicroVictim, MicroWbbRead, MicroMerge, MicroFwd, MicroAck, MicroScrub:
+      ds_merged = ds_data_i;
     endcase
   end
 
   always_comb begin
-    beat_resp = d2_i.op.resp;
-    unique case (d2_i.kind)
-      MicroDsRead: if (uncorr || d2_i.op.poison[d2_i.half]) beat_resp = RespSlverr;
+    merged = ds_data_i;
+    if (d2_i.kind == MicroMerge) begin
+      for (int unsigned byte_idx = 0; byte_idx < StrbW; byte_idx++) begin
+        merged[8*byte_idx+:8] = (mb_held_i && !wbuf_strb_i[byte_idx]) ?
+            mb_data_i[8*byte_idx+:8] : wbuf_data_i[8*byte_idx+:8];
+      end
+    end
+  end
+
+  always_comb begin
+    beat_resp = answer.op.resp;
+    unique case (answer.kind)
+      MicroDsRead: if (uncorr || answer.op.poison[answer.half]) beat_resp = RespSlverr;
       MicroWbbRead:
-      if (wbb_poison_i[d2_i.half] || d2_i.op.poison[d2_i.half]) beat_resp = RespSlverr;
+      if (wbb_poison_i[answer.half] || answer.op.poison[answer.half]) beat_resp = RespSlverr;
       MicroDsWrite, MicroDsRmw: begin
-        if (wr_err_q || (d2_i.kind == MicroDsRmw && uncorr)) beat_resp = RespSlverr;
+        if (wr_err_q || (answer.kind == MicroDsRmw && uncorr)) beat_resp = RespSlverr;
       end
       MicroVictim, MicroMerge, MicroFill, MicroFwd, MicroAck, MicroScrub: ;
     endcase
   end
 
-  assign rsp_fire = d2_valid_i && d2_i.rsp && !d2_killed_i && !clean_retry;
+  assign rsp_fire = side_rsp || (d2_valid_i && d2_i.rsp && !d2_killed_i && !clean_retry);
 
   always_comb begin
     rsp_o             = '0;
-    rsp_o.port        = d2_i.op.port;
-    rsp_o.rsp.rsp_tag = d2_i.op.rsp_tag;
-    rsp_o.rsp.half    = d2_i.half;
-    rsp_o.rsp.last    = d2_i.rsp_last;
+    rsp_o.port        = answer.op.port;
+    rsp_o.rsp.rsp_tag = answer.op.rsp_tag;
+    rsp_o.rsp.half    = answer.half;
+    rsp_o.rsp.last    = answer.rsp_last;
     rsp_o.rsp.resp    = beat_resp;
-    unique case (d2_i.kind)
+    unique case (answer.kind)
       MicroDsRead: begin
         rsp_o.rsp.kind = RspRead;
         rsp_o.rsp.data = ds_data_i;
@@ -170,11 +189,11 @@ module mxl_data_check #(
     endcase
   end
 
-  assign rsp_valid_o      = rsp_fire;
-  assign rsp_drop_o       = d2_valid_i && d2_i.rsp && !rsp_fire;
+  assign rsp_valid_o = rsp_fire;
+  assign rsp_drop_o = d2_valid_i && d2_i.rsp && !rsp_fire;
 
-  assign wslot_free_o     = d2_valid_i && d2_i.free_wslot && !d2_killed_i && !clean_retry;
-  assign wslot_free_idx_o = d2_i.op.wslot;
+  assign wslot_free_o = side_free || (d2_valid_i && d2_i.free_wslot && !d2_killed_i && !clean_retry);
+  assign wslot_free_idx_o = side_free ? side_i.op.wslot : d2_i.op.wslot;
 
   // RETRY
   // The pipeline reads only which halves a write touches and which it covers,
@@ -202,14 +221,14 @@ module mxl_data_check #(
     ecc_retry_req_o.axi_id    = d2_i.op.axi_id;
   end
 
-  assign ecc_retry_o       = clean_retry;
-  assign ecc_retry_way_o   = d2_i.op.way;
+  assign ecc_retry_o = clean_retry;
+  assign ecc_retry_way_o = d2_i.op.way;
   assign ecc_retry_wslot_o = d2_i.op.wslot;
 
   // HIT EVENTS
-  assign hit_event_o       = d2_valid_i && d2_i.count_hit && !d2_killed_i && !clean_retry;
-  assign hit_event_part_o  = d2_i.op.part;
-  assign hit_event_pf_o    = d2_i.op.pf_hit;
+  assign hit_event_o = side_hit || (d2_valid_i && d2_i.count_hit && !d2_killed_i && !clean_retry);
+  assign hit_event_part_o = side_hit ? side_i.op.part : d2_i.op.part;
+  assign hit_event_pf_o = side_hit ? side_i.op.pf_hit : d2_i.op.pf_hit;
 
   // ERROR LOG
   always_comb begin
@@ -264,6 +283,7 @@ module mxl_data_check #(
   logic [ WbbIdxW-1:0] w_wbb_idx_q;
   logic [MshrIdxW-1:0] w_mb_idx_q;
   logic [   DataW-1:0] w_data_q;
+  logic [   DataW-1:0] ds_data_q;
   logic [   StrbW-1:0] w_mask_q;
   logic                w_poison_q;
   logic                w_last_q;
@@ -280,8 +300,10 @@ module mxl_data_check #(
     end else begin
       w_wbb_q <= d2_valid_i && d2_i.kind == MicroVictim;
       w_mb_q  <= d2_valid_i && d2_i.kind == MicroMerge;
-      if (d2_valid_i && (d2_i.kind == MicroDsWrite || d2_i.kind == MicroDsRmw)) begin
-        wr_err_q <= !d2_i.free_wslot && (wr_err_q || (d2_i.kind == MicroDsRmw && uncorr && !clean_retry));
+      if ((side_valid_i || d2_valid_i) &&
+          (writer.kind == MicroDsWrite || writer.kind == MicroDsRmw)) begin
+        wr_err_q <= !writer.free_wslot &&
+            (wr_err_q || (writer.kind == MicroDsRmw && uncorr && !clean_retry));
       end
     end
   end
@@ -291,11 +313,13 @@ module mxl_data_check #(
     w_wbb_idx_q <= d2_i.op.wbb_idx;
     w_mb_idx_q <= d2_i.op.mshr_idx;
     w_data_q <= merged;
+    ds_data_q <= ds_merged;
     w_mask_q <= (d2_i.kind == MicroMerge && mb_held_i) ? wbuf_strb_i | mb_mask_i : wbuf_strb_i;
     w_poison_q <= ds_uncorr_i;
     w_last_q <= d2_i.rsp_last;
   end
 
+  assign ds_wr_data_o    = ds_data_q;
   assign wr_data_o       = w_data_q;
   assign wbb_wr_o        = w_wbb_q;
   assign wbb_wr_idx_o    = w_wbb_idx_q;
@@ -319,8 +343,18 @@ module mxl_data_check #(
   assert property (!(rsp_valid_o && rsp_drop_o));
   a_write_once :
   assert property ($onehot0(
-      {ds_write_o, d2_valid_i && d2_i.kind == MicroVictim, d2_valid_i && d2_i.kind == MicroMerge}
+      {
+        ds_write_o && !side_valid_i,
+        d2_valid_i && d2_i.kind == MicroVictim,
+        d2_valid_i && d2_i.kind == MicroMerge
+      }
   ));
+  a_one_answer :
+  assert property (side_rsp |-> !(d2_valid_i && d2_i.rsp));
+  a_one_release :
+  assert property (side_free |-> !(d2_valid_i && d2_i.free_wslot));
+  a_one_hit :
+  assert property (side_hit |-> !(d2_valid_i && d2_i.count_hit));
 `endif
 
 endmodule

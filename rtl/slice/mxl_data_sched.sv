@@ -70,7 +70,8 @@ module mxl_data_sched #(
     output logic           [    MshrIdxW-1:0]              mb_held_idx_o,
     output logic                                           mb_held_half_o,
     input  logic           [       DataW-1:0]              wbb_data_i,
-    // WRITE REGISTER
+    // WRITE REGISTERS
+    output logic           [       DataW-1:0]              ds_wr_data_o,
     output logic           [       DataW-1:0]              wr_data_o,
     output logic                                           wbb_wr_o,
     output logic           [     WbbIdxW-1:0]              wbb_wr_idx_o,
@@ -225,6 +226,37 @@ module mxl_data_sched #(
 
   assign head_micro = step_micro(head, step_idx, head_last_step);
 
+  // OWN WRITE BESIDE THE VICTIM READ
+  // A full half of a write may issue beside the victim read of the same or
+  // the other half once the victim read of its own half has issued or issues
+  // now. Its write reaches the macro three cycles after that read.
+  logic   [3:0] own_onehot;
+  logic   [1:0] own_step;
+  logic         own_ready;
+  logic         own_last;
+  micro_t       own_micro;
+
+  always_comb begin
+    own_onehot = '0;
+    own_step   = '0;
+    for (int step = 3; step >= 2; step--) begin
+      logic half;
+      logic victim_read;  // of that half, issued before or now
+      half = (&head.op.halves) ? ((step == 3) ? !head.op.first : head.op.first) : head.op.halves[1];
+      victim_read = !head_left[{1'b0, half}] || step_onehot[{1'b0, half}];
+      if (head_left[step] && head.op.full[half] && victim_read) begin
+        own_onehot       = '0;
+        own_onehot[step] = 1'b1;
+        own_step         = 2'(unsigned'(step));
+      end
+    end
+  end
+
+  assign own_ready = head.op.kind == OpWrite && head_micro.kind == MicroVictim && own_onehot != '0 &&
+      !(own_micro.rsp && !rsp_room_i[own_micro.op.port]);
+  assign own_last = (head_left & ~step_onehot & ~own_onehot) == '0;
+  assign own_micro = step_micro(head, own_step, own_last);
+
   // SECOND OP
   // The first half of a full-line write queued right behind the head may be
   // written beside a read of the head. Its last half stays with the head
@@ -326,10 +358,11 @@ module mxl_data_sched #(
   end
 
   // ISSUE
-  // The head lane takes any access. The write lane takes a fill or the first
-  // half of the second op, and only beside a head read that needs neither
-  // the write register, the write-data buffer nor the fill RAM, so every
-  // shared port still has one user per cycle.
+  // The head lane takes any access. The write lane takes a fill, a write half
+  // of the head op or the first half of the second op, and only beside a
+  // head read that needs neither the data-store write register, the
+  // write-data buffer nor the fill RAM, so every shared port still has one
+  // user per cycle.
   logic kill;
   logic [OpIdW-1:0] kill_id;
   logic head_killed;
@@ -340,7 +373,9 @@ module mxl_data_sched #(
   logic fill_beside;
   logic fill_go;
   logic head_go;
+  logic own_go;
   logic second_go;
+  logic head_done;
   logic issue;
   micro_t issue_micro;
   logic side_issue;
@@ -352,7 +387,8 @@ module mxl_data_sched #(
   assign head_ok = head_valid && !head_killed && !blocked(
       head_micro
   ) && !(head_retry && ecc_room_i <= reads_in_flight);
-  assign head_reads = head_micro.kind == MicroDsRead || head_micro.kind == MicroWbbRead;
+  assign head_reads = head_micro.kind == MicroDsRead || head_micro.kind == MicroWbbRead ||
+      head_micro.kind == MicroVictim;
 
   // A booking that arrives with an empty queue is not in the conflict search
   // yet, so the fill is not placed beside it on the same way.
@@ -361,17 +397,19 @@ module mxl_data_sched #(
       !(bypass && head.op.set == fill_micro_i.op.set && head.op.way == fill_micro_i.op.way);
   assign fill_go = fill_ok;
   assign head_go = head_ok && (!fill_ok || fill_beside);
-  assign second_go = head_go && head_reads && !fill_beside && second_ready;
+  assign own_go = head_go && !fill_beside && own_ready;
+  assign second_go = head_go && head_reads && !fill_beside && !own_ready && second_ready;
+  assign head_done = head_go && ((head_left & ~step_onehot & ~(own_go ? own_onehot : 4'b0)) == '0);
 
   assign fill_ready_o = fill_go;
   assign issue = fill_go || head_go;
   assign issue_micro = (fill_ok && !fill_beside) ? fill_micro_i : head_micro;
-  assign side_issue = fill_beside || second_go;
-  assign side_micro = fill_beside ? fill_micro_i : second_micro;
+  assign side_issue = fill_beside || own_go || second_go;
+  assign side_micro = fill_beside ? fill_micro_i : (own_go ? own_micro : second_micro);
 
   // QUEUE UPDATE
-  assign pop = head_valid && !bypass && (head_killed || (head_go && head_last_step));
-  assign push = op_valid_i && !(bypass && (head_killed || (head_go && head_last_step)));
+  assign pop = head_valid && !bypass && (head_killed || head_done);
+  assign push = op_valid_i && !(bypass && (head_killed || head_done));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -407,9 +445,9 @@ module mxl_data_sched #(
       end else if (bypass && !push) begin
         done_steps_q <= '0;
       end else if (bypass) begin
-        done_steps_q <= head_go ? step_onehot : '0;
+        done_steps_q <= head_go ? (step_onehot | (own_go ? own_onehot : 4'b0)) : '0;
       end else if (head_go) begin
-        done_steps_q <= done_steps_q | step_onehot;
+        done_steps_q <= done_steps_q | step_onehot | (own_go ? own_onehot : 4'b0);
       end
     end
   end
@@ -543,6 +581,7 @@ module mxl_data_sched #(
       .wbb_data_i       (wbb_data_i),
       .kill_o           (kill),
       .ds_write_o       (d2_ds_write),
+      .ds_wr_data_o     (ds_wr_data_o),
       .wr_data_o        (wr_data_o),
       .wbb_wr_o         (wbb_wr_o),
       .wbb_wr_idx_o     (wbb_wr_idx_o),
@@ -630,9 +669,10 @@ module mxl_data_sched #(
 
   // RESPONSE BOOKING
   // A response beat books its queue entry when its access is issued, so D2
-  // never waits. A beat dropped in D2 gives the entry back.
-  assign rsp_book_o      = issue && issue_micro.rsp;
-  assign rsp_book_port_o = issue_micro.op.port;
+  // never waits. A beat dropped in D2 gives the entry back. A write-lane
+  // acknowledgement issues only beside a victim read, which has no beat.
+  assign rsp_book_o = (issue && issue_micro.rsp) || (side_issue && side_micro.rsp);
+  assign rsp_book_port_o = (side_issue && side_micro.rsp) ? side_micro.op.port : issue_micro.op.port;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -655,7 +695,8 @@ module mxl_data_sched #(
   a_side_beside_read :
   assert property (side_issue |-> head_go && head_reads);
   a_side_quiet :
-  assert property (side_issue |-> !side_micro.rsp && !side_micro.count_hit && !side_micro.free_wslot);
+  assert property (side_issue && (side_micro.rsp || side_micro.count_hit || side_micro.free_wslot)
+                   |-> head_micro.kind == MicroVictim);
   a_side_writes :
   assert property (side_issue |-> side_micro.kind == MicroDsWrite || side_micro.kind == MicroFill);
   a_one_writer :

@@ -279,7 +279,12 @@ module mxl_slice_tb
     end
   end
 
-  assign ds_read_write_o = ((u_slice.u_data.req_i & ~u_slice.u_data.we_i) != '0) &&
-      ((u_slice.u_data.req_i & u_slice.u_data.we_i) != '0);
+  // DATA STORE ACTIVITY
+  logic [1:0] ds_req;
+  logic [1:0] ds_we;
+
+  assign ds_req          = u_slice.u_data_side.u_data.req_i;
+  assign ds_we           = u_slice.u_data_side.u_data.we_i;
+  assign ds_read_write_o = ((ds_req & ~ds_we) != '0) && ((ds_req & ds_we) != '0);
 
 endmodule
