@@ -2343,6 +2343,10 @@ Memory responses
 A prefetch fill that fails installs nothing and is not logged, unless a
 demand read has merged into it.
 
+A fill is logged once for every beat that returns SLVERR or DECERR, because
+each beat carries the response of its own half. A fill whose two beats both
+fail therefore adds two to ``ERR_COUNT[6]``.
+
 Concurrency
 -----------
 
