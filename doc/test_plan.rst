@@ -435,8 +435,9 @@ bench.
      - written
    * - ``slice_read_beside_write_mixed``
      - Read hits, full-line write hits and misses on a few sets. Fails if the
-       data store never reads one half in a cycle in which it writes the
-       other, and prints the count of such cycles.
+       scheduler never issues a read and a write in one cycle, or if the data
+       store never reads one half in a cycle in which it writes the other, and
+       prints both counts.
      - written
    * - ``slice_wbb_freed_at_w_accept``
      - Write-back entries freed at W acceptance, lines held in the

@@ -115,7 +115,8 @@ module mxl_slice_tb
     output logic [MxlCfg.NumPartitions*16-1:0] quota_count_o,
 
     // DATA STORE ACTIVITY
-    output logic ds_read_write_o  // one half read while the other is written
+    output logic ds_read_write_o,  // one half read while the other is written
+    output logic ds_paired_o       // two accesses issued in one cycle
 );
 
   cfg_bcast_t cfg;
@@ -286,5 +287,6 @@ module mxl_slice_tb
   assign ds_req          = u_slice.u_data_side.u_data.req_i;
   assign ds_we           = u_slice.u_data_side.u_data.we_i;
   assign ds_read_write_o = ((ds_req & ~ds_we) != '0) && ((ds_req & ds_we) != '0);
+  assign ds_paired_o     = u_slice.u_data_side.u_sched.side_issue;
 
 endmodule

@@ -587,6 +587,7 @@ void Bench::sample() {
     return;
   }
   if (top->ds_read_write_o) ds_read_write++;
+  if (top->ds_paired_o) ds_paired++;
 
   // Credits return before this cycle's response is counted
   for (int port = 0; port < kPorts; port++) {

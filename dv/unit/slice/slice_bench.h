@@ -271,6 +271,7 @@ class Bench {
   int max_wbb_in_flight = 0;
   int max_outstanding = 0;
   uint64_t ds_read_write = 0;  // cycles in which the data store reads one half and writes the other
+  uint64_t ds_paired = 0;      // cycles in which the scheduler issues a read and a write
 
   std::vector<std::string> errors;
   std::map<uint64_t, LineState> lines;

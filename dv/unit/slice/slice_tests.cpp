@@ -2040,7 +2040,8 @@ void error_log_two_bad_tags(Bench& bench) {
 
 // DATA STORE OVERLAP
 // Read hits, full-line write hits and misses with fills on a few sets. The
-// data store must read one half while it writes the other in some cycles.
+// scheduler must issue a read and a write in one cycle, and the data store
+// must read one half while it writes the other, in some cycles.
 void read_beside_write_mixed(Bench& bench) {
   Traffic traffic;
   traffic.lines = pool(bench, {9, 10, 300, 301, 700, 701}, 12);
@@ -2053,14 +2054,18 @@ void read_beside_write_mixed(Bench& bench) {
   traffic.pct_alloc = 100;
   traffic.rate = 90;
   traffic.count = 8000;
-  uint64_t before = bench.ds_read_write;
+  uint64_t overlap_before = bench.ds_read_write;
+  uint64_t paired_before = bench.ds_paired;
   uint64_t start = bench.cycle;
   bench.run_traffic(traffic);
   bench.drain();
-  uint64_t overlap = bench.ds_read_write - before;
-  std::printf("data store read beside write in %llu of %llu cycles\n",
-              static_cast<unsigned long long>(overlap),
-              static_cast<unsigned long long>(bench.cycle - start));
+  uint64_t overlap = bench.ds_read_write - overlap_before;
+  uint64_t paired = bench.ds_paired - paired_before;
+  std::printf("%llu cycles, read and write issued together in %llu, one half read while the other "
+              "is written in %llu\n",
+              static_cast<unsigned long long>(bench.cycle - start),
+              static_cast<unsigned long long>(paired), static_cast<unsigned long long>(overlap));
+  if (paired == 0) bench.fail("the scheduler never issued a read and a write in one cycle");
   if (overlap == 0) bench.fail("the data store never read one half while writing the other");
 }
 
