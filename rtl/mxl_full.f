@@ -41,8 +41,10 @@ rtl/slice/mxl_slice.sv
 rtl/slice/mxl_slice_decide.sv
 rtl/slice/mxl_slice_err_log.sv
 rtl/slice/mxl_slice_events.sv
+rtl/slice/mxl_slice_lookup.sv
 rtl/slice/mxl_slice_mem.sv
 rtl/slice/mxl_slice_pipe.sv
+rtl/slice/mxl_slice_source.sv
 rtl/slice/mxl_slice_walk.sv
 rtl/slice/mxl_slice_walk_decide.sv
 rtl/slice/mxl_tag_array.sv

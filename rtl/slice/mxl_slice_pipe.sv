@@ -342,132 +342,82 @@ module mxl_slice_pipe #(
     poison_err_o.resp  = RespSlverr;
   end
 
-  // S0 HAZARDS
-  logic [1:0] pipe_count;
-  logic [1:0] fresh_count;  // requests in S1 to S3 that may take a new replay slot
-  logic       s0_open;
-  logic       fresh_room;
-
-  function automatic logic fresh(src_e src);
-    return src == SrcNew;
-  endfunction
-
-  function automatic logic set_busy(set_t set);
-    return (s1_valid_q && set_of(s1_q.sreq.req.line) == set) ||
-        (s2_valid_q && set_of(s2_q.sreq.req.line) == set) ||
-        (s3_valid_q && set_of(s3_q.sreq.req.line) == set);
-  endfunction
-
-  always_comb begin
-    pipe_count = 2'(s1_valid_q) + 2'(s2_valid_q) + 2'(s3_valid_q);
-    fresh_count = 2'(s1_valid_q && fresh(s1_q.src)) + 2'(s2_valid_q && fresh(s2_q.src)) +
-        2'(s3_valid_q && fresh(s3_q.src));
-  end
-
-  // S0 issues nothing while S3 writes the tag row or while the data-store
-  // queue could not take one op from every request in flight.
-  assign s0_open = init_done_o && !(s3_valid_q && s3_look_q.tag_write) &&
-      (op_room_i > RoomW'(pipe_count));
-  assign fresh_room = rq_free > RqCountW'(fresh_count);
-
-  // SCRUBBER
-  logic scrub_valid;
-  set_t scrub_set;
-  way_t scrub_way;
-  logic scrub_ok;
-  logic scrub_take;
-  logic scrub_found;
-  way_t scrub_found_way;
-
-  mxl_scrub #(
-      .Cfg        (Cfg),
-      .cfg_bcast_t(cfg_bcast_t)
-  ) u_scrub (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .cfg_i        (cfg_i),
-      .visit_valid_o(scrub_valid),
-      .visit_set_o  (scrub_set),
-      .visit_way_o  (scrub_way),
-      .take_i       (scrub_take),
-      .done_i       (s3_valid_q && s3_q.src == SrcScrub),
-      .found_i      (scrub_found),
-      .found_way_i  (scrub_found_way)
-  );
-
-  // S0 CANDIDATES
-  logic   done_ok;
-  logic   ecc_ok;
-  logic   rq_ok;
-  logic   maint_ok;
-  logic   new_ok;
-  logic   rq_write;
-  logic   new_write;
-  logic   new_excl_write;
+  // S0 SOURCE CHOICE
   logic   go;
+  logic   scrub_found;
+  way_t   scrub_found_way;
+  stage_t s0_pick;
   stage_t s0;
 
-  assign rq_write = rq_out_sreq.req.op == ReqWrite;
-  assign new_write = req_i.op == ReqWrite;
-  assign new_excl_write = new_write && req_i.excl;
+  mxl_slice_source #(
+      .Cfg        (Cfg),
+      .line_req_t (line_req_t),
+      .cfg_bcast_t(cfg_bcast_t),
+      .sreq_t     (sreq_t),
+      .stage_t    (stage_t),
+      .walk_pass_t(walk_pass_t)
+  ) u_source (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cfg_i             (cfg_i),
+      .init_done_i       (init_done_o),
+      .s1_valid_i        (s1_valid_q),
+      .s2_valid_i        (s2_valid_q),
+      .s3_valid_i        (s3_valid_q),
+      .s1_i              (s1_q),
+      .s2_i              (s2_q),
+      .s3_i              (s3_q),
+      .s3_tag_write_i    (s3_valid_q && s3_look_q.tag_write),
+      .op_room_i         (op_room_i),
+      .rq_free_i         (rq_free),
+      .req_valid_i       (req_valid_i),
+      .req_i             (req_i),
+      .req_ready_o       (req_ready_o),
+      .wdata_line_ready_i(wdata_line_ready_i),
+      .wdata_line_slot_i (wdata_line_slot_i),
+      .wdata_line_take_o (wdata_line_take_o),
+      .verdict_next_i    (verdict_next),
+      .verdict_full_i    (verdict_full),
+      .verdict_admit_o   (verdict_admit),
+      .done_valid_i      (mshr_done_valid_i),
+      .done_idx_i        (mshr_done_idx_i),
+      .done_line_i       (mshr_done_line_i),
+      .mshr_done_take_o  (mshr_done_take_o),
+      .ecc_valid_i       (ecc_valid),
+      .ecc_retry_i       (ecc_retry_pass),
+      .ecc_head_i        (ecc_head),
+      .ecc_way_i         (ecc_head_way),
+      .ecc_wslot_i       (ecc_head_wslot),
+      .ecc_busy_i        (ecc_busy),
+      .ecc_query_set_o   (ecc_query_set),
+      .ecc_query_write_o (ecc_query_write),
+      .ecc_take_o        (ecc_take),
+      .rq_valid_i        (rq_out_valid),
+      .rq_slot_i         (rq_out_slot),
+      .rq_sreq_i         (rq_out_sreq),
+      .rq_take_o         (rq_take),
+      .walk_valid_i      (walk_valid_i),
+      .walk_pass_i       (walk_pass_i),
+      .walk_take_o       (walk_take_o),
+      .scrub_found_i     (scrub_found),
+      .scrub_found_way_i (scrub_found_way),
+      .query_set_o       (query_set_o),
+      .query_hit_i       (query_hit_i),
+      .query_all_i       (query_all_i),
+      .go_o              (go),
+      .tag_rd_o          (tag_rd),
+      .line_o            (s0_line),
+      .stage_o           (s0_pick)
+  );
 
-  assign query_set_o[0] = set_of(rq_out_sreq.req.line);
-  // The scrubber shares the new request's query, so it goes only while no
-  // new request waits.
-  assign query_set_o[1] = req_valid_i ? set_of(req_i.line) : scrub_set;
-
-  assign done_ok = mshr_done_valid_i && !set_busy(set_of(mshr_done_line_i));
-  // A retry that cannot finish stays at the head of the retry queue and goes
-  // again, rather than taking a replay slot. Replayed writes to its set wait
-  // for it, so a retry waiting for replay room could deadlock a full queue.
-  assign ecc_ok = ecc_valid && !set_busy(set_of(ecc_head.line));
-  assign rq_ok = rq_out_valid && !set_busy(
-      query_set_o[0]
-  ) && !query_all_i[0] && !(rq_write && query_hit_i[0]) && !ecc_busy[0];
-  assign maint_ok = walk_valid_i && !set_busy(set_of(walk_pass_i.line)) && !ecc_busy[2];
-  // A range line that is waiting holds back new requests to its line.
-  assign new_ok = req_valid_i && fresh_room &&
-      !(walk_pass_i.hold_line && req_i.line == walk_pass_i.line) && !set_busy(
-      query_set_o[1]
-  ) && !query_all_i[1] && !(new_write && (query_hit_i[1] || !wdata_line_ready_i[req_i.port])) &&
-      !ecc_busy[1] && !(new_excl_write && verdict_full);
-
-  assign scrub_ok = scrub_valid && !req_valid_i && !set_busy(
-      scrub_set
-  ) && !query_all_i[1] && !query_hit_i[1] && !ecc_busy[1];
-
-  assign go = s0_open && (done_ok || ecc_ok || rq_ok || maint_ok || new_ok || scrub_ok);
-
+  // CAM RESULTS
+  // A tag pass names its MSHR itself.
   always_comb begin
-    s0 = '0;
-    if (done_ok) begin
-      s0.src           = SrcDone;
-      s0.sreq.req.line = mshr_done_line_i;
-    end else if (ecc_ok) begin
-      s0.src        = ecc_retry_pass ? SrcEccRetry : SrcEccInval;
-      s0.sreq.req   = ecc_head;
-      s0.sreq.wslot = ecc_head_wslot;
-      s0.ecc_way    = ecc_head_way;
-    end else if (rq_ok) begin
-      s0.src     = SrcReplay;
-      s0.sreq    = rq_out_sreq;
-      s0.rq_slot = rq_out_slot;
-    end else if (maint_ok) begin
-      s0.src           = SrcMaint;
-      s0.sreq.req.line = walk_pass_i.line;
-    end else if (new_ok) begin
-      s0.src          = SrcNew;
-      s0.sreq.req     = req_i;
-      s0.sreq.wslot   = wdata_line_slot_i[req_i.port];
-      s0.sreq.verdict = verdict_next;
-    end else begin
-      // A visit names its set through a line with tag 0, and its first way.
-      s0.src           = SrcScrub;
-      s0.sreq.req.line = LineW'(scrub_set) << NumSliceBits;
-      s0.ecc_way       = scrub_way;
+    s0 = s0_pick;
+    if (s0_pick.src != SrcDone) begin
+      s0.mshr_hit = mshr_cam_hit_i;
+      s0.mshr_idx = mshr_cam_idx_i;
     end
-    s0.mshr_hit = (s0.src == SrcDone) || mshr_cam_hit_i;
-    s0.mshr_idx = (s0.src == SrcDone) ? mshr_done_idx_i : mshr_cam_idx_i;
     s0.wbb_hit  = wbb_cam_hit_i;
     s0.wbb_idx  = wbb_cam_idx_i;
     s0.wpt_hit  = wpt_cam_hit_i;
@@ -477,31 +427,10 @@ module mxl_slice_pipe #(
     s0.poison   = poison_halves;
   end
 
-  assign s0_line          = s0.sreq.req.line;
-  assign mshr_cam_line_o  = s0_line;
-  assign mshr_cam_set_o   = set_of(s0_line);
-  assign cam_line_o       = s0_line;
-  assign tag_rd           = go;
-  assign tag_rd_set       = set_of(s0_line);
-
-  assign mshr_done_take_o = go && s0.src == SrcDone;
-  assign rq_take          = go && s0.src == SrcReplay;
-  assign walk_take_o      = go && s0.src == SrcMaint;
-  assign req_ready_o      = go && s0.src == SrcNew;
-  assign scrub_take       = go && s0.src == SrcScrub;
-  assign verdict_admit    = req_ready_o && new_excl_write;
-  assign ecc_take         = go && (s0.src == SrcEccInval || s0.src == SrcEccRetry);
-  // The scrubber uses query 1 only while no new request waits. It and the
-  // maintenance pass are ordered as writes.
-  assign ecc_query_set    = {set_of(walk_pass_i.line), query_set_o[1], query_set_o[0]};
-  assign ecc_query_write  = {1'b1, req_valid_i ? new_write : 1'b1, rq_write};
-
-  always_comb begin
-    wdata_line_take_o = '0;
-    if (req_ready_o && new_write) begin
-      wdata_line_take_o[req_i.port] = 1'b1;
-    end
-  end
+  assign mshr_cam_line_o = s0_line;
+  assign mshr_cam_set_o  = set_of(s0_line);
+  assign cam_line_o      = s0_line;
+  assign tag_rd_set      = set_of(s0_line);
 
   // PINS
   // Entries matched in S1 to S3 stay until their request leaves S3. An entry
@@ -521,14 +450,6 @@ module mxl_slice_pipe #(
     if (s2_valid_q && s2_q.wpt_hit) wpt_pin_o[s2_q.wpt_idx] = 1'b1;
     if (s3_valid_q && s3_q.wpt_hit) wpt_pin_o[s3_q.wpt_idx] = 1'b1;
   end
-
-  function automatic logic [Cfg.NumWays-1:0] valid_bits(tag_row_t row);
-    logic [Cfg.NumWays-1:0] bits;
-    for (int unsigned way = 0; way < Cfg.NumWays; way++) begin
-      bits[way] = row[way].valid;
-    end
-    return bits;
-  endfunction
 
   // QUOTAS
   logic                         at_quota;
@@ -565,130 +486,39 @@ module mxl_slice_pipe #(
       .over_o       (quota_over)
   );
 
-  // INSERTION POLICY
-  logic s2_insert_low;
-
-  mxl_duel #(
-      .Cfg        (Cfg),
-      .cfg_bcast_t(cfg_bcast_t)
-  ) u_duel (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .cfg_i       (cfg_i),
-      .query_part_i(s2_q.sreq.req.part),
-      .query_set_i (set_of(s2_q.sreq.req.line)),
-      .low_o       (s2_insert_low),
-      .miss_i      (event_o.miss),
-      .miss_part_i (event_o.part),
-      .miss_set_i  (set_of(s3_q.sreq.req.line))
-  );
-
   // S2 LOOKUP
   lookup_t s2_look;
-  logic    s2_victim_found;
-  way_t    s2_victim_way;
-  logic    s2_clear_refs;
 
-  always_comb begin
-    tag_t                    tag;
-    part_t                   part;
-    logic  [Cfg.NumWays-1:0] way_hit;
-    logic  [   NumMshrs-1:0] mshr_avail;
-    logic  [     NumWbb-1:0] wbb_avail;
-    logic                    is_write;
-    logic                    plain;
-    logic  [Cfg.NumWays-1:0] own;
-    tag                = s2_q.sreq.req.line[NumSliceBits+SetW+:TagW];
-    part               = s2_q.sreq.req.part;
-    s2_look            = '0;
-    s2_look.row        = tag_row;
-    s2_look.nru        = nru_row;
-    s2_look.parity_err = tag_parity_err;
-    for (int unsigned way = 0; way < Cfg.NumWays; way++) begin
-      way_hit[way] = tag_row[way].valid && !tag_parity_err[way] && tag_row[way].tag == tag;
-    end
-    s2_look.hit = |way_hit;
-    for (int way = Cfg.NumWays - 1; way >= 0; way--) begin
-      if (way_hit[way]) begin
-        s2_look.hit_way = WayW'(unsigned'(way));
-      end
-    end
-    // At its quota a partition replaces only its own lines, and a quota of
-    // zero never allocates.
-    for (int unsigned way = 0; way < Cfg.NumWays; way++) begin
-      own[way] = tag_row[way].valid && !tag_parity_err[way] && tag_row[way].part == part;
-    end
-    s2_look.at_quota = at_quota;
-    s2_look.insert_low = s2_insert_low;
-    s2_look.allowed = cfg_i.part[part].way_mask & ~cfg_i.way_disable & ~s2_q.reserved &
-        (at_quota ? own : '1);
-    if (cfg_i.part[part].quota == '0 || (walk_pass_i.block_set && set_of(
-            walk_pass_i.line
-        ) == set_of(
-            s2_q.sreq.req.line
-        ))) begin
-      s2_look.allowed = '0;
-    end
-
-    // Conservative counts: an older request in S3 is taken to allocate.
-    mshr_avail = ~mshr_busy_i;
-    wbb_avail  = ~wbb_busy_i;
-    if (s3_valid_q) begin
-      mshr_avail[s3_look_q.mshr_free_idx] = 1'b0;
-      wbb_avail[s3_look_q.wbb_free_idx]   = 1'b0;
-    end
-    s2_look.mshr_free = |mshr_avail;
-    s2_look.wbb_free  = |wbb_avail;
-    for (int idx = NumMshrs - 1; idx >= 0; idx--) begin
-      if (mshr_avail[idx]) begin
-        s2_look.mshr_free_idx = MshrIdxW'(unsigned'(idx));
-      end
-    end
-    for (int idx = NumWbb - 1; idx >= 0; idx--) begin
-      if (wbb_avail[idx]) begin
-        s2_look.wbb_free_idx = WbbIdxW'(unsigned'(idx));
-      end
-    end
-    s2_look.over_threshold = (MshrCountW + 1)'(mshr_busy_count_i) + (MshrCountW + 1)'(s3_valid_q) >=
-        (MshrCountW + 1)'(cfg_i.mshr_threshold);
-
-    is_write = s2_q.sreq.req.op == ReqWrite;
-    plain = s2_q.src == SrcNew || s2_q.src == SrcReplay || s2_q.src == SrcEccRetry;
-    s2_look.tag_write = s2_valid_q && (
-        s2_q.src == SrcDone || s2_q.src == SrcEccInval || s2_q.src == SrcMaint ||
-        (|tag_parity_err) ||
-        (plain && is_write && s2_look.hit && !tag_row[s2_look.hit_way].dirty) ||
-        (plain && !s2_look.hit && !s2_q.mshr_hit && !s2_q.wbb_hit && !s2_q.wpt_hit));
-  end
-
-  mxl_victim_sel #(
-      .Cfg(Cfg)
-  ) u_victim (
-      .allowed_i   (s2_look.allowed),
-      .valid_i     (valid_bits(tag_row) & ~tag_parity_err),
-      .ref_i       (nru_row.ref_bits),
-      .found_o     (s2_victim_found),
-      .way_o       (s2_victim_way),
-      .clear_refs_o(s2_clear_refs)
+  mxl_slice_lookup #(
+      .Cfg        (Cfg),
+      .cfg_bcast_t(cfg_bcast_t),
+      .stage_t    (stage_t),
+      .lookup_t   (lookup_t),
+      .walk_pass_t(walk_pass_t)
+  ) u_lookup (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cfg_i            (cfg_i),
+      .s2_valid_i       (s2_valid_q),
+      .s3_valid_i       (s3_valid_q),
+      .s1_i             (s1_q),
+      .s2_i             (s2_q),
+      .s3_i             (s3_q),
+      .s3_look_i        (s3_look_q),
+      .walk_pass_i      (walk_pass_i),
+      .tag_row_i        (tag_row),
+      .parity_err_i     (tag_parity_err),
+      .nru_row_i        (nru_row),
+      .mshr_busy_i      (mshr_busy_i),
+      .mshr_busy_count_i(mshr_busy_count_i),
+      .wbb_busy_i       (wbb_busy_i),
+      .verdict_valid_i  (s2_verdict_valid),
+      .verdict_pass_i   (s2_verdict_pass),
+      .at_quota_i       (at_quota),
+      .miss_i           (event_o.miss),
+      .miss_part_i      (event_o.part),
+      .look_o           (s2_look)
   );
-
-
-
-  // S3 INPUTS READ IN S2
-  lookup_t s2_look_full;
-
-  always_comb begin
-    s2_look_full = s2_look;
-    s2_look_full.victim_found = s2_victim_found;
-    s2_look_full.victim_way = s2_victim_way;
-    s2_look_full.clear_refs = s2_clear_refs;
-    s2_look_full.victim = tag_row[s2_victim_way];
-    s2_look_full.victim_dirty  = tag_row[s2_victim_way].valid && tag_row[s2_victim_way].dirty &&
-        !tag_parity_err[s2_victim_way];
-    s2_look_full.hit_dirty = tag_row[s2_look.hit_way].dirty;
-    s2_look_full.verdict_valid = s2_verdict_valid;
-    s2_look_full.verdict_pass = s2_verdict_pass;
-  end
 
   // PIPELINE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -701,7 +531,7 @@ module mxl_slice_pipe #(
       s1_valid_q <= go;
       s2_valid_q <= s1_valid_q;
       s3_valid_q <= s2_valid_q;
-      s3_look_q  <= s2_look_full;
+      s3_look_q  <= s2_look;
     end
   end
 
@@ -862,8 +692,6 @@ module mxl_slice_pipe #(
   assert property (req_valid_i && !req_ready_o |=> req_valid_i && $stable(req_i));
   a_tag_write_slot :
   assert property (tag_wr |-> s3_valid_q && s3_look_q.tag_write);
-  a_set_interlock :
-  assert property (go |-> !set_busy(set_of(s0_line)));
   a_replay_room :
   assert property (rq_insert && !rq_requeue |-> rq_free != '0);
   a_op_room :

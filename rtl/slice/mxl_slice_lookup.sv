@@ -1,0 +1,188 @@
+// S2 of the slice pipeline: tag compare, allowed ways, victim and free entries.
+module mxl_slice_lookup #(
+    parameter mxl_pkg::mxl_cfg_t Cfg = mxl_pkg::MxlCfg,
+    parameter type cfg_bcast_t = mxl_pkg::cfg_bcast_t,
+    parameter type stage_t = mxl_slice_pkg::stage_t,
+    parameter type lookup_t = mxl_slice_pkg::lookup_t,
+    parameter type walk_pass_t = mxl_slice_pkg::walk_pass_t,
+    localparam int unsigned NumMshrs = Cfg.NumMshrs,
+    localparam int unsigned NumWbb = Cfg.NumWbb,
+    localparam int unsigned MshrIdxW = $clog2(Cfg.NumMshrs),
+    localparam int unsigned WbbIdxW = $clog2(Cfg.NumWbb),
+    localparam int unsigned SetW = $clog2(Cfg.NumSets),
+    localparam int unsigned WayW = $clog2(Cfg.NumWays),
+    localparam int unsigned PartW = $clog2(Cfg.NumPartitions),
+    localparam int unsigned MshrCountW = $clog2(Cfg.NumMshrs + 1)
+) (
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  cfg_bcast_t                                cfg_i,
+    // STAGES
+    input  logic                                      s2_valid_i,
+    input  logic                                      s3_valid_i,
+    // Each stage is read only for the fields its step needs.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  stage_t                                    s1_i,
+    input  stage_t                                    s2_i,
+    input  stage_t                                    s3_i,
+    input  lookup_t                                   s3_look_i,
+    input  walk_pass_t                                walk_pass_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // ROWS READ IN S0
+    input  mxl_slice_pkg::tag_row_t                   tag_row_i,
+    input  logic                    [Cfg.NumWays-1:0] parity_err_i,
+    input  mxl_slice_pkg::nru_row_t                   nru_row_i,
+    // ENTRIES IN USE
+    input  logic                    [   NumMshrs-1:0] mshr_busy_i,
+    input  logic                    [ MshrCountW-1:0] mshr_busy_count_i,
+    input  logic                    [     NumWbb-1:0] wbb_busy_i,
+    input  logic                                      verdict_valid_i,
+    input  logic                                      verdict_pass_i,
+    input  logic                                      at_quota_i,
+    // DEMAND MISSES DECIDED IN S3
+    input  logic                                      miss_i,
+    input  logic                    [      PartW-1:0] miss_part_i,
+    output lookup_t                                   look_o
+);
+
+  import mxl_pkg::*;
+  import mxl_slice_pkg::*;
+
+  localparam int unsigned NumSliceBits = $clog2(Cfg.NumSlices);
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic set_t set_of(line_addr_t line);
+    return line[NumSliceBits+:SetW];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [Cfg.NumWays-1:0] valid_bits(tag_row_t row);
+    logic [Cfg.NumWays-1:0] bits;
+    for (int unsigned way = 0; way < Cfg.NumWays; way++) begin
+      bits[way] = row[way].valid;
+    end
+    return bits;
+  endfunction
+
+  // INSERTION POLICY
+  logic insert_low;
+
+  mxl_duel #(
+      .Cfg        (Cfg),
+      .cfg_bcast_t(cfg_bcast_t)
+  ) u_duel (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cfg_i       (cfg_i),
+      .query_part_i(s2_i.sreq.req.part),
+      .query_set_i (set_of(s2_i.sreq.req.line)),
+      .low_o       (insert_low),
+      .miss_i      (miss_i),
+      .miss_part_i (miss_part_i),
+      .miss_set_i  (set_of(s3_i.sreq.req.line))
+  );
+
+  // COMPARE
+  lookup_t look;
+  logic    victim_found;
+  way_t    victim_way;
+  logic    clear_refs;
+
+  always_comb begin
+    tag_t                    tag;
+    part_t                   part;
+    logic  [Cfg.NumWays-1:0] way_hit;
+    logic  [   NumMshrs-1:0] mshr_avail;
+    logic  [     NumWbb-1:0] wbb_avail;
+    logic                    is_write;
+    logic                    plain;
+    logic  [Cfg.NumWays-1:0] own;
+    tag             = s2_i.sreq.req.line[NumSliceBits+SetW+:TagW];
+    part            = s2_i.sreq.req.part;
+    look            = '0;
+    look.row        = tag_row_i;
+    look.nru        = nru_row_i;
+    look.parity_err = parity_err_i;
+    for (int unsigned way = 0; way < Cfg.NumWays; way++) begin
+      way_hit[way] = tag_row_i[way].valid && !parity_err_i[way] && tag_row_i[way].tag == tag;
+    end
+    look.hit = |way_hit;
+    for (int way = Cfg.NumWays - 1; way >= 0; way--) begin
+      if (way_hit[way]) begin
+        look.hit_way = WayW'(unsigned'(way));
+      end
+    end
+    // At its quota a partition replaces only its own lines, and a quota of
+    // zero never allocates.
+    for (int unsigned way = 0; way < Cfg.NumWays; way++) begin
+      own[way] = tag_row_i[way].valid && !parity_err_i[way] && tag_row_i[way].part == part;
+    end
+    look.at_quota = at_quota_i;
+    look.insert_low = insert_low;
+    look.allowed = cfg_i.part[part].way_mask & ~cfg_i.way_disable & ~s2_i.reserved &
+        (at_quota_i ? own : '1);
+    if (cfg_i.part[part].quota == '0 || (walk_pass_i.block_set && set_of(
+            walk_pass_i.line
+        ) == set_of(
+            s2_i.sreq.req.line
+        ))) begin
+      look.allowed = '0;
+    end
+
+    // Conservative counts: an older request in S3 is taken to allocate.
+    mshr_avail = ~mshr_busy_i;
+    wbb_avail  = ~wbb_busy_i;
+    if (s3_valid_i) begin
+      mshr_avail[s3_look_i.mshr_free_idx] = 1'b0;
+      wbb_avail[s3_look_i.wbb_free_idx]   = 1'b0;
+    end
+    look.mshr_free = |mshr_avail;
+    look.wbb_free  = |wbb_avail;
+    for (int idx = NumMshrs - 1; idx >= 0; idx--) begin
+      if (mshr_avail[idx]) begin
+        look.mshr_free_idx = MshrIdxW'(unsigned'(idx));
+      end
+    end
+    for (int idx = NumWbb - 1; idx >= 0; idx--) begin
+      if (wbb_avail[idx]) begin
+        look.wbb_free_idx = WbbIdxW'(unsigned'(idx));
+      end
+    end
+    look.over_threshold = (MshrCountW + 1)'(mshr_busy_count_i) + (MshrCountW + 1)'(s3_valid_i) >=
+        (MshrCountW + 1)'(cfg_i.mshr_threshold);
+
+    is_write = s2_i.sreq.req.op == ReqWrite;
+    plain = s2_i.src == SrcNew || s2_i.src == SrcReplay || s2_i.src == SrcEccRetry;
+    look.tag_write = s2_valid_i && (
+        s2_i.src == SrcDone || s2_i.src == SrcEccInval || s2_i.src == SrcMaint ||
+        (|parity_err_i) ||
+        (plain && is_write && look.hit && !tag_row_i[look.hit_way].dirty) ||
+        (plain && !look.hit && !s2_i.mshr_hit && !s2_i.wbb_hit && !s2_i.wpt_hit));
+  end
+
+  // VICTIM
+  mxl_victim_sel #(
+      .Cfg(Cfg)
+  ) u_victim (
+      .allowed_i   (look.allowed),
+      .valid_i     (valid_bits(tag_row_i) & ~parity_err_i),
+      .ref_i       (nru_row_i.ref_bits),
+      .found_o     (victim_found),
+      .way_o       (victim_way),
+      .clear_refs_o(clear_refs)
+  );
+
+  always_comb begin
+    look_o = look;
+    look_o.victim_found = victim_found;
+    look_o.victim_way = victim_way;
+    look_o.clear_refs = clear_refs;
+    look_o.victim = tag_row_i[victim_way];
+    look_o.victim_dirty  = tag_row_i[victim_way].valid && tag_row_i[victim_way].dirty &&
+        !parity_err_i[victim_way];
+    look_o.hit_dirty = tag_row_i[look.hit_way].dirty;
+    look_o.verdict_valid = verdict_valid_i;
+    look_o.verdict_pass = verdict_pass_i;
+  end
+
+endmodule

@@ -1,0 +1,279 @@
+// S0 of the slice pipeline: which source looks up next, and which line it looks up.
+module mxl_slice_source #(
+    parameter mxl_pkg::mxl_cfg_t Cfg = mxl_pkg::MxlCfg,
+    parameter type line_req_t = mxl_pkg::line_req_t,
+    parameter type cfg_bcast_t = mxl_pkg::cfg_bcast_t,
+    parameter type sreq_t = mxl_slice_pkg::sreq_t,
+    parameter type stage_t = mxl_slice_pkg::stage_t,
+    parameter type walk_pass_t = mxl_slice_pkg::walk_pass_t,
+    localparam int unsigned MshrIdxW = $clog2(Cfg.NumMshrs),
+    localparam int unsigned LineW = Cfg.AddrWidth - unsigned'($clog2(Cfg.LineBytes)),
+    localparam int unsigned SetW = $clog2(Cfg.NumSets),
+    localparam int unsigned WayW = $clog2(Cfg.NumWays),
+    localparam int unsigned SlotW = mxl_slice_pkg::WslotW,
+    localparam int unsigned RqSlotW = mxl_slice_pkg::RqW,
+    localparam int unsigned VerdictW = mxl_slice_pkg::VerdictW,
+    localparam int unsigned RoomW = $clog2(mxl_slice_pkg::OpQueueDepth + 1),
+    localparam int unsigned RqCountW = $clog2(Cfg.ReplayDepth + 1)
+) (
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  cfg_bcast_t                               cfg_i,
+    input  logic                                     init_done_i,
+    // STAGES S1 TO S3
+    input  logic                                     s1_valid_i,
+    input  logic                                     s2_valid_i,
+    input  logic                                     s3_valid_i,
+    // Only the source and the line of each stage are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  stage_t                                   s1_i,
+    input  stage_t                                   s2_i,
+    input  stage_t                                   s3_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                     s3_tag_write_i,
+    input  logic       [       RoomW-1:0]            op_room_i,
+    input  logic       [    RqCountW-1:0]            rq_free_i,
+    // NEW REQUESTS
+    input  logic                                     req_valid_i,
+    input  line_req_t                                req_i,
+    output logic                                     req_ready_o,
+    input  logic       [Cfg.NumPorts-1:0]            wdata_line_ready_i,
+    input  logic       [Cfg.NumPorts-1:0][SlotW-1:0] wdata_line_slot_i,
+    output logic       [Cfg.NumPorts-1:0]            wdata_line_take_o,
+    input  logic       [    VerdictW-1:0]            verdict_next_i,
+    input  logic                                     verdict_full_i,
+    output logic                                     verdict_admit_o,
+    // MSHR COMPLETIONS
+    input  logic                                     done_valid_i,
+    input  logic       [    MshrIdxW-1:0]            done_idx_i,
+    input  logic       [       LineW-1:0]            done_line_i,
+    output logic                                     mshr_done_take_o,
+    // ECC RETRIES
+    input  logic                                     ecc_valid_i,
+    input  logic                                     ecc_retry_i,
+    input  line_req_t                                ecc_head_i,
+    input  logic       [        WayW-1:0]            ecc_way_i,
+    input  logic       [       SlotW-1:0]            ecc_wslot_i,
+    input  logic       [             2:0]            ecc_busy_i,
+    output logic       [             2:0][ SetW-1:0] ecc_query_set_o,
+    output logic       [             2:0]            ecc_query_write_o,
+    output logic                                     ecc_take_o,
+    // REPLAY QUEUE
+    input  logic                                     rq_valid_i,
+    input  logic       [     RqSlotW-1:0]            rq_slot_i,
+    input  sreq_t                                    rq_sreq_i,
+    output logic                                     rq_take_o,
+    // MAINTENANCE
+    input  logic                                     walk_valid_i,
+    // Only the line, the line hold and the pass itself are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  walk_pass_t                               walk_pass_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                     walk_take_o,
+    // SCRUB RESULT IN S3
+    input  logic                                     scrub_found_i,
+    input  logic       [        WayW-1:0]            scrub_found_way_i,
+    // DATA-STORE QUERIES
+    output logic       [             1:0][ SetW-1:0] query_set_o,
+    input  logic       [             1:0]            query_hit_i,
+    input  logic       [             1:0]            query_all_i,
+    // LOOKUP
+    output logic                                     go_o,
+    output logic                                     tag_rd_o,
+    output logic       [       LineW-1:0]            line_o,
+    output stage_t                                   stage_o
+);
+
+  import mxl_pkg::*;
+  import mxl_slice_pkg::*;
+
+  localparam int unsigned NumSliceBits = $clog2(Cfg.NumSlices);
+
+  // Takes the whole line address and reads its set field.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic set_t set_of(line_addr_t line);
+    return line[NumSliceBits+:SetW];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // HAZARDS
+  logic [1:0] pipe_count;
+  logic [1:0] fresh_count;  // requests in S1 to S3 that may take a new replay slot
+  logic       s0_open;
+  logic       fresh_room;
+
+  function automatic logic fresh(src_e src);
+    return src == SrcNew;
+  endfunction
+
+  function automatic logic set_busy(set_t set);
+    return (s1_valid_i && set_of(s1_i.sreq.req.line) == set) ||
+        (s2_valid_i && set_of(s2_i.sreq.req.line) == set) ||
+        (s3_valid_i && set_of(s3_i.sreq.req.line) == set);
+  endfunction
+
+  always_comb begin
+    pipe_count = 2'(s1_valid_i) + 2'(s2_valid_i) + 2'(s3_valid_i);
+    fresh_count = 2'(s1_valid_i && fresh(s1_i.src)) + 2'(s2_valid_i && fresh(s2_i.src)) +
+        2'(s3_valid_i && fresh(s3_i.src));
+  end
+
+  // S0 issues nothing while S3 writes the tag row or while the data-store
+  // queue could not take one op from every request in flight.
+  assign s0_open = init_done_i && !s3_tag_write_i && (op_room_i > RoomW'(pipe_count));
+  assign fresh_room = rq_free_i > RqCountW'(fresh_count);
+
+  // SCRUBBER
+  logic scrub_valid;
+  set_t scrub_set;
+  way_t scrub_way;
+  logic scrub_take;
+
+  mxl_scrub #(
+      .Cfg        (Cfg),
+      .cfg_bcast_t(cfg_bcast_t)
+  ) u_scrub (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_i        (cfg_i),
+      .visit_valid_o(scrub_valid),
+      .visit_set_o  (scrub_set),
+      .visit_way_o  (scrub_way),
+      .take_i       (scrub_take),
+      .done_i       (s3_valid_i && s3_i.src == SrcScrub),
+      .found_i      (scrub_found_i),
+      .found_way_i  (scrub_found_way_i)
+  );
+
+  // CANDIDATES
+  logic       done_ok;
+  logic       ecc_ok;
+  logic       rq_ok;
+  logic       maint_ok;
+  logic       new_ok;
+  logic       scrub_ok;
+  logic       older_ok;
+  logic       rq_write;
+  logic       new_write;
+  logic       new_excl_write;
+  logic       go;
+  line_addr_t scrub_line;
+  stage_t     s0;
+
+  assign rq_write = rq_sreq_i.req.op == ReqWrite;
+  assign new_write = req_i.op == ReqWrite;
+  assign new_excl_write = new_write && req_i.excl;
+
+  // A visit names its set through a line with tag 0, and its first way.
+  assign scrub_line = LineW'(scrub_set) << NumSliceBits;
+
+  assign query_set_o[0] = set_of(rq_sreq_i.req.line);
+  // The scrubber shares the new request's query, so it goes only while no
+  // new request waits.
+  assign query_set_o[1] = req_valid_i ? set_of(req_i.line) : scrub_set;
+
+  assign done_ok = done_valid_i && !set_busy(set_of(done_line_i));
+  // A retry that cannot finish stays at the head of the retry queue and goes
+  // again, rather than taking a replay slot. Replayed writes to its set wait
+  // for it, so a retry waiting for replay room could deadlock a full queue.
+  assign ecc_ok = ecc_valid_i && !set_busy(set_of(ecc_head_i.line));
+  assign rq_ok = rq_valid_i && !set_busy(
+      query_set_o[0]
+  ) && !query_all_i[0] && !(rq_write && query_hit_i[0]) && !ecc_busy_i[0];
+  assign maint_ok = walk_valid_i && !set_busy(set_of(walk_pass_i.line)) && !ecc_busy_i[2];
+  // A range line that is waiting holds back new requests to its line.
+  assign new_ok = req_valid_i && fresh_room &&
+      !(walk_pass_i.hold_line && req_i.line == walk_pass_i.line) && !set_busy(
+      query_set_o[1]
+  ) && !query_all_i[1] && !(new_write && (query_hit_i[1] || !wdata_line_ready_i[req_i.port])) &&
+      !ecc_busy_i[1] && !(new_excl_write && verdict_full_i);
+
+  assign scrub_ok = scrub_valid && !req_valid_i && !set_busy(
+      scrub_set
+  ) && !query_all_i[1] && !query_hit_i[1] && !ecc_busy_i[1];
+
+  assign older_ok = done_ok || ecc_ok || rq_ok || maint_ok;
+  assign go = s0_open && (older_ok || new_ok || scrub_ok);
+
+  always_comb begin
+    s0 = '0;
+    if (done_ok) begin
+      s0.src           = SrcDone;
+      s0.sreq.req.line = done_line_i;
+      s0.mshr_hit      = 1'b1;
+      s0.mshr_idx      = done_idx_i;
+    end else if (ecc_ok) begin
+      s0.src        = ecc_retry_i ? SrcEccRetry : SrcEccInval;
+      s0.sreq.req   = ecc_head_i;
+      s0.sreq.wslot = ecc_wslot_i;
+      s0.ecc_way    = ecc_way_i;
+    end else if (rq_ok) begin
+      s0.src     = SrcReplay;
+      s0.sreq    = rq_sreq_i;
+      s0.rq_slot = rq_slot_i;
+    end else if (maint_ok) begin
+      s0.src           = SrcMaint;
+      s0.sreq.req.line = walk_pass_i.line;
+    end else if (new_ok) begin
+      s0.src          = SrcNew;
+      s0.sreq.req     = req_i;
+      s0.sreq.wslot   = wdata_line_slot_i[req_i.port];
+      s0.sreq.verdict = verdict_next_i;
+    end else begin
+      s0.src           = SrcScrub;
+      s0.sreq.req.line = scrub_line;
+      s0.ecc_way       = scrub_way;
+    end
+  end
+
+  assign stage_o = s0;
+  assign go_o    = go;
+
+  assign line_o   = s0.sreq.req.line;
+  assign tag_rd_o = go;
+
+  // TAKES
+  logic rq_take;
+  logic verdict_admit;
+  logic ecc_take;
+
+  assign mshr_done_take_o = go && s0.src == SrcDone;
+  assign rq_take          = go && s0.src == SrcReplay;
+  assign walk_take_o      = go && s0.src == SrcMaint;
+  assign req_ready_o      = go && s0.src == SrcNew;
+  assign scrub_take       = go && s0.src == SrcScrub;
+  assign verdict_admit    = req_ready_o && new_excl_write;
+  assign ecc_take         = go && (s0.src == SrcEccInval || s0.src == SrcEccRetry);
+
+  assign rq_take_o        = rq_take;
+  assign verdict_admit_o  = verdict_admit;
+  assign ecc_take_o       = ecc_take;
+
+  always_comb begin
+    wdata_line_take_o = '0;
+    if (req_ready_o && new_write) begin
+      wdata_line_take_o[req_i.port] = 1'b1;
+    end
+  end
+
+  // RETRY QUERIES
+  // The scrubber uses query 1 only while no new request waits. It and the
+  // maintenance pass are ordered as writes.
+  assign ecc_query_set_o   = {set_of(walk_pass_i.line), query_set_o[1], query_set_o[0]};
+  assign ecc_query_write_o = {1'b1, req_valid_i ? new_write : 1'b1, rq_write};
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking @(posedge clk_i);
+  endclocking
+  // verilog_format: off
+  default disable iff (!rst_ni);
+  // verilog_format: on
+
+  a_line_of_source :
+  assert property (go |-> line_o == s0.sreq.req.line);
+  a_set_interlock :
+  assert property (go |-> !set_busy(set_of(line_o)));
+`endif
+
+endmodule
