@@ -93,9 +93,25 @@ module mxl_quota #(
 
   assign at_quota_o = at_quota_q;
 
+  // TRIM CHECK
+  // The quotas are registered for this check, which reaches the row written
+  // by a trim pass in S3. A trim starts well after the partition-table write
+  // that lowers a quota.
+  logic [NumParts-1:0][mxl_pkg::QuotaW-1:0] quota_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quota_q <= '0;
+    end else begin
+      for (int unsigned part = 0; part < NumParts; part++) begin
+        quota_q[part] <= cfg_i.part[part].quota;
+      end
+    end
+  end
+
   always_comb begin
     for (int unsigned part = 0; part < NumParts; part++) begin
-      over_o[part] = count_q[part] > cfg_i.part[part].quota;
+      over_o[part] = count_q[part] > quota_q[part];
     end
   end
 

@@ -279,7 +279,14 @@ module mxl_slice_decide #(
       !look_i.parity_err[stage_i.ecc_way] && !stage_i.mshr_hit;
 
   // TAG ROW
-  // Ways with a parity error are dropped whenever the row is written.
+  // Ways with a parity error are dropped whenever the row is written. A stash
+  // and a write hit on a clean line flip the dirty bit of a good entry.
+  tag_entry_t fill_entry;
+  tag_entry_t alloc_entry;
+
+  assign fill_entry  = tag_entry(1'b1, 1'b0, req.part, tag);
+  assign alloc_entry = (action == ActStash) ? tag_entry_flip_dirty(fill_entry) : fill_entry;
+
   always_comb begin
     entry     = look_i.row[look_i.hit_way];
     tag_row_o = look_i.row;
@@ -291,12 +298,12 @@ module mxl_slice_decide #(
     end
     if (alloc_way) begin
       tag_wr_o                     = 1'b1;
-      tag_row_o[look_i.victim_way] = tag_entry(1'b1, action == ActStash, req.part, tag);
+      tag_row_o[look_i.victim_way] = alloc_entry;
     end
     if (action == ActWriteHit && !hit_dirty) begin
       entry                     = look_i.row[look_i.hit_way];
       tag_wr_o                  = 1'b1;
-      tag_row_o[look_i.hit_way] = tag_entry(1'b1, 1'b1, entry.part, entry.tag);
+      tag_row_o[look_i.hit_way] = tag_entry_flip_dirty(entry);
     end
     if (valid_i && stage_i.src == SrcDone) begin
       entry    = look_i.row[mshr_way_i];

@@ -64,6 +64,14 @@ module mxl_slice_lookup #(
     return bits;
   endfunction
 
+  function automatic logic [Cfg.NumWays-1:0] dirty_bits(tag_row_t row);
+    logic [Cfg.NumWays-1:0] bits;
+    for (int unsigned way = 0; way < Cfg.NumWays; way++) begin
+      bits[way] = row[way].dirty;
+    end
+    return bits;
+  endfunction
+
   // INSERTION POLICY
   logic insert_low;
 
@@ -82,16 +90,30 @@ module mxl_slice_lookup #(
       .miss_set_i  (set_of(s3_i.sreq.req.line))
   );
 
+  // PARTITION SETTINGS
+  // Read for the request in S1 and registered, so the partition table stays
+  // off the S2 compare. Allocation then follows the table from the same
+  // cycle as the quota check in S1 does.
+  logic [Cfg.NumWays-1:0] part_ways_q;
+  logic                   part_closed_q;  // quota of 0
+
+  always_ff @(posedge clk_i) begin
+    part_ways_q   <= cfg_i.part[s1_i.sreq.req.part].way_mask;
+    part_closed_q <= cfg_i.part[s1_i.sreq.req.part].quota == '0;
+  end
+
   // COMPARE
-  lookup_t look;
-  logic    victim_found;
-  way_t    victim_way;
-  logic    clear_refs;
+  lookup_t                   look;
+  logic                      victim_found;
+  way_t                      victim_way;
+  logic    [Cfg.NumWays-1:0] victim_pick;
+  logic    [Cfg.NumWays-1:0] way_hit;
+  logic                      hit_dirty;
+  logic                      clear_refs;
 
   always_comb begin
     tag_t                    tag;
     part_t                   part;
-    logic  [Cfg.NumWays-1:0] way_hit;
     logic  [   NumMshrs-1:0] mshr_avail;
     logic  [     NumWbb-1:0] wbb_avail;
     logic                    is_write;
@@ -106,7 +128,8 @@ module mxl_slice_lookup #(
     for (int unsigned way = 0; way < Cfg.NumWays; way++) begin
       way_hit[way] = tag_row_i[way].valid && !parity_err_i[way] && tag_row_i[way].tag == tag;
     end
-    look.hit = |way_hit;
+    look.hit  = |way_hit;
+    hit_dirty = |(way_hit & dirty_bits(tag_row_i));
     for (int way = Cfg.NumWays - 1; way >= 0; way--) begin
       if (way_hit[way]) begin
         look.hit_way = WayW'(unsigned'(way));
@@ -119,9 +142,8 @@ module mxl_slice_lookup #(
     end
     look.at_quota = at_quota_i;
     look.insert_low = insert_low;
-    look.allowed = cfg_i.part[part].way_mask & ~cfg_i.way_disable & ~s2_i.reserved &
-        (at_quota_i ? own : '1);
-    if (cfg_i.part[part].quota == '0 || (walk_pass_i.block_set && set_of(
+    look.allowed = part_ways_q & ~cfg_i.way_disable & ~s2_i.reserved & (at_quota_i ? own : '1);
+    if (part_closed_q || (walk_pass_i.block_set && set_of(
             walk_pass_i.line
         ) == set_of(
             s2_i.sreq.req.line
@@ -156,7 +178,7 @@ module mxl_slice_lookup #(
     look.tag_write = s2_valid_i && (
         s2_i.src == SrcDone || s2_i.src == SrcEccInval || s2_i.src == SrcMaint ||
         (|parity_err_i) ||
-        (plain && is_write && look.hit && !tag_row_i[look.hit_way].dirty) ||
+        (plain && is_write && look.hit && !hit_dirty) ||
         (plain && !look.hit && !s2_i.mshr_hit && !s2_i.wbb_hit && !s2_i.wpt_hit));
   end
 
@@ -169,18 +191,28 @@ module mxl_slice_lookup #(
       .ref_i       (nru_row_i.ref_bits),
       .found_o     (victim_found),
       .way_o       (victim_way),
+      .pick_o      (victim_pick),
       .clear_refs_o(clear_refs)
   );
 
+  // The victim's entry and the dirty bits are read through one-hot ways. At
+  // most one way hits, because no line is valid in two ways.
   always_comb begin
+    tag_entry_t victim;
+    victim = '0;
+    for (int unsigned way = 0; way < Cfg.NumWays; way++) begin
+      if (victim_pick[way]) begin
+        victim = victim | tag_row_i[way];
+      end
+    end
     look_o = look;
     look_o.victim_found = victim_found;
     look_o.victim_way = victim_way;
     look_o.clear_refs = clear_refs;
-    look_o.victim = tag_row_i[victim_way];
-    look_o.victim_dirty  = tag_row_i[victim_way].valid && tag_row_i[victim_way].dirty &&
-        !parity_err_i[victim_way];
-    look_o.hit_dirty = tag_row_i[look.hit_way].dirty;
+    look_o.victim = victim;
+    look_o.victim_dirty =
+        |(victim_pick & valid_bits(tag_row_i) & dirty_bits(tag_row_i) & ~parity_err_i);
+    look_o.hit_dirty = hit_dirty;
     look_o.verdict_valid = verdict_valid_i;
     look_o.verdict_pass = verdict_pass_i;
   end

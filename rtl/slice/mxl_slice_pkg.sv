@@ -260,6 +260,17 @@ package mxl_slice_pkg;
     return entry;
   endfunction
 
+  // The entry with its dirty bit inverted. Inverting the parity bit with it
+  // keeps a good entry's parity even, and keeps the parity tree off the late
+  // way choice of S3.
+  function automatic tag_entry_t tag_entry_flip_dirty(tag_entry_t entry);
+    tag_entry_t flipped;
+    flipped        = entry;
+    flipped.dirty  = !entry.dirty;
+    flipped.parity = !entry.parity;
+    return flipped;
+  endfunction
+
   // The place of an access depends on a few fields of the micro-operation.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic loc_t micro_rd_loc(micro_t micro);

@@ -195,42 +195,62 @@ module mxl_slice_source #(
   assign older_ok = done_ok || ecc_ok || rq_ok || maint_ok;
   assign go = s0_open && (older_ok || new_ok || scrub_ok);
 
+  // STAGE AND LOOKUP LINE
+  // The stage leaves out the new request's own checks. When no older source
+  // goes, a waiting new request either goes or nothing goes, and the scrubber
+  // goes only while none waits, so those checks only decide go.
   always_comb begin
-    s0 = '0;
+    stage_t older;
+    stage_t fresh_stage;
+    stage_t scrub_stage;
+    older = '0;
     if (done_ok) begin
-      s0.src           = SrcDone;
-      s0.sreq.req.line = done_line_i;
-      s0.mshr_hit      = 1'b1;
-      s0.mshr_idx      = done_idx_i;
+      older.src           = SrcDone;
+      older.sreq.req.line = done_line_i;
+      older.mshr_hit      = 1'b1;
+      older.mshr_idx      = done_idx_i;
     end else if (ecc_ok) begin
-      s0.src        = ecc_retry_i ? SrcEccRetry : SrcEccInval;
-      s0.sreq.req   = ecc_head_i;
-      s0.sreq.wslot = ecc_wslot_i;
-      s0.ecc_way    = ecc_way_i;
+      older.src        = ecc_retry_i ? SrcEccRetry : SrcEccInval;
+      older.sreq.req   = ecc_head_i;
+      older.sreq.wslot = ecc_wslot_i;
+      older.ecc_way    = ecc_way_i;
     end else if (rq_ok) begin
-      s0.src     = SrcReplay;
-      s0.sreq    = rq_sreq_i;
-      s0.rq_slot = rq_slot_i;
-    end else if (maint_ok) begin
-      s0.src           = SrcMaint;
-      s0.sreq.req.line = walk_pass_i.line;
-    end else if (new_ok) begin
-      s0.src          = SrcNew;
-      s0.sreq.req     = req_i;
-      s0.sreq.wslot   = wdata_line_slot_i[req_i.port];
-      s0.sreq.verdict = verdict_next_i;
+      older.src     = SrcReplay;
+      older.sreq    = rq_sreq_i;
+      older.rq_slot = rq_slot_i;
     end else begin
-      s0.src           = SrcScrub;
-      s0.sreq.req.line = scrub_line;
-      s0.ecc_way       = scrub_way;
+      older.src           = SrcMaint;
+      older.sreq.req.line = walk_pass_i.line;
+    end
+
+    fresh_stage               = '0;
+    fresh_stage.src           = SrcNew;
+    fresh_stage.sreq.req      = req_i;
+    fresh_stage.sreq.wslot    = wdata_line_slot_i[req_i.port];
+    fresh_stage.sreq.verdict  = verdict_next_i;
+
+    scrub_stage               = '0;
+    scrub_stage.src           = SrcScrub;
+    scrub_stage.sreq.req.line = scrub_line;
+    scrub_stage.ecc_way       = scrub_way;
+
+    if (older_ok) begin
+      s0 = older;
+    end else if (req_valid_i) begin
+      s0 = fresh_stage;
+    end else begin
+      s0 = scrub_stage;
     end
   end
 
   assign stage_o = s0;
   assign go_o    = go;
+  assign line_o  = s0.sreq.req.line;
 
-  assign line_o   = s0.sreq.req.line;
-  assign tag_rd_o = go;
+  // The rows are read whenever a source waits, which keeps the checks of the
+  // new request off the RAM enables. A read that does not go has no stage
+  // behind it in S2, so its row is never used.
+  assign tag_rd_o = s0_open && (older_ok || req_valid_i || scrub_valid);
 
   // TAKES
   logic rq_take;
@@ -240,7 +260,7 @@ module mxl_slice_source #(
   assign mshr_done_take_o = go && s0.src == SrcDone;
   assign rq_take          = go && s0.src == SrcReplay;
   assign walk_take_o      = go && s0.src == SrcMaint;
-  assign req_ready_o      = go && s0.src == SrcNew;
+  assign req_ready_o      = s0_open && !older_ok && new_ok;
   assign scrub_take       = go && s0.src == SrcScrub;
   assign verdict_admit    = req_ready_o && new_excl_write;
   assign ecc_take         = go && (s0.src == SrcEccInval || s0.src == SrcEccRetry);
@@ -270,8 +290,14 @@ module mxl_slice_source #(
   default disable iff (!rst_ni);
   // verilog_format: on
 
-  a_line_of_source :
-  assert property (go |-> line_o == s0.sreq.req.line);
+  a_ready_of_stage :
+  assert property (req_ready_o == (go && s0.src == SrcNew));
+  a_new_ok :
+  assert property (go && s0.src == SrcNew |-> new_ok);
+  a_scrub_ok :
+  assert property (go && s0.src == SrcScrub |-> scrub_ok);
+  a_read_when_go :
+  assert property (go |-> tag_rd_o);
   a_set_interlock :
   assert property (go |-> !set_busy(set_of(line_o)));
 `endif

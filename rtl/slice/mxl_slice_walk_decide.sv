@@ -42,10 +42,7 @@ module mxl_slice_walk_decide #(
   logic       [NumWays-1:0] dirty;
   logic                     victim_found;
   way_t                     victim_way;
-  // Parity was checked in S2.
-  /* verilator lint_off UNUSEDSIGNAL */
   tag_entry_t               victim;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign set        = pass_i.line[SliceW+:SetW];
   assign clean      = pass_i.op != MaintInvalidate;
@@ -80,7 +77,9 @@ module mxl_slice_walk_decide #(
     act = (line_wait || !valid_i) ? '0 : (scope & ~stage_i.reserved) | quota_pick;
   end
 
-  // One dirty line per pass moves to the WBB, the lowest way first.
+  // One dirty line per pass moves to the WBB, the lowest way first. Every way
+  // in the pass's action is valid with good parity, so a clean keeps the
+  // entry and flips its dirty bit.
   always_comb begin
     victim_found = 1'b0;
     victim_way   = '0;
@@ -107,7 +106,7 @@ module mxl_slice_walk_decide #(
       end
     end
     if (wbb_alloc_o) begin
-      tag_row_o[victim_way] = invalidate ? '0 : tag_entry(1'b1, 1'b0, victim.part, victim.tag);
+      tag_row_o[victim_way] = invalidate ? '0 : tag_entry_flip_dirty(victim);
     end
   end
 

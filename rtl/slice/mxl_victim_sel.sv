@@ -8,6 +8,7 @@ module mxl_victim_sel #(
     input  logic [Cfg.NumWays-1:0] ref_i,
     output logic                   found_o,
     output logic [       WayW-1:0] way_o,
+    output logic [Cfg.NumWays-1:0] pick_o,       // way_o, one-hot
     output logic                   clear_refs_o
 );
 
@@ -25,8 +26,11 @@ module mxl_victim_sel #(
   assign clear_refs_o     = found_o && !any_invalid && !any_unreferenced;
 
   // LOWEST INDEX OF THE CHOSEN CLASS
+  // The way is given one-hot as well, so that S2 can read the victim's entry
+  // through an AND-OR rather than a mux on the encoded index.
   always_comb begin
     logic [Cfg.NumWays-1:0] pool;
+    logic                   below;
     if (any_invalid) begin
       pool = invalid;
     end else if (any_unreferenced) begin
@@ -34,11 +38,14 @@ module mxl_victim_sel #(
     end else begin
       pool = allowed_i;
     end
+    below = 1'b0;
+    for (int unsigned way = 0; way < Cfg.NumWays; way++) begin
+      pick_o[way] = pool[way] && !below;
+      below       = below || pool[way];
+    end
     way_o = '0;
-    for (int way = Cfg.NumWays - 1; way >= 0; way--) begin
-      if (pool[way]) begin
-        way_o = WayW'(unsigned'(way));
-      end
+    for (int unsigned way = 0; way < Cfg.NumWays; way++) begin
+      way_o = way_o | (pick_o[way] ? WayW'(way) : '0);
     end
   end
 
