@@ -40,9 +40,25 @@ module mxl_slice_walk_decide #(
   logic       [NumWays-1:0] quota_pick;
   logic       [NumWays-1:0] act;
   logic       [NumWays-1:0] dirty;
+  logic       [NumWays-1:0] victim_pick;
   logic                     victim_found;
   way_t                     victim_way;
+  // Only the tag and partition of the victim are read.
+  /* verilator lint_off UNUSEDSIGNAL */
   tag_entry_t               victim;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The lowest set bit alone
+  function automatic logic [NumWays-1:0] lowest(logic [NumWays-1:0] ways);
+    logic [NumWays-1:0] pick;
+    logic               below;
+    below = 1'b0;
+    for (int unsigned way = 0; way < NumWays; way++) begin
+      pick[way] = ways[way] && !below;
+      below     = below || ways[way];
+    end
+    return pick;
+  endfunction
 
   assign set        = pass_i.line[SliceW+:SetW];
   assign clean      = pass_i.op != MaintInvalidate;
@@ -73,25 +89,27 @@ module mxl_slice_walk_decide #(
           !look_i.parity_err[way] && look_i.row[way].part == pass_i.part && !scope[way] &&
           !stage_i.reserved[way];
     end
-    quota_pick = quota_scope & ~(quota_scope - 1'b1);
+    quota_pick = lowest(quota_scope);
     act = (line_wait || !valid_i) ? '0 : (scope & ~stage_i.reserved) | quota_pick;
   end
 
   // One dirty line per pass moves to the WBB, the lowest way first. Every way
   // in the pass's action is valid with good parity, so a clean keeps the
-  // entry and flips its dirty bit.
+  // entry and flips its dirty bit. The way is kept one-hot, so the row write
+  // needs no mux on its index.
   always_comb begin
-    victim_found = 1'b0;
+    victim_pick  = lowest(clean ? (act & dirty) : '0);
+    victim_found = |victim_pick;
     victim_way   = '0;
-    for (int way = NumWays - 1; way >= 0; way--) begin
-      if (clean && act[way] && dirty[way]) begin
-        victim_found = 1'b1;
-        victim_way   = way_t'(unsigned'(way));
+    victim       = '0;
+    for (int unsigned way = 0; way < NumWays; way++) begin
+      if (victim_pick[way]) begin
+        victim_way = victim_way | way_t'(way);
+        victim     = victim | look_i.row[way];
       end
     end
   end
 
-  assign victim      = look_i.row[victim_way];
   assign wbb_alloc_o = victim_found && look_i.wbb_free;
   assign wbb_line_o  = mxl_line_of(victim.tag, set, slice_t'(SliceIdx), hash_plain_i);
 
@@ -101,12 +119,11 @@ module mxl_slice_walk_decide #(
     for (int unsigned way = 0; way < NumWays; way++) begin
       if (look_i.parity_err[way]) begin
         tag_row_o[way] = '0;
+      end else if (wbb_alloc_o && victim_pick[way]) begin
+        tag_row_o[way] = invalidate ? '0 : tag_entry_flip_dirty(look_i.row[way]);
       end else if (act[way] && (!clean || !dirty[way]) && invalidate) begin
         tag_row_o[way] = '0;
       end
-    end
-    if (wbb_alloc_o) begin
-      tag_row_o[victim_way] = invalidate ? '0 : tag_entry_flip_dirty(victim);
     end
   end
 
@@ -125,7 +142,7 @@ module mxl_slice_walk_decide #(
     logic [NumWays-1:0] dirty_left;
     dirty_left = clean ? (act & dirty) : '0;
     if (wbb_alloc_o) begin
-      dirty_left[victim_way] = 1'b0;
+      dirty_left = dirty_left & ~victim_pick;
     end
     again_o = line_wait || (scope & stage_i.reserved) != '0 || dirty_left != '0 ||
         (quota_scope & ~quota_pick) != '0;
