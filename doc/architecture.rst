@@ -233,6 +233,14 @@ Pipeline
 Sources in priority order: MSHR completion work, replay queue, maintenance,
 new requests from the crossbar (demand, then prefetch), scrubber.
 
+S0 picks its stage and lookup line from the older sources first, then from the
+new request whenever one is offered, then from the scrubber, which only goes
+while no new request waits. The new request's own checks (same-set
+interlock, data-store queries, write data, replay room, line hold) therefore
+decide only whether S0 issues, and they stay off the tag RAM address. The tag
+and NRU rows are read in every cycle in which some source waits. A row read
+for a request that does not issue has no stage in S2 and is not used.
+
 Write data
 ~~~~~~~~~~
 
@@ -320,11 +328,12 @@ a prefetch fills the way. The same-set interlock makes both arrays' writes
 visible to the next lookup of the set without a bypass.
 
 Victim candidates are the ways of the partition's mask, less disabled ways
-and ways reserved by MSHRs of the set. At quota only the partition's own
-lines are candidates, and with none the request does not allocate. An
-invalid candidate goes first, then the lowest-numbered candidate with its
-reference bit clear. If every candidate is referenced, their bits are
-cleared and the lowest is taken.
+and ways reserved by MSHRs of the set. The mask and whether the quota is zero
+are read for the request in S1, like the quota check, and registered. At
+quota only the partition's own lines are candidates, and with none the
+request does not allocate. An invalid candidate goes first, then the
+lowest-numbered candidate with its reference bit clear. If every candidate
+is referenced, their bits are cleared and the lowest is taken.
 
 Set dueling runs per partition and per slice (``mxl_duel``). A few leader
 sets always insert normally (reference bit set on fill) and a few always
@@ -336,11 +345,14 @@ Quota counts (``mxl_quota``) follow the S3 tag writes: one addition for a new
 line in a victim way, and one removal for every valid entry that the write
 clears or replaces. Removals are counted by partition a cycle later, which
 only delays them. The at-quota answer for a request is computed in S1 and
-counts the requests in S2 and S3 of the same partition as allocations. A demand hit on a line whose prefetched bit is set
-clears that bit and leaves the reference bit as it is. Later hits set the
-reference bit. Without this, the single demand read of each prefetched
-stream line would mark it as reused and low-priority insertion would protect
-nothing.
+counts the requests in S2 and S3 of the same partition as allocations. The
+trim check of a maintenance pass compares the counts with a registered copy
+of the quotas, because it feeds the row written in S3.
+
+A demand hit on a line whose prefetched bit is set clears that bit and
+leaves the reference bit as it is. Later hits set the reference bit. Without
+this, the single demand read of each prefetched stream line would mark it as
+reused and low-priority insertion would protect nothing.
 
 Allocation
 ~~~~~~~~~~
