@@ -278,6 +278,22 @@ void Agent::check_read_beat(ReadState &state, const BusData &data, int resp, boo
                  env_.model.legal_values(addr, txn.t_addr, state.piece_start).c_str());
   }
   if (bad) txn.mismatch = true;
+
+  // At the last beat of a piece whose beats all read good data, the bytes
+  // must come from one instant
+  bool piece_ends = n == txn.len || state.piece_of[n + 1] != state.piece_of[n];
+  if (!piece_ends || txn.mismatch) return;
+  std::vector<std::pair<int, uint8_t>> bytes;
+  for (int k = n; k >= 0 && state.piece_of[k] == state.piece_of[n]; k--) {
+    if (txn.rresp[k] != kOkay && txn.rresp[k] != kExokay) return;
+    uint64_t lanes_base = state.beats[k].addr & ~uint64_t(kBusBytes - 1);
+    for (int lane = state.beats[k].lo; lane <= state.beats[k].hi; lane++)
+      bytes.push_back({int((lanes_base + lane) % kLineBytes), txn.rdata[k][lane]});
+  }
+  std::string why;
+  if (!env_.model.piece_atomic(line, bytes, txn.t_addr, state.piece_start, &why))
+    Log::error("port %d: %s line piece ending at beat %d is not atomic: %s", port_, txn.str().c_str(), n + 1,
+               why.c_str());
 }
 
 void Agent::check_write_resp(WriteState &state, int resp, uint64_t now) {

@@ -30,6 +30,7 @@ int main(int argc, char **argv) {
 #ifdef MXL_TB_DOUBLE
   env.double_build = true;
   env.check_memory_side = false;
+  env.mem->cfg.check_write_through = false;
 #endif
   env.deadline = env.top_plusarg("cycles", env.deadline);
   env.mem->cfg.latency = int(env.top_plusarg("mem_latency", 160));

@@ -294,6 +294,26 @@ void MemPort::sample(uint64_t now, bool in_reset) {
     writes_.pop_front();
     write.ready_at = now + sys_.cfg.latency + rng_.below(sys_.cfg.latency_jitter + 1);
     if (sys_.on_write) sys_.on_write(i, write.id, write.addr, write.strb, now);
+
+    // A write-through (source bit clear) carries only bytes that write
+    // pieces of agents wrote, so a strobed byte with any other value is stale
+    if (sys_.cfg.check_write_through && !((write.id >> 6) & 1)) {
+      auto beats = burst_beats(write.addr, write.len, write.size, write.burst);
+      int stale = 0;
+      uint64_t first = 0;
+      for (int n = 0; n <= write.len && n < int(write.data.size()); n++) {
+        uint64_t base = beats[n].addr & ~uint64_t(kBusBytes - 1);
+        for (int lane = beats[n].lo; lane <= beats[n].hi; lane++) {
+          if (!((write.strb[n] >> lane) & 1) || sys_.model.pending_write_value(base + lane, write.data[n][lane]))
+            continue;
+          if (!stale++) first = base + lane;
+        }
+      }
+      if (stale)
+        Log::error("memory port %d: write-through ID 0x%02x of line 0x%llx strobes %d bytes that no pending write "
+                   "holds, first 0x%llx",
+                   i, write.id, (unsigned long long)line_of(write.addr), stale, (unsigned long long)first);
+    }
     if (write.resp != kOkay) {
       auto beats = burst_beats(write.addr, write.len, write.size, write.burst);
       std::set<uint64_t> lines;

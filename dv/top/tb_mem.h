@@ -26,6 +26,7 @@ struct MemCfg {
   int read_err_per_10k = 0;
   int write_err_per_10k = 0;
   Resp rate_err = kSlverr;
+  bool check_write_through = true;   // strobed bytes of an MSHR write come from pending writes
 };
 
 struct ErrRegion {

@@ -86,6 +86,15 @@ void RefModel::write_cancel(const std::vector<WriteOpPtr> &ops) {
   }
 }
 
+bool RefModel::pending_write_value(uint64_t addr, uint8_t value) {
+  auto it = lines_.find(line_of(addr));
+  if (it == lines_.end()) return false;
+  uint64_t bit = 1ULL << (addr % kLineBytes);
+  for (auto &rec : it->second.recs)
+    if (rec.op->port >= 0 && (rec.mask & bit) && rec.data[addr % kLineBytes] == value) return true;
+  return false;
+}
+
 void RefModel::add_maybe(uint64_t line, uint64_t mask, const std::array<uint8_t, kLineBytes> &data, uint64_t start,
                          uint64_t end) {
   auto op = std::make_shared<WriteOp>();
@@ -98,7 +107,7 @@ void RefModel::add_maybe(uint64_t line, uint64_t mask, const std::array<uint8_t,
   line_state(line).recs.push_back(rec);
 }
 
-std::bitset<256> RefModel::legal_set(uint64_t addr, uint64_t read_start, uint64_t read_end) {
+std::bitset<256> RefModel::legal_set(uint64_t addr, uint64_t read_start, uint64_t read_end, const WriteOp *skip) {
   uint64_t line = line_of(addr);
   int offset = int(addr % kLineBytes);
   uint64_t bit = 1ULL << offset;
@@ -107,7 +116,7 @@ std::bitset<256> RefModel::legal_set(uint64_t addr, uint64_t read_start, uint64_
 
   auto overwritten = [&](const WriteOp *earlier) {
     for (auto &other : state.recs) {
-      if (!(other.mask & bit) || other.op->maybe || other.op->end == kNever) continue;
+      if (!(other.mask & bit) || other.op->maybe || other.op->end == kNever || other.op.get() == skip) continue;
       if (other.op->end >= read_start) continue;
       if (!earlier || before(*earlier, *other.op)) return true;
     }
@@ -119,10 +128,50 @@ std::bitset<256> RefModel::legal_set(uint64_t addr, uint64_t read_start, uint64_
     else legal.set(state.value[offset]);
   }
   for (auto &rec : state.recs) {
-    if (!(rec.mask & bit) || rec.op->start >= read_end) continue;
+    if (!(rec.mask & bit) || rec.op->start >= read_end || rec.op.get() == skip) continue;
     if (!overwritten(rec.op.get())) legal.set(rec.data[offset]);
   }
   return legal;
+}
+
+bool RefModel::piece_atomic(uint64_t line, const std::vector<std::pair<int, uint8_t>> &bytes, uint64_t read_start,
+                            uint64_t read_end, std::string *why) {
+  LineState &state = line_state(line);
+  for (auto &rec : state.recs) {
+    const WriteOp &op = *rec.op;
+    if (op.maybe || op.start >= read_end) continue;
+    int seen_at = -1, missed_at = -1;
+    for (auto &[offset, value] : bytes) {
+      uint64_t bit = 1ULL << offset;
+      if (!(rec.mask & bit)) continue;
+      uint64_t addr = line * kLineBytes + uint64_t(offset);
+      if (!legal_set(addr, read_start, read_end).test(value)) continue;
+
+      // Seen: only this write explains the value
+      if (seen_at < 0 && value == rec.data[offset] && !legal_set(addr, read_start, read_end, &op).test(value))
+        seen_at = offset;
+
+      // Missed: the value is older than this write, because no write that
+      // may follow it holds the value
+      bool after = value == rec.data[offset];
+      for (auto &other : state.recs) {
+        if (after) break;
+        if (&other == &rec || !(other.mask & bit) || other.op->start >= read_end || before(*other.op, op)) continue;
+        after = value == other.data[offset];
+      }
+      if (missed_at < 0 && !after) missed_at = offset;
+    }
+    if (seen_at >= 0 && missed_at >= 0) {
+      char text[160];
+      std::snprintf(text, sizeof text,
+                    "write p%d id%u seq %llu (%llu..%llu) seen at line byte %d and missed at line byte %d", op.port,
+                    op.id, (unsigned long long)op.seq, (unsigned long long)op.start, (unsigned long long)op.end,
+                    seen_at, missed_at);
+      *why = text;
+      return false;
+    }
+  }
+  return true;
 }
 
 bool RefModel::read_legal(uint64_t addr, uint8_t value, uint64_t read_start, uint64_t read_end) {

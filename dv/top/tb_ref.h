@@ -53,7 +53,17 @@ class RefModel {
 
   // Values a read byte may legally hold; empty when every value is legal
   bool read_legal(uint64_t addr, uint8_t value, uint64_t read_start, uint64_t read_end);
+
+  // A read piece reads every byte at one instant, so no write piece may be
+  // seen on one of its bytes and missed on another that it covers. Bytes are
+  // given as line offset and value; false with a reason when torn.
+  bool piece_atomic(uint64_t line, const std::vector<std::pair<int, uint8_t>> &bytes, uint64_t read_start,
+                    uint64_t read_end, std::string *why);
   std::string legal_values(uint64_t addr, uint64_t read_start, uint64_t read_end);
+
+  // True when a write piece not yet settled wrote value to addr, which is
+  // what every strobed byte of a write-through must carry
+  bool pending_write_value(uint64_t addr, uint8_t value);
 
   // Memory lost or restored behind the cache: the value is added as a possibility
   void add_maybe(uint64_t line, uint64_t mask, const std::array<uint8_t, kLineBytes> &data, uint64_t start,
@@ -89,7 +99,7 @@ class RefModel {
   bool before(const WriteOp &a, const WriteOp &b) const;
   LineState &line_state(uint64_t line);
   void collapse_line(uint64_t line, LineState &state, uint64_t watermark);
-  std::bitset<256> legal_set(uint64_t addr, uint64_t read_start, uint64_t read_end);
+  std::bitset<256> legal_set(uint64_t addr, uint64_t read_start, uint64_t read_end, const WriteOp *skip = nullptr);
 
   const MemImage &image_;
   std::unordered_map<uint64_t, LineState> lines_;
