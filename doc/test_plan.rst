@@ -28,7 +28,11 @@ The top-level harness drives ``mxl_top`` through AXI4 and APB agents,
 models four memory controllers with latency, bandwidth, backpressure and
 error responses, and flips bits in the SRAM models. Every top-level test
 checks every R beat and B against the reference model while it runs, and the
-memory-side rules of the specification in a checker. At the end the harness
+memory-side rules of the specification in a checker. The bytes of a read
+piece must come from one instant, so a write piece seen on one byte must be
+seen on every byte of the piece that it covers. Every strobed byte of a
+write-through must hold a value that a write piece not yet settled wrote. At
+the end the harness
 runs a clean of scope all and compares its memory model with the reference
 model. Where the maintenance engine does not complete the clean, it lays the
 dirty lines of the tag and data arrays over its memory model instead and
@@ -226,10 +230,10 @@ fail in that case.
    * - ``top_merge_many_writes``
      - Eight partial writes from four ports and two IDs each meet one line
        whose allocating fill is pending, then a read arrives behind them and
-       every port reads the line. With a good fill every B follows the fill
-       and the line leaves only at the final clean. With a fill that returns
-       SLVERR, four writes leave in one write-through with their strobes and
-       the other four alone, every B carries its write-through's response,
+       every port reads the line. With a good fill every B follows the fill,
+       the line is valid and dirty, and it leaves only at the final clean. With a fill that returns
+       SLVERR, all eight leave in one write-through with the union of their
+       strobes, every B carries the write-through's response,
        the late read fetches again with OKAY, kind 7 counts once per failed
        write-through, and kind 6 once or twice for the fill whose two beats
        fail, because the specification does not say which.
@@ -238,7 +242,8 @@ fail in that case.
      - Kinds 0, 1, 2, 3, 5, 6, 7 and 8 raised alone. ``IRQ_STATUS``,
        ``ERR_COUNT`` and the first-error record are each polled from the R
        beat, B or memory B that shows the error, and each must hold it
-       within 32 cycles.
+       within 32 cycles. The record's address, slice, set, half and response
+       are checked against the kind table.
      - written
    * - ``top_ecc_halves_random``
      - Reads, partial and full writes of halves and lines from every port

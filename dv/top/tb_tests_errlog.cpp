@@ -77,11 +77,42 @@ bool flip_tag_bit(Env &env, uint64_t addr, int bit) {
 // transfer that shows it at a port
 using Raise = std::function<uint64_t(Env &, uint64_t addr)>;
 
+constexpr int kLineRecord = -1;   // line address with bit 5 clear
+constexpr int kNoAddress = -2;    // set only
+
 struct LogCase {
   int kind;
   const char *name;
+  int half;   // half named by the record, or one of the two above
   Raise raise;
 };
+
+// Address and location fields of the first-error record, as the kind
+// table of the error log gives them
+void check_record(Env &env, const LogCase &item, uint64_t addr) {
+  uint64_t logged = env.apb_read(kRegErrAddrLo) & ~0x1Fu;
+  logged |= uint64_t(env.apb_read(kRegErrAddrLo + 4) & 0xFF) << 32;
+  uint32_t where = env.apb_read(kRegErrLoc);
+  uint32_t info = env.apb_read(kRegErrInfo);
+  uint64_t expected = kNever;
+  if (item.half >= 0) expected = (addr & ~uint64_t(kLineBytes - 1)) + 32 * uint64_t(item.half);
+  if (item.half == kLineRecord) expected = addr & ~uint64_t(kLineBytes - 1);
+  if (item.half == kNoAddress) expected = 0;
+  if (logged != expected)
+    Log::error("errlog_latency: %s logged address 0x%llx, expected 0x%llx", item.name, (unsigned long long)logged,
+               (unsigned long long)expected);
+  int slice = slice_of(addr, env.hash_plain);
+  uint32_t set = uint32_t(addr >> 9) & 0x3FF;
+  if ((where & 0x3FF) != set || int((where >> 24) & 7) != slice)
+    Log::error("errlog_latency: %s logged set 0x%x slice %u, expected set 0x%x slice %d", item.name, where & 0x3FF,
+               (where >> 24) & 7, set, slice);
+  if (item.half >= 0 && int((where >> 28) & 1) != item.half)
+    Log::error("errlog_latency: %s logged half %u, expected %d", item.name, (where >> 28) & 1, item.half);
+  uint32_t resp = (info >> 16) & 3;
+  bool memory_kind = item.kind >= 6;
+  if (resp != (memory_kind ? uint32_t(kSlverr) : 0u))
+    Log::error("errlog_latency: %s logged response %u", item.name, resp);
+}
 
 uint64_t read_event(Env &env, const TxnPtr &read, int port, const char *what) {
   push(env, port, read);
@@ -90,14 +121,14 @@ uint64_t read_event(Env &env, const TxnPtr &read, int port, const char *what) {
 
 std::vector<LogCase> log_cases() {
   return {
-      {0, "corrected data error",
+      {0, "corrected data error", 0,
        [](Env &env, uint64_t addr) {
          push(env, 0, full_write(env, addr, 0, 1));
          env.drain();
          flip_data_bits(env, addr, 0, {41});
          return read_event(env, half_read(addr, 0, 2), 1, "read of a half with one flipped bit");
        }},
-      {1, "uncorrectable error on a clean line",
+      {1, "uncorrectable error on a clean line", 1,
        [](Env &env, uint64_t addr) {
          auto fill = make_read(addr, 1, 5, kIncr, 1);
          push(env, 0, fill);
@@ -105,7 +136,7 @@ std::vector<LogCase> log_cases() {
          flip_data_bits(env, addr, 1, {12, 13});
          return read_event(env, half_read(addr, 1, 2), 2, "read of a clean half with two flipped bits");
        }},
-      {2, "uncorrectable error on a dirty line",
+      {2, "uncorrectable error on a dirty line", 0,
        [](Env &env, uint64_t addr) {
          push(env, 0, full_write(env, addr, 0, 1));
          env.drain();
@@ -113,7 +144,7 @@ std::vector<LogCase> log_cases() {
          env.ecc_lines.insert(line_of(addr));
          return read_event(env, half_read(addr, 0, 2), 3, "read of a dirty half with two flipped bits");
        }},
-      {3, "read of a poisoned half",
+      {3, "read of a poisoned half", 1,
        [](Env &env, uint64_t addr) {
          push(env, 0, full_write(env, addr, kOneWay, 1));
          env.drain();
@@ -126,7 +157,7 @@ std::vector<LogCase> log_cases() {
          env.apb_write(kRegErrStatus, 1);
          return read_event(env, half_read(addr, 1, 3), 2, "read of a poisoned half");
        }},
-      {5, "tag parity error",
+      {5, "tag parity error", kNoAddress,
        [](Env &env, uint64_t addr) {
          auto fill = make_read(addr, 1, 5, kIncr, 1);
          push(env, 0, fill);
@@ -134,14 +165,14 @@ std::vector<LogCase> log_cases() {
          flip_tag_bit(env, addr, 3);
          return read_event(env, half_read(addr, 0, 2), 3, "read of a set with a bad tag entry");
        }},
-      {6, "fill that returns SLVERR",
+      {6, "fill that returns SLVERR", kLineRecord,
        [](Env &env, uint64_t addr) {
          env.mem->regions.push_back({addr, addr + kLineBytes, kSlverr, true, false});
          auto read = half_read(addr, 0, 1);
          read->cache = 0xF;
          return read_event(env, read, 0, "read whose fill fails");
        }},
-      {7, "write-through that returns SLVERR",
+      {7, "write-through that returns SLVERR", kLineRecord,
        [](Env &env, uint64_t addr) {
          env.mem->regions.push_back({addr, addr + kLineBytes, kSlverr, false, true});
          auto write = make_write(env.rng, addr + 8, 0, 3, kIncr, 1);
@@ -149,7 +180,7 @@ std::vector<LogCase> log_cases() {
          push(env, 1, write);
          return wait_event(env, [&] { return write->t_done; }, "B of a failing write-through");
        }},
-      {8, "write-back that returns SLVERR",
+      {8, "write-back that returns SLVERR", kLineRecord,
        [](Env &env, uint64_t addr) {
          push(env, 0, full_write(env, addr, kOneWay, 1));
          env.drain();
@@ -223,6 +254,7 @@ TOP_TEST(errlog_latency) {
           break;
         }
       }
+      if (latency != kNever && Shown(shown) == Shown::kRecord) check_record(env, item, addr);
       if (latency != kNever) {
         worst = std::max(worst, latency);
         Log::info("errlog_latency: kind %d %s in %s within %llu cycles", item.kind, item.name, kShownNames[shown],
