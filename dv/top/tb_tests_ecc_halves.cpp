@@ -141,7 +141,9 @@ TOP_TEST(ecc_halves_random) {
             (unsigned long long)count, (unsigned long long)flips, corrected);
   for (int kind = 1; kind <= 3; kind++) {
     uint32_t value = env.apb_read(kRegErrCount + 4 * uint32_t(kind)) & 0xFFFF;
-    if (value) Log::error("ecc_halves_random: ERR_COUNT[%d] is %u, single-bit flips must all be corrected", kind, value);
+    if (value)
+      Log::error("ecc_halves_random: ERR_COUNT[%d] is %u, single-bit flips must all be corrected", kind, value);
   }
-  if (flips && !corrected) Log::error("ecc_halves_random: %llu flips and no corrected error logged", (unsigned long long)flips);
+  if (flips && !corrected)
+    Log::error("ecc_halves_random: %llu flips and no corrected error logged", (unsigned long long)flips);
 }

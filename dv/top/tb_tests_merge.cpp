@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <set>
 
+#include "mxl_ram_dpi.h"
 #include "tb_env.h"
 #include "tb_mem.h"
 #include "tb_tests.h"
@@ -9,8 +10,9 @@
 namespace {
 
 constexpr int kMergeWrites = 8;   // two IDs on each of four ports
-constexpr int kMergeLimit = 4;    // writes that may merge into one pending fill
+constexpr int kMergeLimit = kMergeWrites;   // every write before the first fill beat merges
 constexpr uint64_t kMergeSettle = 60;
+constexpr int kTagEntryBits = 28;
 
 uint32_t err_count(Env &env, int kind) { return env.apb_read(kRegErrCount + 4 * uint32_t(kind)) & 0xFFFF; }
 
@@ -24,6 +26,33 @@ uint64_t piece_mask(const Txn &txn) {
       if ((txn.wstrb[n] >> lane) & 1) mask |= 1ULL << ((base + lane) % kLineBytes);
   }
   return mask;
+}
+
+enum LineState { kAbsent, kValidClean, kValidDirty };
+
+// State of a line in its slice's tag array, {valid, dirty, partition, tag,
+// parity} per way
+LineState line_state(Env &env, uint64_t addr) {
+  int slice = slice_of(addr, env.hash_plain);
+  uint32_t set = uint32_t(addr >> 9) & 0x3FF;
+  uint32_t tag = uint32_t(addr >> 19) & 0x1FFFFF;
+  std::string path = "g_slice[" + std::to_string(slice) + "].u_slice.u_pipe.u_tags.u_ram";
+  for (auto &ram : mxl::ram_list()) {
+    if (ram.name.find(path) == std::string::npos || ram.depth != 1024) continue;
+    auto row = mxl::ram_read(ram, set);
+    for (int way = 0; way < 16; way++) {
+      uint32_t entry = 0;
+      for (int b = 0; b < kTagEntryBits; b++) {
+        int at = way * kTagEntryBits + b;
+        entry |= ((row[at / 32] >> (at % 32)) & 1u) << b;
+      }
+      if (!((entry >> 27) & 1) || ((entry >> 1) & 0x1FFFFF) != tag) continue;
+      return (entry >> 26) & 1 ? kValidDirty : kValidClean;
+    }
+    return kAbsent;
+  }
+  Log::error("merge_many_writes: no tag array under %s", path.c_str());
+  return kAbsent;
 }
 
 struct MemoryWrite {
@@ -130,6 +159,10 @@ TOP_TEST(merge_many_writes) {
       if (line_reads != 1)
         Log::error("merge_many_writes round %d: %d memory reads of line 0x%llx, expected the one fill", round,
                    line_reads, (unsigned long long)line);
+      int state = line_state(env, base);
+      if (state != kValidDirty)
+        Log::error("merge_many_writes round %d: line 0x%llx is %s after the merged writes, expected valid and dirty",
+                   round, (unsigned long long)line, state == kAbsent ? "not valid" : "valid and clean");
     } else {
       uint64_t wanted = 0, seen = 0;
       for (auto &write : writes) wanted |= piece_mask(*write);
@@ -165,7 +198,7 @@ TOP_TEST(merge_many_writes) {
         std::string list;
         for (int size : sizes) list += " " + std::to_string(size);
         Log::error("merge_many_writes round %d: %zu write-throughs carrying%s writes each, expected one of %d and "
-                   "%d of one",
+                   "%d alone",
                    round, memory_writes.size(), list.c_str(), kMergeLimit, kMergeWrites - kMergeLimit);
       }
       env.run(40);
