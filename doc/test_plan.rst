@@ -251,6 +251,11 @@ fail in that case.
        bits of stored data and check bits are flipped. Data checked against
        the model, and no uncorrectable error may be logged.
      - written
+   * - ``top_outstanding_limit``
+     - Port 0 offers 80 bursts, first with R and B held low, then with 2,500
+       cycles of memory latency. At most 64 are outstanding at any cycle, the
+       other ports complete meanwhile, and every burst completes in the end.
+     - written
    * - ``top_dirty_victim_poison``
      - Double-bit error on a dirty victim. Write-back with that half's
        strobes clear, SLVERR and kind 3 on every later read of the half, good
@@ -629,9 +634,6 @@ Not written
    * - ``top_lowpri_prefetch_hit``
      - A demand hit on a prefetched line under low-priority insertion
      - prefetcher, dueling
-   * - ``top_outstanding_limit``
-     - 64 bursts outstanding on one port, then one more
-     - nothing
    * - ``formal_rob_order``
      - Per-ID order, one B per burst, nothing lost or duplicated, small ROB
      - nothing
