@@ -9,7 +9,8 @@ struct MemRead {
   uint64_t addr;
   int len, size, burst;
   uint64_t ready_at;
-  Resp resp;
+  Resp resp;                   // worst of the beats
+  std::vector<Resp> beat_resp;
   int beat = 0;
   std::vector<Beat> beats;
   std::vector<BusData> snapshot;
@@ -114,11 +115,11 @@ void MemPort::drive() {
       for (int word = 0; word < kBusBytes / 4; word++) {
         uint32_t value = 0;
         for (int b = 0; b < 4; b++) value |= uint32_t(pick->snapshot[pick->beat][word * 4 + b]) << (8 * b);
-        if (pick->resp != kOkay) value = uint32_t(rng_.u64());
+        if (pick->beat_resp[pick->beat] != kOkay) value = uint32_t(rng_.u64());
         data[word] = value;
       }
       top_->m_r_id[index_] = pick->id;
-      top_->m_r_resp[index_] = pick->resp;
+      top_->m_r_resp[index_] = pick->beat_resp[pick->beat];
       top_->m_r_last[index_] = pick->beat == pick->len;
     }
   }
@@ -193,7 +194,25 @@ void MemPort::sample(uint64_t now, bool in_reset) {
     read.burst = top->m_ar_burst[i];
     read.ready_at = now + sys_.cfg.latency + rng_.below(sys_.cfg.latency_jitter + 1);
     read.beats = burst_beats(read.addr, read.len, read.size, read.burst);
-    read.resp = pick_resp(read.addr, (read.len + 1) << read.size, false);
+    // A region fails only the beats it overlaps. A random error fails the
+    // whole burst.
+    read.resp = kOkay;
+    for (auto &beat : read.beats) {
+      uint64_t base = beat.addr & ~uint64_t(kBusBytes - 1);
+      Resp resp = kOkay;
+      for (auto &region : sys_.regions) {
+        if (region.reads && base < region.hi && base + kBusBytes > region.lo) {
+          resp = region.resp;
+          break;
+        }
+      }
+      if (read.resp == kOkay) read.resp = resp;
+      read.beat_resp.push_back(resp);
+    }
+    if (read.resp == kOkay) {
+      read.resp = pick_resp(read.addr, (read.len + 1) << read.size, false);
+      read.beat_resp.assign(read.beats.size(), read.resp);
+    }
     std::set<uint64_t> lines;
     for (auto &beat : read.beats) lines.insert(line_of(beat.addr));
     for (uint64_t line : lines) {
@@ -215,7 +234,8 @@ void MemPort::sample(uint64_t now, bool in_reset) {
     MemRead *read = r_cur_;
     if (Log::verbose)
       Log::info("mem%d R id 0x%02x beat %d resp %d @%llu", i, read->id, read->beat, read->resp, (unsigned long long)now);
-    if (read->resp != kOkay) sys_.errors.push_back({line_of(read->beats[read->beat].addr), false, read->resp, now});
+    Resp beat_resp = read->beat_resp[read->beat];
+    if (beat_resp != kOkay) sys_.errors.push_back({line_of(read->beats[read->beat].addr), false, beat_resp, now});
     r_valid_ = false;
     if (read->beat == read->len) {
       for (auto it = reads_.begin(); it != reads_.end(); ++it) {
