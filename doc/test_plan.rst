@@ -256,6 +256,13 @@ fail in that case.
        cycles of memory latency. At most 64 are outstanding at any cycle, the
        other ports complete meanwhile, and every burst completes in the end.
      - written
+   * - ``top_fill_half_error``
+     - Memory fails one beat of an allocating fill with SLVERR or DECERR.
+       That half's beats get the response, the other half reads good data
+       with OKAY, a partial write that meets the fill leaves as one
+       write-through of its strobes, nothing is installed, and one kind-6
+       record names the line and the response.
+     - written
    * - ``top_dirty_victim_poison``
      - Double-bit error on a dirty victim. Write-back with that half's
        strobes clear, SLVERR and kind 3 on every later read of the half, good
