@@ -48,17 +48,14 @@ module mxl_rob #(
 
   localparam int unsigned NumSlots = Cfg.RobLines;
   localparam int unsigned NumIds = Cfg.NumIds;
-  localparam int unsigned NumTracks = Cfg.MaxTxns;
   localparam int unsigned DataWidth = Cfg.DataWidth;
   localparam int unsigned BeatsWidth = OffsetWidth + 1;
-  localparam int unsigned PendWidth = 9;  // pieces of one write burst, up to 256
   localparam int unsigned QueueDepth = 4;  // covers the RAM read and the R register
   localparam int unsigned QueueWidth = unsigned'($clog2(QueueDepth));
   localparam int unsigned QueueCountWidth = unsigned'($clog2(QueueDepth + 1));
   localparam logic [BeatsWidth-1:0] OneBeat = 1;
 
   typedef logic [SlotWidth-1:0] slot_t;
-  typedef logic [TrackWidth-1:0] track_t;
   typedef logic [QueueWidth-1:0] queue_idx_t;
 
   typedef struct packed {
@@ -89,16 +86,16 @@ module mxl_rob #(
   // ARRIVALS
   // A response is registered on entry, so that the crossbar's port arbiter
   // and the slot logic below fall in separate cycles.
-  logic   rsp_valid_q;
+  logic rsp_valid_q;
   // Beats are counted per half, so the line's last flag is not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  rsp_t   rsp_q;
+  rsp_t rsp_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic   arrive;
-  slot_t  arrive_slot;
-  logic   arrive_half;
-  logic   ack;
-  track_t ack_track;
+  logic arrive;
+  slot_t arrive_slot;
+  logic arrive_half;
+  logic ack;
+  logic [TrackWidth-1:0] ack_track;
 
   assign arrive      = rsp_valid_q && (rsp_q.kind == mxl_pkg::RspRead);
   assign arrive_slot = rsp_q.rsp_tag[SlotWidth-1:0];
@@ -438,150 +435,27 @@ module mxl_rob #(
     end
   end
 
-  // WRITE TRACKERS
-  // Any free tracker is taken at AW acceptance. The trackers of one ID are
-  // listed in AW order, and a list head whose burst is complete may send its
-  // B, so a write waiting on memory holds back only its own ID.
-  logic               [NumTracks-1:0] track_busy_q;
-  logic               [NumTracks-1:0] track_final_q;
-  logic               [NumTracks-1:0] track_head_q;  // oldest tracker of its ID
-  logic               [NumTracks-1:0] track_has_next_q;
-  track_t                             track_next_q                              [NumTracks];
-  logic               [PendWidth-1:0] track_pend_q                              [NumTracks];
-  logic               [  IdWidth-1:0] track_id_q                                [NumTracks];
-  mxl_pkg::axi_resp_e                 track_resp_q                              [NumTracks];
-  logic               [   NumIds-1:0] id_busy_q;  // the ID has a tracker
-  track_t                             id_tail_q                                 [   NumIds];
-  logic               [NumTracks-1:0] track_inc;
-  logic               [NumTracks-1:0] track_dec;
-  logic               [NumTracks-1:0] track_done;
-  logic               [NumTracks-1:0] b_grant;
-  track_t                             b_track;
-  logic                               b_grant_valid;
-  logic                               b_load;
-  logic               [  IdWidth-1:0] b_id;
-  logic                               track_to_head;
-  logic                               b_valid_q;
-  axi_s_b_t                           b_q;
-
-  always_comb begin
-    track_o = '0;
-    for (int unsigned track = NumTracks; track > 0; track--) begin
-      if (!track_busy_q[track-1]) begin
-        track_o = track_t'(track - 1);
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned track = 0; track < NumTracks; track++) begin
-      track_inc[track] = piece_valid_i && piece_sent_i && (piece_track_i == track_t'(track));
-      track_dec[track] = ack && (ack_track == track_t'(track));
-      track_done[track] = track_head_q[track] && track_final_q[track]
-                       && (track_pend_q[track] == '0);
-    end
-  end
-
-  // B arbitration
-  mxl_rr_arb #(
-      .N       (NumTracks),
-      .AgeWidth(2)
-  ) u_b_arb (
+  // WRITE RESPONSES
+  mxl_rob_write #(
+      .Cfg      (Cfg),
+      .axi_s_b_t(axi_s_b_t)
+  ) u_write (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (track_done),
-      .age_limit_i  (2'h3),
-      .ack_i        (b_load),
-      .grant_o      (b_grant),
-      .grant_idx_o  (b_track),
-      .grant_valid_o(b_grant_valid)
+      .track_o      (track_o),
+      .track_alloc_i(track_alloc_i),
+      .track_id_i   (track_id_i),
+      .piece_valid_i(piece_valid_i),
+      .piece_track_i(piece_track_i),
+      .piece_sent_i (piece_sent_i),
+      .piece_final_i(piece_final_i),
+      .ack_i        (ack),
+      .ack_track_i  (ack_track),
+      .ack_resp_i   (rsp_q.resp),
+      .b_valid_o    (b_valid_o),
+      .b_o          (b_o),
+      .b_ready_i    (b_ready_i)
   );
-
-  assign b_load        = b_grant_valid && (!b_valid_q || b_ready_i);
-  assign b_id          = track_id_q[b_track];
-  // A new tracker heads its list when the list is empty, or when the B of the
-  // list's only tracker is loaded in the same cycle. Comparing with the tail
-  // keeps the granted ID out of this path.
-  assign track_to_head = !id_busy_q[track_id_i] || (b_load && (b_track == id_tail_q[track_id_i]));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      track_busy_q     <= '0;
-      track_final_q    <= '0;
-      track_head_q     <= '0;
-      track_has_next_q <= '0;
-      id_busy_q        <= '0;
-      for (int unsigned track = 0; track < NumTracks; track++) begin
-        track_next_q[track] <= '0;
-        track_pend_q[track] <= '0;
-        track_id_q[track]   <= '0;
-        track_resp_q[track] <= mxl_pkg::RespOkay;
-      end
-      for (int unsigned id = 0; id < NumIds; id++) begin
-        id_tail_q[id] <= '0;
-      end
-    end else begin
-      for (int unsigned track = 0; track < NumTracks; track++) begin
-        if (track_inc[track] && !track_dec[track]) begin
-          track_pend_q[track] <= track_pend_q[track] + 1'b1;
-        end else if (track_dec[track] && !track_inc[track]) begin
-          track_pend_q[track] <= track_pend_q[track] - 1'b1;
-        end
-        if (track_dec[track] && (rsp_q.resp > track_resp_q[track])) begin
-          track_resp_q[track] <= rsp_q.resp;
-        end
-      end
-
-      if (piece_valid_i && piece_final_i) begin
-        track_final_q[piece_track_i] <= 1'b1;
-      end
-
-      if (b_load) begin
-        track_busy_q[b_track] <= 1'b0;
-        track_head_q[b_track] <= 1'b0;
-        if (track_has_next_q[b_track]) begin
-          track_head_q[track_next_q[b_track]] <= 1'b1;
-        end else begin
-          id_busy_q[b_id] <= 1'b0;
-        end
-      end
-
-      if (track_alloc_i) begin
-        track_busy_q[track_o]     <= 1'b1;
-        track_final_q[track_o]    <= 1'b0;
-        track_has_next_q[track_o] <= 1'b0;
-        track_pend_q[track_o]     <= '0;
-        track_id_q[track_o]       <= track_id_i;
-        track_resp_q[track_o]     <= mxl_pkg::RespOkay;
-        id_busy_q[track_id_i]     <= 1'b1;
-        id_tail_q[track_id_i]     <= track_o;
-        if (track_to_head) begin
-          track_head_q[track_o] <= 1'b1;
-        end
-        if (id_busy_q[track_id_i]) begin
-          track_next_q[id_tail_q[track_id_i]]     <= track_o;
-          track_has_next_q[id_tail_q[track_id_i]] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  // B REGISTER
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      b_valid_q <= 1'b0;
-      b_q       <= '0;
-    end else if (b_load) begin
-      b_valid_q <= 1'b1;
-      b_q.id    <= b_id;
-      b_q.resp  <= track_resp_q[b_track];
-    end else if (b_ready_i) begin
-      b_valid_q <= 1'b0;
-    end
-  end
-
-  assign b_valid_o = b_valid_q;
-  assign b_o       = b_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -597,20 +471,6 @@ module mxl_rob #(
   assert property (arrive |-> busy_q[arrive_slot]);
   a_arrival_once_per_half :
   assert property (arrive |-> !half_valid_q[arrive_slot][arrive_half]);
-  a_ack_to_pending_track :
-  assert property (ack |-> track_busy_q[ack_track]
-                   && (track_pend_q[ack_track] != '0
-                       || (piece_valid_i && piece_sent_i && piece_track_i == ack_track)));
-  a_piece_to_busy_track :
-  assert property (piece_valid_i |-> track_busy_q[piece_track_i] && !track_final_q[piece_track_i]);
-  a_track_alloc_free :
-  assert property (track_alloc_i |-> !track_busy_q[track_o]);
-  a_b_grant_matches :
-  assert property (b_grant_valid |-> b_grant[b_track]);
-  a_b_from_head :
-  assert property (b_load |-> track_busy_q[b_track] && track_head_q[b_track]);
-  a_head_busy :
-  assert property ((track_head_q & ~track_busy_q) == '0);
   a_queue_count :
   assert property (queue_count_q <= QueueCountWidth'(QueueDepth));
   a_active_slot_busy :
@@ -622,8 +482,6 @@ module mxl_rob #(
   a_arbiter_slot_stored :
   assert property (start && grant_valid |-> !(arrive && arrive_slot == grant_slot
                                               && arrive_half == sel_half));
-  a_pend_no_overflow :
-  assert property (piece_valid_i && piece_sent_i |-> track_pend_q[piece_track_i] != '1);
 
   // One head per ID
   for (genvar id = 0; id < NumIds; id++) begin : g_id
@@ -637,24 +495,11 @@ module mxl_rob #(
     assert property ($onehot0(heads_of_id));
     a_head_iff_list :
     assert property (list_busy_q[id] == (heads_of_id != '0));
-
-    logic [NumTracks-1:0] track_heads_of_id;
-    always_comb begin
-      for (int unsigned track = 0; track < NumTracks; track++) begin
-        track_heads_of_id[track] = track_head_q[track] && (track_id_q[track] == id);
-      end
-    end
-    a_one_track_head :
-    assert property ($onehot0(track_heads_of_id));
-    a_track_head_iff_busy :
-    assert property (id_busy_q[id] == (track_heads_of_id != '0));
   end
 
-  // AXI4 manager side of R and B
+  // AXI4 manager side of R
   a_r_stable :
   assert property (r_valid_o && !r_ready_i |=> r_valid_o && $stable(r_o));
-  a_b_stable :
-  assert property (b_valid_o && !b_ready_i |=> b_valid_o && $stable(b_o));
 `endif
 
 endmodule

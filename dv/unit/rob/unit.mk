@@ -2,7 +2,8 @@ UNIT_TESTS += rob
 
 ROB_RTL := rtl/pkg/mxl_pkg.sv rtl/common/mxl_ram_pkg.sv rtl/common/mxl_rr_arb.sv \
            rtl/common/mxl_ram_array.sv rtl/common/mxl_ram_1r1w.sv \
-           rtl/common/mxl_ram_1r1w_tiles.sv rtl/common/mxl_ram_1r1w_macro.sv rtl/ingress/mxl_rob.sv
+           rtl/common/mxl_ram_1r1w_tiles.sv rtl/common/mxl_ram_1r1w_macro.sv rtl/ingress/mxl_rob_write.sv \
+           rtl/ingress/mxl_rob.sv
 ROB_BIN := $(BUILD)/unit/rob/Vrob_tb
 
 .PHONY: bench-rob test-rob
