@@ -54,6 +54,7 @@ rtl/slice/mxl_wdata_buf.sv
 rtl/slice/mxl_wpt.sv
 rtl/excl/mxl_excl_monitor.sv
 rtl/xbar/mxl_xbar.sv
+rtl/mem/mxl_mem_write.sv
 rtl/mem/mxl_mem_port.sv
 rtl/ctrl/mxl_ctrl_counters.sv
 rtl/ctrl/mxl_ctrl_errlog.sv

@@ -40,11 +40,7 @@ module mxl_mem_port #(
 
   localparam int unsigned SliceIdxW = mxl_pkg::MemSliceW;
   localparam int unsigned WrCountW = $clog2(Cfg.MemWrDepth + 1);
-  localparam int unsigned WaitingW = $clog2(Slices * Cfg.MemWrDepth + 1);
-  localparam int unsigned AgeW = $bits(cfg_i.wr_age);
-  localparam int unsigned StampW = AgeW + 1;  // one spare bit so an age of wr_age never wraps
   localparam int unsigned ReadDepth = 2;
-  localparam int unsigned WorderDepth = 4;  // AW bursts ahead of their W beats
   localparam logic [2:0] SizeHalf = 3'd5;  // 32 bytes per beat
   localparam logic [7:0] LenLine = 8'd1;  // two beats per line
   localparam logic [3:0] CacheNormal = 4'b0010;  // non-bufferable, so every B is from memory
@@ -54,22 +50,6 @@ module mxl_mem_port #(
   end
 
   typedef logic [SliceIdxW-1:0] slice_idx_t;
-  typedef logic [StampW-1:0] stamp_t;
-
-  typedef struct packed {
-    mem_req_t req;
-    stamp_t   stamp;
-  } wr_entry_t;
-
-  typedef struct packed {
-    slice_idx_t slice;
-    stamp_t     stamp;
-  } worder_t;
-
-  typedef struct packed {
-    mem_wbeat_t beat;
-    stamp_t     stamp;
-  } wout_t;
 
   typedef struct packed {
     mxl_pkg::mem_src_e src;
@@ -88,49 +68,26 @@ module mxl_mem_port #(
       ready_q <= 1'b1;
     end
   end
-
-  // WRITE AGE CLOCK
-  stamp_t now_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      now_q <= '0;
-    end else begin
-      now_q <= now_q + 1'b1;
-    end
-  end
-
-  // SLICE QUEUES
-  logic      [  Slices-1:0] rd_head_valid;
-  mem_req_t                 rd_head                                         [Slices];
-  logic      [  Slices-1:0] rd_pop;
-  logic      [  Slices-1:0] wr_head_valid;
-  wr_entry_t                wr_head                                         [Slices];
-  logic      [  Slices-1:0] wr_pop;
-  logic      [  Slices-1:0] wr_aged_q;
-  logic      [  Slices-1:0] wr_room_out;  // B queue can take one more write
-  logic      [WrCountW-1:0] wr_count                                        [Slices];
+  // READ QUEUES
+  logic     [Slices-1:0] rd_head_valid;
+  mem_req_t              rd_head       [Slices];
+  logic     [Slices-1:0] rd_pop;
+  logic     [Slices-1:0] wr_room;
+  logic     [Slices-1:0] wr_push;
 
   for (genvar s = 0; s < Slices; s++) begin : g_slice_queue
-    logic                                rd_room;
-    logic                                wr_room;
-    logic                                rd_push;
-    logic                                wr_push;
-    wr_entry_t                           wr_new;
-    stamp_t                              head_wait;
+    logic rd_room;
+    logic rd_push;
 
     // Occupancy of the read queue is not needed beyond its ready.
     /* verilator lint_off UNUSEDSIGNAL */
-    logic      [$clog2(ReadDepth+1)-1:0] rd_count;
+    logic [$clog2(ReadDepth+1)-1:0] rd_count;
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Ready depends on the kind, so a full write queue never blocks reads.
-    assign slice_req_ready_o[s] = slice_req_i[s].write ? wr_room : rd_room;
+    assign slice_req_ready_o[s] = slice_req_i[s].write ? wr_room[s] : rd_room;
     assign rd_push = slice_req_valid_i[s] && !slice_req_i[s].write && rd_room;
-    assign wr_push = slice_req_valid_i[s] && slice_req_i[s].write && wr_room;
-
-    assign wr_new.req = slice_req_i[s];
-    assign wr_new.stamp = now_q;
+    assign wr_push[s] = slice_req_valid_i[s] && slice_req_i[s].write && wr_room[s];
 
     mxl_fifo #(
         .T    (mem_req_t),
@@ -147,35 +104,6 @@ module mxl_mem_port #(
         .out_data_o (rd_head[s]),
         .count_o    (rd_count)
     );
-
-    mxl_fifo #(
-        .T    (wr_entry_t),
-        .Depth(Cfg.MemWrDepth)
-    ) u_wr_fifo (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .flush_i    (1'b0),
-        .in_valid_i (wr_push),
-        .in_ready_o (wr_room),
-        .in_data_i  (wr_new),
-        .out_valid_o(wr_head_valid[s]),
-        .out_ready_i(wr_pop[s]),
-        .out_data_o (wr_head[s]),
-        .count_o    (wr_count[s])
-    );
-
-    // Head age, registered
-    // The flag is cleared in the cycle the head leaves, so it never applies
-    // to the entry behind it.
-    assign head_wait = now_q - wr_head[s].stamp;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        wr_aged_q[s] <= 1'b0;
-      end else begin
-        wr_aged_q[s] <= wr_head_valid[s] && !wr_pop[s] && (head_wait >= StampW'(cfg_i.wr_age));
-      end
-    end
   end
 
   // READ ISSUE
@@ -190,9 +118,6 @@ module mxl_mem_port #(
   axi_m_ax_t               ar_out;
   logic                    ar_valid;
 
-  // No read is issued while an aged write still has data to send. A memory
-  // that gives R the shared data path would otherwise hold its W beats off for
-  // as long as reads keep arriving.
   assign rd_requests = read_hold ? '0 : rd_head_valid;
 
   mxl_rr_arb #(
@@ -236,200 +161,46 @@ module mxl_mem_port #(
       .out_data_o (ar_out)
   );
 
-  // WRITE DRAIN POLICY
-  logic [WaitingW-1:0] wr_waiting;
-  logic                drain_q;
-  logic                watermark_q;
-  logic                watermark;
-  logic                read_waiting;
-  logic                write_go;
-
-  always_comb begin
-    wr_waiting = '0;
-    for (int unsigned s = 0; s < Slices; s++) begin
-      wr_waiting += WaitingW'(wr_count[s]);
-    end
-  end
-
-  // Drain from the high watermark down to the low one
-  // The count is compared in the cycle it changes, so a drain stops with
-  // exactly the low watermark left waiting.
-  assign watermark = (32'(wr_waiting) >= 32'(cfg_i.wr_high)) ||
-      (watermark_q && (32'(wr_waiting) > 32'(cfg_i.wr_low)));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      drain_q     <= 1'b0;
-      watermark_q <= 1'b0;
-    end else begin
-      drain_q     <= drain_i;
-      watermark_q <= watermark;
-    end
-  end
+  // WRITES
+  logic                    read_waiting;
+  logic       [Slices-1:0] wr_pop;
+  logic       [Slices-1:0] wr_room_out;  // B queue can take one more write
+  logic                    aw_valid;
+  axi_m_ax_t               aw_out;
+  logic                    w_valid;
+  mem_wbeat_t              w_out;
 
   assign read_waiting = (rd_head_valid != '0) || ar_valid;
-  assign write_go     = drain_q || watermark || !read_waiting;
 
-  // WRITE ISSUE
-  logic       [Slices-1:0] wr_ready;
-  logic       [Slices-1:0] wr_candidates;
-  logic       [Slices-1:0] wr_grant;
-  slice_idx_t              wr_grant_idx;
-  logic                    wr_grant_valid;
-  logic                    aw_room;
-  logic                    worder_room;
-  logic                    wr_accept;
-  axi_m_ax_t               aw_new;
-  axi_m_ax_t               aw_out;
-  logic                    aw_valid;
-  logic       [Slices-1:0] wpull_q;
-
-  assign wr_ready = wr_head_valid & wr_room_out;
-
-  // An aged write goes even while reads wait, ahead of any younger one.
-  always_comb begin
-    if ((wr_ready & wr_aged_q) != '0) begin
-      wr_candidates = wr_ready & wr_aged_q;
-    end else if (write_go) begin
-      wr_candidates = wr_ready;
-    end else begin
-      wr_candidates = '0;
-    end
-  end
-
-  mxl_rr_arb #(
-      .N       (Slices),
-      .AgeWidth(1)
-  ) u_wr_arb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (wr_candidates),
-      .age_limit_i  (1'b0),
-      .ack_i        (wr_accept),
-      .grant_o      (wr_grant),
-      .grant_idx_o  (wr_grant_idx),
-      .grant_valid_o(wr_grant_valid)
+  mxl_mem_write #(
+      .Cfg        (Cfg),
+      .cfg_bcast_t(cfg_bcast_t),
+      .mem_req_t  (mem_req_t),
+      .mem_wbeat_t(mem_wbeat_t),
+      .axi_m_ax_t (axi_m_ax_t)
+  ) u_write (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cfg_i         (cfg_i),
+      .drain_i       (drain_i),
+      .read_waiting_i(read_waiting),
+      .read_hold_o   (read_hold),
+      .wr_push_i     (wr_push),
+      .wr_req_i      (slice_req_i),
+      .wr_room_o     (wr_room),
+      .wpull_o       (slice_wpull_o),
+      .wbeat_valid_i (slice_wbeat_valid_i),
+      .wbeat_i       (slice_wbeat_i),
+      .wbeat_ready_o (slice_wbeat_ready_o),
+      .b_room_i      (wr_room_out),
+      .issue_o       (wr_pop),
+      .aw_valid_o    (aw_valid),
+      .aw_o          (aw_out),
+      .aw_ready_i    (axi_rsp_i.aw_ready),
+      .w_valid_o     (w_valid),
+      .w_o           (w_out),
+      .w_ready_i     (axi_rsp_i.w_ready)
   );
-
-  assign wr_accept = wr_grant_valid && aw_room && worder_room;
-  assign wr_pop    = wr_accept ? wr_grant : '0;
-
-  // Writes start at the line base
-  always_comb begin
-    aw_new       = '0;
-    aw_new.id    = {wr_grant_idx, wr_head[wr_grant_idx].req.src, wr_head[wr_grant_idx].req.idx};
-    aw_new.addr  = {wr_head[wr_grant_idx].req.line, 6'd0};
-    aw_new.len   = LenLine;
-    aw_new.size  = SizeHalf;
-    aw_new.burst = mxl_pkg::BurstIncr;
-    aw_new.cache = CacheNormal;
-  end
-
-  mxl_skid #(
-      .T(axi_m_ax_t)
-  ) u_aw_out (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (wr_accept),
-      .in_ready_o (aw_room),
-      .in_data_i  (aw_new),
-      .out_valid_o(aw_valid),
-      .out_ready_i(axi_rsp_i.aw_ready),
-      .out_data_o (aw_out)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wpull_q <= '0;
-    end else begin
-      wpull_q <= wr_pop;
-    end
-  end
-
-  assign slice_wpull_o = wpull_q;
-
-  // WRITE DATA
-  // W beats follow the order of the AW bursts, so the slice of every issued
-  // write is queued until its last beat is sent.
-  worder_t                             worder_new;
-  worder_t                             worder_head;
-  logic                                worder_valid;
-  logic                                worder_pop;
-  logic                                w_room;
-  logic                                w_in_valid;
-  wout_t                               w_in;
-  wout_t                               w_out;
-  logic                                w_valid;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic    [$clog2(WorderDepth+1)-1:0] worder_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign worder_new.slice = wr_grant_idx;
-  assign worder_new.stamp = wr_head[wr_grant_idx].stamp;
-
-  mxl_fifo #(
-      .T    (worder_t),
-      .Depth(WorderDepth)
-  ) u_worder_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (wr_accept),
-      .in_ready_o (worder_room),
-      .in_data_i  (worder_new),
-      .out_valid_o(worder_valid),
-      .out_ready_i(worder_pop),
-      .out_data_o (worder_head),
-      .count_o    (worder_count)
-  );
-
-  assign w_in_valid = worder_valid && slice_wbeat_valid_i[worder_head.slice];
-  assign w_in.beat  = slice_wbeat_i[worder_head.slice];
-  assign w_in.stamp = worder_head.stamp;
-  assign worder_pop = w_in_valid && w_room && w_in.beat.last;
-
-  for (genvar s = 0; s < Slices; s++) begin : g_wbeat_ready
-    assign slice_wbeat_ready_o[s] = worder_valid && (worder_head.slice == slice_idx_t'(s)) && w_room;
-  end
-
-  mxl_skid #(
-      .T(wout_t)
-  ) u_w_out (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (w_in_valid),
-      .in_ready_o (w_room),
-      .in_data_i  (w_in),
-      .out_valid_o(w_valid),
-      .out_ready_i(axi_rsp_i.w_ready),
-      .out_data_o (w_out)
-  );
-
-  // ISSUED WRITE AGE
-  // A write keeps its age until memory takes its last beat, and the oldest
-  // issued write is either in the W register or at the head of the AW order.
-  stamp_t worder_wait;
-  stamp_t wout_wait;
-  logic   worder_aged;
-  logic   wout_aged;
-  logic   issued_aged_q;
-
-  assign worder_wait = now_q - worder_head.stamp;
-  assign wout_wait = now_q - w_out.stamp;
-  assign worder_aged = worder_valid && !worder_pop && (worder_wait >= StampW'(cfg_i.wr_age));
-  assign wout_aged = w_valid && !(axi_rsp_i.w_ready && w_out.beat.last) &&
-      (wout_wait >= StampW'(cfg_i.wr_age));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      issued_aged_q <= 1'b0;
-    end else begin
-      issued_aged_q <= worder_aged || wout_aged;
-    end
-  end
-
-  assign read_hold = issued_aged_q || ((wr_aged_q & wr_ready) != '0);
 
   // AXI REQUEST
   always_comb begin
@@ -438,9 +209,9 @@ module mxl_mem_port #(
     axi_req_o.ar_valid = ar_valid;
     axi_req_o.aw       = aw_out;
     axi_req_o.aw_valid = aw_valid;
-    axi_req_o.w.data   = w_out.beat.data;
-    axi_req_o.w.strb   = w_out.beat.strb;
-    axi_req_o.w.last   = w_out.beat.last;
+    axi_req_o.w.data   = w_out.data;
+    axi_req_o.w.strb   = w_out.strb;
+    axi_req_o.w.last   = w_out.last;
     axi_req_o.w_valid  = w_valid;
     axi_req_o.r_ready  = ready_q;
     axi_req_o.b_ready  = ready_q;
@@ -646,8 +417,6 @@ module mxl_mem_port #(
     assert property (g_return[s].b_push |-> g_return[s].b_room);
     a_outstanding_bounds_queue :
     assert property (32'(g_return[s].b_count) <= 32'(g_return[s].outstanding_q));
-    a_wbeat_only_after_pull :
-    assert property (slice_wbeat_valid_i[s] && slice_wbeat_ready_o[s] |-> worder_valid);
   end
 `endif
 

@@ -4,7 +4,8 @@ MEM_PORT_TB     := dv/unit/mem_port
 MEM_PORT_SEEDS  := $(or $(SEEDS),1)
 MEM_PORT_CFLAGS := -CFLAGS "-I$(abspath dv/unit/common) -I$(abspath dv/unit/xbar)"
 MEM_PORT_SRC    := rtl/pkg/mxl_pkg.sv rtl/common/mxl_fifo.sv rtl/common/mxl_skid.sv \
-                   rtl/common/mxl_rr_arb.sv rtl/mem/mxl_mem_port.sv $(MEM_PORT_TB)/tb_mem_port.sv \
+                   rtl/common/mxl_rr_arb.sv rtl/mem/mxl_mem_write.sv rtl/mem/mxl_mem_port.sv \
+                   $(MEM_PORT_TB)/tb_mem_port.sv \
                    $(abspath $(MEM_PORT_TB)/tb_mem_port.cpp)
 MEM_PORT_DEPS   := $(MEM_PORT_SRC) $(wildcard dv/unit/common/*.h dv/unit/xbar/*.h)
 
