@@ -720,7 +720,8 @@ TOP_TEST(perf_miss_bw) {
   // Every line is fresh, so a demand hit can only be on a prefetched line.
   // PF_HIT also counts the pieces that merged into a pending prefetch.
   if (hits + misses == 0) {
-    Log::info("NOT RUN prefetch coverage from the HIT and MISS counters: they read 0, the counters are not built");
+    Log::error("prefetch coverage from the HIT and MISS counters: both read 0 after %llu demand lines",
+               (unsigned long long)demand);
   } else {
     Log::info("counters of partition 0: HIT %llu, MISS %llu, PF_HIT %llu", (unsigned long long)hits,
               (unsigned long long)misses, (unsigned long long)pf_hits);
