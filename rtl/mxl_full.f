@@ -19,7 +19,9 @@ rtl/common/mxl_secded_enc.sv
 rtl/common/mxl_skid.sv
 rtl/common/mxl_sync_cell.sv
 rtl/ingress/mxl_burst_split.sv
+rtl/ingress/mxl_ingress_write.sv
 rtl/ingress/mxl_ingress.sv
+rtl/ingress/mxl_rob_write.sv
 rtl/ingress/mxl_rob.sv
 rtl/prefetch/mxl_prefetch.sv
 rtl/slice/mxl_slice_pkg.sv
@@ -57,6 +59,7 @@ rtl/slice/mxl_wdata_buf.sv
 rtl/slice/mxl_wpt.sv
 rtl/excl/mxl_excl_monitor.sv
 rtl/xbar/mxl_xbar.sv
+rtl/mem/mxl_mem_write.sv
 rtl/mem/mxl_mem_port.sv
 rtl/ctrl/mxl_ctrl_counters.sv
 rtl/ctrl/mxl_ctrl_errlog.sv
