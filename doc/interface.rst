@@ -1309,7 +1309,7 @@ the build's configuration struct, given here for the full and layout builds.
      - 7:0
      - ``NUM_MSHRS`` (per slice)
      - 48
-     - 16
+     - 8
    * - ``CFG_TABLES``
      - 15:8
      - ``NUM_WBB`` (per slice)
@@ -1334,12 +1334,12 @@ the build's configuration struct, given here for the full and layout builds.
      - 15:8
      - ``MAX_TXNS`` (per port)
      - 64
-     - 16
+     - 8
    * - ``CFG_INGRESS``
      - 23:16
      - ``ROB_LINES`` (per port)
      - 32
-     - 16
+     - 8
    * - ``CFG_INGRESS``
      - 31:24
      - ``NUM_STREAMS`` (per port)
@@ -1349,7 +1349,7 @@ the build's configuration struct, given here for the full and layout builds.
      - 7:0
      - ``NUM_EXCL``
      - 16
-     - 8
+     - 4
    * - ``CFG_MISC``
      - 15:8
      - ``PWR_GROUP_WAYS``

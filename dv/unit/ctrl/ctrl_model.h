@@ -243,9 +243,9 @@ class RegModel {
     if (build.layout) {
       constants_[MXL_CFG_PORTS] = pack4(2, 1, 2, 16);
       constants_[MXL_CFG_SLICE] = 64u | (16u << 16) | (64u << 24);
-      constants_[MXL_CFG_TABLES] = pack4(16, 8, 16, 8);
-      constants_[MXL_CFG_INGRESS] = pack4(16, 16, 16, 4);
-      constants_[MXL_CFG_MISC] = pack4(8, 4, 40, 0);
+      constants_[MXL_CFG_TABLES] = pack4(8, 8, 16, 8);
+      constants_[MXL_CFG_INGRESS] = pack4(16, 8, 8, 4);
+      constants_[MXL_CFG_MISC] = pack4(4, 4, 40, 0);
     } else {
       constants_[MXL_CFG_PORTS] = pack4(4, 4, 8, 16);
       constants_[MXL_CFG_SLICE] = 1024u | (16u << 16) | (64u << 24);

@@ -33,7 +33,7 @@ constexpr int kPorts = 2;
 constexpr int kSets = 64;
 constexpr int kSliceBits = 1;
 constexpr int kSetBits = 6;
-constexpr int kTags = 16;  // response tags per port and kind
+constexpr int kTags = 8;  // response tags per port and kind
 #else
 constexpr int kPorts = 4;
 constexpr int kSets = 1024;
