@@ -1423,8 +1423,8 @@ Global control
      - 47
      - built
      - A slice drops a prefetch when at least ``VALUE`` of its MSHRs are
-       busy. The field is 6 bits in both builds. In the layout build (16
-       MSHRs) a value above 16 is never reached.
+       busy. The field is 6 bits in both builds. In the layout build (8
+       MSHRs) a value above 8 is never reached.
    * - ``WR_WATERMARK``
      - 7:0
      - ``HIGH``

@@ -79,12 +79,12 @@ package mxl_pkg;
       NumStreams: 4,
       NumExcl: 4,
       NumPoison: 8,
-      ReplayDepth: 8,
+      ReplayDepth: 4,
       XbarReqDepth: 2,
       XbarWdataDepth: 2,
       WdataPortLines: 8,
       XbarRspDepth: 2,
-      MemWrDepth: 16,
+      MemWrDepth: 8,
       PwrGroupWays: 4
   };
 
