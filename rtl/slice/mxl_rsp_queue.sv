@@ -93,6 +93,21 @@ module mxl_rsp_queue #(
   );
 
   // QUEUE RAM
+  // Each port owns a region of Depth entries. With a single port the port
+  // index has no address bit.
+  localparam int unsigned RamAddrW = $clog2(NumPorts * Depth);
+
+  logic [RamAddrW-1:0] ram_rd_addr;
+  logic [RamAddrW-1:0] ram_wr_addr;
+
+  if (NumPorts > 1) begin : g_port_region
+    assign ram_rd_addr = {grant_port, rd_ptr_q[grant_port]};
+    assign ram_wr_addr = {in_port, wr_ptr_q[in_port]};
+  end else begin : g_one_region
+    assign ram_rd_addr = rd_ptr_q[0];
+    assign ram_wr_addr = wr_ptr_q[0];
+  end
+
   mxl_ram_1r1w #(
       .Depth(NumPorts * Depth),
       .Width($bits(rsp_t))
@@ -100,10 +115,10 @@ module mxl_rsp_queue #(
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .rd_req_i (grant_valid),
-      .rd_addr_i({grant_port, rd_ptr_q[grant_port]}),
+      .rd_addr_i(ram_rd_addr),
       .rd_data_o(ram_data),
       .wr_req_i (store),
-      .wr_addr_i({in_port, wr_ptr_q[in_port]}),
+      .wr_addr_i(ram_wr_addr),
       .wr_data_i(in_i.rsp)
   );
 
