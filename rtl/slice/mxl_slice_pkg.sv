@@ -17,7 +17,9 @@ package mxl_slice_pkg;
   localparam int unsigned DsAddrW = WayW + SetW;
   localparam int unsigned CreditW = $clog2(MxlCfg.XbarRspDepth + 1);
   localparam int unsigned RspQueueDepth = 64;  // response beats per destination port
-  localparam int unsigned WaitIdxW = (MemIdxW > WptW) ? MemIdxW : WptW;
+  // An MSHR, WBB or write-pending index, or a verdict
+  localparam int unsigned WaitIdxW = (MemIdxW > WptW) ?
+      ((MemIdxW > VerdictW) ? MemIdxW : VerdictW) : ((WptW > VerdictW) ? WptW : VerdictW);
   localparam int unsigned HalfBytes = BytesPerLine / 2;
 
   // TAG ENTRY
