@@ -10,8 +10,8 @@ writes whole lines. Software sees it through an APB4 register window.
 We specify here what is seen at the ports and registers, fully enough to
 write the reference model and the top-level tests without the RTL. The
 microarchitecture is in the architecture note. Sizes are those of the full
-build (``MxlFullCfg``). The layout build (``MxlLayoutCfg``) has two ingress
-ports, two slices of 64 sets and one memory port, and every width below that
+build (``MxlFullCfg``). The layout build (``MxlLayoutCfg``) has one ingress
+port, two slices of 64 sets and one memory port, and every width below that
 depends on the configuration follows from it.
 
 Build state
@@ -120,12 +120,12 @@ output is driven on the rising edge of ``clk_i``.
    * - ``s_axi_req_i``
      - in
      - ``axi_s_req_t``
-     - 4 (layout 2)
+     - 4 (layout 1)
      - Subordinate port p, from agent p
    * - ``s_axi_rsp_o``
      - out
      - ``axi_s_rsp_t``
-     - 4 (layout 2)
+     - 4 (layout 1)
      - Subordinate port p, to agent p
    * - ``m_axi_req_o``
      - out
@@ -161,7 +161,7 @@ output is driven on the rising edge of ``clk_i``.
 
 The AXI and APB ports are packed structs from ``mxl_pkg``, first field most
 significant. The bit positions below are those of the full build. In the
-layout build only the manager ID is narrower (6 bits, 1 + 1 + 4), which moves
+layout build only the manager ID is narrower (5 bits, 1 + 1 + 3), which moves
 every field above it.
 
 Power group g holds ways ``PWR_GROUP_WAYS * g`` to ``PWR_GROUP_WAYS * g +
@@ -1274,7 +1274,7 @@ the build's configuration struct, given here for the full and layout builds.
      - 7:0
      - ``NUM_PORTS``
      - 4
-     - 2
+     - 1
    * - ``CFG_PORTS``
      - 15:8
      - ``NUM_MEM_PORTS``
@@ -1319,7 +1319,7 @@ the build's configuration struct, given here for the full and layout builds.
      - 23:16
      - ``NUM_WPT`` (per slice)
      - 32
-     - 16
+     - 8
    * - ``CFG_TABLES``
      - 31:24
      - ``NUM_POISON`` (per slice)

@@ -61,7 +61,7 @@ package mxl_pkg;
   // Two 64 KB slices behind one memory port; counts other than the slice
   // geometry are cut down so that the block fits the layout flow.
   localparam mxl_cfg_t MxlLayoutCfg = '{
-      NumPorts: 2,
+      NumPorts: 1,
       NumSlices: 2,
       NumMemPorts: 1,
       NumSets: 64,
@@ -74,7 +74,7 @@ package mxl_pkg;
       RobLines: 8,
       NumMshrs: 8,
       NumWbb: 8,
-      NumWpt: 16,
+      NumWpt: 8,
       NumPartitions: 16,
       NumStreams: 4,
       NumExcl: 4,

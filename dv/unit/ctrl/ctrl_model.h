@@ -241,9 +241,9 @@ class RegModel {
     constants_[MXL_ID] = MXL_ID_VALUE;
     constants_[MXL_VERSION] = 1u << 8;
     if (build.layout) {
-      constants_[MXL_CFG_PORTS] = pack4(2, 1, 2, 16);
+      constants_[MXL_CFG_PORTS] = pack4(1, 1, 2, 16);
       constants_[MXL_CFG_SLICE] = 64u | (16u << 16) | (64u << 24);
-      constants_[MXL_CFG_TABLES] = pack4(8, 8, 16, 8);
+      constants_[MXL_CFG_TABLES] = pack4(8, 8, 8, 8);
       constants_[MXL_CFG_INGRESS] = pack4(16, 8, 8, 4);
       constants_[MXL_CFG_MISC] = pack4(4, 4, 40, 0);
     } else {

@@ -18,7 +18,7 @@
 #include "verilated.h"
 
 // ADDRESS MAP
-// The layout build keeps the line size and ways, with two ports, two slices
+// The layout build keeps the line size and ways, with one port, two slices
 // and 64 sets.
 constexpr int kLineBytes = 64;
 constexpr int kHalfBytes = 32;
@@ -29,7 +29,7 @@ constexpr int kLineBits = 34;
 constexpr int kEccBits = 10;
 constexpr int kPoison = 8;  // poison-table entries per slice
 #ifdef MXL_LAYOUT
-constexpr int kPorts = 2;
+constexpr int kPorts = 1;
 constexpr int kSets = 64;
 constexpr int kSliceBits = 1;
 constexpr int kSetBits = 6;

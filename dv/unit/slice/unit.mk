@@ -18,7 +18,7 @@ SLICE_TESTS := basic_read_write random_mixed random_hash_plain random_backpressu
                writes_merged_into_pending_line scrub_single_bit scrub_double_bit \
                scrub_races_writes prefetch_drops error_log_two_uncorrectable error_log_two_bad_tags
 
-# The layout build (64 sets, two ports) runs one random and one directed test
+# The layout build (64 sets, one port) runs one random and one directed test
 SLICE_LAYOUT_DIR   := $(BUILD)/unit/slice_layout
 SLICE_LAYOUT_BIN   := $(SLICE_LAYOUT_DIR)/Vmxl_slice_tb
 SLICE_LAYOUT_TESTS := random_mixed ecc_single_bit
