@@ -62,11 +62,14 @@ $(addprefix synth-,$(syn_variants)): synth-%:
 	$(SYN_FLOW) $(call syn_unit,$*) $(call syn_report,$*)
 	python3 syn/summary.py $*=$(SYN_WORK)/$*.rpt || test $$? -eq 2
 
+# With SYNTH_HIERARCHICAL=1 the cells and flops are also listed per unit.
 synth-layout:
 	rm -f $(SYN_WORK)/layout.rpt
 	$(SYN_FLOW) $(SYN_LAYOUT) clean_synth synth
 	$(SYN_FLOW) $(SYN_LAYOUT) $(call syn_report,layout)
 	python3 syn/summary.py layout=$(SYN_WORK)/layout.rpt || test $$? -eq 2
+	$(if $(filter 1,$(SYNTH_HIERARCHICAL)),python3 syn/stat_units.py --depth 4 \
+	  $(SYN_WORK)/reports/asap7/mxl/layout/synth_stat.txt)
 
 pnr:
 	rm -f $(SYN_WORK)/reports/asap7/mxl/layout/mxl_signoff.rpt
