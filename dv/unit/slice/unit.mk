@@ -20,7 +20,7 @@ SLICE_TESTS := basic_read_write random_mixed random_hash_plain random_backpressu
                scrub_races_writes prefetch_drops error_log_two_uncorrectable error_log_two_bad_tags \
                read_beside_write_mixed write_after_read_same_half
 
-# The layout build (64 sets, two ports) runs one random and two directed tests
+# The layout build (64 sets, one port) runs one random and two directed tests
 SLICE_LAYOUT_DIR   := $(BUILD)/unit/slice_layout
 SLICE_LAYOUT_BIN   := $(SLICE_LAYOUT_DIR)/Vmxl_slice_tb
 SLICE_LAYOUT_TESTS := random_mixed ecc_single_bit merged_write_store_full
