@@ -54,6 +54,20 @@ synth-block: slice-model
 	$(SYN_FLOW) $(SYN_BLOCK) $(call syn_report,block)
 	python3 syn/summary.py block=$(SYN_WORK)/block.rpt || test $$? -eq 2
 
+# SLICE SHELL
+# The shell is generated from the elaborated slice and committed, and lint
+# fails when the slice's ports have moved away from it.
+SYN_SHELL := syn/mxl_slice_shell.sv
+
+.PHONY: slice-shell lint-slice-shell
+lint: lint-slice-shell
+
+slice-shell:
+	python3 syn/slice_shell.py --slang $(SLANG) --flist $(FULL_F) $(SYN_SHELL)
+
+lint-slice-shell:
+	python3 syn/slice_shell.py --slang $(SLANG) --flist $(FULL_F) --check $(SYN_SHELL)
+
 # A missed target (exit status 2) lets the other units run, and the summary of
 # make synth then fails. A report that does not parse stops at once.
 $(addprefix synth-,$(syn_variants)): synth-%:
