@@ -52,4 +52,8 @@ ifneq ($(MXL_SLICE_MODEL),)
   export ADDITIONAL_LEFS += $(MXL_SLICE_MODEL)/mxl_slice_model.lef
   export ADDITIONAL_LIBS += $(MXL_SLICE_MODEL)/mxl_slice_model.lib
   export CORNERS = WC
+  # Each unit is mapped on its own, so identical queues and arbiters are
+  # mapped once and no single ABC run holds the whole block.
+  export SYNTH_HIERARCHICAL = 1
+  export MXL_PATH_COUNT     = 20000
 endif

@@ -41,8 +41,14 @@ puts $out "SLACK"
 puts $out [format "worst %.1f" [sta::worst_slack -max -corner WC]]
 puts $out [format "tns %.1f" [sta::total_negative_slack -max -corner WC]]
 
+# The block lists more endpoints, so that its paths between units are not
+# crowded out by paths inside one unit.
+set path_count 1000
+if { [info exists ::env(MXL_PATH_COUNT)] } {
+  set path_count $::env(MXL_PATH_COUNT)
+}
 puts $out "PATHS"
-set paths [find_timing_paths -path_delay max -corner WC -group_path_count 1000 \
+set paths [find_timing_paths -path_delay max -corner WC -group_path_count $path_count \
              -endpoint_path_count 1 -sort_by_slack]
 foreach path $paths {
   # Cell outputs along the path, less the launching flop or macro

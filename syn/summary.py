@@ -34,6 +34,25 @@ def family(name):
     return re.sub(r"\[\d+\]", "[*]", name)
 
 
+def unit_of(name):
+    """Instance of the top that holds a pin, as a family, or "port" for a top port."""
+    parts = re.split(r"[./]", name.replace("\\", ""))
+    for index, part in enumerate(parts[:-1]):
+        if part.startswith("u_"):
+            return re.sub(r"\[\d+\]", "[*]", ".".join(parts[:index + 1]))
+    return "port" if len(parts) == 1 else "top"
+
+
+def between_units(report):
+    """Worst path for each pair of units that a path crosses."""
+    pairs = {}
+    for slack, levels, start, end in report["path"]:
+        pair = (unit_of(start), unit_of(end))
+        if pair[0] != pair[1]:
+            pairs.setdefault(pair, (float(slack), int(levels), start, end))
+    return pairs
+
+
 class ReportError(Exception):
     pass
 
@@ -127,6 +146,8 @@ def signoff(path):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--area", help="unit held to the cell-to-macro area limit")
+    parser.add_argument("--between", action="append",
+                        help="unit whose worst paths between its own units are listed")
     parser.add_argument("--signoff", help="sign-off report of a routed layout")
     parser.add_argument("reports", nargs="*", metavar="UNIT=REPORT")
     args = parser.parse_args()
@@ -169,6 +190,16 @@ def main():
             families.setdefault((family(start), family(end)), (slack, levels))
         for (start, end), (slack, levels) in list(families.items())[:12]:
             print(f"  {float(slack):>8.1f} {int(levels):>3} levels  {start}  ->  {end}")
+
+    for unit in args.between or []:
+        if unit not in results:
+            print(f"error: no report for {unit}", file=sys.stderr)
+            return 1
+        pairs = between_units(results[unit])
+        print(f"\nworst setup path between units of {unit} (WC)")
+        for (start_unit, end_unit), (slack, levels, start, end) in pairs.items():
+            print(f"  {slack:>8.1f} {levels:>3} levels  {start_unit} -> {end_unit}")
+            print(f"  {'':>19}{family(start)}  ->  {family(end)}")
 
     if args.area:
         if args.area not in results:

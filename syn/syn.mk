@@ -30,7 +30,8 @@ syn_report   = MXL_REPORT=$(SYN_WORK)/$(1).rpt RUN_SCRIPT=$(CURDIR)/syn/report.t
 
 # The slice for its area, then the whole block for its timing
 synth: synth-block
-	python3 syn/summary.py --area slice slice=$(SYN_WORK)/slice.rpt block=$(SYN_WORK)/block.rpt
+	python3 syn/summary.py --area slice --between block \
+	  slice=$(SYN_WORK)/slice.rpt block=$(SYN_WORK)/block.rpt
 
 # BLOCK
 # Eight full-size slices flat would be over two million cells, so the slice is
@@ -52,7 +53,7 @@ synth-block: slice-model
 	rm -f $(SYN_WORK)/block.rpt
 	$(SYN_FLOW) $(SYN_BLOCK) clean_synth synth
 	$(SYN_FLOW) $(SYN_BLOCK) $(call syn_report,block)
-	python3 syn/summary.py block=$(SYN_WORK)/block.rpt || test $$? -eq 2
+	python3 syn/summary.py --between block block=$(SYN_WORK)/block.rpt || test $$? -eq 2
 
 # SLICE SHELL
 # The shell is generated from the elaborated slice and committed, and lint
