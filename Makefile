@@ -39,6 +39,11 @@ CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 CCACHE_BASEDIR ?= $(CURDIR)
 export OBJCACHE CCACHE_DIR CCACHE_BASEDIR
 
+# ccache hashes the locale variables. Python sets LC_CTYPE in the C locale,
+# which made every compile under the mutant script miss the cache, so it is
+# told to leave the locale alone.
+export PYTHONCOERCECLOCALE := 0
+
 # Runs one bench command under a wall-clock limit. The limit only ends a hung
 # run and says so, because the bench's own cycle watchdog is its check.
 RUN_LIMIT ?= 600
@@ -62,8 +67,9 @@ include $(wildcard scripts/mutants.mk)
 include $(wildcard dv/formal/formal.mk)
 
 # The CI command. Every check runs under the caller's job server, with the
-# top and slice benches first because the longest runs wait on them.
-ci: $(TOP_BIN) lint-verilator-full elab-full $(SLICE_BIN) mutants test lint elab
+# top and slice benches first because the longest runs wait on them. The
+# mutant rows of those benches and the long top-level runs follow.
+ci: $(TOP_BIN) lint-verilator-full elab-full $(SLICE_BIN) mutants $(TOP_LONG) test lint elab
 
 # LINT
 # Each build is its own target, so that the four checks run side by side.

@@ -5,8 +5,8 @@ MUTANT_DIR   := $(abspath $(BUILD))/mutants
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_ROWS  := $(shell awk -F'\t' '/^M[0-9]/ {print $$1 ":" $$8}' $(MUTANT_TABLE))
 
-# Rows of the slowest bench start first
-MUTANT_LONG  := slice_all
+# Rows of the slowest benches start first
+MUTANT_LONG  := top_maint_all slice_all
 MUTANT_ORDER := $(filter $(addprefix %:,$(MUTANT_LONG)),$(MUTANT_ROWS)) \
                 $(filter-out $(addprefix %:,$(MUTANT_LONG)),$(MUTANT_ROWS))
 MUTANT_IDS   := $(foreach row,$(MUTANT_ORDER),$(firstword $(subst :, ,$(row))))

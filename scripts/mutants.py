@@ -178,9 +178,10 @@ def run_one(row, build):
     if status != 0:
         return "does not build"
 
-    # One test at a time, stopping at the first failing seed. Recipes are not
-    # echoed, so the time-out mark in the log comes from a run alone.
-    status = make(work, f"test-{test}", log, RUN_LIMIT, extra=("-j1", "--silent"))
+    # Seeds run on the caller's job server, and no new one starts after the
+    # first failure. Recipes are not echoed, so the time-out mark in the log
+    # comes from a run alone.
+    status = make(work, f"test-{test}", log, RUN_LIMIT, extra=("--silent", "--output-sync=target"))
     proofs = read_proofs()
     if status == 0 and ident in proofs:
         # The proof target makes its own mutant copy from the product RTL, so

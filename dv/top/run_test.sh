@@ -18,8 +18,10 @@ for seed in $seeds; do
   reason=$(grep "^$test seed $seed " "$known" 2>/dev/null | cut -d' ' -f4-)
   [ -n "$reason" ] || reason=$(grep "^$test " "$known" 2>/dev/null | grep -v "^$test seed \|^$test target " | cut -d' ' -f2-)
   log=$logs/$test.$seed.log
+  start=$(date +%s)
   timeout 600 "$binary" +test="$test" +verilator+rand+reset+2 +verilator+seed+"$seed" >"$log" 2>&1
   status=$?
+  elapsed=$(($(date +%s) - start))
   grep "^MEASURE\|NOT RUN" "$log" | sed "s/MISSED$/MISSED (make test-top_$test)/"
   if grep -q "^MEASURE.*MISSED$" "$log"; then
     if [ -n "$target_reason" ]; then
@@ -32,14 +34,14 @@ for seed in $seeds; do
     echo "top $test seed $seed: every target met but a missed target is listed ($known)"
   fi
   if [ "$status" -eq 0 ]; then
-    tail -n 1 "$log"
+    echo "$(tail -n 1 "$log") in $elapsed s"
     [ -n "$reason" ] && echo "top $test seed $seed: PASSES but is listed as a known failure ($known)"
   elif [ -n "$reason" ]; then
     echo "top $test seed $seed: known failure, $reason"
   else
     grep -m 12 "ERROR\|%Error\|Assertion" "$log"
     [ "$status" -eq 124 ] && echo "top $test seed $seed: wall-clock time-out after 600 s"
-    echo "top $test seed $seed: FAIL (exit $status, log $log)"
+    echo "top $test seed $seed: FAIL (exit $status after $elapsed s, log $log)"
     status_all=1
     [ -z "$FAIL_FAST" ] || exit 1
   fi

@@ -48,13 +48,22 @@ $(TOP_BIN): $(shell sed -n 's/^\([^+].*\.sv\)$$/\1/p' $(FULL_F) 2>/dev/null) $(T
 bench-top_%: $(TOP_BIN)
 	@:
 
-# Checks run on every seed of TOP_SEEDS from random initial state
-$(addprefix test-top_,$(TOP_CHECKS)): test-top_%: $(TOP_BIN)
-	$(TOP_RUN) $(TOP_BIN) $* "$(TOP_SEEDS)" $(TOP_KNOWN) $(TOP_DIR)/logs
+# Checks run on every seed of TOP_SEEDS from random initial state. Each seed
+# is a job of its own, so that the seeds of a long test run side by side.
+TOP_SEED_RUNS := $(foreach test,$(TOP_CHECKS),$(addprefix seed-top_$(test).,$(TOP_SEEDS)))
+.PHONY: $(TOP_SEED_RUNS)
+
+$(TOP_SEED_RUNS): seed-top_%: $(TOP_BIN)
+	$(TOP_RUN) $(TOP_BIN) $(basename $*) $(subst .,,$(suffix $*)) $(TOP_KNOWN) $(TOP_DIR)/logs
+
+$(addprefix test-top_,$(TOP_CHECKS)): test-top_%: $(addprefix seed-top_%.,$(TOP_SEEDS))
 
 # Measurements run once and print their figures against the targets
 $(addprefix test-top_,$(TOP_MEASURES)): test-top_%: $(TOP_BIN)
 	$(TOP_RUN) $(TOP_BIN) $* 1 $(TOP_KNOWN) $(TOP_DIR)/logs
+
+# Runs of a minute or more, which the CI command starts ahead of the others
+TOP_LONG := $(addprefix seed-top_duel_fitting_stream.,$(TOP_SEEDS)) test-top_perf_hit_bw
 
 # Every maintenance test in one target, so that a maintenance mutant row names them all
 .PHONY: test-top_maint_all
