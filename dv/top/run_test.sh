@@ -1,13 +1,15 @@
 #!/bin/sh
-# Usage: run_test.sh BINARY TEST "SEEDS" KNOWN_LIST LOG_DIR
+# Usage: run_test.sh BINARY TEST "SEEDS" KNOWN_LIST LOG_DIR [measure]
 # A known-failure line is "TEST REASON" for every seed, "TEST seed N REASON"
 # for one seed, or "TEST target REASON" for a measurement whose target is
-# missed. A missed target fails its run unless it is listed.
+# missed. A missed target fails its run unless it is listed, and so does a
+# measurement that prints no figure.
 binary=$1
 test=$2
 seeds=$3
 known=$4
 logs=$5
+measure=$6
 
 mkdir -p "$logs"
 [ -x "$binary" ] || { echo "top $test: FAIL, no binary $binary"; exit 1; }
@@ -22,6 +24,10 @@ for seed in $seeds; do
   timeout 600 "$binary" +test="$test" +verilator+rand+reset+2 +verilator+seed+"$seed" >"$log" 2>&1
   status=$?
   elapsed=$(($(date +%s) - start))
+  if [ -n "$measure" ] && [ "$status" -eq 0 ] && ! grep -q "^MEASURE" "$log"; then
+    echo "top $test seed $seed: no MEASURE line, so the figure was not measured"
+    status=3
+  fi
   grep "^MEASURE\|NOT RUN" "$log" | sed "s/MISSED$/MISSED (make test-top_$test)/"
   if grep -q "^MEASURE.*MISSED$" "$log"; then
     if [ -n "$target_reason" ]; then

@@ -60,7 +60,7 @@ $(addprefix test-top_,$(TOP_CHECKS)): test-top_%: $(addprefix seed-top_%.,$(TOP_
 
 # Measurements run once and print their figures against the targets
 $(addprefix test-top_,$(TOP_MEASURES)): test-top_%: $(TOP_BIN)
-	$(TOP_RUN) $(TOP_BIN) $* 1 $(TOP_KNOWN) $(TOP_DIR)/logs
+	$(TOP_RUN) $(TOP_BIN) $* 1 $(TOP_KNOWN) $(TOP_DIR)/logs measure
 
 # Runs of a minute or more, which the CI command starts ahead of the others
 TOP_LONG := $(addprefix seed-top_duel_fitting_stream.,$(TOP_SEEDS)) test-top_perf_hit_bw
