@@ -666,10 +666,12 @@ Other runs
 
 ``make lint`` and ``make elab`` run in CI with ``make test``. ``make
 mutants`` runs the mutant table of the units whose tests pass. Each row is
-applied to a copy of the tree, its bench is built, and then its test runs one
-seed at a time up to the first failure. Only a failing test kills a mutant. A
-bench that does not build is reported as such, and a run that reaches its
-wall-clock limit has no verdict, so both fail the run like a survivor.
+applied to a copy of the tree, its bench is built from the object cache of the
+unmodified bench, and then its test runs. Its seeds share the job slots of the
+CI command, and no seed starts after the first failure. Only a failing test
+kills a mutant. A bench that does not build is reported as such, and a run
+that reaches its wall-clock limit has no verdict, so both fail the run like a
+survivor.
 
 A survivor listed in ``dv/mutants/proofs.tsv`` is proved equivalent instead.
 It counts only when its proof target passes in the same run, and a proof that
