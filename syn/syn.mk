@@ -53,6 +53,7 @@ synth-block: slice-model
 	rm -f $(SYN_WORK)/block.rpt
 	$(SYN_FLOW) $(SYN_BLOCK) clean_synth synth
 	$(SYN_FLOW) $(SYN_BLOCK) $(call syn_report,block)
+	python3 syn/stat_units.py --depth 3 $(SYN_WORK)/reports/asap7/mxl/block/synth_stat.txt
 	python3 syn/summary.py --between block block=$(SYN_WORK)/block.rpt || test $$? -eq 2
 
 # SLICE SHELL
