@@ -417,11 +417,13 @@ before writing the merged line into the array.
   mask is the union of their strobes. The fill path acknowledges every
   merged write once both halves are installed, one a cycle in arrival order,
   and the MSHR's tag pass then marks the line dirty.
-- The response target of an MSHR's first merged write is kept in the entry.
-  Later ones go to a store shared by the slice (``mxl_mshr_wlist``,
+- The entry keeps the response target of its oldest unacknowledged merged
+  write. Later ones go to a store shared by the slice (``mxl_mshr_wlist``,
   ``NumMergeTargets`` entries, twice the MSHR count) and are linked in
   arrival order from a head and tail in the entry, so that a few hot lines
-  can take many writes without every MSHR paying for them. A write that
+  can take many writes without every MSHR paying for them. Each
+  acknowledgement refills the entry's target from the list head, which keeps
+  the store's read out of the path to the data pipeline. A write that
   would need a store entry while fewer than two are free replays. Two are
   kept back because S3 sees the count of the cycle before, when a merge into
   another MSHR may be taking one.

@@ -136,7 +136,6 @@ module mxl_mshr_file #(
   logic [NumReadTargets-1:0] tvalid_q[NumMshrs];
   target_t [NumReadTargets-1:0] targets_q[NumMshrs];
   logic [NumMshrs-1:0] wpending;
-  logic [NumMshrs-1:0] wfirst_valid;
   logic wstore_low;
 
   // LOOKUP
@@ -234,7 +233,7 @@ module mxl_mshr_file #(
       view_fill_err_o     <= (half_resp_q[view_idx_i][0] != RespOkay) ||
           (half_resp_q[view_idx_i][1] != RespOkay) ||
           (view_beat && mem_rsp_i.resp != RespOkay);
-      view_wtargets_full_o <= wfirst_valid[view_idx_i] && wstore_low;
+      view_wtargets_full_o <= wpending[view_idx_i] && wstore_low;
     end
   end
 
@@ -342,7 +341,6 @@ module mxl_mshr_file #(
       .merge_target_i(wmerge_target_i),
       .pop_i         (ack_pop),
       .pending_o     (wpending),
-      .first_valid_o (wfirst_valid),
       .store_low_o   (wstore_low),
       .cur_idx_i     (cur_idx),
       .cur_last_o    (ack_last),

@@ -1,4 +1,4 @@
-// Response targets of merged writes: the first in its MSHR, later ones linked in a shared store.
+// Response targets of merged writes: the oldest in its MSHR, later ones linked in a shared store.
 module mxl_mshr_wlist #(
     parameter mxl_pkg::mxl_cfg_t Cfg = mxl_pkg::MxlCfg,
     parameter type target_t = mxl_slice_pkg::target_t,
@@ -16,8 +16,7 @@ module mxl_mshr_wlist #(
     input  target_t                merge_target_i,
     input  logic                   pop_i,           // oldest target of cur_idx_i sent
     // STATE
-    output logic    [NumMshrs-1:0] pending_o,
-    output logic    [NumMshrs-1:0] first_valid_o,
+    output logic    [NumMshrs-1:0] pending_o,       // targets waiting, per MSHR
     output logic                   store_low_o,     // under two entries free
     input  logic    [    IdxW-1:0] cur_idx_i,
     output logic                   cur_last_o,
@@ -40,7 +39,7 @@ module mxl_mshr_wlist #(
   logic    [  StoreW-1:0] next_q        [NumStore];
   target_t                target_q      [NumStore];
 
-  // A merge goes into its MSHR when it is the first there, else into the
+  // A merge goes into its MSHR when none is waiting there, else into the
   // lowest free store entry, linked behind the MSHR's tail.
   logic                   merge_first;
   logic                   merge_store;
@@ -61,16 +60,16 @@ module mxl_mshr_wlist #(
     end
   end
 
-  // The oldest target is the MSHR's own, then the head of its list.
-  assign cur_head = head_q[cur_idx_i];
-  assign pop_store = pop_i && !first_valid_q[cur_idx_i];
-  assign cur_last_o   = first_valid_q[cur_idx_i] ? !list_valid_q[cur_idx_i] :
-      cur_head == tail_q[cur_idx_i];
-  assign cur_target_o = first_valid_q[cur_idx_i] ? first_q[cur_idx_i] : target_q[cur_head];
+  // The MSHR's own target is always the oldest. A pop refills it from the
+  // list head, so that the store's read stays off the path to the data
+  // pipeline.
+  assign cur_head     = head_q[cur_idx_i];
+  assign pop_store    = pop_i && list_valid_q[cur_idx_i];
+  assign cur_last_o   = !list_valid_q[cur_idx_i];
+  assign cur_target_o = first_q[cur_idx_i];
 
-  assign pending_o = first_valid_q | list_valid_q;
-  assign first_valid_o = first_valid_q;
-  assign store_low_o = free_count_q < CountW'(unsigned'(2));
+  assign pending_o    = first_valid_q;
+  assign store_low_o  = free_count_q < CountW'(unsigned'(2));
 
   // LISTS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -106,7 +105,7 @@ module mxl_mshr_wlist #(
         end
       end
 
-      if (pop_i && first_valid_q[cur_idx_i]) begin
+      if (pop_i && !list_valid_q[cur_idx_i]) begin
         first_valid_q[cur_idx_i] <= 1'b0;
       end
       if (pop_store) begin
@@ -129,6 +128,9 @@ module mxl_mshr_wlist #(
     if (merge_store) begin
       target_q[pick] <= merge_target_i;
     end
+    if (pop_store) begin
+      first_q[cur_idx_i] <= target_q[cur_head];
+    end
   end
 
   // ASSERTIONS
@@ -149,6 +151,8 @@ module mxl_mshr_wlist #(
   assert property (alloc_i |-> !pending_o[alloc_idx_i]);
   a_pop_not_merging :
   assert property (pop_i && merge_i |-> cur_idx_i != merge_idx_i);
+  a_list_behind_first :
+  assert property ((list_valid_q & ~first_valid_q) == '0);
 `endif
 
 endmodule
