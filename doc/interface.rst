@@ -10,8 +10,8 @@ writes whole lines. Software sees it through an APB4 register window.
 We specify here what is seen at the ports and registers, fully enough to
 write the reference model and the top-level tests without the RTL. The
 microarchitecture is in the architecture note. Sizes are those of the full
-build (``MxlFullCfg``). The layout build (``MxlLayoutCfg``) has two ingress
-ports, two slices of 64 sets and one memory port, and every width below that
+build (``MxlFullCfg``). The layout build (``MxlLayoutCfg``) has one ingress
+port, two slices of 64 sets and one memory port, and every width below that
 depends on the configuration follows from it.
 
 Build state
@@ -120,12 +120,12 @@ output is driven on the rising edge of ``clk_i``.
    * - ``s_axi_req_i``
      - in
      - ``axi_s_req_t``
-     - 4 (layout 2)
+     - 4 (layout 1)
      - Subordinate port p, from agent p
    * - ``s_axi_rsp_o``
      - out
      - ``axi_s_rsp_t``
-     - 4 (layout 2)
+     - 4 (layout 1)
      - Subordinate port p, to agent p
    * - ``m_axi_req_o``
      - out
@@ -161,7 +161,7 @@ output is driven on the rising edge of ``clk_i``.
 
 The AXI and APB ports are packed structs from ``mxl_pkg``, first field most
 significant. The bit positions below are those of the full build. In the
-layout build only the manager ID is narrower (6 bits, 1 + 1 + 4), which moves
+layout build only the manager ID is narrower (5 bits, 1 + 1 + 3), which moves
 every field above it.
 
 Power group g holds ways ``PWR_GROUP_WAYS * g`` to ``PWR_GROUP_WAYS * g +
@@ -1274,7 +1274,7 @@ the build's configuration struct, given here for the full and layout builds.
      - 7:0
      - ``NUM_PORTS``
      - 4
-     - 2
+     - 1
    * - ``CFG_PORTS``
      - 15:8
      - ``NUM_MEM_PORTS``
@@ -1309,7 +1309,7 @@ the build's configuration struct, given here for the full and layout builds.
      - 7:0
      - ``NUM_MSHRS`` (per slice)
      - 48
-     - 16
+     - 8
    * - ``CFG_TABLES``
      - 15:8
      - ``NUM_WBB`` (per slice)
@@ -1319,7 +1319,7 @@ the build's configuration struct, given here for the full and layout builds.
      - 23:16
      - ``NUM_WPT`` (per slice)
      - 32
-     - 16
+     - 8
    * - ``CFG_TABLES``
      - 31:24
      - ``NUM_POISON`` (per slice)
@@ -1334,12 +1334,12 @@ the build's configuration struct, given here for the full and layout builds.
      - 15:8
      - ``MAX_TXNS`` (per port)
      - 64
-     - 16
+     - 8
    * - ``CFG_INGRESS``
      - 23:16
      - ``ROB_LINES`` (per port)
      - 32
-     - 16
+     - 8
    * - ``CFG_INGRESS``
      - 31:24
      - ``NUM_STREAMS`` (per port)
@@ -1349,7 +1349,7 @@ the build's configuration struct, given here for the full and layout builds.
      - 7:0
      - ``NUM_EXCL``
      - 16
-     - 8
+     - 4
    * - ``CFG_MISC``
      - 15:8
      - ``PWR_GROUP_WAYS``
@@ -1423,8 +1423,8 @@ Global control
      - 47
      - built
      - A slice drops a prefetch when at least ``VALUE`` of its MSHRs are
-       busy. The field is 6 bits in both builds. In the layout build (16
-       MSHRs) a value above 16 is never reached.
+       busy. The field is 6 bits in both builds. In the layout build (8
+       MSHRs) a value above 8 is never reached.
    * - ``WR_WATERMARK``
      - 7:0
      - ``HIGH``
@@ -2343,6 +2343,10 @@ Memory responses
 A prefetch fill that fails installs nothing and is not logged, unless a
 demand read has merged into it.
 
+A fill is logged once for every beat that returns SLVERR or DECERR, because
+each beat carries the response of its own half. A fill whose two beats both
+fail therefore adds two to ``ERR_COUNT[6]``.
+
 Concurrency
 -----------
 
@@ -2528,6 +2532,13 @@ Data
 Each half has its own array of 266-bit words, with data in bits 255:0 and
 check bits in 265:256. The word address is ``{way, set}``, that is
 ``way * NumSets + set``.
+
+In one cycle a half is read or written, never both, and one half may be read
+in the same cycle as the other is written. Every access to one half of one
+way of one set takes effect in the order in which the slice booked it, victim
+reads, fills and stash writes included, so a read returns every older write
+of that half and no younger one. Accesses to different halves, ways or sets
+are not ordered by this rule.
 
 Check bit j is the XOR of the data bits selected by row j of ``CheckRow``,
 the generated table of ``mxl_secded_pkg``. On a read the syndrome is the

@@ -20,7 +20,9 @@ rtl/common/mxl_secded_enc.sv
 rtl/common/mxl_skid.sv
 rtl/common/mxl_sync_cell.sv
 rtl/ingress/mxl_burst_split.sv
+rtl/ingress/mxl_ingress_write.sv
 rtl/ingress/mxl_ingress.sv
+rtl/ingress/mxl_rob_write.sv
 rtl/ingress/mxl_rob.sv
 rtl/prefetch/mxl_prefetch.sv
 rtl/slice/mxl_slice_pkg.sv
@@ -44,9 +46,11 @@ rtl/slice/mxl_slice_data.sv
 rtl/slice/mxl_slice_decide.sv
 rtl/slice/mxl_slice_err_log.sv
 rtl/slice/mxl_slice_events.sv
+rtl/slice/mxl_slice_lookup.sv
 rtl/slice/mxl_slice_mem.sv
 rtl/slice/mxl_slice_miss.sv
 rtl/slice/mxl_slice_pipe.sv
+rtl/slice/mxl_slice_source.sv
 rtl/slice/mxl_slice_walk.sv
 rtl/slice/mxl_slice_walk_decide.sv
 rtl/slice/mxl_tag_array.sv
@@ -56,6 +60,7 @@ rtl/slice/mxl_wdata_buf.sv
 rtl/slice/mxl_wpt.sv
 rtl/excl/mxl_excl_monitor.sv
 rtl/xbar/mxl_xbar.sv
+rtl/mem/mxl_mem_write.sv
 rtl/mem/mxl_mem_port.sv
 rtl/ctrl/mxl_ctrl_counters.sv
 rtl/ctrl/mxl_ctrl_errlog.sv

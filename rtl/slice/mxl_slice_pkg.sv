@@ -17,7 +17,9 @@ package mxl_slice_pkg;
   localparam int unsigned DsAddrW = WayW + SetW;
   localparam int unsigned CreditW = $clog2(MxlCfg.XbarRspDepth + 1);
   localparam int unsigned RspQueueDepth = 64;  // response beats per destination port
-  localparam int unsigned WaitIdxW = (MemIdxW > WptW) ? MemIdxW : WptW;
+  // An MSHR, WBB or write-pending index, or a verdict
+  localparam int unsigned WaitIdxW = (MemIdxW > WptW) ?
+      ((MemIdxW > VerdictW) ? MemIdxW : VerdictW) : ((WptW > VerdictW) ? WptW : VerdictW);
   localparam int unsigned HalfBytes = BytesPerLine / 2;
 
   // TAG ENTRY
@@ -259,6 +261,17 @@ package mxl_slice_pkg;
     entry.parity = 1'b0;
     entry.parity = tag_parity(entry);
     return entry;
+  endfunction
+
+  // The entry with its dirty bit inverted. Inverting the parity bit with it
+  // keeps a good entry's parity even, and keeps the parity tree off the late
+  // way choice of S3.
+  function automatic tag_entry_t tag_entry_flip_dirty(tag_entry_t entry);
+    tag_entry_t flipped;
+    flipped        = entry;
+    flipped.dirty  = !entry.dirty;
+    flipped.parity = !entry.parity;
+    return flipped;
   endfunction
 
   // The place of an access depends on a few fields of the micro-operation.
