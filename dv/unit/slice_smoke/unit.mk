@@ -41,6 +41,8 @@ SLICE_SMOKE_SRCS := rtl/pkg/mxl_pkg.sv \
                     rtl/slice/mxl_slice_decide.sv \
                     rtl/slice/mxl_slice_err_log.sv \
                     rtl/slice/mxl_slice_events.sv \
+                    rtl/slice/mxl_slice_lookup.sv \
+                    rtl/slice/mxl_slice_source.sv \
                     rtl/slice/mxl_slice_pipe.sv \
                     rtl/slice/mxl_slice_walk.sv \
                     rtl/slice/mxl_slice_walk_decide.sv \
