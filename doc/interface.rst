@@ -818,6 +818,13 @@ handshake. At 64, ``ar_ready`` and ``aw_ready`` stay low until a burst
 completes. Below 64, and while the master accepts R and B, every AR and AW is
 accepted within a bounded time.
 
+Reads are split in AR order. Every read line piece holds one of the port's
+``CFG_INGRESS.ROB_LINES`` lines from its issue until its data has been read
+out for R, and the port holds at most two AR bursts with pieces not yet
+issued. While every ROB line is held by pieces that wait for memory, a port
+therefore accepts at most ``ROB_LINES + 2`` single-piece reads (34 in the
+full build), and the bound above includes one memory round trip.
+
 A master that holds ``r_ready`` or ``b_ready`` low stalls only its own port.
 Requests of other ports, to any slice or line, go on completing.
 
@@ -962,10 +969,15 @@ and the stream may then send one more line at its far end. Demand that
 reaches the next line before it was prefetched moves the stream on to the
 line after it.
 
-- A port sends a prefetch only in a cycle in which it sends no demand piece,
-  and never in two consecutive cycles. A prefetch also needs a request
-  credit for its slice, like any piece. Streams that may prefetch are
-  served in turn.
+- A prefetch that is ready and has a request credit for its slice goes
+  ahead of the port's demand pieces. A port never sends prefetches in three
+  consecutive cycles, so a demand piece waits at most two cycles for them.
+  Streams that may prefetch are served in turn.
+- Demand reads of a stream that hits take every other request cycle of the
+  port, at the R channel's rate of one line per two cycles. Prefetches that
+  got only the remaining cycles, or one every other cycle, could never gain
+  on such a stream, and every cycle lost to a busy slice would bring demand
+  closer to lines whose fills are still in flight.
 - Each port keeps a usefulness balance from 0 to 63, which is 0 after reset.
   It rises by two for every prefetch of any port that allocates in a slice
   (one ``PREFETCH`` count) and falls by one for each prefetch that the port
