@@ -46,7 +46,8 @@ Units
      - 8
      - Tag pipeline, replay queue, tag and NRU arrays, victim choice, data
        store with SECDED, MSHR file, write-back buffer and write-pending
-       table, write-data buffer.
+       table, write-data buffer. The pipeline sits between a data side
+       (``mxl_slice_data``) and a miss side (``mxl_slice_miss``).
    * - ``mxl_mem_port``
      - 4
      - AXI4 manager for slices 2k and 2k + 1. Reads first, writes drained
@@ -232,6 +233,14 @@ Pipeline
 Sources in priority order: MSHR completion work, replay queue, maintenance,
 new requests from the crossbar (demand, then prefetch), scrubber.
 
+S0 picks its stage and lookup line from the older sources first, then from the
+new request whenever one is offered, then from the scrubber, which only goes
+while no new request waits. The new request's own checks (same-set
+interlock, data-store queries, write data, replay room, line hold) therefore
+decide only whether S0 issues, and they stay off the tag RAM address. The tag
+and NRU rows are read in every cycle in which some source waits. A row read
+for a request that does not issue has no stage in S2 and is not used.
+
 Write data
 ~~~~~~~~~~
 
@@ -319,11 +328,12 @@ a prefetch fills the way. The same-set interlock makes both arrays' writes
 visible to the next lookup of the set without a bypass.
 
 Victim candidates are the ways of the partition's mask, less disabled ways
-and ways reserved by MSHRs of the set. At quota only the partition's own
-lines are candidates, and with none the request does not allocate. An
-invalid candidate goes first, then the lowest-numbered candidate with its
-reference bit clear. If every candidate is referenced, their bits are
-cleared and the lowest is taken.
+and ways reserved by MSHRs of the set. The mask and whether the quota is zero
+are read for the request in S1, like the quota check, and registered. At
+quota only the partition's own lines are candidates, and with none the
+request does not allocate. An invalid candidate goes first, then the
+lowest-numbered candidate with its reference bit clear. If every candidate
+is referenced, their bits are cleared and the lowest is taken.
 
 Set dueling runs per partition and per slice (``mxl_duel``). A few leader
 sets always insert normally (reference bit set on fill) and a few always
@@ -335,11 +345,14 @@ Quota counts (``mxl_quota``) follow the S3 tag writes: one addition for a new
 line in a victim way, and one removal for every valid entry that the write
 clears or replaces. Removals are counted by partition a cycle later, which
 only delays them. The at-quota answer for a request is computed in S1 and
-counts the requests in S2 and S3 of the same partition as allocations. A demand hit on a line whose prefetched bit is set
-clears that bit and leaves the reference bit as it is. Later hits set the
-reference bit. Without this, the single demand read of each prefetched
-stream line would mark it as reused and low-priority insertion would protect
-nothing.
+counts the requests in S2 and S3 of the same partition as allocations. The
+trim check of a maintenance pass compares the counts with a registered copy
+of the quotas, because it feeds the row written in S3.
+
+A demand hit on a line whose prefetched bit is set clears that bit and
+leaves the reference bit as it is. Later hits set the reference bit. Without
+this, the single demand read of each prefetched stream line would mark it as
+reused and low-priority insertion would protect nothing.
 
 Allocation
 ~~~~~~~~~~
@@ -368,8 +381,8 @@ address) a cycle before the access. The RAM wrapper registers it once per row
 of macros, and only in the row it selects, so every chip enable and address
 leaves a flop that drives the seven macros of one row. A read command comes
 from the access being issued, and a write command from the check in D2 that
-loads the write register, whose data reaches the macros a cycle after its
-command.
+loads the data-store write register, whose data reaches the macros a cycle
+after its command.
 
 S3 books data-store cycles in a reservation table under the ordering rule
 above. A read hit reads the critical half, then the other. A full-line write
@@ -378,6 +391,39 @@ it touches, and its merge write is booked at least three cycles after its
 merge read, once D2 has corrected the old data. Fills take free write slots
 ahead of new work, because an MSHR frees only after its fill is in the
 array.
+
+The scheduler has two issue lanes, so that one half can be read while the
+other is written:
+
+- The head lane takes every kind of access, in booking order.
+- The write lane takes a fill half, a full write half of the head op, or the
+  first half of a full-line write booked right behind the head op. It issues
+  only beside a head-lane read hit, read from the write-back buffer or
+  victim read.
+- A read reaches the macro when it issues and a write reaches it from D2,
+  three cycles later. A head-lane read therefore waits while a write of
+  either lane to its half is in D2, or to its place is in D0 to D2.
+- A write half of the head op issues once the victim read of that half has
+  issued or issues in the same cycle, so the victim is read before the new
+  data lands. A stash write with a dirty victim then issues in two cycles,
+  one per half.
+- The write lane never takes an access of the op behind the head to the set
+  and way of the head op, and a fill waits for older booked work on its way,
+  so every access to one half of one way of one set keeps its booking order.
+- The last half of the op behind the head stays in the head lane, so that op
+  never finishes ahead of the head.
+- A write-lane access that carries an acknowledgement, a hit event or a
+  write-data slot release issues only beside a victim read, which carries
+  none of them. D2 then gives at most one response beat, one hit event and
+  one slot release per cycle, and the response queue books one entry per
+  cycle.
+
+The data-store write data has a register of its own, apart from the one that
+feeds the write-back buffer and the merge buffer, because a victim read and a
+write-lane write can leave D2 in the same cycle. The two lanes never write
+the data store in the same cycle, since the head access beside a write-lane
+access only reads, and the write-data buffer and fill RAM ports keep one
+user per cycle.
 
 Response queue
 ~~~~~~~~~~~~~~
@@ -410,12 +456,22 @@ before writing the merged line into the array.
 - Reads merge into a pending read miss while no write has merged. After a
   write merges, later reads wait in the replay queue, because they must see
   the write and the earlier reads must not.
-- Up to four writes (``NumWriteTargets``) merge into a pending allocating
-  read miss until its first fill beat. Their bytes accumulate in the merge
-  buffer, each merge reading the half first when an earlier merge has
-  written it, and the byte mask is the union of their strobes. The fill path
-  acknowledges every merged write once both halves are installed, and the
-  MSHR's tag pass then marks the line dirty. A fifth write replays.
+- Any number of writes merge into a pending allocating read miss until its
+  first fill beat. Their bytes accumulate in the merge buffer, each merge
+  reading the half first when an earlier merge has written it, and the byte
+  mask is the union of their strobes. The fill path acknowledges every
+  merged write once both halves are installed, one a cycle in arrival order,
+  and the MSHR's tag pass then marks the line dirty.
+- The response target of an MSHR's first merged write is kept in the entry.
+  Later ones go to a store shared by the slice (``mxl_mshr_wlist``,
+  ``NumMergeTargets`` entries, twice the MSHR count) and are linked in
+  arrival order from a head and tail in the entry, so that a few hot lines
+  can take many writes without every MSHR paying for them. A write that
+  would need a store entry while fewer than two are free replays. Two are
+  kept back because S3 sees the count of the cycle before, when a merge into
+  another MSHR may be taking one.
+- When the fill fails, the tag pass turns the MSHR into a write-through of
+  the merge buffer, and its B is passed on to every listed write in order.
 - A full-line write with the allocate hint that misses is stashed, allocating
   without a fetch.
 - A read miss that finds every candidate way reserved fetches without

@@ -33,6 +33,7 @@ rtl/slice/mxl_duel.sv
 rtl/slice/mxl_ecc_retry.sv
 rtl/slice/mxl_mshr_file.sv
 rtl/slice/mxl_mshr_fill.sv
+rtl/slice/mxl_mshr_wlist.sv
 rtl/slice/mxl_nru.sv
 rtl/slice/mxl_poison.sv
 rtl/slice/mxl_quota.sv
@@ -41,11 +42,15 @@ rtl/slice/mxl_rsp_queue.sv
 rtl/slice/mxl_scrub.sv
 rtl/slice/mxl_verdicts.sv
 rtl/slice/mxl_slice.sv
+rtl/slice/mxl_slice_data.sv
 rtl/slice/mxl_slice_decide.sv
 rtl/slice/mxl_slice_err_log.sv
 rtl/slice/mxl_slice_events.sv
+rtl/slice/mxl_slice_lookup.sv
 rtl/slice/mxl_slice_mem.sv
+rtl/slice/mxl_slice_miss.sv
 rtl/slice/mxl_slice_pipe.sv
+rtl/slice/mxl_slice_source.sv
 rtl/slice/mxl_slice_walk.sv
 rtl/slice/mxl_slice_walk_decide.sv
 rtl/slice/mxl_tag_array.sv

@@ -31,6 +31,7 @@ SLICE_SMOKE_SRCS := rtl/pkg/mxl_pkg.sv \
                     rtl/slice/mxl_wdata_buf.sv \
                     rtl/slice/mxl_mshr_fill.sv \
                     rtl/slice/mxl_mshr_file.sv \
+                    rtl/slice/mxl_mshr_wlist.sv \
                     rtl/slice/mxl_wbb.sv \
                     rtl/slice/mxl_wpt.sv \
                     rtl/slice/mxl_slice_mem.sv \
@@ -43,6 +44,8 @@ SLICE_SMOKE_SRCS := rtl/pkg/mxl_pkg.sv \
                     rtl/slice/mxl_slice_pipe.sv \
                     rtl/slice/mxl_slice_walk.sv \
                     rtl/slice/mxl_slice_walk_decide.sv \
+                    rtl/slice/mxl_slice_miss.sv \
+                    rtl/slice/mxl_slice_data.sv \
                     rtl/slice/mxl_slice.sv
 
 SLICE_SMOKE_BIN  := $(SLICE_SMOKE_DIR)/slice_smoke
