@@ -840,14 +840,14 @@ credit brought demand closer to fills still in flight. ``make
 test-top_perf_miss_bw`` measured 17% of the demand reads as hits at 92%
 busy. Prefetches now go ahead of demand pieces, at most two in a row, so a
 stream regains its distance after any stall. The same test then measures
-the memory ports 94.6% busy and 84.0% of the demand reads as hits by the
-counters, but only 49.4% by the harness, which counts a read as covered when
+the memory ports 94.8% busy and 90.3% of the demand reads as hits by the
+counters, but only 68.8% by the harness, which counts a read as covered when
 its line came back from memory before the read could have been sent. A
 prefetch takes about 190 cycles from its issue to its installed line (12 to
 the memory AR, 160 in memory, the rest in the return path and the fill),
-which a distance of 96 lines covers only while demand stays below 0.5 lines
-per cycle. With ``PF_CTRL.DISTANCE`` at 128 the harness measures
-97.0% at 95.7% busy. The MSHRs in use do not grow with the distance, since
+which the default distance of 96 lines covers only while demand stays below
+0.5 lines per cycle. With ``PF_CTRL.DISTANCE`` at 128 the harness measures
+96.9% at 95.5% busy. The MSHRs in use do not grow with the distance, since
 they hold only the prefetches in flight, about 44 per slice at this rate.
 
 Per missed line the tag RAM sees a lookup and an allocation write for the

@@ -370,9 +370,9 @@ fails when the target is missed.
    * - ``top_perf_miss_bw``
      - Each memory port at least 85% busy, at least 75% of demand reads
        turned into hits
-     - 94.6% busy, 84.0% of demand reads hit by the counters and 49.4% by
-       the harness at a distance of 96 lines (97.0% with 128)
-     - known failure (harness coverage)
+     - 92% busy, 17% of demand reads hit (77% and 96% before the two-flit
+       crossbar queues)
+     - known failure (coverage)
    * - ``top_perf_mixed_rw``
      - None. Ports 0 and 1 read a resident fitting set while ports 2 and 3
        stream full-line allocating writes. Read, write and total bytes per
