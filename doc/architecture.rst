@@ -578,8 +578,8 @@ the read pieces that the port has sent. The ingress taps its registered
 request output, so training sees exactly the pieces sent and in their order,
 and writes never reach it. An access next to a stream's last line, ascending
 or descending, confirms it. A confirmed stream issues prefetches for lines up
-to the programmed distance ahead of demand, ahead of the port's demand
-pieces but never three in a row. A prefetch carries the
+to the programmed distance ahead of demand, at most one every other cycle
+and only in cycles when the port has no demand piece to send. A prefetch carries the
 training request's partition and needs no ROB slot. The slice drops a
 prefetch that hits a way, MSHR or write-back entry, that finds the MSHR count
 at or past the threshold, or whose partition is at quota. Prefetch fills use
@@ -612,14 +612,14 @@ is kept per entry.
   registered in the top level) and lowered by one for each of its own
   requests. At zero it sends one request per 32 cycles, enough to notice
   when its prefetches start to allocate again.
-- The output is withheld for one cycle after two requests in a row. Demand
-  of a stream that hits takes every other request cycle, and a prefetcher
-  held to one request every other cycle, or to the cycles demand left idle,
-  only kept level with it. Every cycle it lost to a slice without credit
-  was then lost for good, and the stream settled where demand met lines
-  whose fills were still in flight.
-- The ingress hashes the prefetch line and takes it, ahead of any read or
-  write piece, when its slice has a request credit. The prefetch leaves on
+- The output is withheld for one cycle after each request, the time the
+  port's R channel takes for one line. Without that spacing a stream that
+  refills its distance after a demand stall sends a burst of prefetches, and
+  four ports doing so together push the slices' MSHR counts past the drop
+  threshold. Every dropped prefetch becomes a demand miss that holds its
+  ID's ROB lines for a memory round trip and stalls the port again.
+- The ingress hashes the prefetch line and takes it when neither a read nor
+  a write can go and its slice has a request credit. The prefetch leaves on
   the same request register as demand pieces, with the prefetch opcode and
   no ROB slot.
 
@@ -832,23 +832,17 @@ defaults are a prefetch distance of 96 lines and an MSHR threshold of 47. A
 demand read that merges into an in-flight prefetch counts as a miss. Without
 the prefetcher the memory ports were 34% busy, which is the ROB limit above.
 
-With the two-flit crossbar queues a port's demand stream runs at the R
-channel's full rate of one line every other cycle. A prefetcher held to one
-request every other cycle, or to the request cycles that demand left idle,
-then only kept level with demand, and every cycle it lost to a slice without
-credit brought demand closer to fills still in flight. ``make
-test-top_perf_miss_bw`` measured 17% of the demand reads as hits at 92%
-busy. Prefetches now go ahead of demand pieces, at most two in a row, so a
-stream regains its distance after any stall. The same test then measures
-the memory ports 94.8% busy and 90.3% of the demand reads as hits by the
-counters, but only 68.8% by the harness, which counts a read as covered when
-its line came back from memory before the read could have been sent. A
-prefetch takes about 190 cycles from its issue to its installed line (12 to
-the memory AR, 160 in memory, the rest in the return path and the fill),
-which the default distance of 96 lines covers only while demand stays below
-0.5 lines per cycle. With ``PF_CTRL.DISTANCE`` at 128 the harness measures
-96.9% at 95.5% busy. The MSHRs in use do not grow with the distance, since
-they hold only the prefetches in flight, about 44 per slice at this rate.
+With the prefetcher the demand stream runs close behind the fills, so four
+ports 96 lines ahead can hold 48 MSHRs in a slice and reach the threshold. A
+prefetch dropped there leaves a line that the demand stream then misses. That
+miss holds its ID's later ROB lines for a memory round trip, the port stops
+sending demand pieces, its prefetcher stops at its distance, and the memory
+ports run dry until the miss returns. The threshold therefore sits close to
+the 48 MSHRs and still keeps one MSHR of every slice for demand misses.
+Before the crossbar moved to two-flit queues, ``make test-top_perf_miss_bw``
+measured the ports 77% busy at a threshold of 44 and 97% at 47, with 96% of
+the demand reads hitting. With the two-flit queues the figures fell below
+both targets (see the README), and the cause has not been found.
 
 Per missed line the tag RAM sees a lookup and an allocation write for the
 prefetch and a lookup for the demand hit, about 0.64 accesses per cycle. With
