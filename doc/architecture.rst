@@ -841,8 +841,17 @@ ports run dry until the miss returns. The threshold therefore sits close to
 the 48 MSHRs and still keeps one MSHR of every slice for demand misses.
 Before the crossbar moved to two-flit queues, ``make test-top_perf_miss_bw``
 measured the ports 77% busy at a threshold of 44 and 97% at 47, with 96% of
-the demand reads hitting. With the two-flit queues the figures fell below
-both targets (see the README), and the cause has not been found.
+the demand reads hitting. With the two-flit queues the demand stream of a
+port runs at the R channel's rate and takes every other request cycle. The
+prefetcher, held to one request every other cycle and to cycles without a
+demand piece, then only keeps level with demand and never regains a cycle
+lost to a slice without credit, so demand settles about 90 lines behind the
+prefetches, where their fills (about 190 cycles from issue to installed
+line) are still in flight. The test measured 1.6% of demand reads as hits at
+91% busy. Sending prefetches ahead of demand, up to two in a row, gave 84%
+by the counters and 49% by the harness at a distance of 96, and 97% with a
+distance of 128, but cost ``top_duel_fitting_stream`` 2 points on seed 2,
+below its 15-point margin, so it has not been adopted.
 
 Per missed line the tag RAM sees a lookup and an allocation write for the
 prefetch and a lookup for the demand hit, about 0.64 accesses per cycle. With

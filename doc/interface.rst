@@ -969,15 +969,10 @@ and the stream may then send one more line at its far end. Demand that
 reaches the next line before it was prefetched moves the stream on to the
 line after it.
 
-- A prefetch that is ready and has a request credit for its slice goes
-  ahead of the port's demand pieces. A port never sends prefetches in three
-  consecutive cycles, so a demand piece waits at most two cycles for them.
-  Streams that may prefetch are served in turn.
-- Demand reads of a stream that hits take every other request cycle of the
-  port, at the R channel's rate of one line per two cycles. Prefetches that
-  got only the remaining cycles, or one every other cycle, could never gain
-  on such a stream, and every cycle lost to a busy slice would bring demand
-  closer to lines whose fills are still in flight.
+- A port sends a prefetch only in a cycle in which it sends no demand piece,
+  and never in two consecutive cycles. A prefetch also needs a request
+  credit for its slice, like any piece. Streams that may prefetch are
+  served in turn.
 - Each port keeps a usefulness balance from 0 to 63, which is 0 after reset.
   It rises by two for every prefetch of any port that allocates in a slice
   (one ``PREFETCH`` count) and falls by one for each prefetch that the port
