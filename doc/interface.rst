@@ -818,6 +818,13 @@ handshake. At 64, ``ar_ready`` and ``aw_ready`` stay low until a burst
 completes. Below 64, and while the master accepts R and B, every AR and AW is
 accepted within a bounded time.
 
+Reads are split in AR order. Every read line piece holds one of the port's
+``CFG_INGRESS.ROB_LINES`` lines from its issue until its data has been read
+out for R, and the port holds at most two AR bursts with pieces not yet
+issued. While every ROB line is held by pieces that wait for memory, a port
+therefore accepts at most ``ROB_LINES + 2`` single-piece reads (34 in the
+full build), and the bound above includes one memory round trip.
+
 A master that holds ``r_ready`` or ``b_ready`` low stalls only its own port.
 Requests of other ports, to any slice or line, go on completing.
 
