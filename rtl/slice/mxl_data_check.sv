@@ -192,7 +192,8 @@ module mxl_data_check #(
   assign rsp_valid_o = rsp_fire;
   assign rsp_drop_o = d2_valid_i && d2_i.rsp && !rsp_fire;
 
-  assign wslot_free_o = side_free || (d2_valid_i && d2_i.free_wslot && !d2_killed_i && !clean_retry);
+  assign wslot_free_o = side_free ||
+      (d2_valid_i && d2_i.free_wslot && !d2_killed_i && !clean_retry);
   assign wslot_free_idx_o = side_free ? side_i.op.wslot : d2_i.op.wslot;
 
   // RETRY

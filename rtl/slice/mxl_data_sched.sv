@@ -252,8 +252,8 @@ module mxl_data_sched #(
     end
   end
 
-  assign own_ready = head.op.kind == OpWrite && head_micro.kind == MicroVictim && own_onehot != '0 &&
-      !(own_micro.rsp && !rsp_room_i[own_micro.op.port]);
+  assign own_ready = head.op.kind == OpWrite && head_micro.kind == MicroVictim &&
+      own_onehot != '0 && !(own_micro.rsp && !rsp_room_i[own_micro.op.port]);
   assign own_last = (head_left & ~step_onehot & ~own_onehot) == '0;
   assign own_micro = step_micro(head, own_step, own_last);
 
@@ -672,7 +672,8 @@ module mxl_data_sched #(
   // never waits. A beat dropped in D2 gives the entry back. A write-lane
   // acknowledgement issues only beside a victim read, which has no beat.
   assign rsp_book_o = (issue && issue_micro.rsp) || (side_issue && side_micro.rsp);
-  assign rsp_book_port_o = (side_issue && side_micro.rsp) ? side_micro.op.port : issue_micro.op.port;
+  assign rsp_book_port_o = (side_issue && side_micro.rsp) ? side_micro.op.port :
+      issue_micro.op.port;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
