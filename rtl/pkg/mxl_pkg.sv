@@ -61,7 +61,7 @@ package mxl_pkg;
   // Two 64 KB slices behind one memory port; counts other than the slice
   // geometry are cut down so that the block fits the layout flow.
   localparam mxl_cfg_t MxlLayoutCfg = '{
-      NumPorts: 2,
+      NumPorts: 1,
       NumSlices: 2,
       NumMemPorts: 1,
       NumSets: 64,
@@ -70,21 +70,21 @@ package mxl_pkg;
       AddrWidth: 40,
       DataWidth: 256,
       NumIds: 16,
-      MaxTxns: 16,
-      RobLines: 16,
-      NumMshrs: 16,
+      MaxTxns: 8,
+      RobLines: 8,
+      NumMshrs: 8,
       NumWbb: 8,
-      NumWpt: 16,
+      NumWpt: 8,
       NumPartitions: 16,
       NumStreams: 4,
-      NumExcl: 8,
+      NumExcl: 4,
       NumPoison: 8,
-      ReplayDepth: 8,
+      ReplayDepth: 4,
       XbarReqDepth: 2,
       XbarWdataDepth: 2,
-      WdataPortLines: 16,
+      WdataPortLines: 8,
       XbarRspDepth: 2,
-      MemWrDepth: 16,
+      MemWrDepth: 8,
       PwrGroupWays: 4
   };
 
