@@ -613,11 +613,13 @@ module mxl_data_sched #(
 
   // MACRO COMMANDS
   // Each half gets its command a cycle ahead, registered per macro row in the
-  // data store: a read from the access being issued, or the write that D2
-  // of either lane hands to the write register. A read never meets that
+  // data store: a read from the head access being issued, or the write that
+  // D2 of either lane hands to the write register. A read never meets that
   // write on its half, and a write dropped after its check leaves the half
   // idle. The two lanes never write in the same cycle, because the head
-  // access beside a write-lane access only reads.
+  // access beside a write-lane access only reads. Fill work never reads the
+  // store, so the read command is taken from the head access alone, which
+  // keeps the fill choice off the address path.
   logic   [1:0] rd_next;
   logic   [1:0] wr_next;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -628,12 +630,12 @@ module mxl_data_sched #(
 
   always_comb begin
     for (int unsigned half = 0; half < 2; half++) begin
-      rd_next[half] = issue && issue_micro.half == 1'(half) && micro_reads_ds(issue_micro.kind);
+      rd_next[half] = head_go && head_micro.half == 1'(half) && micro_reads_ds(head_micro.kind);
       wr_next[half] = d2_ds_write && writer.half == 1'(half);
       ds_req_o[half] = rd_next[half] || wr_next[half];
       ds_we_o[half] = wr_next[half];
       ds_addr_o[half] = wr_next[half] ? {writer.op.way, writer.op.set} :
-          {issue_micro.op.way, issue_micro.op.set};
+          {head_micro.op.way, head_micro.op.set};
     end
   end
 
@@ -671,9 +673,14 @@ module mxl_data_sched #(
   // A response beat books its queue entry when its access is issued, so D2
   // never waits. A beat dropped in D2 gives the entry back. A write-lane
   // acknowledgement issues only beside a victim read, which has no beat.
-  assign rsp_book_o = (issue && issue_micro.rsp) || (side_issue && side_micro.rsp);
-  assign rsp_book_port_o = (side_issue && side_micro.rsp) ? side_micro.op.port :
-      issue_micro.op.port;
+  logic fill_alone;
+  logic own_book;
+
+  assign fill_alone = fill_ok && !fill_beside;
+  assign own_book = own_go && own_micro.rsp;
+  assign rsp_book_o = (fill_alone && fill_micro_i.rsp) || (head_go && head_micro.rsp) || own_book;
+  assign rsp_book_port_o = own_book ? own_micro.op.port :
+      (fill_alone ? fill_micro_i.op.port : head_micro.op.port);
 
   // ASSERTIONS
 `ifndef SYNTHESIS
