@@ -2227,8 +2227,10 @@ uncorrectable.
      - The beats of that half get SLVERR. The line stays valid and dirty.
      - 2
    * - Uncorrectable, dirty line, write covering the whole half
-     - The write replaces the half and removes the error. OKAY.
-     - 2
+     - The write replaces the half and removes the error. OKAY. The slice
+       does not read a half that a write covers whole, so the error is not
+       detected and not logged.
+     - none
    * - Uncorrectable, dirty line, partial write to that half
      - The write is dropped for that half and the piece gets SLVERR. Bytes in
        the other half are written.
