@@ -81,7 +81,10 @@ module mxl_slice_source #(
     output logic                                     go_o,
     output logic                                     tag_rd_o,
     output logic       [       LineW-1:0]            line_o,
-    output stage_t                                   stage_o
+    output stage_t                                   stage_o,
+    // FIELDS FOR S1
+    output stage_t                                   older_o,
+    output sreq_t                                    fresh_o
 );
 
   import mxl_pkg::*;
@@ -158,6 +161,7 @@ module mxl_slice_source #(
   logic       new_excl_write;
   logic       go;
   line_addr_t scrub_line;
+  stage_t     older;
   stage_t     s0;
 
   assign rq_write = rq_sreq_i.req.op == ReqWrite;
@@ -198,17 +202,15 @@ module mxl_slice_source #(
   // STAGE AND LOOKUP LINE
   // The stage leaves out the new request's own checks. When no older source
   // goes, a waiting new request either goes or nothing goes, and the scrubber
-  // goes only while none waits, so those checks only decide go.
+  // goes only while none waits, so those checks only decide go. Only the
+  // source, the line and the first way are chosen here. The fields of the
+  // older source and of the new request reach S1 through registers of their
+  // own, so that the late choice drives few bits.
   always_comb begin
-    stage_t older;
-    stage_t fresh_stage;
-    stage_t scrub_stage;
     older = '0;
     if (done_ok) begin
       older.src           = SrcDone;
       older.sreq.req.line = done_line_i;
-      older.mshr_hit      = 1'b1;
-      older.mshr_idx      = done_idx_i;
     end else if (ecc_ok) begin
       older.src        = ecc_retry_i ? SrcEccRetry : SrcEccInval;
       older.sreq.req   = ecc_head_i;
@@ -223,27 +225,26 @@ module mxl_slice_source #(
       older.sreq.req.line = walk_pass_i.line;
     end
 
-    fresh_stage               = '0;
-    fresh_stage.src           = SrcNew;
-    fresh_stage.sreq.req      = req_i;
-    fresh_stage.sreq.wslot    = wdata_line_slot_i[req_i.port];
-    fresh_stage.sreq.verdict  = verdict_next_i;
-
-    scrub_stage               = '0;
-    scrub_stage.src           = SrcScrub;
-    scrub_stage.sreq.req.line = scrub_line;
-    scrub_stage.ecc_way       = scrub_way;
-
+    s0          = '0;
+    s0.mshr_hit = done_ok;
+    s0.mshr_idx = done_idx_i;
     if (older_ok) begin
-      s0 = older;
+      s0.src           = older.src;
+      s0.sreq.req.line = older.sreq.req.line;
+      s0.ecc_way       = older.ecc_way;
     end else if (req_valid_i) begin
-      s0 = fresh_stage;
+      s0.src           = SrcNew;
+      s0.sreq.req.line = req_i.line;
     end else begin
-      s0 = scrub_stage;
+      s0.src           = SrcScrub;
+      s0.sreq.req.line = scrub_line;
+      s0.ecc_way       = scrub_way;
     end
   end
 
   assign stage_o = s0;
+  assign older_o = older;
+  assign fresh_o = '{req: req_i, wslot: wdata_line_slot_i[req_i.port], verdict: verdict_next_i};
   assign go_o    = go;
   assign line_o  = s0.sreq.req.line;
 
