@@ -28,7 +28,11 @@ The top-level harness drives ``mxl_top`` through AXI4 and APB agents,
 models four memory controllers with latency, bandwidth, backpressure and
 error responses, and flips bits in the SRAM models. Every top-level test
 checks every R beat and B against the reference model while it runs, and the
-memory-side rules of the specification in a checker. At the end the harness
+memory-side rules of the specification in a checker. The bytes of a read
+piece must come from one instant, so a write piece seen on one byte must be
+seen on every byte of the piece that it covers. Every strobed byte of a
+write-through must hold a value that a write piece not yet settled wrote. At
+the end the harness
 runs a clean of scope all and compares its memory model with the reference
 model. Where the maintenance engine does not complete the clean, it lays the
 dirty lines of the tag and data arrays over its memory model instead and
@@ -226,10 +230,10 @@ fail in that case.
    * - ``top_merge_many_writes``
      - Eight partial writes from four ports and two IDs each meet one line
        whose allocating fill is pending, then a read arrives behind them and
-       every port reads the line. With a good fill every B follows the fill
-       and the line leaves only at the final clean. With a fill that returns
-       SLVERR, four writes leave in one write-through with their strobes and
-       the other four alone, every B carries its write-through's response,
+       every port reads the line. With a good fill every B follows the fill,
+       the line is valid and dirty, and it leaves only at the final clean. With a fill that returns
+       SLVERR, all eight leave in one write-through with the union of their
+       strobes, every B carries the write-through's response,
        the late read fetches again with OKAY, kind 7 counts once per failed
        write-through, and kind 6 once or twice for the fill whose two beats
        fail, because the specification does not say which.
@@ -238,13 +242,26 @@ fail in that case.
      - Kinds 0, 1, 2, 3, 5, 6, 7 and 8 raised alone. ``IRQ_STATUS``,
        ``ERR_COUNT`` and the first-error record are each polled from the R
        beat, B or memory B that shows the error, and each must hold it
-       within 32 cycles.
+       within 32 cycles. The record's address, slice, set, half and response
+       are checked against the kind table.
      - written
    * - ``top_ecc_halves_random``
      - Reads, partial and full writes of halves and lines from every port
        over two sets of every slice, with more lines than ways, while single
        bits of stored data and check bits are flipped. Data checked against
        the model, and no uncorrectable error may be logged.
+     - written
+   * - ``top_outstanding_limit``
+     - Port 0 offers 80 bursts, first with R and B held low, then with 2,500
+       cycles of memory latency. At most 64 are outstanding at any cycle, the
+       other ports complete meanwhile, and every burst completes in the end.
+     - written
+   * - ``top_fill_half_error``
+     - Memory fails one beat of an allocating fill with SLVERR or DECERR.
+       That half's beats get the response, the other half reads good data
+       with OKAY, a partial write that meets the fill leaves as one
+       write-through of its strobes, nothing is installed, and one kind-6
+       record names the line and the response.
      - written
    * - ``top_dirty_victim_poison``
      - Double-bit error on a dirty victim. Write-back with that half's
@@ -427,6 +444,18 @@ bench.
    * - ``slice_write_behind_read_same_line``
      - A write right behind a read of its line
      - written
+   * - ``slice_write_after_read_same_half``
+     - A read and a full-line write of the same half of one way, of the same
+       line or of a line that evicts it, queued behind 0 to 6 read hits to
+       another set. The read returns the old line and the victim's write-back
+       carries it.
+     - written
+   * - ``slice_read_beside_write_mixed``
+     - Read hits, full-line write hits and misses on a few sets. Fails if the
+       scheduler never issues a read and a write in one cycle, or if the data
+       store never reads one half in a cycle in which it writes the other, and
+       prints both counts.
+     - written
    * - ``slice_wbb_freed_at_w_accept``
      - Write-back entries freed at W acceptance, lines held in the
        write-pending table
@@ -439,6 +468,15 @@ bench.
      - written
    * - ``slice_partial_write_merged_into_fill_that_returns_slverr``
      - The requirements' merged-write case at the slice
+     - written
+   * - ``slice_writes_merged_many_into_pending_line``
+     - Twelve partial writes from four ports, some to the same bytes, merged
+       into one pending fill that succeeds, fails, or fails with a failing
+       write-through. No memory write or exactly one write-through.
+     - written
+   * - ``slice_merged_write_store_full``
+     - Sixteen writes to each of eight pending lines, past the shared store
+       of merged-write targets, with half of the fills failing
      - written
    * - ``slice_partition_way_mask``
      - Victims stay inside each partition's way mask
@@ -624,9 +662,6 @@ Not written
    * - ``top_lowpri_prefetch_hit``
      - A demand hit on a prefetched line under low-priority insertion
      - prefetcher, dueling
-   * - ``top_outstanding_limit``
-     - 64 bursts outstanding on one port, then one more
-     - nothing
    * - ``formal_rob_order``
      - Per-ID order, one B per burst, nothing lost or duplicated, small ROB
      - nothing
@@ -695,10 +730,12 @@ Other runs
 
 ``make lint`` and ``make elab`` run in CI with ``make test``. ``make
 mutants`` runs the mutant table of the units whose tests pass. Each row is
-applied to a copy of the tree, its bench is built, and then its test runs one
-seed at a time up to the first failure. Only a failing test kills a mutant. A
-bench that does not build is reported as such, and a run that reaches its
-wall-clock limit has no verdict, so both fail the run like a survivor.
+applied to a copy of the tree, its bench is built from the object cache of the
+unmodified bench, and then its test runs. Its seeds share the job slots of the
+CI command, and no seed starts after the first failure. Only a failing test
+kills a mutant. A bench that does not build is reported as such, and a run
+that reaches its wall-clock limit has no verdict, so both fail the run like a
+survivor.
 
 A survivor listed in ``dv/mutants/proofs.tsv`` is proved equivalent instead.
 It counts only when its proof target passes in the same run, and a proof that

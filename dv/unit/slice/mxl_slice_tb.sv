@@ -112,7 +112,11 @@ module mxl_slice_tb
     output logic [ EccW-1:0] err_syndrome_o,
 
     // QUOTA COUNTS
-    output logic [MxlCfg.NumPartitions*16-1:0] quota_count_o
+    output logic [MxlCfg.NumPartitions*16-1:0] quota_count_o,
+
+    // DATA STORE ACTIVITY
+    output logic ds_read_write_o,  // one half read while the other is written
+    output logic ds_paired_o       // two accesses issued in one cycle
 );
 
   cfg_bcast_t cfg;
@@ -275,5 +279,14 @@ module mxl_slice_tb
       quota_count_o[p*16+:16] = 16'(u_slice.u_pipe.u_quota.count_q[p]);
     end
   end
+
+  // DATA STORE ACTIVITY
+  logic [1:0] ds_req;
+  logic [1:0] ds_we;
+
+  assign ds_req          = u_slice.u_data_side.u_data.req_i;
+  assign ds_we           = u_slice.u_data_side.u_data.we_i;
+  assign ds_read_write_o = ((ds_req & ~ds_we) != '0) && ((ds_req & ds_we) != '0);
+  assign ds_paired_o     = u_slice.u_data_side.u_sched.side_issue;
 
 endmodule
