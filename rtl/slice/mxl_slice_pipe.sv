@@ -142,7 +142,8 @@ module mxl_slice_pipe #(
   logic                       s2_valid_q;
   logic                       s3_valid_q;
   stage_t                     s1_q;
-  stage_t                     s1_older_q;
+  sreq_t                      s1_older_q;
+  logic     [        RqW-1:0] s1_older_slot_q;
   sreq_t                      s1_fresh_q;
   stage_t                     s1;  // s1_q with the new request's fields in place
   stage_t                     s2_q;
@@ -346,11 +347,12 @@ module mxl_slice_pipe #(
   end
 
   // S0 SOURCE CHOICE
-  logic   go;
-  stage_t s0_older;
-  sreq_t  s0_fresh;
-  logic   scrub_found;
-  way_t   scrub_found_way;
+  logic go;
+  sreq_t s0_older;
+  logic [RqW-1:0] s0_older_slot;
+  sreq_t s0_fresh;
+  logic scrub_found;
+  way_t scrub_found_way;
   stage_t s0_pick;
   stage_t s0;
 
@@ -413,7 +415,8 @@ module mxl_slice_pipe #(
       .tag_rd_o          (tag_rd),
       .line_o            (s0_line),
       .stage_o           (s0_pick),
-      .older_o           (s0_older),
+      .older_sreq_o      (s0_older),
+      .older_slot_o      (s0_older_slot),
       .fresh_o           (s0_fresh)
   );
 
@@ -548,17 +551,18 @@ module mxl_slice_pipe #(
     if (s1_q.src == SrcNew) begin
       s1.sreq = s1_fresh_q;
     end else if (s1_q.src != SrcScrub) begin
-      s1.sreq    = s1_older_q.sreq;
-      s1.rq_slot = s1_older_q.rq_slot;
+      s1.sreq    = s1_older_q;
+      s1.rq_slot = s1_older_slot_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    s1_q       <= s0;
-    s1_older_q <= s0_older;
-    s1_fresh_q <= s0_fresh;
-    s2_q       <= s1;
-    s3_q       <= s2_q;
+    s1_q            <= s0;
+    s1_older_q      <= s0_older;
+    s1_older_slot_q <= s0_older_slot;
+    s1_fresh_q      <= s0_fresh;
+    s2_q            <= s1;
+    s3_q            <= s2_q;
   end
 
   // S3 DECISION

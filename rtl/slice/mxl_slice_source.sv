@@ -83,7 +83,8 @@ module mxl_slice_source #(
     output logic       [       LineW-1:0]            line_o,
     output stage_t                                   stage_o,
     // FIELDS FOR S1
-    output stage_t                                   older_o,
+    output sreq_t                                    older_sreq_o,
+    output logic       [     RqSlotW-1:0]            older_slot_o,
     output sreq_t                                    fresh_o
 );
 
@@ -161,7 +162,10 @@ module mxl_slice_source #(
   logic       new_excl_write;
   logic       go;
   line_addr_t scrub_line;
+  // The CAM fields of a stage are filled in by the pipeline top.
+  /* verilator lint_off UNUSEDSIGNAL */
   stage_t     older;
+  /* verilator lint_on UNUSEDSIGNAL */
   stage_t     s0;
 
   assign rq_write = rq_sreq_i.req.op == ReqWrite;
@@ -243,10 +247,11 @@ module mxl_slice_source #(
   end
 
   assign stage_o = s0;
-  assign older_o = older;
+  assign older_sreq_o = older.sreq;
+  assign older_slot_o = older.rq_slot;
   assign fresh_o = '{req: req_i, wslot: wdata_line_slot_i[req_i.port], verdict: verdict_next_i};
-  assign go_o    = go;
-  assign line_o  = s0.sreq.req.line;
+  assign go_o = go;
+  assign line_o = s0.sreq.req.line;
 
   // The rows are read whenever a source waits, which keeps the checks of the
   // new request off the RAM enables. A read that does not go has no stage
