@@ -237,13 +237,9 @@ S0 picks its stage and lookup line from the older sources first, then from the
 new request whenever one is offered, then from the scrubber, which only goes
 while no new request waits. The new request's own checks (same-set
 interlock, data-store queries, write data, replay room, line hold) therefore
-decide only whether S0 issues, and they stay off the tag RAM address. S0
-itself chooses only the source, the line and the scrubber's first way. The
-other fields of the older source and of the new request reach S1 in
-registers of their own and are put in place there, so that the late choice
-drives few bits. The tag and NRU rows are read in every cycle in which some
-source waits. A row read for a request that does not issue has no stage in
-S2 and is not used.
+decide only whether S0 issues, and they stay off the tag RAM address. The tag
+and NRU rows are read in every cycle in which some source waits. A row read
+for a request that does not issue has no stage in S2 and is not used.
 
 Write data
 ~~~~~~~~~~

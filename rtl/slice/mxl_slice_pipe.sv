@@ -142,10 +142,6 @@ module mxl_slice_pipe #(
   logic                       s2_valid_q;
   logic                       s3_valid_q;
   stage_t                     s1_q;
-  sreq_t                      s1_older_q;
-  logic     [        RqW-1:0] s1_older_slot_q;
-  sreq_t                      s1_fresh_q;
-  stage_t                     s1;  // s1_q with the new request's fields in place
   stage_t                     s2_q;
   stage_t                     s3_q;
   lookup_t                    s3_look_q;
@@ -347,12 +343,9 @@ module mxl_slice_pipe #(
   end
 
   // S0 SOURCE CHOICE
-  logic go;
-  sreq_t s0_older;
-  logic [RqW-1:0] s0_older_slot;
-  sreq_t s0_fresh;
-  logic scrub_found;
-  way_t scrub_found_way;
+  logic   go;
+  logic   scrub_found;
+  way_t   scrub_found_way;
   stage_t s0_pick;
   stage_t s0;
 
@@ -414,10 +407,7 @@ module mxl_slice_pipe #(
       .go_o              (go),
       .tag_rd_o          (tag_rd),
       .line_o            (s0_line),
-      .stage_o           (s0_pick),
-      .older_sreq_o      (s0_older),
-      .older_slot_o      (s0_older_slot),
-      .fresh_o           (s0_fresh)
+      .stage_o           (s0_pick)
   );
 
   // CAM RESULTS
@@ -483,7 +473,7 @@ module mxl_slice_pipe #(
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .cfg_i        (cfg_i),
-      .query_part_i (s1.sreq.req.part),
+      .query_part_i (s1_q.sreq.req.part),
       .s2_valid_i   (s2_valid_q),
       .s2_part_i    (s2_q.sreq.req.part),
       .s3_valid_i   (s3_valid_q),
@@ -511,7 +501,7 @@ module mxl_slice_pipe #(
       .cfg_i            (cfg_i),
       .s2_valid_i       (s2_valid_q),
       .s3_valid_i       (s3_valid_q),
-      .s1_i             (s1),
+      .s1_i             (s1_q),
       .s2_i             (s2_q),
       .s3_i             (s3_q),
       .s3_look_i        (s3_look_q),
@@ -545,24 +535,10 @@ module mxl_slice_pipe #(
     end
   end
 
-  // The fields of the source that went are put in place in S1.
-  always_comb begin
-    s1 = s1_q;
-    if (s1_q.src == SrcNew) begin
-      s1.sreq = s1_fresh_q;
-    end else if (s1_q.src != SrcScrub) begin
-      s1.sreq    = s1_older_q;
-      s1.rq_slot = s1_older_slot_q;
-    end
-  end
-
   always_ff @(posedge clk_i) begin
-    s1_q            <= s0;
-    s1_older_q      <= s0_older;
-    s1_older_slot_q <= s0_older_slot;
-    s1_fresh_q      <= s0_fresh;
-    s2_q            <= s1;
-    s3_q            <= s2_q;
+    s1_q <= s0;
+    s2_q <= s1_q;
+    s3_q <= s2_q;
   end
 
   // S3 DECISION

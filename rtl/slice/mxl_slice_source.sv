@@ -81,11 +81,7 @@ module mxl_slice_source #(
     output logic                                     go_o,
     output logic                                     tag_rd_o,
     output logic       [       LineW-1:0]            line_o,
-    output stage_t                                   stage_o,
-    // FIELDS FOR S1
-    output sreq_t                                    older_sreq_o,
-    output logic       [     RqSlotW-1:0]            older_slot_o,
-    output sreq_t                                    fresh_o
+    output stage_t                                   stage_o
 );
 
   import mxl_pkg::*;
@@ -162,10 +158,6 @@ module mxl_slice_source #(
   logic       new_excl_write;
   logic       go;
   line_addr_t scrub_line;
-  // The CAM fields of a stage are filled in by the pipeline top.
-  /* verilator lint_off UNUSEDSIGNAL */
-  stage_t     older;
-  /* verilator lint_on UNUSEDSIGNAL */
   stage_t     s0;
 
   assign rq_write = rq_sreq_i.req.op == ReqWrite;
@@ -206,15 +198,17 @@ module mxl_slice_source #(
   // STAGE AND LOOKUP LINE
   // The stage leaves out the new request's own checks. When no older source
   // goes, a waiting new request either goes or nothing goes, and the scrubber
-  // goes only while none waits, so those checks only decide go. Only the
-  // source, the line and the first way are chosen here. The fields of the
-  // older source and of the new request reach S1 through registers of their
-  // own, so that the late choice drives few bits.
+  // goes only while none waits, so those checks only decide go.
   always_comb begin
+    stage_t older;
+    stage_t fresh_stage;
+    stage_t scrub_stage;
     older = '0;
     if (done_ok) begin
       older.src           = SrcDone;
       older.sreq.req.line = done_line_i;
+      older.mshr_hit      = 1'b1;
+      older.mshr_idx      = done_idx_i;
     end else if (ecc_ok) begin
       older.src        = ecc_retry_i ? SrcEccRetry : SrcEccInval;
       older.sreq.req   = ecc_head_i;
@@ -229,29 +223,29 @@ module mxl_slice_source #(
       older.sreq.req.line = walk_pass_i.line;
     end
 
-    s0          = '0;
-    s0.mshr_hit = done_ok;
-    s0.mshr_idx = done_idx_i;
+    fresh_stage               = '0;
+    fresh_stage.src           = SrcNew;
+    fresh_stage.sreq.req      = req_i;
+    fresh_stage.sreq.wslot    = wdata_line_slot_i[req_i.port];
+    fresh_stage.sreq.verdict  = verdict_next_i;
+
+    scrub_stage               = '0;
+    scrub_stage.src           = SrcScrub;
+    scrub_stage.sreq.req.line = scrub_line;
+    scrub_stage.ecc_way       = scrub_way;
+
     if (older_ok) begin
-      s0.src           = older.src;
-      s0.sreq.req.line = older.sreq.req.line;
-      s0.ecc_way       = older.ecc_way;
+      s0 = older;
     end else if (req_valid_i) begin
-      s0.src           = SrcNew;
-      s0.sreq.req.line = req_i.line;
+      s0 = fresh_stage;
     end else begin
-      s0.src           = SrcScrub;
-      s0.sreq.req.line = scrub_line;
-      s0.ecc_way       = scrub_way;
+      s0 = scrub_stage;
     end
   end
 
   assign stage_o = s0;
-  assign older_sreq_o = older.sreq;
-  assign older_slot_o = older.rq_slot;
-  assign fresh_o = '{req: req_i, wslot: wdata_line_slot_i[req_i.port], verdict: verdict_next_i};
-  assign go_o = go;
-  assign line_o = s0.sreq.req.line;
+  assign go_o    = go;
+  assign line_o  = s0.sreq.req.line;
 
   // The rows are read whenever a source waits, which keeps the checks of the
   // new request off the RAM enables. A read that does not go has no stage
