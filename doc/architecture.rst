@@ -812,8 +812,8 @@ the round trip cost. It is still larger than the cell area of one slice and
 sits outside the slice area target.
 
 The layout build keeps the slice geometry at 64 sets and cuts the other
-counts until the block fits the layout flow's limit of about 40,000 cells.
-The README lists the reduced counts.
+counts towards the layout flow's limit of about 40,000 cells. The synthesis
+note lists the reduced counts and the cell count they reach.
 
 Verification
 ------------

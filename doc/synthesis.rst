@@ -186,12 +186,12 @@ register-to-register slack is given as well.
      - Not measured yet (see below)
      - ``make synth``
    * - Layout build, cells after synthesis (flow limit about 40,000)
-     - 496,887 cells with 224 macros and 85,092 flops, with the memory limit
-       raised to 8,192 bits for the crossbar FIFOs
-     - ``make synth-layout SYNTH_MEMORY_MAX_BITS=8192``
+     - 286,993 cells with 41,423 flops and 247 macros (missed, see Layout
+       build)
+     - ``make synth-layout SYNTH_HIERARCHICAL=1 SYNTH_MEMORY_MAX_BITS=8192``
    * - Layout build, setup slack
-     - -837.7 ps (register to register)
-     - ``make synth-layout SYNTH_MEMORY_MAX_BITS=8192``
+     - -635.3 ps (register to register)
+     - ``make synth-layout SYNTH_HIERARCHICAL=1 SYNTH_MEMORY_MAX_BITS=8192``
    * - Layout routed with no DRC and no negative slack at WC and BC
      - Not run
      - ``make pnr``
@@ -201,17 +201,15 @@ The slice has 112 ``fakeram7_2048x39`` macros for the data halves, 8
 hold the response queue. Its 181,205 cells are counted after
 ``repair_design``. Synthesis of the slice took 7 minutes with a peak of
 0.6 GB on an idle machine and 22 minutes on a loaded one, and synthesis of
-the layout build 15 minutes with a peak of 1.8 GB. The layout build figures were taken from an earlier
-revision of the slice and memory port than the other figures.
+the layout build 15 minutes with a peak of 1.8 GB.
 
 The data-macro chip enables had failed by 153.6 ps, driven through one gate
 with a fan-out of 57, and now leave flops registered per row of macros. The response data had reached
 ``rsp_o`` straight from the SECDED correction, and now leaves the slice from
 the response queue's output register.
 
-The layout build is more than twelve times the flow's limit of about 40,000
-cells, so ``make pnr`` has not been started. Its counts must come down before
-a layout run is worth its time.
+The layout build is seven times the flow's limit of about 40,000 cells, so
+``make pnr`` has not been started (see Layout build).
 
 The flow refused the crossbar while each write-data FIFO at a slice input
 held 16 flits of 292 bits (4,672 bits) in flops, over the flow's limit of
@@ -287,8 +285,8 @@ port-side arbiter in one cycle, -468.9 ps) is gone, because the ROB now
 registers each response on arrival.
 
 
-Crossbar and layout build size
-------------------------------
+Crossbar size
+-------------
 
 The crossbar was rebuilt with two-flit queues per pair, so we give its size
 at full scale before and after. The earlier figure was taken with the
@@ -319,75 +317,6 @@ Both rows come from ``make synth-xbar``, the first with
 queue state through the port arbiter to ``rsp_o``, which the ROB registers
 on entry.
 
-The layout build was broken down per module with
-``make synth-layout SYNTH_HIERARCHICAL=1 SYNTH_MEMORY_MAX_BITS=8192``, which
-keeps the hierarchy in the Yosys statistics
-(``$(BUILD)/syn/reports/asap7/mxl/layout/synth_stat.txt``). Counts are summed
-over the instances of a unit and exclude macros.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20 20 20
-
-   * - Unit (instances)
-     - Cells
-     - Flops
-     - Share
-   * - Slices (2)
-     - 252,861
-     - 38,914
-     - 54%
-   * - Crossbar
-     - 131,700
-     - 24,814
-     - 28%
-   * - Ingress ports with their ROBs (2)
-     - 56,591
-     - 9,548
-     - 12%
-   * - Memory port
-     - 18,499
-     - 3,572
-     - 4%
-   * - Control
-     - 6,945
-     - 1,571
-     - 1%
-   * - Exclusive monitor
-     - 4,385
-     - 658
-     - 1%
-   * - Total
-     - 470,994
-     - 79,080
-     -
-
-These figures are from the RTL before the crossbar rework. Inside each slice
-the largest items were:
-
-* the write-back buffer's data RAM, 8 by 512 bits, 21,775 cells of flops,
-* the NRU array, 2,048 bits, 10,810 cells of flops,
-* the MSHR file's own logic, 18,816 cells (its data is already in macros),
-* the replay queue, 6,928 cells, and the decision logic, 7,159 cells,
-* the memory-side beat queue, 6,476 cells.
-
-The RAM wrappers build every array of up to 4,096 bits from flops, which
-caught both the write-back data and the NRU bits at the layout sizes. In the
-layout build the limit is now 1,024 bits, so both go into macros. The
-crossbar's two-flit queues take it from 131,700 cells towards a quarter of
-that, as at full size.
-
-The layout build has not been synthesized again since these changes, so its
-new total is not yet measured. By the figures above it stays far over the
-flow's limit, because the two slices alone come to well over 150,000 cells
-once their two flop arrays are macros. Reaching the limit needs the slice
-reductions listed above and fewer MSHRs in the layout build. Until then the
-fallback that the requirements allow is to lay out unit by unit from the
-same configuration and constraints. In the layout build the ingress with its
-ROB, the memory port, the control unit and the exclusive monitor are each
-under 40,000 cells, and the crossbar is expected to be after its rework,
-while one slice is not.
-
 The ingress was synthesized again after the ROB began registering each
 response on entry (``make synth-ingress``). The path from ``rsp_i`` now ends
 in that register (input to register +213.7 ps). The worst path then ran from
@@ -395,3 +324,208 @@ the B trackers' pending counts through the B arbiter into the tracker lists
 at -36.1 ps. The lists now take a new tracker's head from the list tail
 instead of the granted ID, which removes the ID compare from that path, and
 the ingress has not been synthesized since.
+
+
+Layout build
+------------
+
+The layout build is the block that ``make pnr`` places and routes. It has
+two slices of 64 sets by 16 ways from the same configuration struct
+(``MxlLayoutCfg``, chosen by ``+define+MXL_LAYOUT`` in ``rtl/mxl_layout.f``)
+and one memory port. The line size, data and address widths, ways and
+partitions are those of the full build. Only counts are cut:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Field
+     - Full build
+     - Layout build
+     - Bound on the layout value
+   * - ``NumPorts``
+     - 4
+     - 1
+     -
+   * - ``NumSlices``, ``NumMemPorts``, ``NumSets``
+     - 8, 4, 1,024
+     - 2, 1, 64
+     -
+   * - ``MaxTxns``, ``RobLines``
+     - 64, 32
+     - 8, 8
+     -
+   * - ``NumMshrs``, ``NumWbb``, ``NumWpt``
+     - 48, 16, 32
+     - 8, 8, 8
+     - ``NumWbb`` at least 8
+   * - ``ReplayDepth``
+     - 16
+     - 4
+     - at least 4
+   * - ``WdataPortLines``
+     - 16
+     - 8
+     - ``XbarReqDepth + 4`` or more, a power of two
+   * - ``MemWrDepth``
+     - 32
+     - 8
+     -
+   * - ``NumStreams``, ``NumExcl``
+     - 16, 16
+     - 4, 4
+     - ``NumStreams`` at least 4
+   * - ``PwrGroupWays``
+     - 2
+     - 4
+     - ways per data macro
+   * - RAM wrapper flop limit (``mxl_ram_pkg``)
+     - 4,096 bits
+     - 1,024 bits
+     -
+
+The bounds come from the tests that the layout build runs and from the
+design itself:
+
+* With four write-back entries the watermark case of
+  ``test-mem_port_layout`` cannot hold ten writes at the port.
+* With two streams ``test-prefetch_layout`` cannot train its three-stream
+  and interleaved cases.
+* S0 admits a new request only while the replay queue has room for every
+  fresh request in S1 to S3, so four entries is the least that still lets
+  traffic through.
+* One-flit crossbar queues fail the streaming checks of ``test-xbar_layout``,
+  so the crossbar keeps two flits per pair.
+
+Every array behind ``mxl_ram_sp`` or ``mxl_ram_1r1w`` is a macro in the
+layout build. The remaining flops are control state and the queues built
+on ``mxl_fifo``.
+
+Cell count
+~~~~~~~~~~
+
+Every run below is ``make synth-layout SYNTH_HIERARCHICAL=1
+SYNTH_MEMORY_MAX_BITS=8192``. The hierarchy is kept so that
+``syn/stat_units.py`` can list the cells per unit from the Yosys
+statistics. The first row is the configuration with two ports, 16 MSHRs and
+16 ROB lines per port. Each later row adds the reductions named in it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 12 18
+
+   * - Configuration
+     - Cells
+     - Flops
+     - Macros
+     - Setup slack
+   * - Two ports, 16 MSHRs, 16 bursts and ROB lines per port
+     - 398,397
+     - 57,980
+     - 249
+     - -828.3 ps
+   * - 8 MSHRs, 8 bursts and ROB lines, 8 write-data lines per port, 4
+       exclusive reservations
+     - 354,998
+     - 53,039
+     - 253
+     - -762.0 ps
+   * - One port, 8 write-pending entries, 4 replay entries, 8 writes per
+       slice at the memory port
+     - 286,993
+     - 41,423
+     - 247
+     - -635.3 ps
+
+The last row is the current RTL. Its cells per unit, summed over the
+instances, are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Unit (instances)
+     - Cells
+     - Flops
+     - Share
+   * - Slices (2)
+     - 206,521
+     - 26,588
+     - 72%
+   * - Ingress with ROB and prefetcher
+     - 31,025
+     - 5,083
+     - 11%
+   * - Crossbar
+     - 16,199
+     - 3,765
+     - 6%
+   * - Control
+     - 15,616
+     - 2,859
+     - 5%
+   * - Memory port
+     - 12,763
+     - 2,508
+     - 4%
+   * - Exclusive monitor
+     - 2,671
+     - 452
+     - 1%
+   * - Maintenance engine and top level
+     - 2,198
+     - 168
+     - 1%
+   * - Total
+     - 286,993
+     - 41,423
+     -
+
+One slice is about 103,000 cells. Per slice, the largest parts are:
+
+* the pipeline with its tables, 38,300 cells, of which the S3 decision
+  takes 8,400, quota counting 5,100, the tag array with its row update
+  4,200 and the replay queue 3,600,
+* the miss side, 28,500 cells, of which the MSHR file takes 12,700 and the
+  memory-side beat queue and pull logic 8,600,
+* the data side, 23,500 cells, of which the SECDED decoders and per-row
+  macro commands take 10,300 and the data-store scheduler 8,900,
+* the error-record merger, 13,000 cells with 1,950 flops. Five source
+  queues of four 61-bit records and one owed record per error kind are
+  flops.
+
+The worst path runs from the registered partition table in the control unit
+through the quota and way-mask checks of S3 into the data-store booking and
+the response-queue space (50 levels).
+
+What would shrink it
+~~~~~~~~~~~~~~~~~~~~
+
+The counts have reached the bounds that the layout tests allow, so the rest
+must come from the slice logic. These changes, none of them made, would
+each remove several thousand cells from the two slices:
+
+* The error-record merger's queues at two records each (``ErrDepth``),
+  about 600 flops a slice, or its queued records in one RAM.
+* The memory-side beat queue (four 289-bit beats) in ``mxl_ram_1r1w``, at
+  the cost of two cycles ahead of the W channel.
+* Quota counts and dueling selectors per partition in a register file
+  rather than flops, with the compare done on the one partition that a
+  request names.
+* The MSHR file, about 1,950 flops a slice. Its lines and sets are
+  searched and stay in flops, but the fields read only by index (targets,
+  responses, merge state) could go into a register file.
+
+Fallback
+~~~~~~~~
+
+The build stays far over the flow's limit, so ``make pnr`` has not been
+run. The fallback that the requirements allow is layout unit by unit from
+the same configuration and constraints. The ingress with its ROB, the
+crossbar, the memory port, the control unit, the exclusive monitor and the
+maintenance engine are each under 40,000 cells. One slice is not, and at
+about 103,000 cells it is also past the 60,000 cells that the flow can route
+on this machine. The slice's own units are each under 40,000 cells (the
+pipeline, the miss side, the data side and the error-record merger), so they
+are the units of the fallback, with their ports budgeted by
+``syn/constraints.sdc``.
