@@ -62,6 +62,27 @@ $(addprefix synth-,$(syn_variants)): synth-%:
 	$(SYN_FLOW) $(call syn_unit,$*) $(call syn_report,$*)
 	python3 syn/summary.py $*=$(SYN_WORK)/$*.rpt || test $$? -eq 2
 
+# LAYOUT UNITS
+# Past the flow's cell limit the layout is taken unit by unit, so every unit,
+# and each part of the slice, can be synthesized alone at the layout build's
+# sizes (make synth-layout-UNIT).
+SYN_LAYOUT_UNITS := $(SYN_UNITS) pipe:mxl_slice_pipe miss:mxl_slice_miss data:mxl_slice_data \
+                    err_log:mxl_slice_err_log
+
+syn_layout_variants = $(foreach unit,$(SYN_LAYOUT_UNITS),$(firstword $(subst :, ,$(unit))))
+syn_layout_field    = $(word $(2),$(subst :, ,$(filter $(1):%,$(SYN_LAYOUT_UNITS))))
+syn_layout_unit     = FLOW_VARIANT=layout_$(1) DESIGN_NAME=$(call syn_layout_field,$(1),2) \
+                      MXL_FLIST=$(CURDIR)/$(LAYOUT_F) \
+                      MXL_EXTRA_FILES="$(addprefix $(CURDIR)/,$(call syn_layout_field,$(1),3))"
+
+.PHONY: $(addprefix synth-layout-,$(syn_layout_variants))
+
+$(addprefix synth-layout-,$(syn_layout_variants)): synth-layout-%:
+	rm -f $(SYN_WORK)/layout_$*.rpt
+	$(SYN_FLOW) $(call syn_layout_unit,$*) clean_synth synth
+	$(SYN_FLOW) $(call syn_layout_unit,$*) $(call syn_report,layout_$*)
+	python3 syn/summary.py layout_$*=$(SYN_WORK)/layout_$*.rpt || test $$? -eq 2
+
 # With SYNTH_HIERARCHICAL=1 the cells and flops are also listed per unit.
 synth-layout:
 	rm -f $(SYN_WORK)/layout.rpt
