@@ -2343,6 +2343,10 @@ Memory responses
 A prefetch fill that fails installs nothing and is not logged, unless a
 demand read has merged into it.
 
+A fill is logged once for every beat that returns SLVERR or DECERR, because
+each beat carries the response of its own half. A fill whose two beats both
+fail therefore adds two to ``ERR_COUNT[6]``.
+
 Concurrency
 -----------
 
@@ -2379,15 +2383,20 @@ resource, or says that the order is free.
        read waits for the fill to finish and then hits, or fetches again if
        the fill did not install.
    * - Write while a fill of the same line is pending
-     - Up to four writes merge into the pending fill, from any ports, and
-       each is acknowledged once the line is installed, dirty. A fifth
-       write, or a write that arrives after the first fill beat, waits for
-       the fill to finish and then hits, or misses again if the fill did
-       not install.
+     - Writes merge into the pending fill, from any ports and in any number,
+       until its first fill beat arrives. Their bytes are applied in arrival
+       order, and each write is acknowledged once the line is installed,
+       dirty. A write that arrives after the first fill beat waits for the
+       fill to finish and then hits, or misses again if the fill did not
+       install. A write may also wait in this way once its slice holds
+       2 * ``NUM_MSHRS`` - 1 merged writes beyond the first write of each
+       pending fill (95 in the full build).
    * - Partial write merged into a fill that returns SLVERR
-     - The fill's readers get SLVERR. The merged writes go to memory as one
-       write-through with the union of their strobes, and each B carries
-       that write-through's response.
+     - The fill's readers get SLVERR. The merged writes, however many, go to
+       memory as one write-through carrying the union of their strobes and
+       the last written value of each byte. Every merged write then gets its
+       own acknowledgement, in arrival order, with that write-through's
+       response.
    * - Exclusive write against plain writes from other ports
      - Decided by arrival order at the slice. A plain write that arrives
        first makes the exclusive fail. One that arrives after overwrites the
@@ -2523,6 +2532,13 @@ Data
 Each half has its own array of 266-bit words, with data in bits 255:0 and
 check bits in 265:256. The word address is ``{way, set}``, that is
 ``way * NumSets + set``.
+
+In one cycle a half is read or written, never both, and one half may be read
+in the same cycle as the other is written. Every access to one half of one
+way of one set takes effect in the order in which the slice booked it, victim
+reads, fills and stash writes included, so a read returns every older write
+of that half and no younger one. Accesses to different halves, ways or sets
+are not ordered by this rule.
 
 Check bit j is the XOR of the data bits selected by row j of ``CheckRow``,
 the generated table of ``mxl_secded_pkg``. On a read the syndrome is the
