@@ -828,15 +828,12 @@ cycles of memory latency and about 15 of our own, 85% busy needs about 75
 lines in flight per memory port, that is 38 MSHRs in each of its two slices
 out of 48. Demand reads cannot supply that because each port has 32 ROB
 slots, so prefetches must, about 76 lines ahead of demand per port. The
-defaults are a prefetch distance of 128 lines and an MSHR threshold of 47.
-A prefetch takes about 190 cycles from issue to installed line, and the
-demand stream moves half a line per cycle, so at 96 lines the demand reads
-caught up with their fills. A
+defaults are a prefetch distance of 96 lines and an MSHR threshold of 47. A
 demand read that merges into an in-flight prefetch counts as a miss. Without
 the prefetcher the memory ports were 34% busy, which is the ROB limit above.
 
 With the prefetcher the demand stream runs close behind the fills, so four
-ports 128 lines ahead can hold 48 MSHRs in a slice and reach the threshold. A
+ports 96 lines ahead can hold 48 MSHRs in a slice and reach the threshold. A
 prefetch dropped there leaves a line that the demand stream then misses. That
 miss holds its ID's later ROB lines for a memory round trip, the port stops
 sending demand pieces, its prefetcher stops at its distance, and the memory
