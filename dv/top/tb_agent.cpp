@@ -256,7 +256,8 @@ void Agent::check_read_beat(ReadState &state, const BusData &data, int resp, boo
     else if (last)
       excl_[txn.id].push_back({line, state.piece_start});
   } else if (resp != kOkay) {
-    if (!env_.error_allowed(line, false, resp, txn.t_addr, now))
+    // A fill error reaches only the beats of its own half
+    if (!env_.error_allowed(line, false, resp, txn.t_addr, now, int((state.beats[n].addr >> 5) & 1)))
       Log::error("port %d: %s on beat %d of %s with no error injected on line 0x%llx", port_, resp_name(resp), n + 1,
                  txn.str().c_str(), (unsigned long long)line);
     return;

@@ -223,8 +223,8 @@ void Env::stable(const std::string &name, bool valid, bool ready, uint64_t hash)
   held.hash = hash;
 }
 
-bool Env::error_allowed(uint64_t line, bool write, int resp, uint64_t from, uint64_t to) const {
-  if (mem->error_seen(line, write, Resp(resp), from, to)) return true;
+bool Env::error_allowed(uint64_t line, bool write, int resp, uint64_t from, uint64_t to, int half) const {
+  if (mem->error_seen(line, write, Resp(resp), from, to, half)) return true;
   return resp == kSlverr && ecc_lines.count(line);
 }
 

@@ -117,7 +117,7 @@ class Env {
   uint64_t top_plusarg(const char *name, uint64_t fallback) const;
 
   // Response codes other than OKAY and EXOKAY that the injected errors allow
-  bool error_allowed(uint64_t line, bool write, int resp, uint64_t from, uint64_t to) const;
+  bool error_allowed(uint64_t line, bool write, int resp, uint64_t from, uint64_t to, int half = -1) const;
   std::set<uint64_t> ecc_lines;   // lines with an uncorrectable error injected
   std::map<std::pair<uint64_t, int>, std::vector<int>> flips;  // injected bits by line and half
 

@@ -214,11 +214,14 @@ void MemPort::sample(uint64_t now, bool in_reset) {
       read.beat_resp.assign(read.beats.size(), read.resp);
     }
     std::set<uint64_t> lines;
-    for (auto &beat : read.beats) lines.insert(line_of(beat.addr));
-    for (uint64_t line : lines) {
-      if (read.resp != kOkay) sys_.errors.push_back({line, false, read.resp, now});
-      if (sys_.on_read) sys_.on_read(i, line, now);
+    for (size_t n = 0; n < read.beats.size(); n++) {
+      uint64_t addr = read.beats[n].addr;
+      lines.insert(line_of(addr));
+      if (read.beat_resp[n] != kOkay)
+        sys_.errors.push_back({line_of(addr), false, read.beat_resp[n], now, int((addr >> 5) & 1)});
     }
+    for (uint64_t line : lines)
+      if (sys_.on_read) sys_.on_read(i, line, now);
     if (Log::verbose)
       Log::info("mem%d AR id 0x%02x addr 0x%llx len %d size %d burst %d @%llu", i, read.id,
                 (unsigned long long)read.addr, read.len + 1, read.size, read.burst, (unsigned long long)now);
@@ -235,7 +238,9 @@ void MemPort::sample(uint64_t now, bool in_reset) {
     if (Log::verbose)
       Log::info("mem%d R id 0x%02x beat %d resp %d @%llu", i, read->id, read->beat, read->resp, (unsigned long long)now);
     Resp beat_resp = read->beat_resp[read->beat];
-    if (beat_resp != kOkay) sys_.errors.push_back({line_of(read->beats[read->beat].addr), false, beat_resp, now});
+    uint64_t beat_addr = read->beats[read->beat].addr;
+    if (beat_resp != kOkay)
+      sys_.errors.push_back({line_of(beat_addr), false, beat_resp, now, int((beat_addr >> 5) & 1)});
     r_valid_ = false;
     if (read->beat == read->len) {
       for (auto it = reads_.begin(); it != reads_.end(); ++it) {
@@ -410,10 +415,10 @@ bool MemSystem::idle() const {
   return true;
 }
 
-bool MemSystem::error_seen(uint64_t line, bool write, Resp resp, uint64_t from, uint64_t to) const {
+bool MemSystem::error_seen(uint64_t line, bool write, Resp resp, uint64_t from, uint64_t to, int half) const {
   for (auto &event : errors) {
     if (event.line == line && event.write == write && event.resp == resp && event.time >= from &&
-        event.time <= to)
+        event.time <= to && (half < 0 || event.half < 0 || event.half == half))
       return true;
   }
   return false;

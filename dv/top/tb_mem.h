@@ -40,6 +40,7 @@ struct ErrEvent {
   bool write;
   Resp resp;
   uint64_t time;
+  int half = -1;   // line half of a read beat, -1 for the whole line
 };
 
 class MemPort;
@@ -58,8 +59,9 @@ class MemSystem {
   std::vector<ErrRegion> regions;
   std::deque<ErrEvent> errors;
 
-  // SLVERR or DECERR seen by memory for line with time inside the window
-  bool error_seen(uint64_t line, bool write, Resp resp, uint64_t from, uint64_t to) const;
+  // SLVERR or DECERR seen by memory for line, or for one half of it, with
+  // time inside the window
+  bool error_seen(uint64_t line, bool write, Resp resp, uint64_t from, uint64_t to, int half = -1) const;
 
   bool idle() const;
   void describe() const;
