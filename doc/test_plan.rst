@@ -444,6 +444,18 @@ bench.
    * - ``slice_write_behind_read_same_line``
      - A write right behind a read of its line
      - written
+   * - ``slice_write_after_read_same_half``
+     - A read and a full-line write of the same half of one way, of the same
+       line or of a line that evicts it, queued behind 0 to 6 read hits to
+       another set. The read returns the old line and the victim's write-back
+       carries it.
+     - written
+   * - ``slice_read_beside_write_mixed``
+     - Read hits, full-line write hits and misses on a few sets. Fails if the
+       scheduler never issues a read and a write in one cycle, or if the data
+       store never reads one half in a cycle in which it writes the other, and
+       prints both counts.
+     - written
    * - ``slice_wbb_freed_at_w_accept``
      - Write-back entries freed at W acceptance, lines held in the
        write-pending table
@@ -456,6 +468,15 @@ bench.
      - written
    * - ``slice_partial_write_merged_into_fill_that_returns_slverr``
      - The requirements' merged-write case at the slice
+     - written
+   * - ``slice_writes_merged_many_into_pending_line``
+     - Twelve partial writes from four ports, some to the same bytes, merged
+       into one pending fill that succeeds, fails, or fails with a failing
+       write-through. No memory write or exactly one write-through.
+     - written
+   * - ``slice_merged_write_store_full``
+     - Sixteen writes to each of eight pending lines, past the shared store
+       of merged-write targets, with half of the fills failing
      - written
    * - ``slice_partition_way_mask``
      - Victims stay inside each partition's way mask
@@ -709,10 +730,12 @@ Other runs
 
 ``make lint`` and ``make elab`` run in CI with ``make test``. ``make
 mutants`` runs the mutant table of the units whose tests pass. Each row is
-applied to a copy of the tree, its bench is built, and then its test runs one
-seed at a time up to the first failure. Only a failing test kills a mutant. A
-bench that does not build is reported as such, and a run that reaches its
-wall-clock limit has no verdict, so both fail the run like a survivor.
+applied to a copy of the tree, its bench is built from the object cache of the
+unmodified bench, and then its test runs. Its seeds share the job slots of the
+CI command, and no seed starts after the first failure. Only a failing test
+kills a mutant. A bench that does not build is reported as such, and a run
+that reaches its wall-clock limit has no verdict, so both fail the run like a
+survivor.
 
 A survivor listed in ``dv/mutants/proofs.tsv`` is proved equivalent instead.
 It counts only when its proof target passes in the same run, and a proof that

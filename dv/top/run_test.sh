@@ -1,13 +1,15 @@
 #!/bin/sh
-# Usage: run_test.sh BINARY TEST "SEEDS" KNOWN_LIST LOG_DIR
+# Usage: run_test.sh BINARY TEST "SEEDS" KNOWN_LIST LOG_DIR [measure]
 # A known-failure line is "TEST REASON" for every seed, "TEST seed N REASON"
 # for one seed, or "TEST target REASON" for a measurement whose target is
-# missed. A missed target fails its run unless it is listed.
+# missed. A missed target fails its run unless it is listed, and so does a
+# measurement that prints no figure.
 binary=$1
 test=$2
 seeds=$3
 known=$4
 logs=$5
+measure=$6
 
 mkdir -p "$logs"
 [ -x "$binary" ] || { echo "top $test: FAIL, no binary $binary"; exit 1; }
@@ -18,8 +20,14 @@ for seed in $seeds; do
   reason=$(grep "^$test seed $seed " "$known" 2>/dev/null | cut -d' ' -f4-)
   [ -n "$reason" ] || reason=$(grep "^$test " "$known" 2>/dev/null | grep -v "^$test seed \|^$test target " | cut -d' ' -f2-)
   log=$logs/$test.$seed.log
+  start=$(date +%s)
   timeout 600 "$binary" +test="$test" +verilator+rand+reset+2 +verilator+seed+"$seed" >"$log" 2>&1
   status=$?
+  elapsed=$(($(date +%s) - start))
+  if [ -n "$measure" ] && [ "$status" -eq 0 ] && ! grep -q "^MEASURE" "$log"; then
+    echo "top $test seed $seed: no MEASURE line, so the figure was not measured"
+    status=3
+  fi
   grep "^MEASURE\|NOT RUN" "$log" | sed "s/MISSED$/MISSED (make test-top_$test)/"
   if grep -q "^MEASURE.*MISSED$" "$log"; then
     if [ -n "$target_reason" ]; then
@@ -32,14 +40,14 @@ for seed in $seeds; do
     echo "top $test seed $seed: every target met but a missed target is listed ($known)"
   fi
   if [ "$status" -eq 0 ]; then
-    tail -n 1 "$log"
+    echo "$(tail -n 1 "$log") in $elapsed s"
     [ -n "$reason" ] && echo "top $test seed $seed: PASSES but is listed as a known failure ($known)"
   elif [ -n "$reason" ]; then
     echo "top $test seed $seed: known failure, $reason"
   else
     grep -m 12 "ERROR\|%Error\|Assertion" "$log"
     [ "$status" -eq 124 ] && echo "top $test seed $seed: wall-clock time-out after 600 s"
-    echo "top $test seed $seed: FAIL (exit $status, log $log)"
+    echo "top $test seed $seed: FAIL (exit $status after $elapsed s, log $log)"
     status_all=1
     [ -z "$FAIL_FAST" ] || exit 1
   fi

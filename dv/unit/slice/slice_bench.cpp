@@ -586,6 +586,8 @@ void Bench::sample() {
     if (top->init_done_o) fail("init_done_o is high during reset");
     return;
   }
+  if (top->ds_read_write_o) ds_read_write++;
+  if (top->ds_paired_o) ds_paired++;
 
   // Credits return before this cycle's response is counted
   for (int port = 0; port < kPorts; port++) {
