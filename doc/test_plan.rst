@@ -235,8 +235,7 @@ fail in that case.
        SLVERR, all eight leave in one write-through with the union of their
        strobes, every B carries the write-through's response,
        the late read fetches again with OKAY, kind 7 counts once per failed
-       write-through, and kind 6 once or twice for the fill whose two beats
-       fail, because the specification does not say which.
+       write-through, and kind 6 twice, once for each failed fill beat.
      - written
    * - ``top_errlog_latency``
      - Kinds 0, 1, 2, 3, 5, 6, 7 and 8 raised alone. ``IRQ_STATUS``,

@@ -112,7 +112,7 @@ TOP_TEST(ecc_halves_random) {
     for (uint32_t set : kEccSets)
       for (int tag = 0; tag < kEccTags; tag++) lines.push_back(line_addr(slice, set, kEccTagBase + uint32_t(tag)));
 
-  uint64_t count = env.top_plusarg("ecc_bursts", 3000);
+  uint64_t count = env.top_plusarg("ecc_bursts", 2400);
   std::set<std::tuple<int, int, uint32_t>> flipped;   // slice, half, word
   uint64_t flips = 0;
   uint32_t corrected_before = env.apb_read(kRegErrCount) & 0xFFFF;

@@ -202,11 +202,10 @@ TOP_TEST(merge_many_writes) {
                    round, memory_writes.size(), list.c_str(), kMergeLimit, kMergeWrites - kMergeLimit);
       }
       env.run(40);
-      // Both beats of the fill fail. Whether that counts once or once per
-      // beat is not stated, so either is accepted.
       uint32_t fill_errors = err_count(env, 6) - fills_before;
-      if (fill_errors < 1 || fill_errors > 2)
-        Log::error("merge_many_writes round %d: ERR_COUNT[6] rose by %u for one failed fill", round, fill_errors);
+      if (fill_errors != 2)
+        Log::error("merge_many_writes round %d: ERR_COUNT[6] rose by %u for a fill with two failed beats", round,
+                   fill_errors);
       uint32_t through_errors = err_count(env, 7) - throughs_before;
       if (through_errors != (write_fails ? memory_writes.size() : 0))
         Log::error("merge_many_writes round %d: ERR_COUNT[7] rose by %u for %zu failed write-throughs", round,
