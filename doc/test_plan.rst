@@ -262,6 +262,14 @@ fail in that case.
        write-through of its strobes, nothing is installed, and one kind-6
        record names the line and the response.
      - written
+   * - ``top_ecc_read_write_behind``
+     - A half with a double-bit error is read, and a write to the same line
+       follows from another port zero or one cycle later: the whole bad
+       half, part of it, or part of the other half, on a clean and on a dirty
+       line. The write is never lost, responses are those of either arrival
+       order, the kind is logged, and a later read sees the half repaired or
+       still bad as the write decided.
+     - written
    * - ``top_dirty_victim_poison``
      - Double-bit error on a dirty victim. Write-back with that half's
        strobes clear, SLVERR and kind 3 on every later read of the half, good

@@ -1,0 +1,102 @@
+#include "tb_env.h"
+#include "tb_tests.h"
+#include "tb_traffic.h"
+
+namespace {
+
+uint32_t err_count(Env &env, int kind) { return env.apb_read(kRegErrCount + 4 * uint32_t(kind)) & 0xFFFF; }
+
+enum class Behind { kWholeBadHalf, kPartBadHalf, kPartOtherHalf };
+const char *const kBehindNames[] = {"whole bad half", "part of the bad half", "part of the other half"};
+
+}  // namespace
+
+// UNCORRECTABLE READ WITH A WRITE BEHIND IT
+// A line half holds two flipped bits. A read of the line is followed a few
+// cycles later, from another port, by a write to the same line. The write is
+// never lost, and each response is the one of the two pieces in either
+// arrival order. Clean lines are fetched again, so both pieces get OKAY. On a
+// dirty line the bad half reads SLVERR unless the write replaced it first, a
+// partial write to the bad half gets SLVERR and leaves it bad, and a write to
+// the other half lands.
+TOP_TEST(ecc_read_write_behind) {
+  for (int round = 0; round < 12; round++) {
+    bool dirty = round & 1;
+    Behind behind = Behind((round >> 1) % 3);
+    int gap = round / 6;   // cycles from the AR handshake of the read to the offer of the write
+    int bad = (round >> 2) & 1;
+    uint64_t base = line_addr(round % 8, 0x3E0 + uint32_t(round), 0x55);
+    uint64_t line = line_of(base);
+
+    // RESIDENT LINE
+    if (dirty) {
+      auto fill = make_full_line_write(env.rng, line, 1);
+      fill->cache = 0xF;
+      push(env, 0, fill);
+    } else {
+      auto fill = make_read(base, 1, 5, kIncr, 1);
+      fill->cache = 0xF;
+      push(env, 0, fill);
+    }
+    env.drain();
+    if (!flip_data_bits(env, base, bad, {30, 140})) continue;
+    if (dirty) env.ecc_lines.insert(line);
+    uint32_t clean_before = err_count(env, 1), dirty_before = err_count(env, 2);
+
+    // READ, THEN THE WRITE
+    auto read = make_read(base, 1, 5, kIncr, 2);
+    read->cache = 0x2;
+    push(env, 0, read);
+    env.run_until([&] { return read->t_addr != kNever; }, 2000, "AR of the read");
+    env.run(uint64_t(gap));
+    uint64_t half_base = base + 32 * uint64_t(behind == Behind::kPartOtherHalf ? 1 - bad : bad);
+    auto write = behind == Behind::kWholeBadHalf ? make_write(env.rng, half_base, 0, 5, kIncr, 3, 100)
+                                                 : make_write(env.rng, half_base + 4, 0, 2, kIncr, 3, 100);
+    write->cache = 0xF;
+    push(env, 1, write);
+    env.drain();
+
+    // RESPONSES
+    char what[96];
+    std::snprintf(what, sizeof what, "ecc_read_write_behind round %d (%s line, write to %s)", round,
+                  dirty ? "dirty" : "clean", kBehindNames[int(behind)]);
+    if (!dirty) {
+      check_resp(*read, kOkay, what);
+      check_resp(*write, kOkay, what);
+    } else {
+      if (read->rresp.size() == 2) {
+        bool bad_ok = read->rresp[bad] == kSlverr || (behind == Behind::kWholeBadHalf && read->rresp[bad] == kOkay);
+        if (!bad_ok || read->rresp[1 - bad] != kOkay)
+          Log::error("%s: read beats %s, %s with half %d bad", what, resp_name(read->rresp[0]),
+                     resp_name(read->rresp[1]), bad);
+      }
+      check_resp(*write, behind == Behind::kPartBadHalf ? kSlverr : kOkay, what);
+    }
+
+    // LOG
+    env.run(40);
+    uint32_t clean_errors = err_count(env, 1) - clean_before;
+    uint32_t dirty_errors = err_count(env, 2) - dirty_before;
+    // A whole-half write that arrives first replaces the half unread
+    bool replaced_first = behind == Behind::kWholeBadHalf && read->rresp.size() == 2 && read->rresp[bad] == kOkay;
+    uint32_t least = replaced_first ? 0 : 1;
+    if (dirty ? (dirty_errors < least || clean_errors) : (clean_errors < 1 || dirty_errors))
+      Log::error("%s: ERR_COUNT[1] rose by %u and ERR_COUNT[2] by %u", what, clean_errors, dirty_errors);
+
+    // LINE AFTERWARDS
+    // A clean line was fetched again and a replaced half holds good data, so
+    // their flipped bits are gone from the arrays.
+    bool still_bad = dirty && behind != Behind::kWholeBadHalf;
+    if (!still_bad) {
+      env.flips.erase({line, bad});
+      env.ecc_lines.erase(line);
+    }
+    auto after = make_read(base, 1, 5, kIncr, 4);
+    after->cache = 0x2;
+    push(env, 2, after);
+    env.drain();
+    if (after->rresp.size() == 2 &&
+        (after->rresp[bad] != (still_bad ? kSlverr : kOkay) || after->rresp[1 - bad] != kOkay))
+      Log::error("%s: read afterwards got %s, %s", what, resp_name(after->rresp[0]), resp_name(after->rresp[1]));
+  }
+}
