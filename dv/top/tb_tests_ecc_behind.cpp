@@ -100,3 +100,41 @@ TOP_TEST(ecc_read_write_behind) {
       Log::error("%s: read afterwards got %s, %s", what, resp_name(after->rresp[0]), resp_name(after->rresp[1]));
   }
 }
+
+// WRITE OVER AN UNCORRECTABLE DIRTY HALF
+// A write covering the whole bad half of a dirty line, alone or as part of
+// a full-line write, replaces the half with OKAY, and the error table logs
+// the case as kind 2. A read afterwards gets the written data with OKAY.
+TOP_TEST(ecc_dirty_whole_half_write) {
+  for (int round = 0; round < 4; round++) {
+    int bad = round & 1;
+    bool full_line = round & 2;
+    uint64_t base = line_addr(2 * round + 1, 0x3F0 + uint32_t(round), 0x66);
+    auto fill = make_full_line_write(env.rng, line_of(base), 1);
+    fill->cache = 0xF;
+    push(env, 0, fill);
+    env.drain();
+    if (!flip_data_bits(env, base, bad, {30, 140})) continue;
+    env.ecc_lines.insert(line_of(base));
+    uint32_t before = err_count(env, 2);
+
+    auto write = full_line ? make_full_line_write(env.rng, line_of(base), 2)
+                           : make_write(env.rng, base + 32 * uint64_t(bad), 0, 5, kIncr, 2, 100);
+    push(env, 1, write);
+    env.drain();
+    env.run(40);
+    check_resp(*write, kOkay, "ecc_dirty_whole_half_write write");
+    uint32_t logged = err_count(env, 2) - before;
+    if (logged != 1)
+      Log::error("ecc_dirty_whole_half_write round %d: ERR_COUNT[2] rose by %u for a %s write over the bad half",
+                 round, logged, full_line ? "full-line" : "whole-half");
+
+    env.flips.erase({line_of(base), bad});
+    env.ecc_lines.erase(line_of(base));
+    auto read = make_read(base, 1, 5, kIncr, 3);
+    read->cache = 0x2;
+    push(env, 2, read);
+    env.drain();
+    check_resp(*read, kOkay, "ecc_dirty_whole_half_write read afterwards");
+  }
+}
