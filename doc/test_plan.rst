@@ -231,11 +231,12 @@ fail in that case.
      - Eight partial writes from four ports and two IDs each meet one line
        whose allocating fill is pending, then a read arrives behind them and
        every port reads the line. With a good fill every B follows the fill,
-       the line is valid and dirty, and it leaves only at the final clean. With a fill that returns
-       SLVERR, all eight leave in one write-through with the union of their
-       strobes, every B carries the write-through's response,
-       the late read fetches again with OKAY, kind 7 counts once per failed
-       write-through, and kind 6 twice, once for each failed fill beat.
+       the line is valid and dirty, and it leaves only at the final clean.
+       With a fill that returns SLVERR, all eight leave in one write-through
+       with the union of their strobes, every B carries the write-through's
+       response, the late read fetches again with OKAY, kind 7 counts once
+       per failed write-through, and kind 6 twice, once for each failed fill
+       beat.
      - written
    * - ``top_errlog_latency``
      - Kinds 0, 1, 2, 3, 5, 6, 7 and 8 raised alone. ``IRQ_STATUS``,
@@ -302,6 +303,7 @@ fail in that case.
    * - ``top_reset_clears_state``
      - Registers, error counts, counters, interrupts and reservations at
        their reset values after a reset in mid-traffic, and dirty data lost.
+     - written
    * - ``top_maint_partition_stream``
      - The requirements' case: a clean by partition, then a way disable of
        two power groups, each started while that partition streams writes.
