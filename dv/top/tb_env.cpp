@@ -225,7 +225,12 @@ void Env::stable(const std::string &name, bool valid, bool ready, uint64_t hash)
 
 bool Env::error_allowed(uint64_t line, bool write, int resp, uint64_t from, uint64_t to, int half) const {
   if (mem->error_seen(line, write, Resp(resp), from, to, half)) return true;
-  return resp == kSlverr && ecc_lines.count(line);
+  if (resp != kSlverr || !ecc_lines.count(line)) return false;
+
+  // An uncorrectable half answers SLVERR on its own read beats only
+  if (half < 0) return true;
+  auto flipped = flips.find({line, half});
+  return flipped != flips.end() && flipped->second.size() >= 2;
 }
 
 void Env::check_ports() {
