@@ -30,8 +30,10 @@ error responses, and flips bits in the SRAM models. Every top-level test
 checks every R beat and B against the reference model while it runs, and the
 memory-side rules of the specification in a checker. The bytes of a read
 piece must come from one instant, so a write piece seen on one byte must be
-seen on every byte of the piece that it covers. Every strobed byte of a
-write-through must hold a value that a write piece not yet settled wrote. At
+seen on every byte of the piece that it covers. An error response on an R
+beat is accepted only where memory failed, or a test made uncorrectable, the
+half that holds its bytes. Every strobed byte of a write-through must hold a
+value that a write piece not yet settled wrote. At
 the end the harness
 runs a clean of scope all and compares its memory model with the reference
 model. Where the maintenance engine does not complete the clean, it lays the
