@@ -245,7 +245,8 @@ fail in that case.
        ``ERR_COUNT`` and the first-error record are each polled from the R
        beat, B or memory B that shows the error, and each must hold it
        within 32 cycles. The record's address, slice, set, half and response
-       are checked against the kind table.
+       are checked against the kind table. ``CLEAR_COUNTS`` then empties
+       every count and leaves the record as it was.
      - written
    * - ``top_ecc_halves_random``
      - Reads, partial and full writes of halves and lines from every port

@@ -266,4 +266,16 @@ TOP_TEST(errlog_latency) {
   }
   Log::info("errlog_latency: longest observed %llu cycles, bound %llu", (unsigned long long)worst,
             (unsigned long long)kLogBound);
+
+  // COUNT CLEAR
+  // CLEAR_COUNTS empties every count and leaves the first-error record alone
+  uint32_t status = env.apb_read(kRegErrStatus);
+  env.apb_write(kRegErrStatus, 1u << 31);
+  for (int kind = 0; kind < 9; kind++)
+    if (uint32_t count = err_count(env, kind))
+      Log::error("errlog_latency: ERR_COUNT[%d] is %u after CLEAR_COUNTS", kind, count);
+  uint32_t after = env.apb_read(kRegErrStatus);
+  if (after >> 31) Log::error("errlog_latency: ERR_STATUS.CLEAR_COUNTS reads 1");
+  if ((after & 0xF01) != (status & 0xF01))
+    Log::error("errlog_latency: ERR_STATUS went from 0x%x to 0x%x on CLEAR_COUNTS", status, after);
 }
