@@ -103,8 +103,8 @@ TOP_TEST(ecc_read_write_behind) {
 
 // WRITE OVER AN UNCORRECTABLE DIRTY HALF
 // A write covering the whole bad half of a dirty line, alone or as part of
-// a full-line write, replaces the half with OKAY, and the error table logs
-// the case as kind 2. A read afterwards gets the written data with OKAY.
+// a full-line write, replaces the half with OKAY and is logged as kind 2. A
+// read afterwards gets the written data with OKAY.
 TOP_TEST(ecc_dirty_whole_half_write) {
   for (int round = 0; round < 4; round++) {
     int bad = round & 1;

@@ -87,8 +87,7 @@ struct LogCase {
   Raise raise;
 };
 
-// Address and location fields of the first-error record, as the kind
-// table of the error log gives them
+// Address and location fields of the first-error record for its kind
 void check_record(Env &env, const LogCase &item, uint64_t addr) {
   uint64_t logged = env.apb_read(kRegErrAddrLo) & ~0x1Fu;
   logged |= uint64_t(env.apb_read(kRegErrAddrLo + 4) & 0xFF) << 32;

@@ -36,8 +36,7 @@ int peak_outstanding(Env &env, const std::vector<TxnPtr> &txns, uint64_t cycles)
 // then with memory slow enough that no miss returns for a while. At most 64
 // are ever outstanding, the rest follow once bursts complete, and the other
 // ports go on meanwhile. How many are accepted below 64 while the port waits
-// is printed only, because the specification bounds that time without a
-// number.
+// is printed only, because that wait has no fixed bound.
 TOP_TEST(outstanding_limit) {
   auto *agent = env.agents[0];
   agent->cfg.max_outstanding = kOffered;
