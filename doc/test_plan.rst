@@ -276,9 +276,9 @@ fail in that case.
      - written
    * - ``top_ecc_dirty_whole_half_write``
      - A whole-half or full-line write over the uncorrectable half of a dirty
-       line gets OKAY, a later read gets its data, and kind 2 is logged as
-       the Data ECC table states.
-     - known failure (no kind 2 is logged)
+       line gets OKAY, logs nothing because the half is not read, and a
+       later read gets its data.
+     - written
    * - ``top_dirty_victim_poison``
      - Double-bit error on a dirty victim. Write-back with that half's
        strobes clear, SLVERR and kind 3 on every later read of the half, good

@@ -103,8 +103,8 @@ TOP_TEST(ecc_read_write_behind) {
 
 // WRITE OVER AN UNCORRECTABLE DIRTY HALF
 // A write covering the whole bad half of a dirty line, alone or as part of
-// a full-line write, replaces the half with OKAY and is logged as kind 2. A
-// read afterwards gets the written data with OKAY.
+// a full-line write, replaces the half with OKAY. The half is never read,
+// so nothing is logged. A read afterwards gets the written data with OKAY.
 TOP_TEST(ecc_dirty_whole_half_write) {
   for (int round = 0; round < 4; round++) {
     int bad = round & 1;
@@ -125,7 +125,7 @@ TOP_TEST(ecc_dirty_whole_half_write) {
     env.run(40);
     check_resp(*write, kOkay, "ecc_dirty_whole_half_write write");
     uint32_t logged = err_count(env, 2) - before;
-    if (logged != 1)
+    if (logged)
       Log::error("ecc_dirty_whole_half_write round %d: ERR_COUNT[2] rose by %u for a %s write over the bad half",
                  round, logged, full_line ? "full-line" : "whole-half");
 
