@@ -30,8 +30,10 @@ error responses, and flips bits in the SRAM models. Every top-level test
 checks every R beat and B against the reference model while it runs, and the
 memory-side rules of the specification in a checker. The bytes of a read
 piece must come from one instant, so a write piece seen on one byte must be
-seen on every byte of the piece that it covers. Every strobed byte of a
-write-through must hold a value that a write piece not yet settled wrote. At
+seen on every byte of the piece that it covers. An error response on an R
+beat is accepted only where memory failed, or a test made uncorrectable, the
+half that holds its bytes. Every strobed byte of a write-through must hold a
+value that a write piece not yet settled wrote. At
 the end the harness
 runs a clean of scope all and compares its memory model with the reference
 model. Where the maintenance engine does not complete the clean, it lays the
@@ -231,19 +233,20 @@ fail in that case.
      - Eight partial writes from four ports and two IDs each meet one line
        whose allocating fill is pending, then a read arrives behind them and
        every port reads the line. With a good fill every B follows the fill,
-       the line is valid and dirty, and it leaves only at the final clean. With a fill that returns
-       SLVERR, all eight leave in one write-through with the union of their
-       strobes, every B carries the write-through's response,
-       the late read fetches again with OKAY, kind 7 counts once per failed
-       write-through, and kind 6 once or twice for the fill whose two beats
-       fail, because the specification does not say which.
+       the line is valid and dirty, and it leaves only at the final clean.
+       With a fill that returns SLVERR, all eight leave in one write-through
+       with the union of their strobes, every B carries the write-through's
+       response, the late read fetches again with OKAY, kind 7 counts once
+       per failed write-through, and kind 6 twice, once for each failed fill
+       beat.
      - written
    * - ``top_errlog_latency``
      - Kinds 0, 1, 2, 3, 5, 6, 7 and 8 raised alone. ``IRQ_STATUS``,
        ``ERR_COUNT`` and the first-error record are each polled from the R
        beat, B or memory B that shows the error, and each must hold it
        within 32 cycles. The record's address, slice, set, half and response
-       are checked against the kind table.
+       are checked against the kind table. ``CLEAR_COUNTS`` then empties
+       every count and leaves the record as it was.
      - written
    * - ``top_ecc_halves_random``
      - Reads, partial and full writes of halves and lines from every port
@@ -262,6 +265,19 @@ fail in that case.
        with OKAY, a partial write that meets the fill leaves as one
        write-through of its strobes, nothing is installed, and one kind-6
        record names the line and the response.
+     - written
+   * - ``top_ecc_read_write_behind``
+     - A half with a double-bit error is read, and a write to the same line
+       follows from another port zero or one cycle later: the whole bad
+       half, part of it, or part of the other half, on a clean and on a dirty
+       line. The write is never lost, responses are those of either arrival
+       order, the kind is logged, and a later read sees the half repaired or
+       still bad as the write decided.
+     - written
+   * - ``top_ecc_dirty_whole_half_write``
+     - A whole-half or full-line write over the uncorrectable half of a dirty
+       line gets OKAY, logs nothing because the half is not read, and a
+       later read gets its data.
      - written
    * - ``top_dirty_victim_poison``
      - Double-bit error on a dirty victim. Write-back with that half's
@@ -290,6 +306,7 @@ fail in that case.
    * - ``top_reset_clears_state``
      - Registers, error counts, counters, interrupts and reservations at
        their reset values after a reset in mid-traffic, and dirty data lost.
+     - written
    * - ``top_maint_partition_stream``
      - The requirements' case: a clean by partition, then a way disable of
        two power groups, each started while that partition streams writes.
