@@ -45,9 +45,11 @@ $(TOP_BIN): $(shell sed -n 's/^\([^+].*\.sv\)$$/\1/p' $(FULL_F) 2>/dev/null) $(T
 	$(VERILATOR) $(VFLAGS_TB) $(TOP_DIR) --top-module mxl_tb $(TOP_CFLAGS) \
 	  -f $(FULL_F) $(TOP_MODELS) $(TOP_SV) $(TOP_CPP) -o Vmxl_tb
 
-# Every top-level test, and any group of them, runs on the one bench
-bench-top_%: $(TOP_BIN)
-	@:
+# Every top-level test, and any group of them, runs on the one bench. These
+# targets have no recipe, so that a mutant row of the bench can start as soon
+# as the bench is built.
+.PHONY: $(addprefix bench-top_,$(TOP_CHECKS) $(TOP_MEASURES) maint_all)
+$(addprefix bench-top_,$(TOP_CHECKS) $(TOP_MEASURES) maint_all): $(TOP_BIN)
 
 # Checks run on every seed of TOP_SEEDS from random initial state. Each seed
 # is a job of its own, so that the seeds of a long test run side by side.
