@@ -24,9 +24,13 @@ VOPT ?= -O1
 # Verilator flags shared by every testbench. Output groups are off because
 # Verilator would concatenate its files into groups set by the job count, and
 # one changed file or another JOBS value would then miss ccache for the group.
+# The slow path adds -fno-var-tracking, which changes no code without -g, so
+# that its precompiled header has a cache key of its own. With one key the
+# header that finished last replaced the other in the cache, and every mutant
+# copy rebuilt the fast-path files.
 VFLAGS_TB := --cc --exe --build $(VJOBS) --assert --timing -Wno-fatal \
              --x-assign unique --x-initial unique -O2 --output-groups 0 -CFLAGS -std=c++17 \
-             -MAKEFLAGS "OPT_FAST=$(VOPT) OPT_SLOW=$(VOPT) OPT_GLOBAL=$(VOPT)" \
+             -MAKEFLAGS "OPT_FAST=$(VOPT) 'OPT_SLOW=$(VOPT) -fno-var-tracking' OPT_GLOBAL=$(VOPT)" \
              --Mdir
 
 # CCACHE
