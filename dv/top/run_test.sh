@@ -11,6 +11,11 @@ known=$4
 logs=$5
 measure=$6
 
+# The wall-clock limit only ends a hung run, because the cycle watchdog of the
+# bench is its check. It allows for a loaded machine, on which the longest
+# seed (about four CPU-minutes) took over 600 s.
+limit=1800
+
 mkdir -p "$logs"
 [ -x "$binary" ] || { echo "top $test: FAIL, no binary $binary"; exit 1; }
 status_all=0
@@ -21,7 +26,7 @@ for seed in $seeds; do
   [ -n "$reason" ] || reason=$(grep "^$test " "$known" 2>/dev/null | grep -v "^$test seed \|^$test target " | cut -d' ' -f2-)
   log=$logs/$test.$seed.log
   start=$(date +%s)
-  timeout 600 "$binary" +test="$test" +verilator+rand+reset+2 +verilator+seed+"$seed" >"$log" 2>&1
+  timeout $limit "$binary" +test="$test" +verilator+rand+reset+2 +verilator+seed+"$seed" >"$log" 2>&1
   status=$?
   elapsed=$(($(date +%s) - start))
   if [ -n "$measure" ] && [ "$status" -eq 0 ] && ! grep -q "^MEASURE" "$log"; then
@@ -46,7 +51,7 @@ for seed in $seeds; do
     echo "top $test seed $seed: known failure, $reason"
   else
     grep -m 12 "ERROR\|%Error\|Assertion" "$log"
-    [ "$status" -eq 124 ] && echo "top $test seed $seed: wall-clock time-out after 600 s"
+    [ "$status" -eq 124 ] && echo "top $test seed $seed: wall-clock time-out after $limit s"
     echo "top $test seed $seed: FAIL (exit $status after $elapsed s, log $log)"
     status_all=1
     [ -z "$FAIL_FAST" ] || exit 1
