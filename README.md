@@ -44,13 +44,13 @@ macros.
 | Slice pipeline with hazard rules and replay queue, 1,024 sets by 16 ways per slice, NRU within the partition's way mask | built |
 | Quotas per partition and slice, set dueling between normal and low-priority insertion | built |
 | Data store with SECDED (266,256), read-modify-write, uncorrectable-error handling, poison table, scrubber | built |
-| 48 MSHRs per slice with merging of reads and up to four writes, stashing of full-line allocating writes, write-through of partial writes | built |
+| 48 MSHRs per slice with merging of reads and of any number of writes (a slice-wide store of 96 merged-write targets), stashing of full-line allocating writes, write-through of partial writes | built |
 | Write-back buffer, write-pending table, response queue per destination port | built |
 | Memory ports with read priority, watermarks and write age | built |
 | Stream prefetcher, 16 streams per port | built |
 | Maintenance engine: clean, invalidate and clean-and-invalidate by range, partition or set and way; way disable with power-down; trim walks | built |
 | Registers, error log, interrupts, per-partition counters (hit, miss, eviction, prefetch, prefetch hit) | built |
-| A read of one data half in the same cycle as a write of the other | not built |
+| A read of one data half in the same cycle as a write of the other (fills, stash write halves and the first half of a full-line write go beside a read) | built |
 
 Each register's build state is given in `doc/interface.rst`.
 
@@ -64,16 +64,19 @@ Each register's build state is given in `doc/interface.rst`.
 | `make elab` | Yosys reads each build and fails on latches, loops, undriven or multiply driven nets |
 | `make mutants` | runs the mutant table, `dv/mutants/mutants.tsv` (deliberate test bugs applied to copies); each row builds its bench in a copy and runs its test to the first failure, and `-jN` runs rows in parallel |
 | `make model` | Murphi ordering models of the slice (rumur; outside CI, about 9 minutes) |
-| `make synth` | synthesis and timing on ASAP7: the full-size slice, its timing model, then the whole block with eight slices as that model (outside CI); `make synth-UNIT` takes one unit alone |
+| `make synth` | synthesis and timing on ASAP7: the full-size slice, its timing model, then the whole block with eight slices as that model (outside CI, about 50 minutes); `make synth-UNIT` takes one unit alone |
+| `make synth-layout` | synthesis of the layout build with cells and flops per unit; `make synth-layout-UNIT` takes one unit, or one part of the slice, at layout sizes |
+| `make slice-shell` | regenerates `syn/mxl_slice_shell.sv`, the slice's stand-in for the block run, from the slice's ports; `make lint` fails when it is out of date |
 | `make pnr` | the layout build through the OpenROAD flow (outside CI) |
 
 `bash .ci/run` installs what the checks use (ccache among them) and runs `make ci`
 with one job per core. Sources are
 listed per build in `rtl/mxl_full.f` and `rtl/mxl_layout.f`; the layout build
-(`+define+MXL_LAYOUT`) has two ingress ports, two 64 KB slices and one memory
-port, with 16 MSHRs, 8 WBB entries, 16 write-pending entries, 16 reorder-buffer
-lines, 16 outstanding bursts, 4 prefetch streams and 8 exclusive reservations,
-and it keeps every array over 1 Kbit in RAM macros rather than flops.
+(`+define+MXL_LAYOUT`) has one ingress port, two 64 KB slices and one memory
+port, with 8 MSHRs, 8 WBB entries, 8 write-pending entries, 4 replay entries,
+8 reorder-buffer lines, 8 outstanding bursts, 8 write-data lines, 8 writes per
+slice at the memory port, 4 prefetch streams and 4 exclusive reservations, and
+it keeps every array over 1 Kbit in RAM macros rather than flops.
 The specification is `doc/interface.rst`, the microarchitecture
 `doc/architecture.rst`, and software sees the block through `sw/mxl_regs.h`.
 
@@ -87,39 +90,46 @@ target is also in the known-issues list.
 | Idle read hit, AR handshake to first R beat | at most 16 cycles | 15 cycles | `make test-top_perf_latency` |
 | Hit bandwidth, four ports, 64-beat reads over 4 MB | at least 115 B/cycle | 127.1 B/cycle | `make test-top_perf_hit_bw` |
 | Hit bandwidth, one port | at least 30 B/cycle | 31.8 B/cycle | `make test-top_perf_hit_bw_one` |
-| Miss bandwidth, each memory port busy | at least 85% | 92.1% | `make test-top_perf_miss_bw` |
-| Demand reads turned into hits by the prefetcher | at least 75% | 17.0% from the counters, 16.8% from the harness (missed) | `make test-top_perf_miss_bw` |
-| Slice non-macro cell area against its macro area | at most 20% | 5.8% (23,911 of 411,287 um2, before placement) | `make synth-slice` |
-| Slice setup slack at 600 MHz, slow corner | 0 ps or more | -585.1 ps, register to register -172.3 ps (missed; +23.3 ps on an earlier revision) | `make synth-slice` |
+| Miss bandwidth, each memory port busy | at least 85% | 91.0% or more on every port | `make test-top_perf_miss_bw` |
+| Demand reads turned into hits by the prefetcher | at least 75% | 1.6% from the counters, 1.2% from the harness (missed) | `make test-top_perf_miss_bw` |
+| Two ports reading a resident set while two stream allocating writes | no target | read 63.7, write 61.6, total 125.2 B/cycle | `make test-top_perf_mixed_rw` |
+| Slice non-macro cell area against its macro area | at most 20% | 6.2% (25,382 of 411,287 um2, before placement) | `make synth-slice` |
+| Slice setup slack at 600 MHz, slow corner | 0 ps or more | -50.1 ps from `req_valid_i` to `req_ready_o` under both 500 ps port budgets (missed); register to register +46.6 ps, input to register +12.1 ps | `make synth-slice` |
+| Whole 8 MB block with the slices as their timing model, setup slack | 0 ps or more | -205.3 ps inside the ingress, -116.8 ps worst between units, revision 560ca05 (missed) | `make synth` |
 | Crossbar at full size | fits the slice's cell budget | 247,688 cells, 48,976 flops, +322.8 ps (was 996,096 cells, 186,256 flops) | `make synth-xbar` |
 | Control with counters, setup slack | 0 ps or more | +281.5 ps, 22,119 cells | `make synth-ctrl` |
 | Prefetcher, setup slack | 0 ps or more | +80.4 ps | `make synth-prefetch` |
-| Ingress with reorder buffer, setup slack | 0 ps or more | +107.8 ps (was -468.9 ps on its response input) | `make synth-ingress` |
-| Memory port, exclusive monitor, setup slack | 0 ps or more | +389.5, +370.1 ps (earlier revision) | `make synth-mem_port`, `synth-excl` |
-| Layout build within the flow's limit | about 40,000 cells | 470,994 cells before the crossbar rework (missed), not synthesized since | `make synth-layout SYNTH_HIERARCHICAL=1 SYNTH_MEMORY_MAX_BITS=8192` |
+| Ingress with reorder buffer, setup slack | 0 ps or more | +137.9 ps, 45,871 cells | `make synth-ingress` |
+| Reorder buffer alone, setup slack | 0 ps or more | +89.8 ps, 32,525 cells | `make synth-rob` |
+| Memory port, exclusive monitor, setup slack | 0 ps or more | +430.9 ps, +370.1 ps (the monitor on an earlier revision) | `make synth-mem_port`, `synth-excl` |
+| Layout build within the flow's limit | about 40,000 cells | 286,993 cells, 41,423 flops (missed) | `make synth-layout SYNTH_HIERARCHICAL=1 SYNTH_MEMORY_MAX_BITS=8192` |
 | Layout routed clean at both corners | no DRC, no negative slack | not run | `make pnr` |
-| Whole 8 MB block, synthesis and timing | 600 MHz | not run to its report | `make synth` |
-| CI run on a clean clone, eight cores | aim 10 minutes | 18 min 56 s (124 CPU-minutes) | `bash .ci/run` |
-| CI run on a clean clone, two cores | within 60 minutes | 61.3 min on an earlier revision with fewer tests, under load from other jobs; not measured on this revision | `taskset -c 0,1 bash .ci/run` |
+| CI run on a clean clone, eight cores | within 15 minutes, aim 10 | 13 min 28 s on six of the eight cores (`taskset -c 2-7`), with a two-core CI run and a synthesis on the same machine | `taskset -c 2-7 bash .ci/run` |
+| CI run on a clean clone, two cores | within 60 minutes | not measured on this revision: the run was stopped by a full disk | `taskset -c 0,1 bash .ci/run` |
 
 The synthesis figures are from OpenROAD-flow-scripts on ASAP7 before
 placement, with 500 ps input and output budgets on every port of a unit
-synthesized alone (`doc/synthesis.rst`). `make synth` synthesizes the slice,
-extracts its timing model with OpenSTA and then synthesizes the top with eight
-slice instances as that model; the model extraction has run on an earlier
-revision, and the block run was stopped in technology mapping.
+synthesized alone (`doc/synthesis.rst`). `make synth` synthesizes the slice
+once, extracts its timing model with OpenSTA, and then synthesizes and times
+the top with every other unit in place and the eight slice instances as that
+model, keeping the hierarchy through synthesis so that each unit is mapped on
+its own. The layout build's figure was taken before the change that lets any
+number of writes merge into a pending line.
 
 ## Known issues
 
-- Prefetch coverage is 17% against 75% while every memory port is 92% busy (`make test-top_perf_miss_bw`). Before the crossbar moved to two-flit queues the same prefetcher gave 96% coverage at 77% busy; the cause of the change has not been found.
-- The slice misses 600 MHz: -585.1 ps from `req_valid_i` through the S0 source choice to the tag RAM address, and -172.3 ps register to register (`make synth-slice`). The per-row data-macro commands brought an earlier revision to +23.3 ps; the quota, dueling, scrubber, poison and maintenance-walk logic merged since then added the compares in S0 and S2 that fail. No further attempt was made.
-- The layout build came to 470,994 cells before the crossbar rework and has not been synthesized since, so `make pnr` has not been run. The two slices alone stay above 150,000 cells with their write-back data and NRU arrays in macros. The fallback is layout unit by unit from the same configuration and constraints.
-- The whole-block run of `make synth` has not produced its report: the slice model was extracted on an earlier revision, and the block synthesis was stopped in technology mapping after 46 minutes.
-- `syn/mxl_slice_shell.sv`, the slice's stand-in for the block run, repeats the slice's port list by hand and must follow every port change of `mxl_slice`.
-- The data store issues one half access per cycle; a read of one half alongside a write of the other is not built.
+- Prefetch coverage is 1.6% against 75% while every memory port is 91% busy (`make test-top_perf_miss_bw`). A port sends a prefetch only in a cycle without a demand piece and never two cycles in a row, while a demand stream of hits takes every other cycle, so the prefetcher never gets ahead of demand, and demand settles on lines whose prefetch is still in flight. The faster data store of this revision leaves fewer free cycles (17% before it). Letting prefetches go ahead of demand pieces, two in a row, with a distance of 128 gave 97%, but cut the margin of `top_duel_fitting_stream` below its 15 points on seed 2, so it was taken out again. Two attempts were made.
+- The slice misses 600 MHz by 50.1 ps on one path, from `req_valid_i` through the S0 take to `req_ready_o`, 15 levels between the two 500 ps port budgets of a unit synthesized alone (`make synth-slice`); register to register has +46.6 ps and input to register +12.1 ps. It was -585.1 ps at the start of this round. On revision 560ca05, before the last data-store and merged-write changes, the same run gave -89.4 ps. `req_ready_o` should come from registered state only, so that the crossbar's arbiter does not wait on the slice's take logic.
+- The layout build is 286,993 cells after synthesis, seven times the flow's limit of about 40,000, and one slice is about 103,000 cells, so `make pnr` has not been run. Every array over the RAM threshold is already a macro; the remaining flops are control state and queues. The fallback is layout unit by unit, with the slice taken as its pipeline, miss side, data side and error-record merger (each under 36,000 cells, `make synth-layout-UNIT`). Their input-to-output paths (for example `walk_pass_i` to `op_o` in the pipeline, 28 levels) must first be registered or budgeted from the block. Two attempts were made.
+- The whole block misses 600 MHz in `make synth` (revision 560ca05): -205.3 ps inside the ingress, from the AW queue to the reorder buffer's write trackers (38 levels), a path the ingress synthesized alone does not show, and -116.8 ps between units, from the crossbar's request register to the slice's request input (12 levels in the crossbar). A register on the crossbar's slice output would cost a cycle of the idle read hit, which has one to spare.
+- `make synth` times the block with the slice as a slow-corner timing model, so hold between units is not checked before layout. Every `make synth` synthesizes the slice again.
+- The data scheduler pairs only fills, stash write halves and the first half of a full-line write with a read of the other half. Partial writes, a write queued behind a head write and the last half of the op behind the head are not paired.
 - The slice's response register adds one cycle over the budget's count: the idle read hit is 15 cycles of the 16 allowed, and the architecture note's budget table does not place that cycle yet.
-- A slice whose per-port response queue is fully booked holds its data-store queue until that port's credits return, because write acknowledgements share the queue (review case X2).
-- At most four writes merge into one pending fill; a fifth waits in the replay queue for the fill.
+- A slice whose per-port response queue is fully booked holds its data-store queue until that port's credits return, because write acknowledgements share the queue (review case X2). Nothing bounds how many acknowledgements one port can have waiting, so a separate store would only move the stall.
+- A write that finds the slice's merged-write store nearly full (under two of its 96 entries free) waits in the replay queue for its fill, then hits. The store keeps each write's whole response target, about 14 bits where 9 would do. The merged writes of one MSHR are acknowledged one per cycle, so the MSHR is freed that many cycles after its fill.
+- With fitting and streaming classes in one partition, `top_duel_fitting_stream` measures 82.3% hits for the fitting class under set dueling against 66.6% with normal insertion, where the previous revision gave 98.9%. It still meets the 15-point margin; the change that cost the difference has not been found.
+- The tag and NRU rows are read whenever a request waits at S0, also for requests that do not issue, which costs read power.
+- With slow memory a port holds about 34 single-line read misses (its reorder-buffer lines plus two), not 64, before AR ready stays low until data returns, as the specification states (`make test-top_outstanding_limit`).
 - A full-line allocating write miss is stashed in its own pipeline pass rather than through an MSHR.
 - A tag parity error on a line's valid or partition bit can leave that partition's quota count one line off until reset.
 - The scrubber runs only in cycles with no new request at the slice input, so unbroken traffic delays it.
@@ -127,12 +137,14 @@ revision, and the block run was stopped in technology mapping.
 - A range operation steps through every line address at one per cycle, so a range much larger than the cache is slow, and a range line waiting for a fill holds later requests at that slice's input.
 - The prefetch throttle is global, so a port streaming resident data prefetches at full rate while another port's prefetches allocate. Only adjacent lines confirm a stream.
 - The per-partition counters keep a low part per counter in flops that is folded into a register file at least every 120 cycles; the bound is checked by an assertion in simulation only.
-- `mxl_slice.sv` (832 lines, mostly declarations and port maps), `mxl_slice_pipe.sv` (about 900), `mxl_ingress.sv` and `mxl_mem_port.sv` are over the guideline of about 600 lines of logic per file.
+- `mxl_slice_pipe.sv` (735 lines, most of them ports and port maps), `mxl_data_sched.sv` (716) and `mxl_mshr_file.sv` (605) are over the guideline of about 600 lines of logic per file.
 - Reads issue in AR order and W is not taken before its AW.
-- Formal proofs of the reorder buffer and the MSHR hazard logic, and coverage, are not written or run yet. The one proof in the tree shows mutant M37 equivalent (`make mutant-proof-M37`, k-induction), on the condition, checked by reading the slice and not proved, that the slice reads the walk's pass line only while a pass is open.
+- Formal proofs of the reorder buffer, the MSHR hazard logic and the merged-write lists, and coverage, are not written or run yet. The one proof in the tree shows mutant M37 equivalent (`make mutant-proof-M37`, k-induction), on the condition, checked by reading the slice and not proved, that the slice reads the walk's pass line only while a pass is open.
 - The exclusive monitor's unit model was written with its RTL; the top-level exclusive tests come from the specification alone.
 - Mutants M09 and M32 survive and are waived without a proof: by reading the RTL, the reset value M09 changes is never read, and the recency ranks M32 compares stay a permutation.
-- No top-level test reads a 48-bit counter across a carry of bit 31 (the control testbench does), and the error-log latency bound of the specification (32 cycles) is not checked by any test.
+- No top-level test reads a 48-bit counter across a carry of bit 31 (the control testbench does), because no counter can be preset. The error-log bound of 32 cycles is checked for every kind except 4, poison table full (`make test-top_errlog_latency`).
+- At layout sizes, the slice tests `replay_full_behind_ecc_retry` and `wbb_freed_at_w_accept` fail since the counts were cut (the first needs more read tags than a layout port has), and `victim_read_after_partial_write`, `write_pending_b_during_lookup`, `error_flood` and `error_log_two_bad_tags` fail with any layout counts, the last because it uses sets past 64. None of them is in the layout test list; all pass at full size.
+- The harness checks the exact strobes of a write-through only in directed tests, and its random memory errors fail whole bursts, never one beat.
 - The hardware does not check that the block is empty when the hash mode changes; the specification leaves that to software.
-- `top_duel_fitting_stream` takes about four minutes a seed and is the longest top-level test.
-- A full CI run takes 18 min 56 s on eight cores (124 CPU-minutes, `bash .ci/run` on a clean clone), over the 15 minutes asked and the aim of ten. On two cores the same CPU time would take over 60 minutes; the last two-core run, on an earlier revision with fewer tests, took 61.3 minutes. The top-level tests at three seeds and the mutant copies of the top bench take most of it.
+- `top_duel_fitting_stream` takes two to four minutes a seed and is the longest top-level test.
+- The CI run has not been timed on all eight cores of an idle machine on this revision; six cores took 13 min 28 s with other jobs on the machine (`taskset -c 2-7 bash .ci/run` on a clean clone). A clean clone holds about 9 GB of builds and mutant copies after the run.
