@@ -105,7 +105,7 @@ target is also in the known-issues list.
 | Layout build within the flow's limit | about 40,000 cells | 286,993 cells, 41,423 flops (missed) | `make synth-layout SYNTH_HIERARCHICAL=1 SYNTH_MEMORY_MAX_BITS=8192` |
 | Layout routed clean at both corners | no DRC, no negative slack | not run | `make pnr` |
 | CI run on a clean clone, eight cores | within 15 minutes, aim 10 | 13 min 28 s on six of the eight cores (`taskset -c 2-7`), with a two-core CI run and a synthesis on the same machine | `taskset -c 2-7 bash .ci/run` |
-| CI run on a clean clone, two cores | within 60 minutes | not measured on this revision: the run was stopped by a full disk | `taskset -c 0,1 bash .ci/run` |
+| CI run on a clean clone, two cores | within 60 minutes | 37 min 10 s, with the other six cores nearly idle | `taskset -c 0,1 bash .ci/run` |
 
 The synthesis figures are from OpenROAD-flow-scripts on ASAP7 before
 placement, with 500 ps input and output budgets on every port of a unit
@@ -147,4 +147,4 @@ number of writes merge into a pending line.
 - The harness checks the exact strobes of a write-through only in directed tests, and its random memory errors fail whole bursts, never one beat.
 - The hardware does not check that the block is empty when the hash mode changes; the specification leaves that to software.
 - `top_duel_fitting_stream` takes two to four minutes a seed and is the longest top-level test.
-- The CI run has not been timed on all eight cores of an idle machine on this revision; six cores took 13 min 28 s with other jobs on the machine (`taskset -c 2-7 bash .ci/run` on a clean clone). A clean clone holds about 9 GB of builds and mutant copies after the run.
+- The CI run has not been timed on all eight cores of an idle machine on this revision; six cores took 13 min 28 s with other jobs on the machine (`taskset -c 2-7 bash .ci/run` on a clean clone), and two cores 37 min 10 s. A clean clone holds about 9 GB of builds and mutant copies after the run, and a full disk shows up as mutant rows that do not build.
