@@ -66,15 +66,15 @@ Arrays find_arrays() {
   return arrays;
 }
 
-struct Entry {
-  bool valid, dirty;
-  int part;
-  uint32_t tag;
-  uint32_t raw;
-};
+uint64_t rebuild(uint32_t tag, uint32_t set, int slice, bool plain) {
+  uint64_t addr = (uint64_t(tag) << 19) | (uint64_t(set) << 9);
+  int fold = plain ? 0 : slice_of(addr, false);
+  return addr | (uint64_t(slice ^ fold) << 6);
+}
 
-// Entry layout taken as {valid, dirty, part, tag, parity} from the top bit
-Entry decode(const std::vector<uint32_t> &row, int way) {
+}  // namespace
+
+TagEntry tag_entry(const std::vector<uint32_t> &row, int way) {
   uint32_t raw = 0;
   for (int b = 0; b < kEntryBits; b++) {
     int bit = way * kEntryBits + b;
@@ -83,13 +83,39 @@ Entry decode(const std::vector<uint32_t> &row, int way) {
   return {bool((raw >> 27) & 1), bool((raw >> 26) & 1), int((raw >> 22) & 15), (raw >> 1) & 0x1FFFFF, raw};
 }
 
-uint64_t rebuild(uint32_t tag, uint32_t set, int slice, bool plain) {
-  uint64_t addr = (uint64_t(tag) << 19) | (uint64_t(set) << 9);
-  int fold = plain ? 0 : slice_of(addr, false);
-  return addr | (uint64_t(slice ^ fold) << 6);
+Placement find_line(Env &env, uint64_t addr) {
+  Placement place;
+  int slice = slice_of(addr, env.hash_plain);
+  place.set = uint32_t(addr >> 9) & (kSets - 1);
+  uint32_t tag = uint32_t(addr >> 19) & 0x1FFFFF;
+  std::string path = "u_dut.g_slice[" + std::to_string(slice) + "].u_slice.u_pipe.u_tags.u_ram";
+  for (auto &candidate : mxl::ram_list())
+    if (candidate.name.find(path) != std::string::npos && candidate.depth == unsigned(kSets)) place.ram = &candidate;
+  if (!place.ram) {
+    Log::error("no tag array under %s", path.c_str());
+    return place;
+  }
+  auto row = mxl::ram_read(*place.ram, place.set);
+  for (int way = 0; way < kWays; way++) {
+    TagEntry entry = tag_entry(row, way);
+    if (!entry.valid || entry.tag != tag) continue;
+    place.way = way;
+    place.dirty = entry.dirty;
+    place.part = entry.part;
+  }
+  return place;
 }
 
-}  // namespace
+bool flip_tag(Env &env, uint64_t addr, int bit) {
+  Placement place = find_line(env, addr);
+  if (place.way < 0) {
+    Log::error("tag flip: line 0x%llx not found valid", (unsigned long long)addr);
+    return false;
+  }
+  mxl::ram_flip(*place.ram, unsigned(place.set), unsigned(place.way * kEntryBits + bit));
+  Log::info("flipped tag bit %d of line 0x%llx in set %u way %d", bit, (unsigned long long)addr, place.set, place.way);
+  return true;
+}
 
 bool flip_data_bits(Env &env, uint64_t addr, int half, const std::vector<int> &bits) {
   Arrays arrays = find_arrays();
@@ -102,7 +128,7 @@ bool flip_data_bits(Env &env, uint64_t addr, int half, const std::vector<int> &b
   uint32_t tag = uint32_t(addr >> 19) & 0x1FFFFF;
   auto row = mxl::ram_read(*arrays.tags[slice], set);
   for (int way = 0; way < kWays; way++) {
-    Entry entry = decode(row, way);
+    TagEntry entry = tag_entry(row, way);
     if (!entry.valid || entry.tag != tag) continue;
     auto &ram = *arrays.data[{slice, half}];
     for (int bit : bits) mxl::ram_flip(ram, unsigned(way * kSets + set), unsigned(bit));
@@ -190,7 +216,7 @@ void Env::end_of_test(bool require_arrays) {
       for (uint32_t set = 0; set < ram->depth; set++) {
         auto row = mxl::ram_read(*ram, set);
         for (int way = 0; way < kWays; way++) {
-          Entry entry = decode(row, way);
+          TagEntry entry = tag_entry(row, way);
           dirty_lines += entry.valid && entry.dirty;
         }
       }
@@ -262,7 +288,7 @@ void Env::end_of_test(bool require_arrays) {
           auto row = mxl::ram_read(*ram, set);
           std::set<uint32_t> seen;
           for (int way = 0; way < kWays; way++) {
-            Entry entry = decode(row, way);
+            TagEntry entry = tag_entry(row, way);
             if (!entry.valid) continue;
             valid_lines++;
             held[entry.part]++;

@@ -17,6 +17,36 @@ const std::map<std::string, Test> &top_tests();
 // cannot be located
 bool flip_data_bits(Env &env, uint64_t addr, int half, const std::vector<int> &bits);
 
+// TAG ARRAYS
+// Entry layout {valid, dirty, part, tag, parity} from the top bit
+struct TagEntry {
+  bool valid, dirty;
+  int part;
+  uint32_t tag;
+  uint32_t raw;
+};
+
+TagEntry tag_entry(const std::vector<uint32_t> &row, int way);
+
+namespace mxl {
+struct RamInstance;
+}
+
+// Way, dirty bit and partition of a valid line, read from its slice's tag
+// array; way -1 when the line is not valid there
+struct Placement {
+  int way = -1;
+  bool dirty = false;
+  int part = -1;
+  const mxl::RamInstance *ram = nullptr;
+  uint32_t set = 0;
+};
+
+Placement find_line(Env &env, uint64_t addr);
+
+// Flips one bit of the tag entry of a valid line; false when not found
+bool flip_tag(Env &env, uint64_t addr, int bit);
+
 // TEST REGISTRY
 struct TestRegistration {
   TestRegistration(const char *name, Test test);

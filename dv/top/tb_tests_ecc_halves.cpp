@@ -13,7 +13,6 @@ constexpr uint32_t kEccSets[] = {0x0C0, 0x0C1};
 constexpr uint32_t kEccTagBase = 0x500;
 constexpr int kEccTags = 20;          // more than the ways, so that lines are evicted
 constexpr int kWordBits = 266;        // 256 data and 10 check bits per half
-constexpr int kTagEntryBits = 28;
 
 // Data arrays and tag arrays of every slice, found once
 struct EccArrays {
@@ -46,12 +45,8 @@ struct EccArrays {
   int way_of(int slice, uint32_t set, uint32_t tag) const {
     auto row = mxl::ram_read(*tags[slice], set);
     for (int way = 0; way < 16; way++) {
-      uint32_t entry = 0;
-      for (int b = 0; b < kTagEntryBits; b++) {
-        int at = way * kTagEntryBits + b;
-        entry |= ((row[at / 32] >> (at % 32)) & 1u) << b;
-      }
-      if (((entry >> 27) & 1) && ((entry >> 1) & 0x1FFFFF) == tag) return way;
+      TagEntry entry = tag_entry(row, way);
+      if (entry.valid && entry.tag == tag) return way;
     }
     return -1;
   }

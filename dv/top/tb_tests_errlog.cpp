@@ -1,6 +1,5 @@
 #include <functional>
 
-#include "mxl_ram_dpi.h"
 #include "tb_env.h"
 #include "tb_mem.h"
 #include "tb_tests.h"
@@ -12,7 +11,6 @@ constexpr uint32_t kRegIrqStatus = 0x080;
 constexpr uint32_t kIrqAll = 0x101FF;
 constexpr uint64_t kLogBound = 32;   // cycles from the port transfer to the log
 constexpr uint8_t kOneWay = 12;      // partition with way 0 only, for certain victims
-constexpr int kTagEntryBits = 28;
 
 enum class Shown { kIrqStatus, kCount, kRecord };
 const char *const kShownNames[] = {"IRQ_STATUS", "ERR_COUNT", "ERR_STATUS record"};
@@ -47,30 +45,6 @@ uint64_t wait_event(Env &env, const std::function<uint64_t()> &time, const char 
   }
   Log::error("errlog_latency: %s never happened", what);
   return kNever;
-}
-
-// Flips one bit of the tag entry of a valid line
-bool flip_tag_bit(Env &env, uint64_t addr, int bit) {
-  int slice = slice_of(addr, env.hash_plain);
-  uint32_t set = uint32_t(addr >> 9) & 0x3FF;
-  uint32_t tag = uint32_t(addr >> 19) & 0x1FFFFF;
-  std::string path = "u_dut.g_slice[" + std::to_string(slice) + "].u_slice.u_pipe.u_tags.u_ram";
-  for (auto &ram : mxl::ram_list()) {
-    if (ram.name.find(path) == std::string::npos || ram.depth != 1024) continue;
-    auto row = mxl::ram_read(ram, set);
-    for (int way = 0; way < 16; way++) {
-      uint32_t entry = 0;
-      for (int b = 0; b < kTagEntryBits; b++) {
-        int at = way * kTagEntryBits + b;
-        entry |= ((row[at / 32] >> (at % 32)) & 1u) << b;
-      }
-      if (!((entry >> 27) & 1) || ((entry >> 1) & 0x1FFFFF) != tag) continue;
-      mxl::ram_flip(ram, set, unsigned(way * kTagEntryBits + bit));
-      return true;
-    }
-  }
-  Log::error("errlog_latency: line 0x%llx not found valid in its tag array", (unsigned long long)addr);
-  return false;
 }
 
 // One error of the kind on a line of its own; returns the cycle of the
@@ -161,7 +135,7 @@ std::vector<LogCase> log_cases() {
          auto fill = make_read(addr, 1, 5, kIncr, 1);
          push(env, 0, fill);
          env.drain();
-         flip_tag_bit(env, addr, 3);
+         flip_tag(env, addr, 3);
          return read_event(env, half_read(addr, 0, 2), 3, "read of a set with a bad tag entry");
        }},
       {6, "fill that returns SLVERR", kLineRecord,

@@ -98,50 +98,6 @@ void evict_one_way(Env &env, uint64_t addr, uint32_t tag) {
   env.drain();
 }
 
-// Way and partition of a valid line, read from its slice's tag array; way -1
-// when the line is not valid there
-struct Placement {
-  int way = -1;
-  int part = -1;
-  const mxl::RamInstance *ram = nullptr;
-  uint32_t set = 0;
-};
-
-Placement find_line(Env &env, uint64_t addr) {
-  Placement place;
-  int slice = slice_of(addr, env.hash_plain);
-  place.set = uint32_t(addr >> 9) & 0x3FF;
-  uint32_t tag = uint32_t(addr >> 19) & 0x1FFFFF;
-  std::string path = "u_dut.g_slice[" + std::to_string(slice) + "].u_slice.u_pipe.u_tags.u_ram";
-  for (auto &candidate : mxl::ram_list())
-    if (candidate.name.find(path) != std::string::npos && candidate.depth == 1024) place.ram = &candidate;
-  if (!place.ram) {
-    Log::error("no tag array under %s", path.c_str());
-    return place;
-  }
-  auto row = mxl::ram_read(*place.ram, place.set);
-  for (int way = 0; way < 16; way++) {
-    uint32_t entry = 0;
-    for (int b = 0; b < 28; b++) entry |= ((row[(way * 28 + b) / 32] >> ((way * 28 + b) % 32)) & 1u) << b;
-    if (!((entry >> 27) & 1) || ((entry >> 1) & 0x1FFFFF) != tag) continue;
-    place.way = way;
-    place.part = int((entry >> 22) & 15);
-  }
-  return place;
-}
-
-// Flips one bit of the tag entry of a valid line; false when not found
-bool flip_tag(Env &env, uint64_t addr, int bit) {
-  Placement place = find_line(env, addr);
-  if (place.way < 0) {
-    Log::error("tag flip: line 0x%llx not found valid", (unsigned long long)addr);
-    return false;
-  }
-  mxl::ram_flip(*place.ram, unsigned(place.set), unsigned(place.way * 28 + bit));
-  Log::info("flipped tag bit %d of line 0x%llx in set %u way %d", bit, (unsigned long long)addr, place.set, place.way);
-  return true;
-}
-
 // irq_o must follow IRQ_STATUS and IRQ_ENABLE within two cycles
 void expect_irq(Env &env, bool level, const char *what) {
   for (int cycle = 0; cycle < 3; cycle++) {

@@ -1,7 +1,6 @@
 #include <algorithm>
 #include <set>
 
-#include "mxl_ram_dpi.h"
 #include "tb_env.h"
 #include "tb_mem.h"
 #include "tb_tests.h"
@@ -12,7 +11,6 @@ namespace {
 constexpr int kMergeWrites = 8;   // two IDs on each of four ports
 constexpr int kMergeLimit = kMergeWrites;   // every write before the first fill beat merges
 constexpr uint64_t kMergeSettle = 60;
-constexpr int kTagEntryBits = 28;
 
 uint32_t err_count(Env &env, int kind) { return env.apb_read(kRegErrCount + 4 * uint32_t(kind)) & 0xFFFF; }
 
@@ -30,29 +28,11 @@ uint64_t piece_mask(const Txn &txn) {
 
 enum LineState { kAbsent, kValidClean, kValidDirty };
 
-// State of a line in its slice's tag array, {valid, dirty, partition, tag,
-// parity} per way
+// State of a line in its slice's tag array
 LineState line_state(Env &env, uint64_t addr) {
-  int slice = slice_of(addr, env.hash_plain);
-  uint32_t set = uint32_t(addr >> 9) & 0x3FF;
-  uint32_t tag = uint32_t(addr >> 19) & 0x1FFFFF;
-  std::string path = "g_slice[" + std::to_string(slice) + "].u_slice.u_pipe.u_tags.u_ram";
-  for (auto &ram : mxl::ram_list()) {
-    if (ram.name.find(path) == std::string::npos || ram.depth != 1024) continue;
-    auto row = mxl::ram_read(ram, set);
-    for (int way = 0; way < 16; way++) {
-      uint32_t entry = 0;
-      for (int b = 0; b < kTagEntryBits; b++) {
-        int at = way * kTagEntryBits + b;
-        entry |= ((row[at / 32] >> (at % 32)) & 1u) << b;
-      }
-      if (!((entry >> 27) & 1) || ((entry >> 1) & 0x1FFFFF) != tag) continue;
-      return (entry >> 26) & 1 ? kValidDirty : kValidClean;
-    }
-    return kAbsent;
-  }
-  Log::error("merge_many_writes: no tag array under %s", path.c_str());
-  return kAbsent;
+  Placement place = find_line(env, addr);
+  if (place.way < 0) return kAbsent;
+  return place.dirty ? kValidDirty : kValidClean;
 }
 
 struct MemoryWrite {
