@@ -798,8 +798,10 @@ Responses
    * - SLVERR
      - A read beat whose half was filled with SLVERR, or whose half holds an
        uncorrectable error on a dirty line, or is poisoned. A write piece
-       that was a partial write to such a half, or a write-through that
-       returned SLVERR.
+       that was a partial write to a half filled with SLVERR or holding an
+       uncorrectable error on a dirty line, or a write-through that returned
+       SLVERR. A partial write to a poisoned half is not an error in itself
+       (see Poison table).
    * - DECERR
      - A read beat whose half was filled with DECERR. A write piece whose
        write-through returned DECERR.
@@ -2061,9 +2063,7 @@ been in flight for 32 cycles, every counter is exact.
 Maintenance, way disable and trim
 ---------------------------------
 
-Operations, way-disable walks and trim walks are built. An invalidate does
-not yet clear the poison-table entries of the lines it invalidates, so such
-an entry stays until a write covering its half clears it.
+Operations, way-disable walks and trim walks are built.
 
 Operations
 ~~~~~~~~~~
@@ -2107,8 +2107,9 @@ write until completion, and completion sets ``MAINT_STATUS.DONE`` and
    * - 3, all
      - Every valid line of every slice.
 
-An invalidate, or a clean and invalidate, also clears the poison-table entry
-of every line it invalidates.
+An invalidate, or a clean and invalidate, over an address range also clears
+the poison-table entry of every line in the range, cached or not (see Poison
+table). The other scopes leave the poison table as it is.
 
 Refused writes
 ~~~~~~~~~~~~~~
@@ -2278,7 +2279,9 @@ decides it, whether it hits, stashes, merges into a pending fill or goes to
 memory as a write-through. A failed exclusive write clears nothing. A partial
 write to a poisoned half is carried out on the stale data, whether it merges
 into the cached line or goes to memory as a write-through with its own
-strobes, and the half stays poisoned. Kind-3 records carry way 0.
+strobes, and the half stays poisoned. Such a write gets OKAY unless its
+write-through returns an error, because the error is reported to every
+later read of the half. Kind-3 records carry way 0.
 
 An address-range invalidate or clean-and-invalidate clears the entry of
 every line it covers, cached or not. Partition, set-and-way and way-disable
