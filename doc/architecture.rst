@@ -159,15 +159,20 @@ Each network is built from two-flit queues with credits. At each slice
 input the request and write-data networks have one queue per source port,
 and at each port end the response network has one queue per slice. A flit is
 held in one place per stage: the sender's output register, the midpoint
-register, then its queue. The request and response networks have their
+register, then its queue. A request then also passes the slice input's
+output register. The request and response networks have their
 register stage at the midpoint because a slice can be about 2 mm from a
 port. Credits come back through a register at the receiving end and one at
 the midpoint.
 
 Each slice input picks one port per cycle by round-robin, and a head that has
-waited past the aging limit wins first. The winner goes to the slice straight
-from its queue head, with no output register, and a grant the slice has not
-taken is held so that the offer stays stable. Each port end picks one slice
+waited past the aging limit wins first. The winning request is loaded into
+the slice input's output register whenever that register is empty or the
+slice takes its request in the same cycle, and its credit goes back from
+there. The port choice therefore ends at a register, and the slice's request
+input starts from one. Write data goes to the slice straight from its queue
+head, and a grant the slice has not taken is held so that the offer stays
+stable. Each port end picks one slice
 per cycle the same way. Its choice is registered on entry to the ROB, which
 always takes it, so the response leaves the crossbar unregistered and the
 ROB's slot logic starts from that register.
@@ -784,30 +789,33 @@ The target is 16 cycles from AR handshake to first R beat.
    * - 2
      - Request network midpoint register
    * - 3
-     - Slice-input queue head, port choice, S0
-   * - 4 to 6
+     - Slice-input queue head, port choice, crossbar output register
+   * - 4
+     - S0
+   * - 5 to 7
      - S1 to S3
-   * - 7, 8
+   * - 8, 9
      - D0, D1, read of the critical half
-   * - 9
-     - D2, SECDED correction
    * - 10
-     - Slice response register
+     - D2, SECDED correction
    * - 11
-     - Response network midpoint register
+     - Slice response register
    * - 12
-     - Port-end queue head, port arbitration, ROB arrival register
+     - Response network midpoint register
    * - 13
-     - ROB slot logic, bypass into the R register
+     - Port-end queue head, port arbitration, ROB arrival register
    * - 14
+     - ROB slot logic, bypass into the R register
+   * - 15
      - First beat valid
 
-Every step names the register that ends it. The slice input has no register
-of its own, which pays for the ROB arrival register. The slice's per-port
-response queue adds an output register that the table does not count yet,
-and ``make test-top_perf_latency`` measures 15 cycles, best and worst. One
-cycle is left of the 16 allowed, and a change that spends it needs a new
-count.
+Every step names the register that ends it. The crossbar's output register
+at the slice input takes the port choice off the slice's request input,
+which the block's timing needs. The slice's per-port response queue adds an
+output register that the table does not count yet, and
+``make test-top_perf_latency`` measures 16 cycles, best and worst. No cycle
+is left of the 16 allowed, so a change that adds one on this path must
+remove another.
 
 Hit bandwidth
 ~~~~~~~~~~~~~

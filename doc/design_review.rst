@@ -308,8 +308,9 @@ shown.
        idle read hit then takes up to 16 cycles, not 13.
      - Missed target (at risk)
      - The count is restated with every register named (architecture note,
-       Budgets). The slice input has no output register, so S0 takes the
-       flit from its queue head. The response register sits at the ROB's
+       Budgets). The crossbar's output register at the slice input, added
+       later for the block's timing, is counted there and brings the count
+       to 16. The response register sits at the ROB's
        input and is the only register between the port arbiter and the
        slot logic.
      - ``test-top_perf_latency``, ``test-xbar`` (idle request and

@@ -90,9 +90,10 @@ module mxl_xbar #(
   end
 
   // SLICE INPUTS
-  // Each slice input holds a two-flit queue per source port. The arbiter
-  // drives the slice straight from the queue heads, and a grant that the
-  // slice has not taken is held, so the offer stays stable.
+  // Each slice input holds a two-flit queue per source port. Requests leave
+  // through an output register, so the port choice is not on the slice's
+  // input path. Write data is offered straight from the queue heads, and a
+  // grant that the slice has not taken is held, so the offer stays stable.
   port_vec_t req_push     [NumSlices];
   port_vec_t req_pop      [NumSlices];
   port_vec_t req_room     [NumSlices];
@@ -105,15 +106,13 @@ module mxl_xbar #(
   for (genvar s = 0; s < NumSlices; s++) begin : g_slice_in
     port_vec_t                req_head_valid;
     line_req_t                req_head           [NumPorts];
-    port_vec_t                req_candidates;
     logic      [PortIdxW-1:0] req_grant_idx;
     logic                     req_grant_valid;
     logic                     req_accept;
     logic                     req_out_ready;
     port_vec_t                req_grant;
-    logic                     req_held_q;
-    port_vec_t                req_held_grant_q;
-    line_req_t                req_out;
+    logic                     req_out_valid_q;
+    line_req_t                req_out_q;
     port_vec_t                wdata_head_valid;
     wdata_t                   wdata_head         [NumPorts];
     port_vec_t                wdata_candidates;
@@ -176,7 +175,8 @@ module mxl_xbar #(
       assign wdata_pop[s][p] = wdata_accept && wdata_grant[p];
     end
 
-    // Request arbitration
+    // Request arbitration into the output register
+    assign req_out_ready = !req_out_valid_q || slice_req_ready_i[s];
     assign req_accept = req_grant_valid && req_out_ready;
 
     mxl_rr_arb #(
@@ -185,7 +185,7 @@ module mxl_xbar #(
     ) u_req_arb (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
-        .req_i        (req_candidates),
+        .req_i        (req_head_valid),
         .age_limit_i  (age_limit),
         .ack_i        (req_accept),
         .grant_o      (req_grant),
@@ -193,12 +193,22 @@ module mxl_xbar #(
         .grant_valid_o(req_grant_valid)
     );
 
-    // Held grant and offer to the slice
-    assign req_candidates       = req_held_q ? req_held_grant_q : req_head_valid;
-    assign req_out_ready        = slice_req_ready_i[s];
-    assign slice_req_valid_o[s] = req_grant_valid;
-    assign req_out              = req_head[req_grant_idx];
-    assign slice_req_o[s]       = req_out;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        req_out_valid_q <= 1'b0;
+      end else if (req_out_ready) begin
+        req_out_valid_q <= req_grant_valid;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (req_accept) begin
+        req_out_q <= req_head[req_grant_idx];
+      end
+    end
+
+    assign slice_req_valid_o[s] = req_out_valid_q;
+    assign slice_req_o[s]       = req_out_q;
 
     // Write-data arbitration
     assign wdata_candidates     = wdata_held_q ? wdata_held_grant_q : wdata_head_valid;
@@ -222,16 +232,12 @@ module mxl_xbar #(
     assign wdata_out              = wdata_head[wdata_grant_idx];
     assign slice_wdata_o[s]       = wdata_out;
 
-    // Grants the slice has not taken yet
+    // Write-data grant the slice has not taken yet
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        req_held_q         <= 1'b0;
-        req_held_grant_q   <= '0;
         wdata_held_q       <= 1'b0;
         wdata_held_grant_q <= '0;
       end else begin
-        req_held_q         <= req_grant_valid && !slice_req_ready_i[s];
-        req_held_grant_q   <= req_grant;
         wdata_held_q       <= wdata_grant_valid && !slice_wdata_ready_i[s];
         wdata_held_grant_q <= wdata_grant;
       end
@@ -427,7 +433,7 @@ module mxl_xbar #(
     a_slice_req_held :
     assert property (slice_req_valid_o[s] && !slice_req_ready_i[s] |=>
                      slice_req_valid_o[s] && $stable(
-        g_slice_in[s].req_out
+        g_slice_in[s].req_out_q
     ));
     a_slice_wdata_held :
     assert property (slice_wdata_valid_o[s] && !slice_wdata_ready_i[s] |=>
