@@ -276,10 +276,36 @@ module mxl_ingress_write #(
     end
   end
 
-  assign piece_valid_o = piece_done;
-  assign piece_track_o = aw_head.track;
-  assign piece_strb_o  = piece_strb;
-  assign piece_final_o = beat_final;
+  // PIECE REPORT
+  // The B trackers count a piece one cycle after its last beat, which keeps
+  // the AW head and the splitter off their path. The piece's flits leave the
+  // assembly buffer no earlier than that cycle, so its acknowledgement cannot
+  // overtake the count.
+  logic                   report_valid_q;
+  track_t                 report_track_q;
+  logic   [LineBytes-1:0] report_strb_q;
+  logic                   report_final_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_valid_q <= 1'b0;
+    end else begin
+      report_valid_q <= piece_done;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (piece_done) begin
+      report_track_q <= aw_head.track;
+      report_strb_q  <= piece_strb;
+      report_final_q <= beat_final;
+    end
+  end
+
+  assign piece_valid_o = report_valid_q;
+  assign piece_track_o = report_track_q;
+  assign piece_strb_o  = report_strb_q;
+  assign piece_final_o = report_final_q;
 
   // FLIT SEND
   // A piece leaves as one flit per half with strobes, half 0 first. The last
