@@ -51,6 +51,8 @@ rtl/slice/mxl_slice_mem.sv
 rtl/slice/mxl_slice_miss.sv
 rtl/slice/mxl_slice_pipe.sv
 rtl/slice/mxl_slice_source.sv
+rtl/slice/mxl_slice_intake.sv
+rtl/slice/mxl_slice_skid.sv
 rtl/slice/mxl_slice_walk.sv
 rtl/slice/mxl_slice_walk_decide.sv
 rtl/slice/mxl_tag_array.sv

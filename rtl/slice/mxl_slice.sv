@@ -78,9 +78,9 @@ module mxl_slice #(
     $error("mxl_slice: Cfg must match the package build");
   end
   // A port's data can reach the slice ahead of every write request still
-  // between the ingress and the slice input: the crossbar's request credits
-  // and the ingress's two-entry request queue and output skid.
-  if (Cfg.WdataPortLines < Cfg.XbarReqDepth + 4) begin : g_wdata_check
+  // between the ingress and S0: the ingress's two-entry request queue and
+  // output skid, the crossbar's request credits and the slice's input skid.
+  if (Cfg.WdataPortLines < Cfg.XbarReqDepth + 4 + mxl_slice_pkg::InputSkidDepth) begin : g_wdata_check
     $error("mxl_slice: too few write-data lines per port for the request credits");
   end
   if (WptW > MemIdxW) begin : g_idx_check

@@ -127,8 +127,6 @@ module mxl_slice_pipe #(
   import mxl_slice_pkg::*;
 
   localparam int unsigned NumSliceBits = $clog2(Cfg.NumSlices);
-  localparam int unsigned RqDepth = Cfg.ReplayDepth;
-  localparam int unsigned RqCountW = $clog2(Cfg.ReplayDepth + 1);
 
   // Takes the whole line address and reads its set field.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -222,210 +220,100 @@ module mxl_slice_pipe #(
       .pass_o       (verdict_pass)
   );
 
-  // ECC RETRY QUEUE
-  logic                            ecc_valid;
-  logic                            ecc_retry_pass;
-  line_req_t                       ecc_head;
-  way_t                            ecc_head_way;
-  logic      [SlotW-1:0]           ecc_head_wslot;
-  logic                            ecc_keep;
-  logic      [      2:0]           ecc_busy;
-  logic      [      2:0][SetW-1:0] ecc_query_set;
-  logic                            ecc_take;
-  logic      [      2:0]           ecc_query_write;
+  // S0 AND REQUEST QUEUES
+  logic             go;
+  logic             rq_insert;
+  logic             rq_requeue;
+  wait_t            rq_wait;
+  logic             rq_ready_now;
+  logic             rq_retire;
+  logic             ecc_keep;
+  logic             poison_clr;
+  logic       [1:0] poison_clr_halves;
+  logic             scrub_found;
+  way_t             scrub_found_way;
+  line_addr_t       s0_line;
+  stage_t           s0;
 
-  mxl_ecc_retry #(
-      .Cfg       (Cfg),
-      .line_req_t(line_req_t)
-  ) u_ecc_retry (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .push_i       (ecc_retry_i),
-      .push_req_i   (ecc_retry_req_i),
-      .push_way_i   (ecc_retry_way_i),
-      .push_wslot_i (ecc_retry_wslot_i),
-      .push_scrub_i (ecc_retry_scrub_i),
-      .room_o       (ecc_room_o),
-      .head_valid_o (ecc_valid),
-      .head_retry_o (ecc_retry_pass),
-      .head_req_o   (ecc_head),
-      .head_way_o   (ecc_head_way),
-      .head_wslot_o (ecc_head_wslot),
-      .take_i       (ecc_take),
-      .done_i       (s3_valid_q && s3_q.src == SrcEccRetry),
-      .keep_i       (ecc_keep),
-      .query_set_i  (ecc_query_set),
-      .query_write_i(ecc_query_write),
-      .query_busy_o (ecc_busy)
-  );
-
-  // REPLAY QUEUE
-  logic       [ RqDepth-1:0] rq_cam;
-  logic       [RqCountW-1:0] rq_free;
-  logic                      rq_out_valid;
-  logic       [     RqW-1:0] rq_out_slot;
-  sreq_t                     rq_out_sreq;
-  logic                      rq_take;
-  logic                      rq_insert;
-  logic                      rq_requeue;
-  wait_t                     rq_wait;
-  logic                      rq_ready_now;
-  logic                      rq_retire;
-  line_addr_t                s0_line;
-
-  mxl_replay_queue #(
-      .Cfg   (Cfg),
-      .sreq_t(sreq_t),
-      .wait_t(wait_t)
-  ) u_replay (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .cam_line_i     (s0_line),
-      .cam_match_o    (rq_cam),
-      .free_count_o   (rq_free),
-      .ins_valid_i    (rq_insert),
-      .ins_requeue_i  (rq_requeue),
-      .ins_slot_i     (s3_q.rq_slot),
-      .ins_sreq_i     (s3_q.sreq),
-      .ins_wait_i     (rq_wait),
-      .ins_ready_now_i(rq_ready_now),
-      .ins_older_i    (s3_q.rq_match),
-      .retire_valid_i (rq_retire),
-      .retire_slot_i  (s3_q.rq_slot),
-      .out_valid_o    (rq_out_valid),
-      .out_slot_o     (rq_out_slot),
-      .out_sreq_o     (rq_out_sreq),
-      .out_take_i     (rq_take),
-      .mshr_free_i    (mshr_free_i),
-      .wbb_free_i     (wbb_free_i),
-      .wpt_free_i     (wpt_free_i),
-      .any_mshr_free_i(|mshr_free_i),
-      .any_wbb_free_i (|wbb_free_i),
-      .verdict_valid_i(verdict_valid)
-  );
-
-  // POISON TABLE
-  logic [1:0] poison_halves;
-  logic       poison_full;
-  logic       poison_clr;
-  logic [1:0] poison_clr_halves;
-  logic       maint_unpoison;
-
-  // An invalidate of one line by maintenance discards the line, so it also
-  // discards the record of its lost halves.
-  assign maint_unpoison = s3_valid_q && s3_q.src == SrcMaint && walk_pass_i.line_op &&
-      walk_pass_i.op inside {MaintInvalidate, MaintCleanInvalidate};
-
-  mxl_poison #(
-      .Cfg(Cfg)
-  ) u_poison (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .cam_line_i  (s0_line),
-      .cam_halves_o(poison_halves),
-      .ins_valid_i (poison_ins_i),
-      .ins_line_i  (poison_ins_line_i),
-      .ins_half_i  (poison_ins_half_i),
-      .ins_full_o  (poison_full),
-      .clr_valid_i (poison_clr || maint_unpoison),
-      .clr_line_i  (s3_q.sreq.req.line),
-      .clr_halves_i(maint_unpoison ? 2'b11 : poison_clr_halves)
-  );
-
-  always_comb begin
-    poison_err_valid_o = poison_full;
-    poison_err_o       = '0;
-    poison_err_o.kind  = ErrPoisonFull;
-    poison_err_o.line  = poison_ins_line_i;
-    poison_err_o.set   = set_of(poison_ins_line_i);
-    poison_err_o.half  = poison_ins_half_i;
-    poison_err_o.resp  = RespSlverr;
-  end
-
-  // S0 SOURCE CHOICE
-  logic   go;
-  logic   scrub_found;
-  way_t   scrub_found_way;
-  stage_t s0_pick;
-  stage_t s0;
-
-  mxl_slice_source #(
+  mxl_slice_intake #(
       .Cfg        (Cfg),
       .line_req_t (line_req_t),
       .cfg_bcast_t(cfg_bcast_t),
+      .err_t      (err_t),
       .sreq_t     (sreq_t),
       .stage_t    (stage_t),
+      .wait_t     (wait_t),
       .walk_pass_t(walk_pass_t)
-  ) u_source (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .cfg_i             (cfg_i),
-      .init_done_i       (init_done_o),
-      .s1_valid_i        (s1_valid_q),
-      .s2_valid_i        (s2_valid_q),
-      .s3_valid_i        (s3_valid_q),
-      .s1_i              (s1_q),
-      .s2_i              (s2_q),
-      .s3_i              (s3_q),
-      .s3_tag_write_i    (s3_valid_q && s3_look_q.tag_write),
-      .op_room_i         (op_room_i),
-      .rq_free_i         (rq_free),
-      .req_valid_i       (req_valid_i),
-      .req_i             (req_i),
-      .req_ready_o       (req_ready_o),
-      .wdata_line_ready_i(wdata_line_ready_i),
-      .wdata_line_slot_i (wdata_line_slot_i),
-      .wdata_line_take_o (wdata_line_take_o),
-      .verdict_next_i    (verdict_next),
-      .verdict_full_i    (verdict_full),
-      .verdict_admit_o   (verdict_admit),
-      .done_valid_i      (mshr_done_valid_i),
-      .done_idx_i        (mshr_done_idx_i),
-      .done_line_i       (mshr_done_line_i),
-      .mshr_done_take_o  (mshr_done_take_o),
-      .ecc_valid_i       (ecc_valid),
-      .ecc_retry_i       (ecc_retry_pass),
-      .ecc_head_i        (ecc_head),
-      .ecc_way_i         (ecc_head_way),
-      .ecc_wslot_i       (ecc_head_wslot),
-      .ecc_busy_i        (ecc_busy),
-      .ecc_query_set_o   (ecc_query_set),
-      .ecc_query_write_o (ecc_query_write),
-      .ecc_take_o        (ecc_take),
-      .rq_valid_i        (rq_out_valid),
-      .rq_slot_i         (rq_out_slot),
-      .rq_sreq_i         (rq_out_sreq),
-      .rq_take_o         (rq_take),
-      .walk_valid_i      (walk_valid_i),
-      .walk_pass_i       (walk_pass_i),
-      .walk_take_o       (walk_take_o),
-      .scrub_found_i     (scrub_found),
-      .scrub_found_way_i (scrub_found_way),
-      .query_set_o       (query_set_o),
-      .query_hit_i       (query_hit_i),
-      .query_all_i       (query_all_i),
-      .go_o              (go),
-      .tag_rd_o          (tag_rd),
-      .line_o            (s0_line),
-      .stage_o           (s0_pick)
+  ) u_intake (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .cfg_i              (cfg_i),
+      .init_done_i        (init_done_o),
+      .req_valid_i        (req_valid_i),
+      .req_i              (req_i),
+      .req_ready_o        (req_ready_o),
+      .wdata_line_ready_i (wdata_line_ready_i),
+      .wdata_line_slot_i  (wdata_line_slot_i),
+      .wdata_line_take_o  (wdata_line_take_o),
+      .verdict_next_i     (verdict_next),
+      .verdict_full_i     (verdict_full),
+      .verdict_admit_o    (verdict_admit),
+      .verdict_valid_i    (verdict_valid),
+      .s1_valid_i         (s1_valid_q),
+      .s2_valid_i         (s2_valid_q),
+      .s3_valid_i         (s3_valid_q),
+      .s1_i               (s1_q),
+      .s2_i               (s2_q),
+      .s3_i               (s3_q),
+      .s3_tag_write_i     (s3_valid_q && s3_look_q.tag_write),
+      .op_room_i          (op_room_i),
+      .rq_insert_i        (rq_insert),
+      .rq_requeue_i       (rq_requeue),
+      .rq_wait_i          (rq_wait),
+      .rq_ready_now_i     (rq_ready_now),
+      .rq_retire_i        (rq_retire),
+      .ecc_keep_i         (ecc_keep),
+      .poison_clr_i       (poison_clr),
+      .poison_clr_halves_i(poison_clr_halves),
+      .scrub_found_i      (scrub_found),
+      .scrub_found_way_i  (scrub_found_way),
+      .mshr_done_valid_i  (mshr_done_valid_i),
+      .mshr_done_idx_i    (mshr_done_idx_i),
+      .mshr_done_line_i   (mshr_done_line_i),
+      .mshr_done_take_o   (mshr_done_take_o),
+      .mshr_cam_hit_i     (mshr_cam_hit_i),
+      .mshr_cam_idx_i     (mshr_cam_idx_i),
+      .mshr_reserved_i    (mshr_reserved_i),
+      .wbb_cam_hit_i      (wbb_cam_hit_i),
+      .wbb_cam_idx_i      (wbb_cam_idx_i),
+      .wpt_cam_hit_i      (wpt_cam_hit_i),
+      .wpt_cam_idx_i      (wpt_cam_idx_i),
+      .mshr_free_i        (mshr_free_i),
+      .wbb_free_i         (wbb_free_i),
+      .wpt_free_i         (wpt_free_i),
+      .mem_wait_i         ((|mshr_busy_i) || (|wbb_busy_i)),
+      .query_set_o        (query_set_o),
+      .query_hit_i        (query_hit_i),
+      .query_all_i        (query_all_i),
+      .ecc_retry_i        (ecc_retry_i),
+      .ecc_retry_req_i    (ecc_retry_req_i),
+      .ecc_retry_way_i    (ecc_retry_way_i),
+      .ecc_retry_wslot_i  (ecc_retry_wslot_i),
+      .ecc_retry_scrub_i  (ecc_retry_scrub_i),
+      .ecc_room_o         (ecc_room_o),
+      .poison_ins_i       (poison_ins_i),
+      .poison_ins_line_i  (poison_ins_line_i),
+      .poison_ins_half_i  (poison_ins_half_i),
+      .poison_err_valid_o (poison_err_valid_o),
+      .poison_err_o       (poison_err_o),
+      .walk_valid_i       (walk_valid_i),
+      .walk_pass_i        (walk_pass_i),
+      .walk_take_o        (walk_take_o),
+      .go_o               (go),
+      .tag_rd_o           (tag_rd),
+      .line_o             (s0_line),
+      .stage_o            (s0)
   );
-
-  // CAM RESULTS
-  // A tag pass names its MSHR itself.
-  always_comb begin
-    s0 = s0_pick;
-    if (s0_pick.src != SrcDone) begin
-      s0.mshr_hit = mshr_cam_hit_i;
-      s0.mshr_idx = mshr_cam_idx_i;
-    end
-    s0.wbb_hit  = wbb_cam_hit_i;
-    s0.wbb_idx  = wbb_cam_idx_i;
-    s0.wpt_hit  = wpt_cam_hit_i;
-    s0.wpt_idx  = wpt_cam_idx_i;
-    s0.rq_match = rq_cam;
-    s0.reserved = mshr_reserved_i;
-    s0.poison   = poison_halves;
-  end
 
   assign mshr_cam_line_o = s0_line;
   assign mshr_cam_set_o  = set_of(s0_line);
@@ -688,12 +576,8 @@ module mxl_slice_pipe #(
   default disable iff (!rst_ni);
   // verilog_format: on
 
-  a_req_held :
-  assert property (req_valid_i && !req_ready_o |=> req_valid_i && $stable(req_i));
   a_tag_write_slot :
   assert property (tag_wr |-> s3_valid_q && s3_look_q.tag_write);
-  a_replay_room :
-  assert property (rq_insert && !rq_requeue |-> rq_free != '0);
   a_op_room :
   assert property (op_valid_o |-> op_room_i != '0);
 
@@ -703,24 +587,6 @@ module mxl_slice_pipe #(
                    s3_look_q.verdict_valid == verdict_valid[s3_q.sreq.verdict] &&
                    (!s3_look_q.verdict_valid ||
                     s3_look_q.verdict_pass == verdict_pass[s3_q.sreq.verdict]));
-
-  // An offered replay entry is taken within a bound while no MSHR or WBB entry
-  // waits on memory, because nothing else then holds it back for long.
-  localparam int unsigned ReplayBound = 256;
-  int unsigned rq_stall_cycles;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rq_stall_cycles <= 0;
-    end else if (!rq_out_valid || rq_take || (|mshr_busy_i) || (|wbb_busy_i)) begin
-      rq_stall_cycles <= 0;
-    end else begin
-      rq_stall_cycles <= rq_stall_cycles + 1;
-    end
-  end
-
-  a_replay_progress :
-  assert property (rq_stall_cycles < ReplayBound);
 
   // No line is valid in two ways of a set.
   for (genvar i = 0; i < Cfg.NumWays; i++) begin : g_way

@@ -34,15 +34,13 @@ module mxl_slice_source #(
     input  logic       [       RoomW-1:0]            op_room_i,
     input  logic       [    RqCountW-1:0]            rq_free_i,
     // NEW REQUESTS
-    input  logic                                     req_valid_i,
-    input  line_req_t                                req_i,
-    output logic                                     req_ready_o,
+    input  logic                                     head_valid_i,
+    input  line_req_t                                head_i,
+    input  logic       [    VerdictW-1:0]            head_verdict_i,
+    output logic                                     head_take_o,
     input  logic       [Cfg.NumPorts-1:0]            wdata_line_ready_i,
     input  logic       [Cfg.NumPorts-1:0][SlotW-1:0] wdata_line_slot_i,
     output logic       [Cfg.NumPorts-1:0]            wdata_line_take_o,
-    input  logic       [    VerdictW-1:0]            verdict_next_i,
-    input  logic                                     verdict_full_i,
-    output logic                                     verdict_admit_o,
     // MSHR COMPLETIONS
     input  logic                                     done_valid_i,
     input  logic       [    MshrIdxW-1:0]            done_idx_i,
@@ -155,14 +153,12 @@ module mxl_slice_source #(
   logic       older_ok;
   logic       rq_write;
   logic       new_write;
-  logic       new_excl_write;
   logic       go;
   line_addr_t scrub_line;
   stage_t     s0;
 
   assign rq_write = rq_sreq_i.req.op == ReqWrite;
-  assign new_write = req_i.op == ReqWrite;
-  assign new_excl_write = new_write && req_i.excl;
+  assign new_write = head_i.op == ReqWrite;
 
   // A visit names its set through a line with tag 0, and its first way.
   assign scrub_line = LineW'(scrub_set) << NumSliceBits;
@@ -170,7 +166,7 @@ module mxl_slice_source #(
   assign query_set_o[0] = set_of(rq_sreq_i.req.line);
   // The scrubber shares the new request's query, so it goes only while no
   // new request waits.
-  assign query_set_o[1] = req_valid_i ? set_of(req_i.line) : scrub_set;
+  assign query_set_o[1] = head_valid_i ? set_of(head_i.line) : scrub_set;
 
   assign done_ok = done_valid_i && !set_busy(set_of(done_line_i));
   // A retry that cannot finish stays at the head of the retry queue and goes
@@ -182,13 +178,13 @@ module mxl_slice_source #(
   ) && !query_all_i[0] && !(rq_write && query_hit_i[0]) && !ecc_busy_i[0];
   assign maint_ok = walk_valid_i && !set_busy(set_of(walk_pass_i.line)) && !ecc_busy_i[2];
   // A range line that is waiting holds back new requests to its line.
-  assign new_ok = req_valid_i && fresh_room &&
-      !(walk_pass_i.hold_line && req_i.line == walk_pass_i.line) && !set_busy(
+  assign new_ok = head_valid_i && fresh_room &&
+      !(walk_pass_i.hold_line && head_i.line == walk_pass_i.line) && !set_busy(
       query_set_o[1]
-  ) && !query_all_i[1] && !(new_write && (query_hit_i[1] || !wdata_line_ready_i[req_i.port])) &&
-      !ecc_busy_i[1] && !(new_excl_write && verdict_full_i);
+  ) && !query_all_i[1] && !(new_write && (query_hit_i[1] || !wdata_line_ready_i[head_i.port])) &&
+      !ecc_busy_i[1];
 
-  assign scrub_ok = scrub_valid && !req_valid_i && !set_busy(
+  assign scrub_ok = scrub_valid && !head_valid_i && !set_busy(
       scrub_set
   ) && !query_all_i[1] && !query_hit_i[1] && !ecc_busy_i[1];
 
@@ -225,9 +221,9 @@ module mxl_slice_source #(
 
     fresh_stage               = '0;
     fresh_stage.src           = SrcNew;
-    fresh_stage.sreq.req      = req_i;
-    fresh_stage.sreq.wslot    = wdata_line_slot_i[req_i.port];
-    fresh_stage.sreq.verdict  = verdict_next_i;
+    fresh_stage.sreq.req      = head_i;
+    fresh_stage.sreq.wslot    = wdata_line_slot_i[head_i.port];
+    fresh_stage.sreq.verdict  = head_verdict_i;
 
     scrub_stage               = '0;
     scrub_stage.src           = SrcScrub;
@@ -236,7 +232,7 @@ module mxl_slice_source #(
 
     if (older_ok) begin
       s0 = older;
-    end else if (req_valid_i) begin
+    end else if (head_valid_i) begin
       s0 = fresh_stage;
     end else begin
       s0 = scrub_stage;
@@ -250,29 +246,26 @@ module mxl_slice_source #(
   // The rows are read whenever a source waits, which keeps the checks of the
   // new request off the RAM enables. A read that does not go has no stage
   // behind it in S2, so its row is never used.
-  assign tag_rd_o = s0_open && (older_ok || req_valid_i || scrub_valid);
+  assign tag_rd_o = s0_open && (older_ok || head_valid_i || scrub_valid);
 
   // TAKES
   logic rq_take;
-  logic verdict_admit;
   logic ecc_take;
 
   assign mshr_done_take_o = go && s0.src == SrcDone;
   assign rq_take          = go && s0.src == SrcReplay;
   assign walk_take_o      = go && s0.src == SrcMaint;
-  assign req_ready_o      = s0_open && !older_ok && new_ok;
+  assign head_take_o      = s0_open && !older_ok && new_ok;
   assign scrub_take       = go && s0.src == SrcScrub;
-  assign verdict_admit    = req_ready_o && new_excl_write;
   assign ecc_take         = go && (s0.src == SrcEccInval || s0.src == SrcEccRetry);
 
   assign rq_take_o        = rq_take;
-  assign verdict_admit_o  = verdict_admit;
   assign ecc_take_o       = ecc_take;
 
   always_comb begin
     wdata_line_take_o = '0;
-    if (req_ready_o && new_write) begin
-      wdata_line_take_o[req_i.port] = 1'b1;
+    if (head_take_o && new_write) begin
+      wdata_line_take_o[head_i.port] = 1'b1;
     end
   end
 
@@ -280,7 +273,7 @@ module mxl_slice_source #(
   // The scrubber uses query 1 only while no new request waits. It and the
   // maintenance pass are ordered as writes.
   assign ecc_query_set_o   = {set_of(walk_pass_i.line), query_set_o[1], query_set_o[0]};
-  assign ecc_query_write_o = {1'b1, req_valid_i ? new_write : 1'b1, rq_write};
+  assign ecc_query_write_o = {1'b1, head_valid_i ? new_write : 1'b1, rq_write};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -291,7 +284,7 @@ module mxl_slice_source #(
   // verilog_format: on
 
   a_ready_of_stage :
-  assert property (req_ready_o == (go && s0.src == SrcNew));
+  assert property (head_take_o == (go && s0.src == SrcNew));
   a_new_ok :
   assert property (go && s0.src == SrcNew |-> new_ok);
   a_scrub_ok :
