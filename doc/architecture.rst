@@ -241,15 +241,17 @@ decide only whether S0 issues, and they stay off the tag RAM address. The tag
 and NRU rows are read in every cycle in which some source waits. A row read
 for a request that does not issue has no stage in S2 and is not used.
 
-New requests enter through a two-entry skid at the slice input. Its ready is
-asserted while it has a free entry, the arrays are initialized and the
-verdict table has a free number, which are all registered state, so the
-crossbar's arbiter never waits on the S0 choice. While the skid is empty S0
-takes the request straight from the crossbar, and an idle request loses no
-cycle. Entries leave in arrival order. An exclusive write takes its verdict
-number at the handshake, because its verdict returns three cycles after the
-crossbar's tap and can arrive while the write still waits in the skid. While
-every number is in use the skid takes no request.
+New requests enter through a one-entry skid at the slice input. Its ready is
+asserted while it is empty, the arrays are initialized and the verdict table
+has a free number, which are all registered state, so the crossbar never
+waits on the S0 choice. While the skid is empty S0 takes the request
+straight from the crossbar, and an idle request loses no cycle. A request
+that S0 does not take is held in the skid and goes before any later one. The
+cycle after it leaves, the next request is again taken straight from the
+crossbar, so S0 never idles while requests wait. An exclusive write takes
+its verdict number at the handshake, because its verdict returns three
+cycles after the crossbar's tap and can arrive while the write still waits
+in the skid. While every number is in use the skid takes no request.
 
 Write data
 ~~~~~~~~~~
@@ -257,9 +259,9 @@ Write data
 Write flits wait in the write-data buffer until their request is decided.
 The buffer gives every source port its own ``WdataPortLines`` line slots
 (16). That covers every write request of the port that can still be between
-the ingress and S0 (the crossbar's request credits, the ingress's two-entry
-request queue and output skid, and the slice's input skid), and an
-elaboration check holds it there. A flit that finds no free slot of its port is refused, and it
+the ingress and S0 (the ingress's two-entry request queue and output skid,
+the crossbar's request credits and output register, and the slice's
+one-entry input skid), and an elaboration check holds it there. A flit that finds no free slot of its port is refused, and it
 can only be waiting for slots held by requests the slice has already taken
 from that port. One port's data therefore never waits behind another's, and the ports
 cannot deadlock through the buffer.

@@ -13,7 +13,7 @@ package mxl_slice_pkg;
   localparam int unsigned NumReadTargets = 4;  // per MSHR
   localparam int unsigned NumMergeTargets = 2 * MxlCfg.NumMshrs;  // merged writes past each MSHR's first
   localparam int unsigned OpQueueDepth = 8;
-  localparam int unsigned InputSkidDepth = 2;  // requests taken from the crossbar before S0
+  localparam int unsigned InputSkidDepth = 1;  // requests taken from the crossbar before S0
   localparam int unsigned OpIdW = 4;
   localparam int unsigned DsAddrW = WayW + SetW;
   localparam int unsigned CreditW = $clog2(MxlCfg.XbarRspDepth + 1);

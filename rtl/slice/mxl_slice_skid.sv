@@ -1,7 +1,6 @@
-// Two-entry input skid of the slice, bypassed by S0 while it is empty.
+// One-entry input skid of the slice, bypassed by S0 while it is empty.
 module mxl_slice_skid #(
     parameter type line_req_t = mxl_pkg::line_req_t,
-    localparam int unsigned Depth = mxl_slice_pkg::InputSkidDepth,
     localparam int unsigned VerdictW = mxl_slice_pkg::VerdictW
 ) (
     input  logic                     clk_i,
@@ -19,53 +18,41 @@ module mxl_slice_skid #(
     input  logic                     out_take_i
 );
 
-  // The one-bit pointers hold two entries.
-  if (Depth != 2) begin : g_depth_check
-    $error("mxl_slice_skid: the skid has exactly two entries");
+  // One entry keeps S0 busy, because the bypass stands in for a second entry
+  // in the cycle after the held request leaves.
+  if (mxl_slice_pkg::InputSkidDepth != 1) begin : g_depth_check
+    $error("mxl_slice_skid: the skid has exactly one entry");
   end
 
-  logic      [Depth-1:0]               valid_q;
-  line_req_t [Depth-1:0]               req_q;
-  logic      [Depth-1:0][VerdictW-1:0] verdict_q;
-  logic                                head_q;
-  logic                                tail_q;
-  logic                                empty;
-  logic                                push;
-  logic                                pop;
+  logic                     valid_q;
+  line_req_t                req_q;
+  logic      [VerdictW-1:0] verdict_q;
+  logic                     push;
 
-  assign empty = !(|valid_q);
-  assign in_ready_o = open_i && !(&valid_q);
+  assign in_ready_o = open_i && !valid_q;
 
   // HEAD OR BYPASS
-  assign out_valid_o = !empty || (in_valid_i && in_ready_o);
-  assign out_o = empty ? in_i : req_q[head_q];
-  assign out_verdict_o = empty ? in_verdict_i : verdict_q[head_q];
+  assign out_valid_o = valid_q || (in_valid_i && in_ready_o);
+  assign out_o = valid_q ? req_q : in_i;
+  assign out_verdict_o = valid_q ? verdict_q : in_verdict_i;
 
   // A request that S0 takes in its own cycle is not written.
-  assign push = in_valid_i && in_ready_o && !(empty && out_take_i);
-  assign pop = out_take_i && !empty;
+  assign push = in_valid_i && in_ready_o && !out_take_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
-      head_q  <= 1'b0;
-      tail_q  <= 1'b0;
-    end else begin
-      if (pop) begin
-        valid_q[head_q] <= 1'b0;
-        head_q          <= !head_q;
-      end
-      if (push) begin
-        valid_q[tail_q] <= 1'b1;
-        tail_q          <= !tail_q;
-      end
+      valid_q <= 1'b0;
+    end else if (push) begin
+      valid_q <= 1'b1;
+    end else if (out_take_i) begin
+      valid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (push) begin
-      req_q[tail_q]     <= in_i;
-      verdict_q[tail_q] <= in_verdict_i;
+      req_q     <= in_i;
+      verdict_q <= in_verdict_i;
     end
   end
 
@@ -79,12 +66,8 @@ module mxl_slice_skid #(
 
   a_take_offered :
   assert property (out_take_i |-> out_valid_o);
-  a_push_room :
-  assert property (push |-> !valid_q[tail_q]);
   a_in_held :
   assert property (in_valid_i && !in_ready_o |=> in_valid_i && $stable(in_i));
-  a_head_first :
-  assert property (!empty |-> valid_q[head_q]);
 `endif
 
 endmodule
