@@ -27,6 +27,9 @@ rtl/ingress/mxl_rob.sv
 rtl/prefetch/mxl_prefetch.sv
 rtl/slice/mxl_slice_pkg.sv
 rtl/slice/mxl_data_check.sv
+rtl/slice/mxl_data_cmd.sv
+rtl/slice/mxl_data_hazard.sv
+rtl/slice/mxl_data_queue.sv
 rtl/slice/mxl_data_sched.sv
 rtl/slice/mxl_data_store.sv
 rtl/slice/mxl_duel.sv

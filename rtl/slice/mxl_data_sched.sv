@@ -106,34 +106,54 @@ module mxl_data_sched #(
   import mxl_pkg::*;
   import mxl_slice_pkg::*;
 
-  localparam int unsigned PtrW = $clog2(QueueDepth);
-
   typedef struct packed {
     op_t              op;
     logic [OpIdW-1:0] id;
   } entry_t;
 
   // OP QUEUE
-  entry_t                  queue_q                                           [QueueDepth];
-  logic   [QueueDepth-1:0] queue_valid_q;
-  logic   [      PtrW-1:0] rd_ptr_q;
-  logic   [      PtrW-1:0] wr_ptr_q;
-  logic   [     RoomW-1:0] count_q;
-  logic   [     OpIdW-1:0] next_id_q;
-  logic   [           3:0] done_steps_q;  // steps of the head already issued
+  logic               head_valid;
+  logic               bypass;
+  op_t                head_op;
+  logic   [OpIdW-1:0] head_id;
+  entry_t             head;
+  logic               head_take;
+  logic               pop;
+  logic               second_valid;
+  op_t                second_op;
+  logic   [OpIdW-1:0] second_id;
+  logic   [      1:0] queue_hit;
+  logic   [      1:0] queue_all;
+  logic               queue_fill_conflict;
+  logic   [      3:0] done_steps_q;  // steps of the head already issued
 
-  logic                    queue_empty;
-  logic                    head_valid;
-  entry_t                  head;
-  logic                    bypass;
-  logic                    push;
-  logic                    pop;
+  mxl_data_queue #(
+      .Cfg (Cfg),
+      .op_t(op_t)
+  ) u_queue (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .op_valid_i     (op_valid_i),
+      .op_i           (op_i),
+      .op_room_o      (op_room_o),
+      .head_valid_o   (head_valid),
+      .head_bypass_o  (bypass),
+      .head_op_o      (head_op),
+      .head_id_o      (head_id),
+      .head_take_i    (head_take),
+      .pop_o          (pop),
+      .second_valid_o (second_valid),
+      .second_op_o    (second_op),
+      .second_id_o    (second_id),
+      .query_set_i    (query_set_i),
+      .query_hit_o    (queue_hit),
+      .query_all_o    (queue_all),
+      .fill_set_i     (fill_micro_i.op.set),
+      .fill_way_i     (fill_micro_i.op.way),
+      .fill_conflict_o(queue_fill_conflict)
+  );
 
-  assign queue_empty = (count_q == '0);
-  assign bypass      = queue_empty && op_valid_i;
-  assign head_valid  = !queue_empty || op_valid_i;
-  assign head        = queue_empty ? entry_t'{op: op_i, id: next_id_q} : queue_q[rd_ptr_q];
-  assign op_room_o   = RoomW'(QueueDepth) - count_q;
+  assign head = entry_t'{op: head_op, id: head_id};
 
   // STEPS OF THE HEAD OP
   // Steps 0 and 1 move a victim to the WBB, steps 2 and 3 are the op's own
@@ -262,16 +282,12 @@ module mxl_data_sched #(
   // written beside a read of the head. Its last half stays with the head
   // lane, so the op never finishes ahead of the head and its acknowledgement
   // never meets a read beat in D2.
-  logic              second_valid;
-  logic   [PtrW-1:0] second_ptr;
-  entry_t            second;
-  logic              second_started_q;  // first half already issued beside the head
-  logic              second_ready;
-  micro_t            second_micro;
+  entry_t second;
+  logic   second_started_q;  // first half already issued beside the head
+  logic   second_ready;
+  micro_t second_micro;
 
-  assign second_valid = count_q > RoomW'(1'b1);
-  assign second_ptr = (rd_ptr_q == PtrW'(QueueDepth - 1)) ? '0 : rd_ptr_q + 1'b1;
-  assign second = queue_q[second_ptr];
+  assign second = entry_t'{op: second_op, id: second_id};
   assign second_micro = step_micro(second, 2'd2, 1'b0);
   assign second_ready = second_valid && !second_started_q && second.op.kind == OpWrite &&
       !second.op.victim && (&second.op.halves) && (&second.op.full) &&
@@ -286,76 +302,33 @@ module mxl_data_sched #(
   micro_t       side_q                                [3];
 
   // HAZARDS
-  // A read waits while a write to the same place is in D0 to D2 of either
-  // lane, and a data store read may not meet the write register on the same
-  // half.
-  loc_t         stage_wr                              [3];
-  loc_t         side_wr                               [3];
-  always_comb begin
-    for (int unsigned stage = 0; stage < 3; stage++) begin
-      stage_wr[stage] = micro_wr_loc(stage_q[stage]);
-      side_wr[stage]  = micro_wr_loc(side_q[stage]);
-    end
-  end
+  logic         head_blocked;
+  logic         fill_blocked;
+  logic   [2:0] reads_in_flight;
 
-  function automatic logic blocked(micro_t micro);
-    loc_t rd;
-    logic hit;
-    rd  = micro_rd_loc(micro);
-    hit = 1'b0;
-    for (int unsigned stage = 0; stage < 3; stage++) begin
-      if (stage_valid_q[stage] && rd.space != LocNone && stage_wr[stage] == rd) begin
-        hit = 1'b1;
-      end
-      if (side_valid_q[stage] && rd.space != LocNone && side_wr[stage] == rd) begin
-        hit = 1'b1;
-      end
-    end
-    if (rd.space == LocDs && stage_valid_q[2] && stage_wr[2].space == LocDs &&
-        stage_wr[2].half == rd.half) begin
-      hit = 1'b1;
-    end
-    if (rd.space == LocDs && side_valid_q[2] && side_q[2].half == rd.half) begin
-      hit = 1'b1;
-    end
-    if (micro.rsp && !rsp_room_i[micro.op.port]) begin
-      hit = 1'b1;
-    end
-    return hit;
-  endfunction
+  mxl_data_hazard #(
+      .Cfg    (Cfg),
+      .micro_t(micro_t)
+  ) u_hazard (
+      .stage_valid_i    (stage_valid_q),
+      .stage_i          (stage_q),
+      .side_valid_i     (side_valid_q),
+      .side_i           (side_q),
+      .rsp_room_i       (rsp_room_i),
+      .head_micro_i     (head_micro),
+      .fill_micro_i     (fill_micro_i),
+      .head_blocked_o   (head_blocked),
+      .fill_blocked_o   (fill_blocked),
+      .reads_in_flight_o(reads_in_flight)
+  );
 
   function automatic logic killable(micro_e kind);
     return kind == MicroDsRead || kind == MicroDsWrite || kind == MicroDsRmw || kind == MicroScrub;
   endfunction
 
-  logic [2:0] reads_in_flight;
-  always_comb begin
-    reads_in_flight = '0;
-    for (int unsigned stage = 0; stage < 3; stage++) begin
-      if (stage_valid_q[stage] && micro_may_retry(
-              stage_q[stage].kind, stage_q[stage].op.dirty
-          )) begin
-        reads_in_flight = reads_in_flight + 1'b1;
-      end
-    end
-  end
-
   // A fill must not pass older booked work on its way and set.
   logic fill_conflict;
-  always_comb begin
-    fill_conflict = 1'b0;
-    for (int unsigned slot = 0; slot < QueueDepth; slot++) begin
-      if (queue_valid_q[slot] && queue_q[slot].op.set == fill_micro_i.op.set &&
-          queue_q[slot].op.way == fill_micro_i.op.way &&
-          (queue_q[slot].op.victim || queue_q[slot].op.kind == OpRead ||
-           queue_q[slot].op.kind == OpWrite || queue_q[slot].op.kind == OpScrub)) begin
-        fill_conflict = 1'b1;
-      end
-    end
-    if (fill_micro_i.kind != MicroFill) begin
-      fill_conflict = 1'b0;
-    end
-  end
+  assign fill_conflict = queue_fill_conflict && fill_micro_i.kind == MicroFill;
 
   // ISSUE
   // The head lane takes any access. The write lane takes a fill, a write half
@@ -384,15 +357,13 @@ module mxl_data_sched #(
   assign head_killed = kill && head_valid && head.id == kill_id &&
       (head.op.kind == OpRead || head.op.kind == OpWrite || head.op.kind == OpScrub);
   assign head_retry = micro_may_retry(head_micro.kind, head_micro.op.dirty);
-  assign head_ok = head_valid && !head_killed && !blocked(
-      head_micro
-  ) && !(head_retry && ecc_room_i <= reads_in_flight);
+  assign head_ok = head_valid && !head_killed && !head_blocked && !(head_retry && ecc_room_i <= reads_in_flight);
   assign head_reads = head_micro.kind == MicroDsRead || head_micro.kind == MicroWbbRead ||
       head_micro.kind == MicroVictim;
 
   // A booking that arrives with an empty queue is not in the conflict search
   // yet, so the fill is not placed beside it on the same way.
-  assign fill_ok = fill_valid_i && !fill_conflict && !blocked(fill_micro_i);
+  assign fill_ok = fill_valid_i && !fill_conflict && !fill_blocked;
   assign fill_beside = fill_ok && fill_micro_i.kind == MicroFill && head_ok && head_reads &&
       !(bypass && head.op.set == fill_micro_i.op.set && head.op.way == fill_micro_i.op.way);
   assign fill_go = fill_ok;
@@ -408,32 +379,13 @@ module mxl_data_sched #(
   assign side_micro = fill_beside ? fill_micro_i : (own_go ? own_micro : second_micro);
 
   // QUEUE UPDATE
-  assign pop = head_valid && !bypass && (head_killed || head_done);
-  assign push = op_valid_i && !(bypass && (head_killed || head_done));
+  assign head_take = head_killed || head_done;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      queue_valid_q    <= '0;
-      rd_ptr_q         <= '0;
-      wr_ptr_q         <= '0;
-      count_q          <= '0;
-      next_id_q        <= '0;
       done_steps_q     <= '0;
       second_started_q <= 1'b0;
     end else begin
-      if (op_valid_i) begin
-        next_id_q <= next_id_q + 1'b1;
-      end
-      if (push) begin
-        queue_valid_q[wr_ptr_q] <= 1'b1;
-        wr_ptr_q                <= (wr_ptr_q == PtrW'(QueueDepth - 1)) ? '0 : wr_ptr_q + 1'b1;
-      end
-      if (pop) begin
-        queue_valid_q[rd_ptr_q] <= 1'b0;
-        rd_ptr_q                <= (rd_ptr_q == PtrW'(QueueDepth - 1)) ? '0 : rd_ptr_q + 1'b1;
-      end
-      count_q <= count_q + RoomW'(push) - RoomW'(pop);
-
       if (pop) begin
         second_started_q <= 1'b0;
       end else if (second_go) begin
@@ -442,7 +394,7 @@ module mxl_data_sched #(
 
       if (pop) begin
         done_steps_q <= {1'b0, second_started_q || second_go, 2'b00};
-      end else if (bypass && !push) begin
+      end else if (bypass && head_take) begin
         done_steps_q <= '0;
       end else if (bypass) begin
         done_steps_q <= head_go ? (step_onehot | (own_go ? own_onehot : 4'b0)) : '0;
@@ -452,40 +404,12 @@ module mxl_data_sched #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (push) begin
-      queue_q[wr_ptr_q] <= entry_t'{op: op_i, id: next_id_q};
-    end
-  end
-
   // QUERY
   // A younger write to a set waits while a read of that set has not left D2.
-  // Every younger request waits while a partial write to a clean line of the
-  // set has not been checked, because that write has already marked the line
-  // dirty and its check may still invalidate the line.
-  function automatic logic clean_rmw(op_e kind, logic dirty, logic [1:0] halves, logic [1:0] full);
-    return kind == OpWrite && !dirty && (halves & ~full) != '0;
-  endfunction
-
   always_comb begin
     for (int unsigned port = 0; port < 2; port++) begin
-      query_hit_o[port] = 1'b0;
-      query_all_o[port] = 1'b0;
-      for (int unsigned slot = 0; slot < QueueDepth; slot++) begin
-        if (queue_valid_q[slot] && queue_q[slot].op.set == query_set_i[port]) begin
-          if (queue_q[slot].op.kind == OpRead || queue_q[slot].op.kind == OpScrub) begin
-            query_hit_o[port] = 1'b1;
-          end
-          if (clean_rmw(
-                  queue_q[slot].op.kind,
-                  queue_q[slot].op.dirty,
-                  queue_q[slot].op.halves,
-                  queue_q[slot].op.full
-              )) begin
-            query_all_o[port] = 1'b1;
-          end
-        end
-      end
+      query_hit_o[port] = queue_hit[port];
+      query_all_o[port] = queue_all[port];
       for (int unsigned stage = 0; stage < 3; stage++) begin
         if (stage_valid_q[stage] && stage_q[stage].op.set == query_set_i[port]) begin
           if (stage_q[stage].kind == MicroDsRead || stage_q[stage].kind == MicroScrub) begin
@@ -498,40 +422,6 @@ module mxl_data_sched #(
       end
     end
   end
-
-  // D0 READS
-  // D0 drives only the RAM addresses. A write-lane access in D0 sits beside
-  // a head read that uses none of these RAMs, so it takes their addresses.
-  /* verilator lint_off UNUSEDSIGNAL */
-  micro_t d0;
-  micro_t side_d0;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic   d0_wbuf;
-  logic   d0_mshr;
-  logic   side_d0_wbuf;
-  logic   side_d0_mshr;
-
-  assign d0 = stage_q[0];
-  assign side_d0 = side_q[0];
-  assign d0_wbuf = stage_valid_q[0] &&
-      (d0.kind == MicroDsWrite || d0.kind == MicroDsRmw || d0.kind == MicroMerge);
-  assign d0_mshr = stage_valid_q[0] && (d0.kind == MicroFill || d0.kind == MicroFwd);
-  assign side_d0_wbuf = side_valid_q[0] && side_d0.kind == MicroDsWrite;
-  assign side_d0_mshr = side_valid_q[0] && side_d0.kind == MicroFill;
-
-  assign wbuf_rd_o = d0_wbuf || side_d0_wbuf;
-  assign wbuf_rd_slot_o = side_d0_wbuf ? side_d0.op.wslot : d0.op.wslot;
-  assign wbuf_rd_half_o = side_d0_wbuf ? side_d0.half : d0.half;
-  assign fill_rd_o = d0_mshr || side_d0_mshr;
-  assign mb_rd_o = (stage_valid_q[0] &&
-      ((d0.kind == MicroFill && d0.merged) || d0.kind == MicroMerge)) ||
-      (side_d0_mshr && side_d0.merged);
-  assign mshr_rd_idx_o = side_d0_mshr ? side_d0.op.mshr_idx : d0.op.mshr_idx;
-  assign mshr_rd_half_o = side_d0_mshr ? side_d0.half : d0.half;
-  assign wbb_rd_o = stage_valid_q[0] && d0.kind == MicroWbbRead;
-  assign wbb_rd_idx_o = d0.op.wbb_idx;
-  assign wbb_rd_half_o = d0.half;
-  assign wbb_rd_done_o = wbb_rd_o && d0.rsp_last;
 
   // D2
   micro_t d2;
@@ -611,15 +501,9 @@ module mxl_data_sched #(
       .err_o            (err_o)
   );
 
-  // MACRO COMMANDS
-  // Each half gets its command a cycle ahead, registered per macro row in the
-  // data store: a read from the head access being issued, or the write that
-  // D2 of either lane hands to the write register. A read never meets that
-  // write on its half, and a write dropped after its check leaves the half
-  // idle. The two lanes never write in the same cycle, because the head
-  // access beside a write-lane access only reads. Fill work never reads the
-  // store, so the read command is taken from the head access alone, which
-  // keeps the fill choice off the address path.
+  // RAM COMMANDS
+  // The two lanes never write the data store in the same cycle, because the
+  // head access beside a write-lane access only reads.
   logic   [1:0] rd_next;
   logic   [1:0] wr_next;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -628,16 +512,35 @@ module mxl_data_sched #(
 
   assign writer = side_d2_valid ? side_d2 : d2;
 
-  always_comb begin
-    for (int unsigned half = 0; half < 2; half++) begin
-      rd_next[half] = head_go && head_micro.half == 1'(half) && micro_reads_ds(head_micro.kind);
-      wr_next[half] = d2_ds_write && writer.half == 1'(half);
-      ds_req_o[half] = rd_next[half] || wr_next[half];
-      ds_we_o[half] = wr_next[half];
-      ds_addr_o[half] = wr_next[half] ? {writer.op.way, writer.op.set} :
-          {head_micro.op.way, head_micro.op.set};
-    end
-  end
+  mxl_data_cmd #(
+      .Cfg    (Cfg),
+      .micro_t(micro_t)
+  ) u_cmd (
+      .issue_i        (head_go),
+      .issue_micro_i  (head_micro),
+      .d0_valid_i     (stage_valid_q[0]),
+      .d0_i           (stage_q[0]),
+      .side_d0_valid_i(side_valid_q[0]),
+      .side_d0_i      (side_q[0]),
+      .ds_write_i     (d2_ds_write),
+      .writer_i       (writer),
+      .ds_req_o       (ds_req_o),
+      .ds_we_o        (ds_we_o),
+      .ds_addr_o      (ds_addr_o),
+      .rd_next_o      (rd_next),
+      .wr_next_o      (wr_next),
+      .wbuf_rd_o      (wbuf_rd_o),
+      .wbuf_rd_slot_o (wbuf_rd_slot_o),
+      .wbuf_rd_half_o (wbuf_rd_half_o),
+      .fill_rd_o      (fill_rd_o),
+      .mb_rd_o        (mb_rd_o),
+      .mshr_rd_idx_o  (mshr_rd_idx_o),
+      .mshr_rd_half_o (mshr_rd_half_o),
+      .wbb_rd_o       (wbb_rd_o),
+      .wbb_rd_idx_o   (wbb_rd_idx_o),
+      .wbb_rd_half_o  (wbb_rd_half_o),
+      .wbb_rd_done_o  (wbb_rd_done_o)
+  );
 
   // STAGES
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -690,8 +593,6 @@ module mxl_data_sched #(
   default disable iff (!rst_ni);
   // verilog_format: on
 
-  a_queue_room :
-  assert property (push |-> count_q < RoomW'(QueueDepth) || pop);
   a_rsp_booked :
   assert property (rsp_book_o |-> rsp_room_i[rsp_book_port_o]);
   a_ds_port :

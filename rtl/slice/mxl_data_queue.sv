@@ -1,0 +1,162 @@
+// Booked data-store ops in booking order, with the set and way searches that guard them.
+module mxl_data_queue #(
+    parameter mxl_pkg::mxl_cfg_t Cfg = mxl_pkg::MxlCfg,
+    parameter type op_t = mxl_slice_pkg::op_t,
+    localparam int unsigned SetW = $clog2(Cfg.NumSets),
+    localparam int unsigned WayW = $clog2(Cfg.NumWays),
+    localparam int unsigned QueueDepth = mxl_slice_pkg::OpQueueDepth,
+    localparam int unsigned RoomW = $clog2(QueueDepth + 1),
+    localparam int unsigned OpIdW = mxl_slice_pkg::OpIdW
+) (
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    // BOOKING
+    input  logic                       op_valid_i,
+    input  op_t                        op_i,
+    output logic [RoomW-1:0]           op_room_o,
+    // HEAD AND THE OP BEHIND IT
+    output logic                       head_valid_o,
+    output logic                       head_bypass_o,   // head is the booking of this cycle
+    output op_t                        head_op_o,
+    output logic [OpIdW-1:0]           head_id_o,
+    input  logic                       head_take_i,
+    output logic                       pop_o,
+    output logic                       second_valid_o,
+    output op_t                        second_op_o,
+    output logic [OpIdW-1:0]           second_id_o,
+    // SEARCHES
+    input  logic [      1:0][SetW-1:0] query_set_i,
+    output logic [      1:0]           query_hit_o,
+    output logic [      1:0]           query_all_o,
+    input  logic [ SetW-1:0]           fill_set_i,
+    input  logic [ WayW-1:0]           fill_way_i,
+    output logic                       fill_conflict_o
+);
+
+  import mxl_slice_pkg::*;
+
+  localparam int unsigned PtrW = $clog2(QueueDepth);
+
+  typedef struct packed {
+    op_t              op;
+    logic [OpIdW-1:0] id;
+  } entry_t;
+
+  // STATE
+  entry_t                  queue_q       [QueueDepth];
+  logic   [QueueDepth-1:0] queue_valid_q;
+  logic   [      PtrW-1:0] rd_ptr_q;
+  logic   [      PtrW-1:0] wr_ptr_q;
+  logic   [     RoomW-1:0] count_q;
+  logic   [     OpIdW-1:0] next_id_q;
+
+  logic                    queue_empty;
+  logic                    push;
+  logic   [      PtrW-1:0] second_ptr;
+
+  // HEAD
+  // A booking that finds the queue empty is offered as the head in its own
+  // cycle, and is written only if it does not finish there.
+  assign queue_empty    = (count_q == '0);
+  assign head_bypass_o  = queue_empty && op_valid_i;
+  assign head_valid_o   = !queue_empty || op_valid_i;
+  assign head_op_o      = queue_empty ? op_i : queue_q[rd_ptr_q].op;
+  assign head_id_o      = queue_empty ? next_id_q : queue_q[rd_ptr_q].id;
+  assign op_room_o      = RoomW'(QueueDepth) - count_q;
+
+  assign second_valid_o = count_q > RoomW'(1'b1);
+  assign second_ptr     = (rd_ptr_q == PtrW'(QueueDepth - 1)) ? '0 : rd_ptr_q + 1'b1;
+  assign second_op_o    = queue_q[second_ptr].op;
+  assign second_id_o    = queue_q[second_ptr].id;
+
+  // UPDATE
+  assign pop_o          = !queue_empty && head_take_i;
+  assign push           = op_valid_i && !(queue_empty && head_take_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_valid_q <= '0;
+      rd_ptr_q      <= '0;
+      wr_ptr_q      <= '0;
+      count_q       <= '0;
+      next_id_q     <= '0;
+    end else begin
+      if (op_valid_i) begin
+        next_id_q <= next_id_q + 1'b1;
+      end
+      if (push) begin
+        queue_valid_q[wr_ptr_q] <= 1'b1;
+        wr_ptr_q                <= (wr_ptr_q == PtrW'(QueueDepth - 1)) ? '0 : wr_ptr_q + 1'b1;
+      end
+      if (pop_o) begin
+        queue_valid_q[rd_ptr_q] <= 1'b0;
+        rd_ptr_q                <= (rd_ptr_q == PtrW'(QueueDepth - 1)) ? '0 : rd_ptr_q + 1'b1;
+      end
+      count_q <= count_q + RoomW'(push) - RoomW'(pop_o);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push) begin
+      queue_q[wr_ptr_q] <= entry_t'{op: op_i, id: next_id_q};
+    end
+  end
+
+  // QUERY
+  // Every younger request waits while a partial write to a clean line of the
+  // set has not been checked, because that write has already marked the line
+  // dirty and its check may still invalidate the line.
+  function automatic logic clean_rmw(op_e kind, logic dirty, logic [1:0] halves, logic [1:0] full);
+    return kind == OpWrite && !dirty && (halves & ~full) != '0;
+  endfunction
+
+  always_comb begin
+    for (int unsigned port = 0; port < 2; port++) begin
+      query_hit_o[port] = 1'b0;
+      query_all_o[port] = 1'b0;
+      for (int unsigned slot = 0; slot < QueueDepth; slot++) begin
+        if (queue_valid_q[slot] && queue_q[slot].op.set == query_set_i[port]) begin
+          if (queue_q[slot].op.kind == OpRead || queue_q[slot].op.kind == OpScrub) begin
+            query_hit_o[port] = 1'b1;
+          end
+          if (clean_rmw(
+                  queue_q[slot].op.kind,
+                  queue_q[slot].op.dirty,
+                  queue_q[slot].op.halves,
+                  queue_q[slot].op.full
+              )) begin
+            query_all_o[port] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // FILL ORDER
+  always_comb begin
+    fill_conflict_o = 1'b0;
+    for (int unsigned slot = 0; slot < QueueDepth; slot++) begin
+      if (queue_valid_q[slot] && queue_q[slot].op.set == fill_set_i &&
+          queue_q[slot].op.way == fill_way_i &&
+          (queue_q[slot].op.victim || queue_q[slot].op.kind == OpRead ||
+           queue_q[slot].op.kind == OpWrite || queue_q[slot].op.kind == OpScrub)) begin
+        fill_conflict_o = 1'b1;
+      end
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking @(posedge clk_i);
+  endclocking
+  // verilog_format: off
+  default disable iff (!rst_ni);
+  // verilog_format: on
+
+  a_queue_room :
+  assert property (push |-> count_q < RoomW'(QueueDepth) || pop_o);
+  a_count_matches :
+  assert property (count_q == RoomW'(unsigned'($countones(queue_valid_q))));
+`endif
+
+endmodule
