@@ -396,10 +396,16 @@ The scheduler has two issue lanes, so that one half can be read while the
 other is written:
 
 - The head lane takes every kind of access, in booking order.
-- The write lane takes a fill half, a full write half of the head op, or the
-  first half of a full-line write booked right behind the head op. It issues
-  only beside a head-lane read hit, read from the write-back buffer or
-  victim read.
+- The write lane takes a fill half, a full write half of the head op, or one
+  full half of a write booked right behind the head op. It issues only beside
+  a head-lane read hit, read from the write-back buffer or victim read.
+- For the op behind the head, the write lane takes the first half of a
+  full-line write. Of a partial write that touches both halves and covers one
+  of them, it takes the covered half, even when that is the second half in
+  booking order, and the read-modify-write of the other half follows in the
+  head lane. A read-modify-write never goes in the write lane, because it
+  reads the store when it issues and writes it from D2, so it would meet the
+  head read in one cycle or the head write in the other.
 - A read reaches the macro when it issues and a write reaches it from D2,
   three cycles later. A head-lane read therefore waits while a write of
   either lane to its half is in D2, or to its place is in D0 to D2.

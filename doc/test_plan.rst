@@ -473,6 +473,12 @@ bench.
        store never reads one half in a cycle in which it writes the other, and
        prints both counts.
      - written
+   * - ``slice_partial_write_beside_read_mixed``
+     - Read hits and writes that cover one half and part of the other, on
+       dirty and clean lines of a few sets, with misses that evict. Fails if
+       the covered half of a partial write is never issued beside a read, and
+       prints the count.
+     - written
    * - ``slice_wbb_freed_at_w_accept``
      - Write-back entries freed at W acceptance, lines held in the
        write-pending table

@@ -278,19 +278,22 @@ module mxl_data_sched #(
   assign own_micro = step_micro(head, own_step, own_last);
 
   // SECOND OP
-  // The first half of a full-line write queued right behind the head may be
-  // written beside a read of the head. Its last half stays with the head
-  // lane, so the op never finishes ahead of the head and its acknowledgement
-  // never meets a read beat in D2.
-  entry_t second;
-  logic   second_started_q;  // first half already issued beside the head
-  logic   second_ready;
-  micro_t second_micro;
+  // One full half of a write queued right behind the head may be written
+  // beside a read of the head. When the first half of a partial write is a
+  // read-modify-write, the full other half goes ahead of it. The last half
+  // stays with the head lane, so the op never finishes ahead of the head and
+  // its acknowledgement never meets a read beat in D2.
+  entry_t       second;
+  logic         second_started_q;  // one half already issued beside the head
+  logic         second_ready;
+  logic   [1:0] second_step;
+  micro_t       second_micro;
 
   assign second = entry_t'{op: second_op, id: second_id};
-  assign second_micro = step_micro(second, 2'd2, 1'b0);
+  assign second_step = second.op.full[second.op.first] ? 2'd2 : 2'd3;
+  assign second_micro = step_micro(second, second_step, 1'b0);
   assign second_ready = second_valid && !second_started_q && second.op.kind == OpWrite &&
-      !second.op.victim && (&second.op.halves) && (&second.op.full) &&
+      !second.op.victim && (&second.op.halves) && (|second.op.full) &&
       !(second.op.set == head.op.set && second.op.way == head.op.way);
 
   // PIPELINE REGISTERS
@@ -332,7 +335,7 @@ module mxl_data_sched #(
 
   // ISSUE
   // The head lane takes any access. The write lane takes a fill, a write half
-  // of the head op or the first half of the second op, and only beside a
+  // of the head op or a full half of the second op, and only beside a
   // head read that needs neither the data-store write register, the
   // write-data buffer nor the fill RAM, so every shared port still has one
   // user per cycle.
@@ -393,7 +396,8 @@ module mxl_data_sched #(
       end
 
       if (pop) begin
-        done_steps_q <= {1'b0, second_started_q || second_go, 2'b00};
+        done_steps_q <= {second_step == 2'd3, second_step == 2'd2, 2'b00} &
+            {4{second_started_q || second_go}};
       end else if (bypass && head_take) begin
         done_steps_q <= '0;
       end else if (bypass) begin
@@ -610,6 +614,8 @@ module mxl_data_sched #(
   assert property (side_issue |-> side_micro.kind == MicroDsWrite || side_micro.kind == MicroFill);
   a_one_writer :
   assert property (side_d2_valid |-> !(d2_valid && micro_wr_loc(d2).space == LocDs));
+  c_partial_beside_read :
+  cover property (second_go && (second_micro.op.halves & ~second_micro.op.full) != '0);
   c_read_beside_write :
   cover property ((rd_next != '0) && (wr_next != '0));
 `endif

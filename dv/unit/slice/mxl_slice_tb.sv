@@ -116,7 +116,8 @@ module mxl_slice_tb
 
     // DATA STORE ACTIVITY
     output logic ds_read_write_o,  // one half read while the other is written
-    output logic ds_paired_o       // two accesses issued in one cycle
+    output logic ds_paired_o,      // two accesses issued in one cycle
+    output logic ds_paired_rmw_o   // a full half of a partial write issued beside a read
 );
 
   cfg_bcast_t cfg;
@@ -288,5 +289,12 @@ module mxl_slice_tb
   assign ds_we           = u_slice.u_data_side.u_data.we_i;
   assign ds_read_write_o = ((ds_req & ~ds_we) != '0) && ((ds_req & ds_we) != '0);
   assign ds_paired_o     = u_slice.u_data_side.u_sched.side_issue;
+
+  // The write lane takes a half of a partial write only as the op behind the head
+  mxl_slice_pkg::micro_t second_micro;
+
+  assign second_micro = u_slice.u_data_side.u_sched.second_micro;
+  assign ds_paired_rmw_o = u_slice.u_data_side.u_sched.second_go &&
+      (second_micro.op.halves & ~second_micro.op.full) != '0;
 
 endmodule

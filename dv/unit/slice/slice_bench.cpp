@@ -419,6 +419,11 @@ void Bench::random_request(const Traffic& traffic) {
     if (!tag_free(port, OpWrite, traffic.tag_limit)) return;
     uint64_t mask = chance(traffic.pct_full) ? ~uint64_t{0} : random_mask(rng);
     if (mask == 0) mask = uint64_t{1} << 63;
+    if (traffic.pct_half_full != 0 && chance(traffic.pct_half_full)) {
+      int full_half = rand_range(0, 1);
+      mask = half_mask(full_half) | (rng() & half_mask(1 - full_half)) |
+             (uint64_t{1} << (32 * (1 - full_half)));
+    }
     req = write(line, port, mask, part, alloc);
     req->data_first = chance(traffic.pct_data_first);
     if (chance(traffic.pct_excl)) {
@@ -588,6 +593,7 @@ void Bench::sample() {
   }
   if (top->ds_read_write_o) ds_read_write++;
   if (top->ds_paired_o) ds_paired++;
+  if (top->ds_paired_rmw_o) ds_paired_rmw++;
 
   // Credits return before this cycle's response is counted
   for (int port = 0; port < kPorts; port++) {

@@ -230,6 +230,7 @@ struct Traffic {
   int pct_read = 50;
   int pct_write = 40;  // the rest are prefetches
   int pct_full = 40;
+  int pct_half_full = 0;  // of the other writes, one half full and the other partial
   int pct_alloc = 80;
   int pct_excl = 0;
   int pct_data_first = 50;
@@ -272,6 +273,7 @@ class Bench {
   int max_outstanding = 0;
   uint64_t ds_read_write = 0;  // cycles in which the data store reads one half and writes the other
   uint64_t ds_paired = 0;      // cycles in which the scheduler issues a read and a write
+  uint64_t ds_paired_rmw = 0;  // of those, cycles whose write is a full half of a partial write
 
   std::vector<std::string> errors;
   std::map<uint64_t, LineState> lines;

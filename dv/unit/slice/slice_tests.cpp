@@ -2183,6 +2183,40 @@ void read_beside_write_mixed(Bench& bench) {
   if (overlap == 0) bench.fail("the data store never read one half while writing the other");
 }
 
+// Read hits and writes that cover one half and part of the other, on dirty
+// and clean lines of a few sets, with misses that evict. The full half of a
+// write queued behind a read must be issued beside that read in some cycles.
+void partial_write_beside_read_mixed(Bench& bench) {
+  Traffic traffic;
+  auto dirty = pool(bench, {14, 15, 320, 321}, 12);
+  auto clean = pool(bench, {720, 721}, 12);
+  auto thrash = set_lines(bench, 722, 24, 0x410);
+  fill_dirty(bench, dirty);
+  fill_clean(bench, clean);
+  traffic.lines = dirty;
+  traffic.lines.insert(traffic.lines.end(), clean.begin(), clean.end());
+  traffic.lines.insert(traffic.lines.end(), thrash.begin(), thrash.end());
+  traffic.pct_read = 55;
+  traffic.pct_write = 45;
+  traffic.pct_full = 0;
+  traffic.pct_half_full = 80;
+  traffic.pct_alloc = 100;
+  traffic.rate = 90;
+  traffic.count = 8000;
+  uint64_t paired_before = bench.ds_paired;
+  uint64_t rmw_before = bench.ds_paired_rmw;
+  uint64_t start = bench.cycle;
+  bench.run_traffic(traffic);
+  bench.drain();
+  uint64_t paired = bench.ds_paired - paired_before;
+  uint64_t rmw = bench.ds_paired_rmw - rmw_before;
+  std::printf("%llu cycles, read and write issued together in %llu, with a half of a partial write "
+              "in %llu\n",
+              static_cast<unsigned long long>(bench.cycle - start),
+              static_cast<unsigned long long>(paired), static_cast<unsigned long long>(rmw));
+  if (rmw == 0) bench.fail("no half of a partial write was issued beside a read");
+}
+
 // An older read of a way and a younger full-line write to the same half of
 // that way, queued behind read hits to other sets so that the write could be
 // paired ahead of its turn. The read must see the old line and the victim's
@@ -2293,6 +2327,7 @@ const TestCase kTests[] = {
     {"error_log_two_uncorrectable", error_log_two_uncorrectable, false},
     {"error_log_two_bad_tags", error_log_two_bad_tags, false},
     {"read_beside_write_mixed", read_beside_write_mixed, false},
+    {"partial_write_beside_read_mixed", partial_write_beside_read_mixed, false},
     {"write_after_read_same_half", write_after_read_same_half, false},
 };
 
