@@ -396,7 +396,7 @@ The scheduler has two issue lanes, so that one half can be read while the
 other is written:
 
 - The head lane takes every kind of access, in booking order.
-- The write lane takes a fill half, a full write half of the head op, or one
+- The write lane takes a fill half, a full write half of the head op, or a
   full half of a write booked right behind the head op. It issues only beside
   a head-lane read hit, read from the write-back buffer or victim read.
 - For the op behind the head, the write lane takes the first half of a
@@ -416,8 +416,11 @@ other is written:
 - The write lane never takes an access of the op behind the head to the set
   and way of the head op, and a fill waits for older booked work on its way,
   so every access to one half of one way of one set keeps its booking order.
-- The last half of the op behind the head stays in the head lane, so that op
-  never finishes ahead of the head.
+- The last half of the op behind the head goes in the write lane only if it
+  is a full half and the head access is a victim read. That op is then
+  finished, and it leaves the op queue in the cycle the head leaves it, so
+  the head lane never sees it. Otherwise the last half stays in the head
+  lane.
 - A write-lane access that carries an acknowledgement, a hit event or a
   write-data slot release issues only beside a victim read, which carries
   none of them. D2 then gives at most one response beat, one hit event and

@@ -479,6 +479,11 @@ bench.
        the covered half of a partial write is never issued beside a read, and
        prints the count.
      - written
+   * - ``slice_write_whole_beside_victim``
+     - Full-line and partial writes behind dirty victims on thrashing sets,
+       with read hits. Fails if the op behind a victim move never has its last
+       half written beside a victim read, and prints the count.
+     - written
    * - ``slice_wbb_freed_at_w_accept``
      - Write-back entries freed at W acceptance, lines held in the
        write-pending table

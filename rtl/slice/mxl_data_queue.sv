@@ -20,6 +20,7 @@ module mxl_data_queue #(
     output op_t                        head_op_o,
     output logic [OpIdW-1:0]           head_id_o,
     input  logic                       head_take_i,
+    input  logic                       second_take_i,   // finished, leaves with the head
     output logic                       pop_o,
     output logic                       second_valid_o,
     output op_t                        second_op_o,
@@ -70,8 +71,14 @@ module mxl_data_queue #(
   assign second_id_o    = queue_q[second_ptr].id;
 
   // UPDATE
-  assign pop_o          = !queue_empty && head_take_i;
-  assign push           = op_valid_i && !(queue_empty && head_take_i);
+  // A finished second op leaves together with the head.
+  logic            pop_second;
+  logic [PtrW-1:0] last_ptr;
+
+  assign pop_o      = !queue_empty && head_take_i;
+  assign pop_second = pop_o && second_take_i;
+  assign push       = op_valid_i && !(queue_empty && head_take_i);
+  assign last_ptr   = pop_second ? second_ptr : rd_ptr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -84,15 +91,16 @@ module mxl_data_queue #(
       if (op_valid_i) begin
         next_id_q <= next_id_q + 1'b1;
       end
+      if (pop_o) begin
+        queue_valid_q[rd_ptr_q] <= 1'b0;
+        queue_valid_q[last_ptr] <= 1'b0;
+        rd_ptr_q                <= (last_ptr == PtrW'(QueueDepth - 1)) ? '0 : last_ptr + 1'b1;
+      end
       if (push) begin
         queue_valid_q[wr_ptr_q] <= 1'b1;
         wr_ptr_q                <= (wr_ptr_q == PtrW'(QueueDepth - 1)) ? '0 : wr_ptr_q + 1'b1;
       end
-      if (pop_o) begin
-        queue_valid_q[rd_ptr_q] <= 1'b0;
-        rd_ptr_q                <= (rd_ptr_q == PtrW'(QueueDepth - 1)) ? '0 : rd_ptr_q + 1'b1;
-      end
-      count_q <= count_q + RoomW'(push) - RoomW'(pop_o);
+      count_q <= count_q + RoomW'(push) - RoomW'(pop_o) - RoomW'(pop_second);
     end
   end
 
@@ -153,6 +161,8 @@ module mxl_data_queue #(
   default disable iff (!rst_ni);
   // verilog_format: on
 
+  a_second_there :
+  assert property (pop_second |-> second_valid_o);
   a_queue_room :
   assert property (push |-> count_q < RoomW'(QueueDepth) || pop_o);
   a_count_matches :

@@ -118,6 +118,7 @@ module mxl_data_sched #(
   logic   [OpIdW-1:0] head_id;
   entry_t             head;
   logic               head_take;
+  logic               second_take;
   logic               pop;
   logic               second_valid;
   op_t                second_op;
@@ -141,6 +142,7 @@ module mxl_data_sched #(
       .head_op_o      (head_op),
       .head_id_o      (head_id),
       .head_take_i    (head_take),
+      .second_take_i  (second_take),
       .pop_o          (pop),
       .second_valid_o (second_valid),
       .second_op_o    (second_op),
@@ -280,21 +282,27 @@ module mxl_data_sched #(
   // SECOND OP
   // One full half of a write queued right behind the head may be written
   // beside a read of the head. When the first half of a partial write is a
-  // read-modify-write, the full other half goes ahead of it. The last half
-  // stays with the head lane, so the op never finishes ahead of the head and
-  // its acknowledgement never meets a read beat in D2.
+  // read-modify-write, the full other half goes ahead of it. A full last half
+  // may follow only beside a victim read, which gives no beat, hit event or
+  // slot release in D2, and the finished op then leaves the queue together
+  // with the head.
   entry_t       second;
   logic         second_started_q;  // one half already issued beside the head
+  logic         second_done_q;  // both halves issued beside the head
   logic         second_ready;
+  logic   [1:0] second_first;
   logic   [1:0] second_step;
   micro_t       second_micro;
 
   assign second = entry_t'{op: second_op, id: second_id};
-  assign second_step = second.op.full[second.op.first] ? 2'd2 : 2'd3;
-  assign second_micro = step_micro(second, second_step, 1'b0);
-  assign second_ready = second_valid && !second_started_q && second.op.kind == OpWrite &&
+  assign second_first = second.op.full[second.op.first] ? 2'd2 : 2'd3;
+  assign second_step = second_started_q ? {1'b1, !second_first[0]} : second_first;
+  assign second_micro = step_micro(second, second_step, second_started_q);
+  assign second_ready = second_valid && !second_done_q && second.op.kind == OpWrite &&
       !second.op.victim && (&second.op.halves) && (|second.op.full) &&
-      !(second.op.set == head.op.set && second.op.way == head.op.way);
+      !(second.op.set == head.op.set && second.op.way == head.op.way) &&
+      (!second_started_q || (head_micro.kind == MicroVictim && second_micro.kind == MicroDsWrite &&
+                             !(second_micro.rsp && !rsp_room_i[second_micro.op.port])));
 
   // PIPELINE REGISTERS
   logic   [2:0] stage_valid_q;  // D0, D1, D2
@@ -383,21 +391,25 @@ module mxl_data_sched #(
 
   // QUEUE UPDATE
   assign head_take = head_killed || head_done;
+  assign second_take = second_done_q || (second_go && second_started_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       done_steps_q     <= '0;
       second_started_q <= 1'b0;
+      second_done_q    <= 1'b0;
     end else begin
       if (pop) begin
         second_started_q <= 1'b0;
+        second_done_q    <= 1'b0;
       end else if (second_go) begin
         second_started_q <= 1'b1;
+        second_done_q    <= second_started_q;
       end
 
       if (pop) begin
-        done_steps_q <= {second_step == 2'd3, second_step == 2'd2, 2'b00} &
-            {4{second_started_q || second_go}};
+        done_steps_q <= {second_first == 2'd3, second_first == 2'd2, 2'b00} &
+            {4{(second_started_q || second_go) && !second_take}};
       end else if (bypass && head_take) begin
         done_steps_q <= '0;
       end else if (bypass) begin
@@ -582,12 +594,16 @@ module mxl_data_sched #(
   // acknowledgement issues only beside a victim read, which has no beat.
   logic fill_alone;
   logic own_book;
+  logic second_book;
 
   assign fill_alone = fill_ok && !fill_beside;
   assign own_book = own_go && own_micro.rsp;
-  assign rsp_book_o = (fill_alone && fill_micro_i.rsp) || (head_go && head_micro.rsp) || own_book;
+  assign second_book = second_go && second_micro.rsp;
+  assign rsp_book_o = (fill_alone && fill_micro_i.rsp) || (head_go && head_micro.rsp) || own_book ||
+      second_book;
   assign rsp_book_port_o = own_book ? own_micro.op.port :
-      (fill_alone ? fill_micro_i.op.port : head_micro.op.port);
+      (second_book ? second_micro.op.port :
+      (fill_alone ? fill_micro_i.op.port : head_micro.op.port));
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -614,6 +630,14 @@ module mxl_data_sched #(
   assert property (side_issue |-> side_micro.kind == MicroDsWrite || side_micro.kind == MicroFill);
   a_one_writer :
   assert property (side_d2_valid |-> !(d2_valid && micro_wr_loc(d2).space == LocDs));
+  a_done_second_waits :
+  assert property (second_done_q |-> second_valid);
+  a_one_book :
+  assert property ($onehot0(
+      {(fill_alone && fill_micro_i.rsp), (head_go && head_micro.rsp), own_book, second_book}
+  ));
+  c_second_whole_beside_head :
+  cover property (second_go && second_started_q);
   c_partial_beside_read :
   cover property (second_go && (second_micro.op.halves & ~second_micro.op.full) != '0);
   c_read_beside_write :

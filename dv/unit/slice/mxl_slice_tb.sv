@@ -117,7 +117,8 @@ module mxl_slice_tb
     // DATA STORE ACTIVITY
     output logic ds_read_write_o,  // one half read while the other is written
     output logic ds_paired_o,      // two accesses issued in one cycle
-    output logic ds_paired_rmw_o   // a full half of a partial write issued beside a read
+    output logic ds_paired_rmw_o,  // a full half of a partial write issued beside a read
+    output logic ds_paired_last_o  // the last half of the op behind the head issued beside a read
 );
 
   cfg_bcast_t cfg;
@@ -296,5 +297,7 @@ module mxl_slice_tb
   assign second_micro = u_slice.u_data_side.u_sched.second_micro;
   assign ds_paired_rmw_o = u_slice.u_data_side.u_sched.second_go &&
       (second_micro.op.halves & ~second_micro.op.full) != '0;
+  assign ds_paired_last_o = u_slice.u_data_side.u_sched.second_go &&
+      u_slice.u_data_side.u_sched.second_started_q;
 
 endmodule

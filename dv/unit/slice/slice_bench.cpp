@@ -594,6 +594,7 @@ void Bench::sample() {
   if (top->ds_read_write_o) ds_read_write++;
   if (top->ds_paired_o) ds_paired++;
   if (top->ds_paired_rmw_o) ds_paired_rmw++;
+  if (top->ds_paired_last_o) ds_paired_last++;
 
   // Credits return before this cycle's response is counted
   for (int port = 0; port < kPorts; port++) {

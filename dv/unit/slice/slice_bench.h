@@ -274,6 +274,7 @@ class Bench {
   uint64_t ds_read_write = 0;  // cycles in which the data store reads one half and writes the other
   uint64_t ds_paired = 0;      // cycles in which the scheduler issues a read and a write
   uint64_t ds_paired_rmw = 0;  // of those, cycles whose write is a full half of a partial write
+  uint64_t ds_paired_last = 0; // of those, cycles whose write finishes the op behind the head
 
   std::vector<std::string> errors;
   std::map<uint64_t, LineState> lines;

@@ -2217,6 +2217,36 @@ void partial_write_beside_read_mixed(Bench& bench) {
   if (rmw == 0) bench.fail("no half of a partial write was issued beside a read");
 }
 
+// Full-line writes and partial writes behind dirty victims on thrashing sets,
+// with read hits. The op behind a victim move must in some cycles be written
+// whole beside its victim reads.
+void write_whole_beside_victim(Bench& bench) {
+  Traffic traffic;
+  auto hits = pool(bench, {16, 17}, 12);
+  auto thrash = set_lines(bench, 330, 24, 0x420);
+  auto thrash_other = set_lines(bench, 331, 24, 0x430);
+  fill_dirty(bench, hits);
+  traffic.lines = hits;
+  traffic.lines.insert(traffic.lines.end(), thrash.begin(), thrash.end());
+  traffic.lines.insert(traffic.lines.end(), thrash_other.begin(), thrash_other.end());
+  traffic.pct_read = 30;
+  traffic.pct_write = 70;
+  traffic.pct_full = 70;
+  traffic.pct_half_full = 50;
+  traffic.pct_alloc = 100;
+  traffic.rate = 90;
+  traffic.count = 8000;
+  uint64_t last_before = bench.ds_paired_last;
+  uint64_t start = bench.cycle;
+  bench.run_traffic(traffic);
+  bench.drain();
+  uint64_t last = bench.ds_paired_last - last_before;
+  std::printf("%llu cycles, the op behind the head finished beside a victim read in %llu\n",
+              static_cast<unsigned long long>(bench.cycle - start),
+              static_cast<unsigned long long>(last));
+  if (last == 0) bench.fail("the op behind the head never finished beside a victim read");
+}
+
 // An older read of a way and a younger full-line write to the same half of
 // that way, queued behind read hits to other sets so that the write could be
 // paired ahead of its turn. The read must see the old line and the victim's
@@ -2328,6 +2358,7 @@ const TestCase kTests[] = {
     {"error_log_two_bad_tags", error_log_two_bad_tags, false},
     {"read_beside_write_mixed", read_beside_write_mixed, false},
     {"partial_write_beside_read_mixed", partial_write_beside_read_mixed, false},
+    {"write_whole_beside_victim", write_whole_beside_victim, false},
     {"write_after_read_same_half", write_after_read_same_half, false},
 };
 
