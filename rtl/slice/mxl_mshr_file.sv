@@ -4,6 +4,7 @@ module mxl_mshr_file #(
     parameter type mem_rsp_t = mxl_pkg::mem_rsp_t,
     parameter type target_t = mxl_slice_pkg::target_t,
     parameter type micro_t = mxl_slice_pkg::micro_t,
+    parameter int unsigned NumStore = mxl_slice_pkg::NumMergeTargets,  // merged-write store
     localparam int unsigned NumMshrs = Cfg.NumMshrs,
     localparam int unsigned IdxW = $clog2(Cfg.NumMshrs),
     localparam int unsigned LineW = Cfg.AddrWidth - unsigned'($clog2(Cfg.LineBytes)),
@@ -112,7 +113,7 @@ module mxl_mshr_file #(
   import mxl_slice_pkg::*;
 
   // Merges still to be written are bounded by the targets an entry can hold.
-  localparam int unsigned PendW = $clog2(NumMergeTargets + 2);
+  localparam int unsigned PendW = $clog2(NumStore + 2);
   localparam int unsigned NumSliceBits = $clog2(Cfg.NumSlices);
 
   // ENTRY STATE
@@ -330,7 +331,8 @@ module mxl_mshr_file #(
   // MERGED WRITES
   mxl_mshr_wlist #(
       .Cfg     (Cfg),
-      .target_t(target_t)
+      .target_t(target_t),
+      .NumStore(NumStore)
   ) u_wlist (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -353,7 +355,6 @@ module mxl_mshr_file #(
   logic finish_fill;
   logic finish_b;
   logic need_pass;
-  logic done_in_ready;
 
   assign finish_fill = finish && !finish_bresp && finish_other_done;
   assign finish_b = finish && finish_bresp;
@@ -361,49 +362,25 @@ module mxl_mshr_file #(
       (wmerged_q[cur_idx] || half_resp_q[cur_idx][0] != RespOkay ||
        half_resp_q[cur_idx][1] != RespOkay);
 
-  logic                          done_fifo_valid;
-  logic [              IdxW-1:0] done_fifo_idx;
-  // Queue occupancy is bounded by the MSHR count and not needed.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(NumMshrs+1)-1:0] done_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                          done_load;
+  logic            done_in_ready;
+  logic [IdxW-1:0] done_load_idx;
 
-  mxl_fifo #(
-      .T    (logic [IdxW-1:0]),
-      .Depth(NumMshrs)
+  mxl_mshr_done #(
+      .NumMshrs(NumMshrs),
+      .LineW   (LineW)
   ) u_done (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (finish_fill && need_pass),
-      .in_ready_o (done_in_ready),
-      .in_data_i  (cur_idx),
-      .out_valid_o(done_fifo_valid),
-      .out_ready_i(done_load),
-      .out_data_o (done_fifo_idx),
-      .count_o    (done_count)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (finish_fill && need_pass),
+      .push_ready_o(done_in_ready),
+      .push_idx_i  (cur_idx),
+      .load_idx_o  (done_load_idx),
+      .load_line_i (line_q[done_load_idx]),
+      .done_valid_o(done_valid_o),
+      .done_idx_o  (done_idx_o),
+      .done_line_o (done_line_o),
+      .done_take_i (done_take_i)
   );
-
-  // The head pass and its line are offered to S0 from registers. An entry
-  // waiting for its pass is never freed, so its line stays put.
-  assign done_load = done_fifo_valid && (!done_valid_o || done_take_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      done_valid_o <= 1'b0;
-      done_idx_o   <= '0;
-    end else if (!done_valid_o || done_take_i) begin
-      done_valid_o <= done_fifo_valid;
-      done_idx_o   <= done_fifo_idx;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (done_load) begin
-      done_line_o <= line_q[done_fifo_idx];
-    end
-  end
 
   // A pass converts a failed fill with merged write data into a write-through.
   logic pass_to_wthru;
@@ -588,6 +565,46 @@ module mxl_mshr_file #(
   // Every merged write is acknowledged before its entry frees.
   a_acked_before_free :
   assert property ((free_o & wpending) == '0);
+
+  // An entry held by a request in S1 to S3 stays valid and is not reallocated.
+  a_pinned_valid :
+  assert property ((pin_i & ~valid_q) == '0);
+  a_pinned_not_reused :
+  assert property (alloc_i |-> !pin_i[alloc_idx_i]);
+
+  // ACKNOWLEDGEMENT COUNT
+  // Each merged write owes exactly one acknowledgement, sent before its entry
+  // frees.
+  logic [PendW-1:0] acks_owed_q[NumMshrs];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned idx = 0; idx < NumMshrs; idx++) begin
+        acks_owed_q[idx] <= '0;
+      end
+    end else begin
+      for (int unsigned idx = 0; idx < NumMshrs; idx++) begin
+        logic merge_in;
+        logic ack_out;
+        merge_in = wmerge_i && 32'(wmerge_idx_i) == idx;
+        ack_out  = ack_pop && 32'(cur_idx) == idx;
+        if (alloc_i && 32'(alloc_idx_i) == idx) begin
+          acks_owed_q[idx] <= PendW'(merge_in);
+        end else begin
+          acks_owed_q[idx] <= acks_owed_q[idx] + PendW'(merge_in) - PendW'(ack_out);
+        end
+      end
+    end
+  end
+
+  a_ack_owed :
+  assert property (ack_pop |-> acks_owed_q[cur_idx] != '0);
+  a_alloc_owes_nothing :
+  assert property (alloc_i |-> acks_owed_q[alloc_idx_i] == '0);
+  for (genvar i = 0; i < NumMshrs; i++) begin : g_acks
+    a_acks_done_at_free :
+    assert property (free_o[i] |-> acks_owed_q[i] == '0);
+  end
 
   // One owner per line and per reserved way.
   for (genvar i = 0; i < NumMshrs; i++) begin : g_unique
