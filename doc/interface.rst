@@ -969,10 +969,15 @@ and the stream may then send one more line at its far end. Demand that
 reaches the next line before it was prefetched moves the stream on to the
 line after it.
 
-- A port sends a prefetch only in a cycle in which it sends no demand piece,
-  and never in two consecutive cycles. A prefetch also needs a request
-  credit for its slice, like any piece. Streams that may prefetch are
-  served in turn.
+- A prefetch that is ready and has a request credit for its slice is sent
+  ahead of the port's demand pieces. A port never sends prefetches in three
+  consecutive cycles, so a demand piece waits at most two cycles for them.
+  Streams that may prefetch are served in turn.
+- Demand reads of a stream that hits take every other request cycle of the
+  port, at the R channel's rate of one line per two cycles. A prefetcher
+  limited to the remaining cycles could not gain on such a stream, and every
+  cycle lost to a slice without credit would bring demand closer to lines
+  whose fills are still in flight.
 - Each port keeps a usefulness balance from 0 to 63, which is 0 after reset.
   It rises by two for every prefetch of any port that allocates in a slice
   (one ``PREFETCH`` count) and falls by one for each prefetch that the port
@@ -1419,7 +1424,7 @@ Global control
      - 15:8
      - ``DISTANCE``
      - RW
-     - 96
+     - 128
      - built
      - Lines ahead of the demand stream that a confirmed stream may
        prefetch. 0 issues no prefetch.
@@ -1976,8 +1981,17 @@ in the layout build). That makes 32 leader sets of each kind per slice (8 in
 the layout build). Each slice keeps a 10-bit saturating selector per
 partition, 511 after reset. Every demand piece of the partition counted as a
 miss adds one when its set leads for normal insertion and subtracts one when
-it leads for low priority. The other sets fill at low priority while the
-selector is 512 or more, and normally otherwise.
+it leads for low priority. Prefetches never move the selector. In the other
+sets a demand fill is low priority while the selector is 512 or more, and
+normal otherwise. A prefetch fill under set dueling is normal in the leaders
+for normal insertion and low priority in every other set, whatever the
+selector holds. ``INSERT`` 1 and 2 apply to demand and prefetch fills alike.
+
+Prefetch fills are held at low priority because a stream that the
+prefetcher covers makes almost no demand misses. Its fills would otherwise
+follow a selector that has seen only a few misses of the stream, spread
+evenly over both kinds of leader, and that is as likely to point to normal
+insertion as to low priority.
 
 A prefetch fill also sets the line's prefetched bit. The first demand hit on
 a prefetched line clears that bit and leaves the reference bit as it is, and
