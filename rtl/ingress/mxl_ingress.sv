@@ -281,9 +281,11 @@ module mxl_ingress #(
   );
 
   // REQUEST ISSUE
+  // A prefetch goes ahead of demand pieces, because demand of a hitting
+  // stream takes every other cycle and a prefetcher that only had the idle
+  // cycles could never gain on it. The prefetcher sends at most two in a row.
   // Reads and writes take turns when both are ready. A read also needs its
-  // ROB slot, which is reserved in the cycle it issues. A prefetch goes only
-  // in a cycle in which neither can go.
+  // ROB slot, which is reserved in the cycle it issues.
   logic      prefer_wr_q;
   logic      xbar_req_valid_q;
   xbar_req_t xbar_req_q;
@@ -293,12 +295,12 @@ module mxl_ingress #(
   logic      pf_grant;
 
   assign pf_slice   = mxl_pkg::mxl_slice_of(pf_i.line, cfg_i.hash_plain);
-  assign pf_ready_o = live_q && enable_i && !rd_ready && !wreq_ready && req_credit_ok[pf_slice];
+  assign pf_ready_o = live_q && enable_i && req_credit_ok[pf_slice];
   assign pf_grant   = pf_valid_i && pf_ready_o;
 
   assign wreq_ready = wreq_valid && req_credit_ok[wreq_head.slice];
-  assign rd_grant   = rd_ready && (!wreq_ready || !prefer_wr_q);
-  assign wr_grant   = wreq_ready && (!rd_ready || prefer_wr_q);
+  assign rd_grant   = rd_ready && !pf_grant && (!wreq_ready || !prefer_wr_q);
+  assign wr_grant   = wreq_ready && !pf_grant && (!rd_ready || prefer_wr_q);
   assign req_issue  = rd_grant || wr_grant || pf_grant;
   assign req_slice  = rd_grant ? rd_slice : wr_grant ? wreq_head.slice : pf_slice;
 
@@ -333,7 +335,7 @@ module mxl_ingress #(
       prefer_wr_q      <= 1'b0;
       xbar_req_valid_q <= 1'b0;
     end else begin
-      if (rd_ready && wreq_ready) begin
+      if (rd_ready && wreq_ready && !pf_grant) begin
         prefer_wr_q <= rd_grant;
       end
       xbar_req_valid_q <= req_issue;
@@ -448,8 +450,8 @@ module mxl_ingress #(
   assert property (ar_fifo_count <= FifoCountWidth'(BurstFifoDepth));
   a_one_grant :
   assert property ($onehot0({rd_grant, wr_grant, pf_grant}));
-  a_pf_idle_slot :
-  assert property (pf_grant |-> !rd_ready && !wreq_ready);
+  a_pf_first :
+  assert property (pf_valid_i && pf_ready_o |-> !rd_grant && !wr_grant);
   for (genvar slice = 0; slice < NumSlices; slice++) begin : g_credit
     a_req_credit_max :
     assert property (req_credit_q[slice] <= ReqCreditWidth'(Cfg.XbarReqDepth));

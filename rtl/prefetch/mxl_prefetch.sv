@@ -302,25 +302,29 @@ module mxl_prefetch #(
   end
 
   // REQUEST OUTPUT
-  // Requests leave at most every other cycle, the rate at which the port's
-  // R channel returns lines, and every ProbeGap cycles while throttled. A
-  // stream that refills its distance after a demand stall would otherwise
-  // reach the slices in a burst and push their MSHR counts past the drop
-  // threshold.
+  // At most two requests leave in a row, so a stream can gain on a demand
+  // stream that takes every other request cycle of the port. The port sends a
+  // prefetch ahead of a demand piece, and the third cycle is left to demand.
+  // While throttled, one request leaves every ProbeGap cycles.
   logic [GapWidth-1:0] gap_q;
+  logic [         1:0] sent_q;  // requests taken in the last two cycles
   logic                spaced;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      gap_q <= '0;
-    end else if (out_take) begin
-      gap_q <= GapWidth'(ProbeGap - 1);
-    end else if (gap_q != '0) begin
-      gap_q <= gap_q - 1'b1;
+      gap_q  <= '0;
+      sent_q <= '0;
+    end else begin
+      sent_q <= {sent_q[0], out_take};
+      if (out_take) begin
+        gap_q <= GapWidth'(ProbeGap - 1);
+      end else if (gap_q != '0) begin
+        gap_q <= gap_q - 1'b1;
+      end
     end
   end
 
-  assign spaced     = throttled ? (gap_q == '0) : (gap_q != GapWidth'(ProbeGap - 1));
+  assign spaced     = throttled ? (gap_q == '0) : (sent_q != 2'b11);
   assign pf_valid_o = out_valid_q && enable && spaced;
   assign pf_o       = out_q;
   assign out_take   = pf_valid_o && pf_ready_i;
@@ -369,7 +373,7 @@ module mxl_prefetch #(
   a_pf_stable :
   assert property (pf_valid_o && !pf_ready_i |=> !cfg_i.pf_enable || (pf_valid_o && $stable(pf_o)));
   a_pf_spacing :
-  assert property (out_take |=> !pf_valid_o);
+  assert property (out_take && $past(out_take) |=> !pf_valid_o);
   a_disabled_quiet :
   assert property (!cfg_i.pf_enable |=> !pf_valid_o && !pick_q.valid && !train_q.valid);
   for (genvar e = 0; e < NumStreams; e++) begin : g_stream

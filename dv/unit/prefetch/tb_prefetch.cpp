@@ -62,6 +62,7 @@ class Bench {
     seen_.clear();
     balance_ = 0;
     last_sent_ = kNever;
+    before_last_sent_ = kNever;
   }
 
   void set_distance(uint32_t distance) {
@@ -102,8 +103,10 @@ class Bench {
         h_.check(last_sent_ == kNever || gap >= kProbeGap, "throttled prefetches " + std::to_string(gap) +
                                                                 " cycles apart");
       } else {
-        h_.check(last_sent_ == kNever || gap >= 2, "prefetches in consecutive cycles");
+        h_.check(last_sent_ == kNever || before_last_sent_ == kNever || h_.cycle() - before_last_sent_ > 2,
+                 "three prefetches in consecutive cycles");
       }
+      before_last_sent_ = last_sent_;
       last_sent_ = h_.cycle();
       ++sent_;
       if (!enabled_) {
@@ -174,6 +177,7 @@ class Bench {
   double ready_chance_ = 1.0;
   std::vector<uint64_t> seen_;
   uint64_t last_sent_ = kNever;
+  uint64_t before_last_sent_ = kNever;
   uint64_t sent_ = 0;
   uint32_t balance_ = 0;
   uint32_t alloc_ = 2;
