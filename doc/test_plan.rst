@@ -514,7 +514,8 @@ bench.
      - Fills under normal, low-priority and dueling insertion, leader and
        follower sets as the selector moves both ways, first and later demand
        hits on a prefetched line, a read merged into a prefetch, prefetch-hit
-       events
+       events, prefetch fills under dueling in a follower and in both kinds
+       of leader with the selector left unmoved
      - written
    * - ``slice_scrub_single_bit``, ``slice_scrub_double_bit``,
        ``slice_scrub_races_writes``

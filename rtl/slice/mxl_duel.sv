@@ -15,6 +15,7 @@ module mxl_duel #(
     // POLICY OF A LOOKUP IN S2
     input  logic       [PartW-1:0] query_part_i,
     input  logic       [ SetW-1:0] query_set_i,
+    input  logic                   query_pf_i,    // the lookup is a prefetch
     output logic                   low_o,         // fill with the reference bit clear
     // DEMAND MISSES DECIDED IN S3
     input  logic                   miss_i,
@@ -63,7 +64,10 @@ module mxl_duel #(
 
   assign policy = cfg_i.part[query_part_i].insert;
 
-  // The unnamed value 3 duels like InsertDuel.
+  // The unnamed value 3 duels like InsertDuel. Under dueling a prefetch fill
+  // outside the normal leaders is low priority whatever the selector says,
+  // because a stream that the prefetcher covers makes almost no demand misses
+  // and leaves the selector near its midpoint.
   always_comb begin
     if (policy == InsertNormal) begin
       low_o = 1'b0;
@@ -71,7 +75,7 @@ module mxl_duel #(
       low_o = 1'b1;
     end else if (normal_leader(query_set_i)) begin
       low_o = 1'b0;
-    end else if (low_leader(query_set_i)) begin
+    end else if (low_leader(query_set_i) || query_pf_i) begin
       low_o = 1'b1;
     end else begin
       low_o = sel_q[query_part_i][SelW-1];

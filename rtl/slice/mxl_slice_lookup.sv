@@ -84,6 +84,7 @@ module mxl_slice_lookup #(
       .cfg_i       (cfg_i),
       .query_part_i(s2_i.sreq.req.part),
       .query_set_i (set_of(s2_i.sreq.req.line)),
+      .query_pf_i  (s2_i.sreq.req.op == ReqPrefetch),
       .low_o       (insert_low),
       .miss_i      (miss_i),
       .miss_part_i (miss_part_i),

@@ -1842,6 +1842,24 @@ void insertion_policies(Bench& bench) {
     for (int count = 0; count < 4; count++) miss(leader_set(true, index++), true, name + ", low leader");
     miss(follower_set(index++), selector >= 512, name + ", follower after low leaders missed");
   }
+
+  // Under dueling a prefetch fill is low priority outside the normal leaders,
+  // and prefetches leave the selector of partition 5 at 511, so a demand fill
+  // in a follower is still normal.
+  auto prefetch_fill = [&](int set, bool expect_low, const std::string& what) {
+    uint64_t line = fresh(set);
+    bench.issue(bench.prefetch(line, 0, 5));
+    bench.drain();
+    bench.run(100);
+    expect_nru(bench, line, !expect_low, true, "partition 5 dueling, " + what);
+  };
+  prefetch_fill(follower_set(20), true, "prefetch fill in a follower");
+  prefetch_fill(leader_set(false, 8), false, "prefetch fill in a normal leader");
+  prefetch_fill(leader_set(false, 9), false, "prefetch fill in a normal leader");
+  prefetch_fill(leader_set(true, 10), true, "prefetch fill in a low leader");
+  uint64_t line = fresh(follower_set(21));
+  fill_clean(bench, {line}, 5);
+  expect_nru(bench, line, true, false, "partition 5 dueling, demand fill in a follower after prefetch fills");
 }
 
 // SCRUBBER
