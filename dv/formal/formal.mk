@@ -1,8 +1,24 @@
+FORMAL_DIR := $(abspath $(BUILD))/formal
+
+# PROOFS
+# Every dv/formal/<block>/<name>.sby is one proof, run by make formal-<name>
+# from the repository root, so the paths in its files section start there.
+# A proof passes only if each of its default tasks ends in PASS. A failure, an
+# undecided induction, a time-out or a missing tool fails the target.
+FORMAL_SBY    := $(sort $(wildcard dv/formal/*/*.sby))
+FORMAL_PROOFS := $(notdir $(basename $(FORMAL_SBY)))
+FORMAL_LIMIT  ?= 3600
+
+.PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
+formal: $(addprefix formal-,$(FORMAL_PROOFS))
+	@test -n "$(FORMAL_PROOFS)" || { echo "formal: no proof found in dv/formal"; exit 1; }
+
+$(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
+	bash dv/formal/run_sby.sh $(filter %/$*.sby,$(FORMAL_SBY)) $(FORMAL_DIR)/$* $(FORMAL_LIMIT)
+
 # MUTANT PROOFS
 # Each proof reads the product RTL beside a copy that carries the row's
 # fault, written by the mutant script into the build folder.
-FORMAL_DIR := $(abspath $(BUILD))/formal
-
 .PHONY: mutant-proof-M37
 mutant-proof-M37:
 	python3 scripts/mutants.py copy --ids M37 --out $(FORMAL_DIR)/M37/mxl_slice_walk_mutant.sv

@@ -1,0 +1,38 @@
+[tasks]
+reads bounded deep
+writes bounded deep
+mixed bounded both
+cover deep both
+
+[options]
+bounded: mode bmc
+cover: mode cover
+deep: depth 12
+mixed: depth 11
+timeout 1800
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+reads: read_slang -D SYNTHESIS -G WriteTraffic=0 --top mxl_rob_formal mxl_pkg.sv mxl_ram_pkg.sv mxl_rr_arb.sv mxl_ram_array.sv mxl_ram_1r1w_macro.sv mxl_ram_1r1w_tiles.sv mxl_ram_1r1w.sv mxl_rob_write.sv mxl_rob.sv mxl_rob_checker.sv mxl_rob_formal.sv
+writes: read_slang -D SYNTHESIS -G ReadTraffic=0 --top mxl_rob_formal mxl_pkg.sv mxl_ram_pkg.sv mxl_rr_arb.sv mxl_ram_array.sv mxl_ram_1r1w_macro.sv mxl_ram_1r1w_tiles.sv mxl_ram_1r1w.sv mxl_rob_write.sv mxl_rob.sv mxl_rob_checker.sv mxl_rob_formal.sv
+both: read_slang -D SYNTHESIS --top mxl_rob_formal mxl_pkg.sv mxl_ram_pkg.sv mxl_rr_arb.sv mxl_ram_array.sv mxl_ram_1r1w_macro.sv mxl_ram_1r1w_tiles.sv mxl_ram_1r1w.sv mxl_rob_write.sv mxl_rob.sv mxl_rob_checker.sv mxl_rob_formal.sv
+prep -top mxl_rob_formal
+# The slot descriptors are read by the start arbiter that picks their own read
+# address, which the SMT back end takes for a loop unless they become flops.
+memory_map
+opt -fast
+
+[files]
+rtl/pkg/mxl_pkg.sv
+rtl/common/mxl_ram_pkg.sv
+rtl/common/mxl_rr_arb.sv
+rtl/common/mxl_ram_array.sv
+rtl/common/mxl_ram_1r1w_macro.sv
+rtl/common/mxl_ram_1r1w_tiles.sv
+rtl/common/mxl_ram_1r1w.sv
+rtl/ingress/mxl_rob_write.sv
+rtl/ingress/mxl_rob.sv
+dv/formal/rob/mxl_rob_checker.sv
+dv/formal/rob/mxl_rob_formal.sv

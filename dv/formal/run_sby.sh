@@ -1,0 +1,48 @@
+#!/usr/bin/env bash
+# Runs one SymbiYosys proof and passes only if every task of it passed.
+# Usage: run_sby.sh <proof.sby> <work folder> <wall-clock limit in seconds>
+set -u
+
+if [ $# -ne 3 ]; then
+  echo "run_sby.sh: expected one .sby file, a work folder and a limit, got: $*"
+  exit 1
+fi
+sby_file=$1
+work=$2
+limit=$3
+name=$(basename "$sby_file" .sby)
+
+for tool in sby yosys; do
+  if ! command -v "$tool" > /dev/null; then
+    echo "formal-$name: $tool not found"
+    exit 1
+  fi
+done
+if [ ! -f "$sby_file" ]; then
+  echo "formal-$name: $sby_file not found"
+  exit 1
+fi
+
+# RUN
+rm -rf "$work"
+mkdir -p "$work"
+start=$(date +%s)
+timeout "$limit" sby -f --prefix "$work/run" "$sby_file" > "$work/sby.log" 2>&1
+status=$?
+elapsed=$(($(date +%s) - start))
+if [ $status -eq 124 ]; then
+  echo "formal-$name: wall-clock time-out after $limit s"
+fi
+
+# VERDICT
+# sby prints one DONE line per task. A run without one, or with any task
+# other than PASS, fails even when sby itself returned zero.
+grep -E "summary: |DONE \(" "$work/sby.log" | sed 's/^SBY *[0-9:]* //'
+done_lines=$(grep -cE "DONE \(" "$work/sby.log")
+pass_lines=$(grep -cE "DONE \(PASS, rc=0\)" "$work/sby.log")
+if [ $status -ne 0 ] || [ "$done_lines" -eq 0 ] || [ "$pass_lines" -ne "$done_lines" ]; then
+  echo "formal-$name: FAIL (sby status $status, $pass_lines of $done_lines tasks passed, $elapsed s)," \
+    "log in $work/sby.log"
+  exit 1
+fi
+echo "formal-$name: PASS ($done_lines tasks, $elapsed s)"
