@@ -7,6 +7,7 @@ module mxl_rob_formal #(
     parameter int unsigned DataWidth = 2,  // payload bits of a half, enough to tell halves apart
     parameter bit ReadTraffic = 1'b1,
     parameter bit WriteTraffic = 1'b1,
+    parameter bit WriteInvariants = 1'b0,  // tie the write trackers to the checker, reads idle
     localparam int unsigned SlotWidth = $clog2(RobLines),
     localparam int unsigned TrackWidth = $clog2(MaxTxns),
     localparam int unsigned IdWidth = $clog2(NumIds),
@@ -77,7 +78,7 @@ module mxl_rob_formal #(
   // DESIGN
   logic                      slot_free;
   logic     [ SlotWidth-1:0] slot;
-  logic     [TrackWidth-1:0] track;
+  logic     [TrackWidth-1:0] free_track;
   rsp_t                      rsp;
   logic                      r_valid;
   axi_s_r_t                  r;
@@ -110,7 +111,7 @@ module mxl_rob_formal #(
       .slot_beats_i (slot_beats_i),
       .slot_wrap_i  (slot_wrap_i),
       .slot_last_i  (slot_last_i),
-      .track_o      (track),
+      .track_o      (free_track),
       .track_alloc_i(track_alloc_i),
       .track_id_i   (track_id_i),
       .piece_valid_i(piece_valid_i),
@@ -144,7 +145,7 @@ module mxl_rob_formal #(
       .slot_beats_i (slot_beats_i),
       .slot_wrap_i  (slot_wrap_i),
       .slot_last_i  (slot_last_i),
-      .track_o      (track),
+      .track_o      (free_track),
       .track_alloc_i(track_alloc_i),
       .track_id_i   (track_id_i),
       .piece_valid_i(piece_valid_i),
@@ -179,6 +180,180 @@ module mxl_rob_formal #(
   always_comb begin
     if (!ReadTraffic) assume (!slot_alloc_i && !(rsp_valid_i && rsp_kind_i == mxl_pkg::RspRead));
     if (!WriteTraffic) assume (!track_alloc_i && !(rsp_valid_i && rsp_kind_i == mxl_pkg::RspWrite));
+  end
+
+  // WRITE INVARIANTS
+  // These tie every register of the write trackers to the checker's list of
+  // open bursts, with the read side idle, so that k-induction can close. A
+  // burst whose B is in the B register has left its tracker, which may
+  // already serve a younger burst. An acknowledgement still in the response
+  // register is counted by the checker but not yet by its tracker.
+  if (WriteInvariants) begin : g_write_invariants
+    localparam int unsigned NumBursts = MaxTxns;
+    localparam int unsigned SeqWidth = TrackWidth + 1;
+
+    typedef logic [SeqWidth-1:0] seq_t;
+
+    function automatic logic [1:0] rank(mxl_pkg::axi_resp_e resp);
+      case (resp)
+        mxl_pkg::RespDecerr: return 2'd3;
+        mxl_pkg::RespSlverr: return 2'd2;
+        mxl_pkg::RespExokay: return 2'd1;
+        default: return 2'd0;
+      endcase
+    endfunction
+
+    logic [NumBursts-1:0] loaded;
+    logic [NumBursts-1:0] open_burst;
+    logic [  MaxTxns-1:0] lag;
+    logic [  MaxTxns-1:0] claimed;
+    logic                 ack_pending;
+
+    assign ack_pending = u_rob.rsp_valid_q && (u_rob.rsp_q.kind == mxl_pkg::RspWrite);
+
+    always_comb begin
+      for (int unsigned track = 0; track < MaxTxns; track++) begin
+        lag[track] = ack_pending && (u_rob.rsp_q.rsp_tag == TagWidth'(track));
+      end
+      claimed = '0;
+      for (int unsigned burst = 0; burst < NumBursts; burst++) begin
+        loaded[burst] = u_rob.u_write.b_valid_q && u_checker.bursts_q[burst].valid
+                     && (u_checker.bursts_q[burst].id == u_rob.u_write.b_q.id)
+                     && (u_checker.bursts_q[burst].seq
+                         == u_checker.write_out_seq_q[u_rob.u_write.b_q.id]);
+        open_burst[burst] = u_checker.bursts_q[burst].valid && !loaded[burst];
+        if (open_burst[burst]) begin
+          claimed[u_checker.bursts_q[burst].track] = 1'b1;
+        end
+      end
+    end
+
+    // Read side idle
+    always_comb begin
+      if (rst_ni) begin
+        assert (u_rob.busy_q == '0);
+        assert (u_rob.head_q == '0);
+        assert (u_rob.list_busy_q == '0);
+        assert (!u_rob.active_q);
+        assert (u_rob.queue_count_q == '0);
+        assert (u_rob.queue_filled_q == '0);
+        assert (u_rob.release_q == '0);
+        assert (u_rob.ram_pipe_q == '0);
+        assert (!u_rob.rsp_valid_q || ack_pending);
+        assert (!u_checker.r_hold_q);
+        assert (u_checker.r_stall_q == '0);
+        assert (u_checker.pieces_held == '0);
+      end
+    end
+
+    // Trackers against open bursts
+    always_comb begin
+      if (rst_ni) begin
+        assert (!u_rob.u_write.b_valid_q || (loaded != '0));
+        assert (!ack_pending || (lag & claimed) != '0);
+        assert (!u_checker.b_hold_q
+                || (u_rob.u_write.b_valid_q && u_checker.b_last_q == u_rob.u_write.b_q));
+        assert ((u_rob.u_write.track_head_q & ~u_rob.u_write.track_busy_q) == '0);
+        for (int unsigned track = 0; track < MaxTxns; track++) begin
+          assert (u_rob.u_write.track_busy_q[track] == claimed[track]);
+        end
+        for (int unsigned burst = 0; burst < NumBursts; burst++) begin
+          automatic logic [TrackWidth-1:0] track = u_checker.bursts_q[burst].track;
+          automatic logic [IdWidth-1:0] id = u_checker.bursts_q[burst].id;
+          automatic seq_t seq = u_checker.bursts_q[burst].seq;
+          automatic
+          seq_t
+          first = u_checker.write_out_seq_q[id]
+              + seq_t'(u_rob.u_write.b_valid_q && u_rob.u_write.b_q.id == id);
+          automatic logic has_next = 1'b0;
+          automatic logic [TrackWidth-1:0] next_track = '0;
+          if (loaded[burst]) begin
+            assert (u_checker.bursts_q[burst].final_seen);
+            assert (u_checker.bursts_q[burst].pend == '0);
+            assert (u_checker.bursts_q[burst].resp == u_rob.u_write.b_q.resp);
+          end
+          if (u_checker.bursts_q[burst].valid) begin
+            assert (seq_t'(seq - u_checker.write_out_seq_q[id])
+                    < seq_t'(u_checker.write_alloc_seq_q[id] - u_checker.write_out_seq_q[id]));
+          end
+          for (int unsigned other = 0; other < NumBursts; other++) begin
+            if (other != burst && u_checker.bursts_q[burst].valid
+                && u_checker.bursts_q[other].valid && u_checker.bursts_q[other].id == id) begin
+              assert (u_checker.bursts_q[other].seq != seq);
+            end
+            if (other != burst && open_burst[burst] && open_burst[other]) begin
+              assert (u_checker.bursts_q[other].track != track);
+            end
+            if (open_burst[burst] && open_burst[other] && u_checker.bursts_q[other].id == id
+                && u_checker.bursts_q[other].seq == seq + 1'b1) begin
+              has_next   = 1'b1;
+              next_track = u_checker.bursts_q[other].track;
+            end
+          end
+          if (open_burst[burst]) begin
+            assert (u_rob.u_write.track_id_q[track] == id);
+            assert (u_rob.u_write.track_final_q[track] == u_checker.bursts_q[burst].final_seen);
+            assert (u_rob.u_write.track_pend_q[track]
+                    == u_checker.bursts_q[burst].pend + 9'(lag[track]));
+            assert (rank(
+                u_checker.bursts_q[burst].resp
+            ) == ((lag[track] && rank(
+                u_rob.rsp_q.resp
+            ) > rank(
+                u_rob.u_write.track_resp_q[track]
+            )) ? rank(
+                u_rob.rsp_q.resp
+            ) : rank(
+                u_rob.u_write.track_resp_q[track]
+            )));
+            assert (u_rob.u_write.track_head_q[track] == (seq == first));
+            assert (u_rob.u_write.track_has_next_q[track] == has_next);
+            if (has_next) begin
+              assert (u_rob.u_write.track_next_q[track] == next_track);
+            end
+            assert (u_rob.u_write.id_busy_q[id]);
+            if (seq + 1'b1 == u_checker.write_alloc_seq_q[id]) begin
+              assert (u_rob.u_write.id_tail_q[id] == track);
+            end
+          end
+        end
+        for (int unsigned id = 0; id < NumIds; id++) begin
+          automatic logic any_open = 1'b0;
+          automatic logic [SeqWidth:0] count = '0;
+          for (int unsigned burst = 0; burst < NumBursts; burst++) begin
+            if (open_burst[burst] && u_checker.bursts_q[burst].id == IdWidth'(id)) begin
+              any_open = 1'b1;
+            end
+            if (u_checker.bursts_q[burst].valid && u_checker.bursts_q[burst].id == IdWidth'(id)) begin
+              count = count + 1'b1;
+            end
+          end
+          assert (u_rob.u_write.id_busy_q[id] == any_open);
+          assert (count == (SeqWidth + 1)'(seq_t'(u_checker.write_alloc_seq_q[id]
+                                                  - u_checker.write_out_seq_q[id])));
+        end
+      end
+    end
+
+    // B progress
+    // A stalled B has a complete burst at the head of some ID whose last
+    // acknowledgement has reached its tracker.
+    always_comb begin
+      automatic logic ready_head = 1'b0;
+      for (int unsigned burst = 0; burst < NumBursts; burst++) begin
+        if (open_burst[burst] && u_checker.bursts_q[burst].final_seen
+            && u_checker.bursts_q[burst].pend == '0 && !lag[u_checker.bursts_q[burst].track]
+            && u_checker.bursts_q[burst].seq
+               == u_checker.write_out_seq_q[u_checker.bursts_q[burst].id]) begin
+          ready_head = 1'b1;
+        end
+      end
+      if (rst_ni) begin
+        assert (u_checker.b_stall_q <= 2);
+        assert (u_checker.b_stall_q == '0 || u_rob.u_write.b_valid_q || ready_head);
+        assert (u_checker.b_stall_q < 2 || u_rob.u_write.b_valid_q);
+      end
+    end
   end
 
 endmodule

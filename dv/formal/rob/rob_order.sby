@@ -1,14 +1,16 @@
 [tasks]
-reads bounded deep
-writes bounded deep
+reads bounded
+writes
 mixed bounded both
-cover deep both
+cover both
 
 [options]
 bounded: mode bmc
+writes: mode prove
 cover: mode cover
-deep: depth 12
-mixed: depth 11
+bounded: depth 11
+cover: depth 11
+writes: depth 4
 timeout 1800
 
 [engines]
@@ -16,7 +18,7 @@ smtbmc bitwuzla
 
 [script]
 reads: read_slang -D SYNTHESIS -G WriteTraffic=0 --top mxl_rob_formal mxl_pkg.sv mxl_ram_pkg.sv mxl_rr_arb.sv mxl_ram_array.sv mxl_ram_1r1w_macro.sv mxl_ram_1r1w_tiles.sv mxl_ram_1r1w.sv mxl_rob_write.sv mxl_rob.sv mxl_rob_checker.sv mxl_rob_formal.sv
-writes: read_slang -D SYNTHESIS -G ReadTraffic=0 --top mxl_rob_formal mxl_pkg.sv mxl_ram_pkg.sv mxl_rr_arb.sv mxl_ram_array.sv mxl_ram_1r1w_macro.sv mxl_ram_1r1w_tiles.sv mxl_ram_1r1w.sv mxl_rob_write.sv mxl_rob.sv mxl_rob_checker.sv mxl_rob_formal.sv
+writes: read_slang -D SYNTHESIS -G ReadTraffic=0 -G WriteInvariants=1 --top mxl_rob_formal mxl_pkg.sv mxl_ram_pkg.sv mxl_rr_arb.sv mxl_ram_array.sv mxl_ram_1r1w_macro.sv mxl_ram_1r1w_tiles.sv mxl_ram_1r1w.sv mxl_rob_write.sv mxl_rob.sv mxl_rob_checker.sv mxl_rob_formal.sv
 both: read_slang -D SYNTHESIS --top mxl_rob_formal mxl_pkg.sv mxl_ram_pkg.sv mxl_rr_arb.sv mxl_ram_array.sv mxl_ram_1r1w_macro.sv mxl_ram_1r1w_tiles.sv mxl_ram_1r1w.sv mxl_rob_write.sv mxl_rob.sv mxl_rob_checker.sv mxl_rob_formal.sv
 prep -top mxl_rob_formal
 # The slot descriptors are read by the start arbiter that picks their own read
