@@ -35,14 +35,18 @@ if [ $status -eq 124 ]; then
 fi
 
 # VERDICT
-# sby prints one DONE line per task. A run without one, or with any task
-# other than PASS, fails even when sby itself returned zero.
+# sby prints one DONE line per task. Every default task, or the single run of
+# a file without tasks, must have printed one with PASS, even when sby itself
+# returned zero.
+tasks=$(sby --dumpdefaults "$sby_file" | wc -l)
+if [ "$tasks" -eq 0 ]; then
+  tasks=1
+fi
 grep -E "summary: |DONE \(" "$work/sby.log" | sed 's/^SBY *[0-9:]* //'
-done_lines=$(grep -cE "DONE \(" "$work/sby.log")
 pass_lines=$(grep -cE "DONE \(PASS, rc=0\)" "$work/sby.log")
-if [ $status -ne 0 ] || [ "$done_lines" -eq 0 ] || [ "$pass_lines" -ne "$done_lines" ]; then
-  echo "formal-$name: FAIL (sby status $status, $pass_lines of $done_lines tasks passed, $elapsed s)," \
+if [ $status -ne 0 ] || [ "$pass_lines" -ne "$tasks" ]; then
+  echo "formal-$name: FAIL (sby status $status, $pass_lines of $tasks tasks passed, $elapsed s)," \
     "log in $work/sby.log"
   exit 1
 fi
-echo "formal-$name: PASS ($done_lines tasks, $elapsed s)"
+echo "formal-$name: PASS ($tasks tasks, $elapsed s)"

@@ -50,6 +50,8 @@ module mxl_rob_checker #(
   localparam int unsigned BeatsWidth = OffsetWidth + 1;
   localparam int unsigned QueueDepth = 4;  // R beats the buffer holds past its slots
   localparam int unsigned DrainCycles = 1;  // a slot stays held after its last R beat
+  // A piece stays listed until its last R beat has drained, which can be after
+  // its slot went to a new piece, so the list is longer than the slot count.
   localparam int unsigned NumPieces = NumSlots + QueueDepth + DrainCycles + 2;
   localparam int unsigned PieceWidth = $clog2(NumPieces);
   localparam int unsigned PieceSeqWidth = PieceWidth + 1;
@@ -124,7 +126,7 @@ module mxl_rob_checker #(
   logic               [    NumPieces-1:0] slot_held;
   logic               [   PieceWidth-1:0] rsp_piece;
   logic               [   PieceWidth-1:0] r_piece;
-  logic               [ PieceWidth+1-1:0] pieces_held;
+  logic               [     PieceWidth:0] pieces_held;
   logic                                   read_rsp;
   logic                                   read_rsp_ok;
   logic                                   r_fire;
@@ -136,6 +138,7 @@ module mxl_rob_checker #(
   logic                                   r_contiguous;
   logic                                   r_deliverable;
   logic                                   rsp_overtakes;
+  logic                                   slot_reused;
 
   assign read_rsp = rsp_valid_i && (rsp_i.kind == mxl_pkg::RspRead);
   assign r_fire   = r_valid_o && r_ready_i;
@@ -191,12 +194,16 @@ module mxl_rob_checker #(
   end
 
   always_comb begin
+    slot_reused   = 1'b0;
     rsp_overtakes = 1'b0;
     for (int unsigned piece = 0; piece < NumPieces; piece++) begin
       if (pieces_q[piece].valid && !pieces_q[piece].done && (pieces_q[piece].got == '0)
           && (pieces_q[piece].id == pieces_q[rsp_piece].id)
           && (pieces_q[piece].seq + 1'b1 == pieces_q[rsp_piece].seq)) begin
         rsp_overtakes = 1'b1;
+      end
+      if (pieces_q[piece].valid && (pieces_q[piece].slot == slot_o)) begin
+        slot_reused = 1'b1;
       end
     end
   end
@@ -513,6 +520,8 @@ module mxl_rob_checker #(
   cover property (@(posedge clk_i) disable iff (!rst_ni)
                   r_fire && r_expected && pieces_q[r_piece].overtook
                   && pieces_q[r_piece].left == OneBeat);
+  c_slot_reused :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) slot_alloc_i && slot_reused);
   c_slots_full :
   cover property (@(posedge clk_i) disable iff (!rst_ni) !slot_free_o);
   c_second_burst_of_id :
