@@ -595,7 +595,8 @@ Units
    * - ``rob``
      - Reorder buffer: per-ID order, one beat per cycle when R is ready,
        bypass on an idle ROB two cycles after the response, B passing older
-       bursts of other IDs
+       bursts of other IDs. The checker of ``formal_rob_order`` is bound into
+       the buffer and checks every property and assumption of that proof.
      - written
    * - ``burst_split``
      - Burst splitter against a reference, every burst form
@@ -679,9 +680,6 @@ Not written
    * - ``top_lowpri_prefetch_hit``
      - A demand hit on a prefetched line under low-priority insertion
      - prefetcher, dueling
-   * - ``formal_rob_order``
-     - Per-ID order, one B per burst, nothing lost or duplicated, small ROB
-     - nothing
    * - ``formal_mshr_hazard``
      - No line in two MSHRs, a matched entry never freed before its request
        leaves S3, progress within a bound
@@ -777,5 +775,128 @@ checks are inductive.
      - ``make mutant-proof-M37``
      - Proved, unbounded, at the layout configuration (64 sets)
 
-``make coverage`` (90% of lines and branches plus the cover points) and
-``make formal`` do not exist yet.
+Formal proofs
+~~~~~~~~~~~~~
+
+``make formal`` runs every SymbiYosys proof ``dv/formal/<block>/<name>.sby``
+as ``make formal-<name>``, each in its own folder under ``build/formal``. sby
+runs from the repository root, so the paths in a proof's files section start
+there. A proof passes only when every one of its default tasks ends in PASS. A
+counterexample, an induction that does not close, the wall-clock limit
+(``FORMAL_LIMIT``, 3,600 s) and a missing tool or file all fail it. ``make
+formal`` is not part of ``.ci/run`` yet and runs outside CI.
+
+Yosys proves only clocked properties of one expression, so every property is
+written that way over registered history. The same text runs as concurrent
+SVA in Verilator.
+
+``formal_rob_order`` (``make formal-rob_order``) runs ``mxl_rob`` with
+``mxl_rob_write`` through the configuration struct at 2 IDs, 4 ROB lines, 4
+outstanding bursts and a 4-byte line, so a half holds one or two beats. A
+half carries 2 data bits, which is enough to tell a wrong half from the right
+one. The harness is ``dv/formal/rob/mxl_rob_formal.sv``. The checker
+``dv/formal/rob/mxl_rob_checker.sv`` sees only the buffer's ports and keeps
+every reserved piece and every write burst in allocation order. It is also
+bound into every ``mxl_rob`` of the ROB unit bench, so ``make test-rob`` runs
+its properties and assumptions at the full configuration (32 lines, 64
+bursts, 16 IDs). The checker asserts the following:
+
+- The R beats of one ID leave in reservation order. Each carries the data and
+  response of the half that holds it, and ``last`` is set only on the final
+  beat of the burst.
+- The beats of one piece are contiguous on R, and every beat leaves exactly
+  once.
+- A slot is not handed out again while a response can still arrive for it,
+  or while more of its beats remain than the R queue holds.
+- A slot is free whenever fewer pieces than slots are held, counting each
+  piece until the cycle after its last R beat.
+- The B of one ID leaves in AW order, once per burst, only after the final
+  piece and every acknowledgement, and with the worst response of its pieces.
+- A write tracker is not handed out again while its burst is open.
+- R is not low for more than 4 cycles in a row while a beat may leave (its
+  half is stored and no other piece is part way through R). B is not low for
+  more than 2 cycles in a row while the oldest burst of some ID is complete.
+- R and B hold their payload while stalled.
+
+The environment is constrained by assumptions taken from the ingress and the
+slices:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Assumption
+     - Reason
+   * - A slot is reserved only while ``slot_free_o`` is high
+     - The ingress issues a read only with a free slot
+   * - A beat is at most one line half wide
+     - AXI size is at most the data width
+   * - A read response names a reserved slot and a half that its piece
+       touches and that has not been answered
+     - A slice answers each half of a piece once
+   * - A write acknowledgement names a burst with a sent piece not yet
+       acknowledged
+     - A slice answers each sent write piece once
+   * - A write piece names a burst whose final piece has not been seen
+     - The ingress ends each burst once
+   * - A burst is accepted only while fewer than 4 write bursts await B
+     - The port's outstanding-burst limit
+
+The read and write sides share only the response register, so each is
+proved with the other idle, and then both run together. The write side is
+proved for every depth by k-induction. Invariants in the harness, which read
+the buffer's registers, tie every busy tracker, its list links, its count of
+unacknowledged pieces and the B register to the checker's open bursts. The
+read side has no such invariants yet, so its tasks are bounded. Every task
+runs smtbmc with bitwuzla, which reached a given depth several times faster
+than yices on this harness.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Traffic
+     - Kind
+     - Depth
+     - Result
+     - Run time
+   * - ``reads``
+     - Reads only
+     - BMC
+     - 11
+     - Pass
+     - 317 s
+   * - ``writes``
+     - Writes only
+     - k-induction
+     - 4
+     - Proved
+     - 209 s
+   * - ``mixed``
+     - Both
+     - BMC
+     - 11
+     - Pass
+     - 359 s
+   * - ``cover``
+     - Both
+     - Cover
+     - 11
+     - All reached
+     - 334 s
+
+Run times are wall-clock times of one ``make formal-rob_order``, whose four
+tasks run side by side on a shared machine, so the target takes about 6
+minutes.
+
+The cover task shows what the bound reaches. Every slot is reserved and the
+second B of one ID leaves at step 6. A B with SLVERR, and a slot handed out
+while beats of its previous piece still wait in the R queue, come at step 7.
+A piece that leaves after a younger piece of its ID took its data first comes
+at step 10, so a bound of 11 holds one such exchange and little beyond it. A depth counts cycles from the reset
+cycle. Each step costs several times the one before. In a separate run the
+read task checked step 10 in about 50 s and was stopped after more than 2
+minutes on step 11, so the bound stays at 11.
+
+``make coverage`` (90% of lines and branches plus the cover points) does not
+exist yet.
