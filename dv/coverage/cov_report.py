@@ -95,13 +95,9 @@ def excluded_lines(rows, files):
 
 
 def user_label(point):
-    """Names a harness cover property after its instance, u_cp_name, and its label."""
-    parts = point.get("h", "").split(".")
-    names = [part[2:] for part in parts if part.startswith("u_cp_")]
-    if not names:
-        return None
-    label = point.get("o", "hit")
-    return names[-1] if label == "hit" else names[-1] + SEPARATOR + label
+    # Verilator writes a double underscore of a label as ___05F
+    label = point.get("o", "").replace("__05F", "_")
+    return label if label.startswith("cp_") else None
 
 
 def percent(hit, total):
@@ -160,6 +156,7 @@ def main():
     lines = defaultdict(dict)
     branches = defaultdict(int)
     users = defaultdict(int)
+    others = defaultdict(int)
     for point in points:
         name = point["f"]
         if os.path.isabs(name):
@@ -169,6 +166,8 @@ def main():
             label = user_label(point)
             if label:
                 users[label] += point["count"]
+            else:
+                others[(point["f"], point["l"], point.get("o", ""))] += point["count"]
             continue
         if kind == "covergroup":
             if point.get("cross") == "1":
@@ -265,11 +264,16 @@ def main():
             fail(problems, f"cover point {name} is not written")
             continue
         state = "hit" if all(events.values()) else "NOT HIT"
-        detail = ", ".join(f"{label[len(name) + len(SEPARATOR):] or name} {count}"
+        detail = ", ".join(f"{label[len(name) + len(SEPARATOR):] or 'count'} {count}"
                            for label, count in sorted(events.items()))
         out.append(f"  {name:<28} {state:<8} {detail}")
         if state != "hit":
             fail(problems, f"cover point {name} has an event never hit")
+    out.append("")
+
+    out.append("OTHER COVER PROPERTIES (file, line, label, count)")
+    for (name, line, label), count in sorted(others.items()):
+        out.append(f"  {name}:{line}  {label}  {count}")
     out.append("")
 
     out.append("LARGEST UNCOVERED BLOCKS (lines, file, first-last)")

@@ -2,7 +2,8 @@ COV_DIR      := $(BUILD)/coverage
 COV_DAT      := $(abspath $(COV_DIR))/dat
 COV_REPORT   := $(COV_DIR)/report.txt
 COV_FLAGS    := --coverage-line --coverage-user
-COV_SRC      := $(abspath $(sort $(wildcard dv/coverage/*.sv)) dv/coverage/mxl_cov_dump.cpp)
+COV_SRC      := $(abspath dv/coverage/mxl_cov_pkg.sv $(filter-out %_pkg.sv,$(sort $(wildcard dv/coverage/*.sv))) \
+                  dv/coverage/mxl_cov_dump.cpp)
 COV_VERILATOR_COVERAGE ?= verilator_coverage
 
 # The measurements run like the checks, because line and branch counters

@@ -20,7 +20,7 @@ module mxl_cov_wrap #(
     end
   end
 
-  hit :
+  cp_wrap_two_pieces :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       grant_i && !first_i && wrap_i && line_i == first_line_q);
 
