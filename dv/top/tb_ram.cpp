@@ -142,6 +142,36 @@ bool flip_data_bits(Env &env, uint64_t addr, int half, const std::vector<int> &b
   return false;
 }
 
+int lines_held(Env &, int slice, int part) {
+  Arrays arrays = find_arrays();
+  if (!arrays.problem.empty()) {
+    Log::error("line count cannot run: %s", arrays.problem.c_str());
+    return -1;
+  }
+  int count = 0;
+  const mxl::RamInstance &ram = *arrays.tags[slice];
+  for (uint32_t set = 0; set < ram.depth; set++) {
+    auto row = mxl::ram_read(ram, set);
+    for (int way = 0; way < kWays; way++) {
+      TagEntry entry = tag_entry(row, way);
+      count += entry.valid && (part < 0 || entry.part == part);
+    }
+  }
+  return count;
+}
+
+std::vector<uint32_t> data_word(Env &env, uint64_t addr, int half) {
+  Placement place = find_line(env, addr);
+  if (place.way < 0) return {};
+  Arrays arrays = find_arrays();
+  if (!arrays.problem.empty()) {
+    Log::error("data word cannot be read: %s", arrays.problem.c_str());
+    return {};
+  }
+  int slice = slice_of(addr, env.hash_plain);
+  return mxl::ram_read(*arrays.data[{slice, half}], unsigned(place.way * kSets + int(place.set)));
+}
+
 uint64_t Env::top_plusarg(const char *name, uint64_t fallback) const {
   std::string match = context->commandArgsPlusMatch(name);
   std::string prefix = std::string("+") + name + "=";

@@ -47,6 +47,14 @@ Placement find_line(Env &env, uint64_t addr);
 // Flips one bit of the tag entry of a valid line; false when not found
 bool flip_tag(Env &env, uint64_t addr, int bit);
 
+// Valid lines of a partition in one slice, or of every partition for part
+// -1; -1 when the tag array cannot be located
+int lines_held(Env &env, int slice, int part);
+
+// Stored word of one line half, data and check bits; empty when the line is
+// not valid
+std::vector<uint32_t> data_word(Env &env, uint64_t addr, int half);
+
 // TEST REGISTRY
 struct TestRegistration {
   TestRegistration(const char *name, Test test);
