@@ -70,3 +70,184 @@ TOP_TEST(ecc_dirty_victim) {
   if (err_count(env, 2) != 1) Log::error("ERR_COUNT[2] is %u, expected 1 for the victim", err_count(env, 2));
   if (err_count(env, 3) != 3) Log::error("ERR_COUNT[3] is %u, expected 3 poisoned reads", err_count(env, 3));
 }
+
+namespace {
+
+constexpr uint8_t kPoisonPart = 13;   // one way, so that every allocation in a set evicts
+constexpr uint32_t kRegMaintPart = 0x068;
+constexpr int kOpInvalidate = 2;
+constexpr int kOpCleanInvalidate = 3;
+constexpr int kScopeRange = 0;
+constexpr int kScopePartition = 1;
+
+TxnPtr one_way_write(Env &env, uint64_t addr, uint32_t id) {
+  auto write = make_full_line_write(env.rng, line_of(addr), id);
+  write->user = kPoisonPart;
+  return write;
+}
+
+TxnPtr half_read(uint64_t addr, int half, uint32_t id, uint8_t cache = 0x2) {
+  auto read = make_read(addr + 32 * uint64_t(half), 0, 5, kIncr, id);
+  read->cache = cache;
+  read->user = kPoisonPart;
+  return read;
+}
+
+// A dirty line of one half with a double-bit error, evicted so that the half
+// enters the poison table of its slice
+uint64_t poison_victim(Env &env, int slice, uint32_t set, uint32_t tag, int half) {
+  uint64_t addr = line_addr(slice, set, tag);
+  push(env, 0, one_way_write(env, addr, 1));
+  env.drain();
+  if (!flip_data_bits(env, addr, half, {9 + half, 222})) return addr;
+  env.ecc_lines.insert(line_of(addr));
+  push(env, 1, one_way_write(env, line_addr(slice, set, tag + 1), 2));
+  env.drain();
+  return addr;
+}
+
+// Once the entry is gone a read returns the half as memory holds it, which
+// is older than the last write, so the model is given that value too
+void expect_memory_half(Env &env, uint64_t addr, int half) {
+  std::array<uint8_t, kLineBytes> data{};
+  uint64_t mask = 0;
+  uint64_t base = line_of(addr) * kLineBytes;
+  for (int b = 0; b < kBusBytes; b++) {
+    int offset = half * kBusBytes + b;
+    data[size_t(offset)] = env.image.read(base + uint64_t(offset));
+    mask |= 1ULL << offset;
+  }
+  env.model.add_maybe(line_of(addr), mask, data, env.now(), env.now());
+  env.ecc_lines.erase(line_of(addr));
+}
+
+TxnPtr read_checked(Env &env, uint64_t addr, int half, int resp, const char *what, uint8_t cache = 0x2) {
+  auto read = half_read(addr, half, 5, cache);
+  push(env, 2, read);
+  env.drain();
+  check_resp(*read, resp, what);
+  return read;
+}
+
+void expect_delta(Env &env, int kind, uint32_t before, uint32_t delta, const char *what) {
+  env.run(40);
+  uint32_t now = err_count(env, kind) - before;
+  if (now != delta) Log::error("%s: ERR_COUNT[%d] rose by %u, expected %u", what, kind, now, delta);
+}
+
+void set_range(Env &env, uint64_t first, uint64_t last) {
+  env.apb_write(kMaintFirstLo, uint32_t(first) & ~63u);
+  env.apb_write(kMaintFirstHi, uint32_t(first >> 32) & 0xFF);
+  env.apb_write(kMaintLastLo, uint32_t(last) & ~63u);
+  env.apb_write(kMaintLastHi, uint32_t(last >> 32) & 0xFF);
+}
+
+void run_maint(Env &env, int op, int scope, const char *what) {
+  if (env.maint(op, scope, env.maint_limit) != Env::MaintResult::kDone) Log::error("%s did not complete", what);
+}
+
+}  // namespace
+
+// Poisoned halves from dirty victims, one slice per case. A read gets SLVERR
+// and logs kind 3 until an address-range invalidate, an address-range clean
+// and invalidate of the line refetched and written, or a write of the whole
+// half clears the entry. A partial write leaves it, and so does a walk by
+// partition. Nine victims in one slice overflow its table of eight: the
+// ninth logs kind 4 and reads as memory, and a freed entry takes the next.
+TOP_TEST(poison) {
+  env.apb_write(kRegPartWays + 8 * kPoisonPart, 0x0001);
+  if (!env.wait_not_busy(env.maint_limit)) Log::error("poison: trim walk of the narrowed way mask did not end");
+
+  // ADDRESS-RANGE INVALIDATE OF A LINE NOT CACHED
+  uint32_t reads = err_count(env, 3);
+  uint64_t a = poison_victim(env, 1, 0x310, 0xA00, 1);
+  read_checked(env, a, 1, kSlverr, "read of a poisoned half");
+  set_range(env, a, a);
+  run_maint(env, kOpInvalidate, kScopeRange, "invalidate of a poisoned line by range");
+  expect_memory_half(env, a, 1);
+  auto after = read_checked(env, a, 1, kOkay, "read after an invalidate by range");
+  for (int b = 0; b < kBusBytes && after->rdata.size() == 1; b++)
+    if (after->rdata[0][size_t(b)] != env.image.read(a + 32 + uint64_t(b))) {
+      Log::error("read after an invalidate by range: byte %d is %02x, memory holds %02x", b, after->rdata[0][size_t(b)],
+                 env.image.read(a + 32 + uint64_t(b)));
+      break;
+    }
+  expect_delta(env, 3, reads, 1, "invalidate by range");
+
+  // ADDRESS-RANGE CLEAN AND INVALIDATE OF THE LINE FETCHED AGAIN AND WRITTEN
+  reads = err_count(env, 3);
+  uint64_t b = poison_victim(env, 2, 0x311, 0xB00, 0);
+  auto refetch = make_read(b, 1, 5, kIncr, 6);
+  refetch->user = kPoisonPart;
+  push(env, 3, refetch);
+  env.drain();
+  if (refetch->rresp.size() != 2 || refetch->rresp[0] != kSlverr || refetch->rresp[1] != kOkay)
+    Log::error("allocating read of a poisoned line: responses %s, %s, expected SLVERR, OKAY",
+               refetch->rresp.empty() ? "none" : resp_name(refetch->rresp[0]),
+               refetch->rresp.size() < 2 ? "none" : resp_name(refetch->rresp[1]));
+  if (find_line(env, b).way < 0) Log::error("allocating read of a poisoned line did not install it");
+  read_checked(env, b, 0, kSlverr, "hit on the poisoned half of the line fetched again");
+  auto other = make_write(env.rng, b + 32 + 8, 0, 3, kIncr, 7);
+  other->user = kPoisonPart;
+  push(env, 1, other);
+  env.drain();
+  check_resp(*other, kOkay, "partial write of the other half");
+  set_range(env, b - 2 * kLineBytes, b + 2 * kLineBytes);
+  run_maint(env, kOpCleanInvalidate, kScopeRange, "clean and invalidate of a poisoned line by range");
+  if (find_line(env, b).way >= 0) Log::error("clean and invalidate by range left the line valid");
+  expect_memory_half(env, b, 0);
+  read_checked(env, b, 0, kOkay, "read after a clean and invalidate by range");
+  expect_delta(env, 3, reads, 2, "clean and invalidate by range");
+
+  // PARTIAL AND WHOLE-HALF WRITES
+  reads = err_count(env, 3);
+  uint64_t c = poison_victim(env, 3, 0x312, 0xC00, 1);
+  auto partial = make_write(env.rng, c + 32 + 12, 0, 2, kIncr, 8);
+  partial->cache = 0x2;
+  push(env, 1, partial);
+  env.drain();
+  check_resp(*partial, kOkay, "partial write of a poisoned half");
+  read_checked(env, c, 1, kSlverr, "read after a partial write of the poisoned half");
+  auto whole = make_write(env.rng, c + 32, 0, 5, kIncr, 9);
+  whole->cache = 0x2;
+  push(env, 1, whole);
+  env.drain();
+  check_resp(*whole, kOkay, "write of the whole poisoned half");
+  env.ecc_lines.erase(line_of(c));
+  env.flips.erase({line_of(c), 1});
+  read_checked(env, c, 1, kOkay, "read after a write of the whole half");
+  expect_delta(env, 3, reads, 1, "partial and whole-half writes");
+
+  // A PARTITION WALK LEAVES THE ENTRY
+  reads = err_count(env, 3);
+  uint64_t d = poison_victim(env, 4, 0x313, 0xD00, 0);
+  env.apb_write(kRegMaintPart, kPoisonPart);
+  run_maint(env, kOpCleanInvalidate, kScopePartition, "clean and invalidate by partition");
+  read_checked(env, d, 0, kSlverr, "read of a poisoned half after a partition walk");
+  expect_delta(env, 3, reads, 1, "partition walk");
+
+  // TABLE OVERFLOW
+  reads = err_count(env, 3);
+  uint32_t full = err_count(env, 4);
+  std::vector<uint64_t> victims;
+  for (uint32_t n = 0; n < 8; n++) victims.push_back(poison_victim(env, 6, 0x320 + n, 0xE00 + 4 * n, int(n & 1)));
+  expect_delta(env, 4, full, 0, "eight poisoned halves in one slice");
+  uint64_t ninth = poison_victim(env, 6, 0x328, 0xE40, 1);
+  expect_delta(env, 4, full, 1, "ninth poisoned half in one slice");
+  expect_memory_half(env, ninth, 1);
+  read_checked(env, ninth, 1, kOkay, "read of a half the full table did not take");
+  read_checked(env, victims[0], 0, kSlverr, "read of the first entry of a full table");
+
+  auto repair = make_write(env.rng, victims[0], 0, 5, kIncr, 10);
+  repair->cache = 0x2;
+  push(env, 1, repair);
+  env.drain();
+  check_resp(*repair, kOkay, "write of the whole half of the first entry");
+  env.ecc_lines.erase(line_of(victims[0]));
+  env.flips.erase({line_of(victims[0]), 0});
+  uint64_t tenth = poison_victim(env, 6, 0x329, 0xE80, 0);
+  expect_delta(env, 4, full, 1, "poisoned half after an entry was freed");
+  read_checked(env, tenth, 0, kSlverr, "read of a poisoned half after an entry was freed");
+  read_checked(env, victims[0], 0, kOkay, "read of the freed half");
+  expect_delta(env, 3, reads, 2, "table overflow");
+}

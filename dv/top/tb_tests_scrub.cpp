@@ -1,0 +1,170 @@
+#include <algorithm>
+#include <set>
+#include <vector>
+
+#include "tb_env.h"
+#include "tb_tests.h"
+#include "tb_traffic.h"
+
+namespace {
+
+constexpr uint32_t kRegScrubCtrl = 0x038;
+constexpr uint32_t kRegScrubInterval = 0x03C;
+constexpr int kSlices = 8;
+constexpr int kSets = 8;
+constexpr uint32_t kFirstSet = 0x300;
+constexpr int kIdleTags = 4;
+constexpr int kChurnTags = 24;
+constexpr uint8_t kIdlePart = 1;
+constexpr uint8_t kChurnPart = 2;
+
+uint32_t err_count(Env &env, int kind) { return env.apb_read(kRegErrCount + 4 * uint32_t(kind)) & 0xFFFF; }
+
+uint64_t idle_line(int slice, int set, int tag) { return line_addr(slice, kFirstSet + uint32_t(set), 0x6000 + uint32_t(tag)); }
+
+uint64_t churn_line(Env &env) {
+  return line_addr(int(env.rng.below(kSlices)), kFirstSet + uint32_t(env.rng.below(kSets)),
+                   0x6100 + uint32_t(env.rng.below(kChurnTags)));
+}
+
+// One request of the churn partition: an allocating read, a partial write
+// or a full-line write of a line that shares a set with the idle lines
+TxnPtr churn_request(Env &env) {
+  uint64_t addr = churn_line(env);
+  TxnPtr txn;
+  int kind = int(env.rng.below(10));
+  if (kind < 5) {
+    txn = make_read(addr + 32 * env.rng.below(2), 0, 5, kIncr, uint32_t(env.rng.below(16)));
+  } else if (kind < 8) {
+    txn = make_write(env.rng, addr + 4 * env.rng.below(16), 0, 2, kIncr, uint32_t(env.rng.below(16)));
+  } else {
+    txn = make_full_line_write(env.rng, line_of(addr), uint32_t(env.rng.below(16)));
+  }
+  txn->cache = 0xF;
+  txn->user = kChurnPart;
+  txn->delay = int(env.rng.below(6));
+  return txn;
+}
+
+struct Flip {
+  uint64_t addr;
+  int half;
+  std::vector<uint32_t> good;
+};
+
+}  // namespace
+
+// The scrubber at its shortest interval while misses of another partition
+// churn the ways beside a set of idle lines. Single bits of idle halves and
+// of churning lines are flipped as the traffic runs. No read may see an
+// error, no uncorrectable error may be logged, every idle half must be
+// rewritten with its good word within a pass once the traffic ends, and a
+// later pass must log nothing new.
+TOP_TEST(scrub_under_miss) {
+  env.apb_write(kRegPartWays + 8 * kIdlePart, 0x00FF);
+  env.apb_write(kRegPartWays + 8 * kChurnPart, 0xFF00);
+  env.run(8);
+
+  // IDLE LINES
+  std::vector<std::pair<uint64_t, int>> halves;
+  for (int slice = 0; slice < kSlices; slice++)
+    for (int set = 0; set < kSets; set++)
+      for (int tag = 0; tag < kIdleTags; tag++) {
+        uint64_t addr = idle_line(slice, set, tag);
+        TxnPtr txn = tag & 1 ? make_full_line_write(env.rng, line_of(addr), uint32_t(tag))
+                             : make_read(addr, 1, 5, kIncr, uint32_t(tag));
+        txn->cache = 0xF;
+        txn->user = kIdlePart;
+        push(env, (slice + tag) % env.num_ports, txn);
+        halves.push_back({addr, 0});
+        halves.push_back({addr, 1});
+      }
+  env.drain();
+  std::shuffle(halves.begin(), halves.end(), env.rng.gen);
+  halves.resize(200);
+
+  env.apb_write(kRegScrubInterval, 0);
+  env.apb_write(kRegScrubCtrl, 1);
+
+  // TRAFFIC
+  for (int i = 0; i < 2400; i++) push(env, i % env.num_ports, churn_request(env));
+  for (int i = 0; i < 400; i++) {
+    auto read = make_read(0x60000000ULL + uint64_t(i) * 256, 7, 5, kIncr, uint32_t(i & 15));
+    read->cache = 0x2;
+    push(env, i % env.num_ports, read);
+  }
+
+  // FLIPS UNDER TRAFFIC
+  std::vector<Flip> idle_flips;
+  std::set<std::pair<uint64_t, int>> churn_flipped;
+  size_t next = 0;
+  int churn_flips = 0;
+  uint64_t traffic_end = env.now() + 400000;
+  while (!env.quiet() && env.now() < traffic_end) {
+    env.run(20);
+    if (next < halves.size()) {
+      auto [addr, half] = halves[next++];
+      Flip flip{addr, half, data_word(env, addr, half)};
+      if (flip.good.empty()) {
+        Log::error("scrub_under_miss: idle line 0x%llx no longer valid", (unsigned long long)addr);
+        continue;
+      }
+      if (flip_data_bits(env, addr, half, {int(env.rng.below(266))})) idle_flips.push_back(flip);
+    }
+    if (next % 2) {
+      uint64_t addr = churn_line(env);
+      int half = int(env.rng.below(2));
+      if (find_line(env, addr).way >= 0 && churn_flipped.insert({line_of(addr), half}).second &&
+          flip_data_bits(env, addr, half, {int(env.rng.below(266))}))
+        churn_flips++;
+    }
+  }
+  if (!env.drain()) return;
+  Log::info("scrub_under_miss: %zu idle halves and %d churning halves flipped under traffic, traffic ended at %llu",
+            idle_flips.size(), churn_flips, (unsigned long long)env.now());
+  if (next < halves.size()) Log::error("scrub_under_miss: traffic ended before every idle flip was made");
+
+  // REPAIR WITHIN A PASS
+  int valid = 0;
+  for (int slice = 0; slice < kSlices; slice++) valid = std::max(valid, lines_held(env, slice, -1));
+  uint64_t pass = 1024 + uint64_t(valid);
+  uint64_t begin = env.now(), last_repair = begin;
+  std::vector<bool> done(idle_flips.size(), false);
+  size_t left = idle_flips.size();
+  while (left && env.now() < begin + 2 * pass + 1000) {
+    env.run(16);
+    for (size_t n = 0; n < idle_flips.size(); n++) {
+      if (done[n] || data_word(env, idle_flips[n].addr, idle_flips[n].half) != idle_flips[n].good) continue;
+      done[n] = true;
+      left--;
+      last_repair = env.now();
+    }
+  }
+  int bad = 0;
+  for (size_t n = 0; n < idle_flips.size(); n++) {
+    if (done[n] || bad++ >= 6) continue;
+    Log::error("scrub_under_miss: idle line 0x%llx half %d not rewritten %llu cycles after the traffic",
+               (unsigned long long)idle_flips[n].addr, idle_flips[n].half, (unsigned long long)(env.now() - begin));
+  }
+  Log::info("scrub_under_miss: last idle half rewritten %llu cycles after the traffic, a pass is at most %llu visits",
+            (unsigned long long)(last_repair - begin), (unsigned long long)pass);
+  if (!left && last_repair - begin > pass + 64)
+    Log::error("scrub_under_miss: the last idle half was rewritten %llu cycles after the traffic, more than a pass of "
+               "%llu visits at one visit per cycle",
+               (unsigned long long)(last_repair - begin), (unsigned long long)pass);
+
+  // NOTHING LEFT TO LOG
+  uint32_t corrected = err_count(env, 0);
+  env.run(pass + 500);
+  if (err_count(env, 0) != corrected)
+    Log::error("scrub_under_miss: ERR_COUNT[0] rose from %u to %u during an idle pass after the repairs", corrected,
+               err_count(env, 0));
+  if (corrected < idle_flips.size())
+    Log::error("scrub_under_miss: ERR_COUNT[0] is %u for %zu flipped idle halves", corrected, idle_flips.size());
+  for (int kind = 1; kind <= 5; kind++)
+    if (err_count(env, kind)) Log::error("scrub_under_miss: ERR_COUNT[%d] is %u after single-bit flips only", kind, err_count(env, kind));
+
+  // Every flipped word has been rewritten by now, so the end-of-test image
+  // must not put the flipped bits back
+  env.flips.clear();
+}
