@@ -23,6 +23,7 @@ constexpr uint32_t kRegMaintLastHi = 0x064;
 constexpr uint32_t kRegMaintPart = 0x068;
 constexpr uint32_t kRegMaintSetWay = 0x06C;
 constexpr uint32_t kRegPwrWake = 0x074;
+constexpr uint32_t kRegWrWatermark = 0x030;
 constexpr uint32_t kRegIrqStatus = 0x080;
 constexpr uint32_t kRegIrqEnable = 0x084;
 
@@ -425,4 +426,236 @@ TOP_TEST(maint_trim_quota) {
   Log::info("trim to quota %u: %d of %d lines still cached", quota, cached, lines);
   if (cached > int(quota) * 8) Log::error("trim to quota %u: %d lines still cached in eight slices", quota, cached);
   if (cached == 0) Log::error("trim to quota %u: no line left cached", quota);
+}
+
+// Dirty victims of partition 2 wait for memory, which takes AW and W slowly,
+// while reads from two ports keep the memory ports busy and read the victims
+// back. A clean of scope all started then must wait for them: every write
+// acknowledged before the start is in memory at DONE.
+TOP_TEST(clean_with_wbb_pending) {
+  const int part = 2;
+  env.apb_write(kRegPartWays + 8 * part, 0x0003);
+  env.apb_write(kRegWrWatermark, 200 | 100 << 8);
+  env.apb_write(kRegWrAge, 4095);
+  if (!wait_idle(env, env.maint_limit, "trim walk of the narrowed way mask")) return;
+
+  // Read misses that do not allocate, spread over every slice
+  std::vector<TxnPtr> reads;
+  for (int i = 0; i < 1600; i++) {
+    auto read = make_read(0x50000000ULL + uint64_t(i) * 256, 7, 5, kIncr, uint32_t(i & 15));
+    read->cache = 0x2;
+    push(env, 2 + (i & 1), read);
+    reads.push_back(read);
+  }
+  env.run(300);
+
+  // Six lines per set in two ways, so that four of them leave as victims
+  env.mem->cfg.aw_stall = 90;
+  env.mem->cfg.w_stall = 90;
+  std::vector<TxnPtr> writes;
+  std::vector<uint64_t> lines;
+  for (int slice = 0; slice < 8; slice++)
+    for (uint32_t set = 0; set < 8; set++)
+      for (uint32_t tag = 0; tag < 6; tag++) {
+        uint64_t addr = line_addr(slice, 0x240 + set, 0x7100 + tag);
+        auto write = make_full_line_write(env.rng, addr / kLineBytes, uint32_t(tag));
+        write->user = part;
+        push(env, slice & 1, write);
+        writes.push_back(write);
+        lines.push_back(addr);
+      }
+  if (!wait_all(env, writes, 200000, "writes that make the victims")) return;
+
+  std::set<uint64_t> scope_lines;
+  for (uint64_t addr : lines) scope_lines.insert(line_of(addr));
+  uint64_t begin = kNever;
+  int late_write_backs = 0;
+  env.mem->on_write = [&](int, uint32_t id, uint64_t addr, const std::vector<uint32_t> &, uint64_t now) {
+    if (((id >> 6) & 1) && scope_lines.count(line_of(addr)) && now > begin) late_write_backs++;
+  };
+  for (size_t n = 0; n < lines.size(); n += 3) {
+    auto read = make_read(lines[n], 1, 5, kIncr, 9);
+    read->cache = 0x2;
+    read->user = part;
+    push(env, 1, read);
+  }
+  env.run(20);
+
+  begin = start_cycle(env);
+  int running_reads = 0;
+  for (auto &read : reads) running_reads += read->t_done == kNever;
+  if (!start(env, kClean, kAll)) Log::error("clean of all refused while idle");
+  if (!wait_idle(env, 300000, "clean of all with victims waiting")) return;
+  uint64_t end = env.now();
+  expect_done(env, "clean of all with victims waiting");
+  Log::info("clean of all: %llu cycles, %d write-backs of the partition after the start, %d of %zu reads running at "
+            "the start",
+            (unsigned long long)(end - begin), late_write_backs, running_reads, reads.size());
+  if (late_write_backs == 0) Log::error("clean of all: no victim was waiting at the start, the case was not reached");
+  if (running_reads == 0) Log::error("clean of all: the reads ended before the start, so the clean ran without them");
+  check_in_memory(env, writes, begin, "clean of all with victims waiting");
+  env.mem->on_write = nullptr;
+  env.mem->cfg.aw_stall = 0;
+  env.mem->cfg.w_stall = 0;
+}
+
+// Invalidate without clean by range, partition, set and way, and all, each
+// started while ports 2 and 3 read and write beside the scope without
+// making lines dirty. Dirty lines of the scope that no request touches are
+// invalid at DONE and none is written back, so a read returns what memory
+// held at the start. Dirty lines outside the scope stay valid and dirty.
+TOP_TEST(maint_invalidate) {
+  const uint8_t quiet_part = 10, kept_part = 12, busy_part = 11;
+  // Prefetches would cache lines that the write-throughs then make dirty
+  env.apb_write(kRegPfCtrl, 0);
+  env.apb_write(kRegPartWays + 8 * quiet_part, 0x00FF);
+  env.apb_write(kRegPartWays + 8 * kept_part, 0x00FF);
+  env.apb_write(kRegPartWays + 8 * busy_part, 0xFF00);
+  if (!wait_idle(env, env.maint_limit, "trim walks of the narrowed way masks")) return;
+
+  const Scope scopes[] = {kRange, kPartition, kSetWay, kAll};
+  for (int round = 0; round < 4; round++) {
+    const Scope scope = scopes[round];
+    const uint32_t tag = 0x7A00 + 4 * uint32_t(round), first_set = 0x100 + 0x20 * uint32_t(round);
+
+    // Dirty lines: quiet ones of tag T and kept ones of tag T + 1 in the same sets
+    std::vector<uint64_t> quiet, kept;
+    for (uint32_t set = 0; set < 16; set++)
+      for (int slice = 0; slice < 8; slice++) {
+        quiet.push_back(line_addr(slice, first_set + set, tag));
+        kept.push_back(line_addr(slice, first_set + set, tag + 1));
+      }
+    for (size_t n = 0; n < quiet.size(); n++) {
+      auto write = make_full_line_write(env.rng, line_of(quiet[n]), uint32_t(n & 15));
+      write->user = quiet_part;
+      push(env, int(n % 2), write);
+      auto other = make_full_line_write(env.rng, line_of(kept[n]), uint32_t(n & 15));
+      other->user = scope == kPartition ? kept_part : quiet_part;
+      push(env, int(n % 2), other);
+    }
+    env.drain();
+
+    // The scope
+    std::set<uint64_t> in_scope;
+    if (scope == kSetWay) {
+      Placement place = find_line(env, quiet[5]);
+      env.apb_write(kRegMaintSetWay, place.set | uint32_t(place.way) << 16 | uint32_t(slice_of(quiet[5], false)) << 24);
+      in_scope.insert(line_of(quiet[5]));
+    } else {
+      for (uint64_t addr : quiet) in_scope.insert(line_of(addr));
+    }
+    // Dirty lines left by earlier rounds fall in the partition and all scopes
+    if (scope == kPartition || scope == kAll)
+      for (uint64_t line : env.model.touched_lines()) {
+        Placement place = find_line(env, line * kLineBytes);
+        if (place.dirty && (scope == kAll || place.part == quiet_part)) in_scope.insert(line);
+      }
+    set_range(env, line_addr(0, first_set, tag) & ~uint64_t(0x1FF), line_addr(0, first_set + 15, tag) | 0x1C0);
+    env.apb_write(kRegMaintPart, quiet_part);
+    for (uint64_t line : in_scope)
+      if (!find_line(env, line * kLineBytes).dirty)
+        Log::error("maint_invalidate: line 0x%llx not dirty before", (unsigned long long)line);
+
+    // Traffic beside the scope: write-throughs and non-allocating reads of
+    // lines never cached, and allocating reads of lines never written
+    std::vector<TxnPtr> throughs;
+    for (int n = 0; n < 300; n++) {
+      int slice = int(env.rng.below(8));
+      uint32_t set = first_set + uint32_t(env.rng.below(16));
+      TxnPtr txn;
+      if (n % 3 == 0) {
+        txn = make_write(env.rng, line_addr(slice, set, tag + 2) + 4 * env.rng.below(16), 0, 2, kIncr, uint32_t(n & 15));
+      } else if (n % 3 == 1) {
+        txn = make_read(line_addr(slice, set, tag + 2), 1, 5, kIncr, uint32_t(n & 15));
+      } else {
+        txn = make_read(line_addr(slice, set, tag + 3), 1, 5, kIncr, uint32_t(n & 15));
+      }
+      txn->cache = n % 3 == 2 ? 0xF : 0x2;
+      txn->user = busy_part;
+      txn->delay = int(env.rng.below(8));
+      push(env, 2 + n % 2, txn);
+      if (txn->write) throughs.push_back(txn);
+    }
+    env.run(200);
+
+    std::map<uint64_t, std::vector<uint8_t>> before;
+    for (uint64_t line : in_scope)
+      for (int b = 0; b < kLineBytes; b++) before[line].push_back(env.image.read(line * kLineBytes + uint64_t(b)));
+    int written_back = 0;
+    env.mem->on_write = [&](int, uint32_t, uint64_t addr, const std::vector<uint32_t> &, uint64_t) {
+      written_back += int(in_scope.count(line_of(addr)));
+    };
+    if (!start(env, kInvalidate, scope)) Log::error("maint_invalidate: invalidate of scope %d refused", int(scope));
+    if (!wait_idle(env, 200000, "invalidate")) return;
+    expect_done(env, "invalidate");
+    env.drain();
+    env.mem->on_write = nullptr;
+    if (written_back)
+      Log::error("maint_invalidate scope %d: %d lines of the scope written to memory", int(scope), written_back);
+
+    // Write-throughs beside the scope reach memory. Writes of one byte that
+    // overlap in time may land in either order.
+    std::map<uint64_t, std::vector<const Txn *>> writers;
+    for (auto &write : throughs)
+      for (int b = 0; b < 4; b++) writers[write->addr + uint64_t(b)].push_back(write.get());
+    int missing = 0;
+    for (auto &[addr, list] : writers) {
+      bool legal = false;
+      for (const Txn *write : list) {
+        bool followed = false;
+        for (const Txn *other : list) followed |= other->t_addr > write->t_done;
+        legal |= !followed && env.image.read(addr) == write->wdata[0][addr % kBusBytes];
+      }
+      if (legal || missing++ >= 4) continue;
+      const Txn *write = list.back();
+      Log::error("maint_invalidate scope %d: byte 0x%llx is %02x in memory, no write-through of it left that value "
+                 "(%zu writes, last %s, AW %llu, B %llu %s)",
+                 int(scope), (unsigned long long)addr, env.image.read(addr), list.size(), write->str().c_str(),
+                 (unsigned long long)write->t_addr, (unsigned long long)write->t_done, resp_name(write->bresp));
+    }
+    Log::info("maint_invalidate scope %d: %zu write-through bytes checked in memory, %d missing", int(scope),
+              writers.size(), missing);
+
+    // Lines of the scope are gone, the others kept their data
+    int valid = 0;
+    for (uint64_t line : in_scope) valid += find_line(env, line * kLineBytes).way >= 0;
+    if (valid)
+      Log::error("maint_invalidate scope %d: %d of %zu lines of the scope still valid", int(scope), valid,
+                 in_scope.size());
+    int lost = 0;
+    for (uint64_t addr : quiet)
+      if (!in_scope.count(line_of(addr)) && !find_line(env, addr).dirty) lost++;
+    for (uint64_t addr : kept)
+      if (!in_scope.count(line_of(addr)) && !find_line(env, addr).dirty) lost++;
+    if (lost)
+      Log::error("maint_invalidate scope %d: %d dirty lines outside the scope not valid and dirty", int(scope), lost);
+
+    // The discarded data reads back as memory held it
+    for (uint64_t line : in_scope) {
+      std::array<uint8_t, kLineBytes> data{};
+      std::copy(before[line].begin(), before[line].end(), data.begin());
+      env.model.add_maybe(line, ~0ULL, data, env.now(), env.now());
+    }
+    std::vector<TxnPtr> reads;
+    for (uint64_t addr : quiet) {
+      auto read = make_read(addr, 1, 5, kIncr, uint32_t(reads.size() & 15));
+      read->cache = 0x2;
+      push(env, int(reads.size() % 4), read);
+      reads.push_back(read);
+    }
+    env.drain();
+    int stale = 0;
+    for (auto &read : reads) {
+      if (!in_scope.count(line_of(read->addr)) || read->rdata.size() != 2) continue;
+      for (int b = 0; b < kLineBytes; b++) {
+        uint8_t seen = read->rdata[size_t(b / kBusBytes)][size_t(b % kBusBytes)];
+        uint8_t held = before[line_of(read->addr)][size_t(b)];
+        if (seen == held) continue;
+        if (stale++ < 4)
+          Log::error("maint_invalidate scope %d: line 0x%llx byte %d reads %02x after the invalidate, memory held %02x",
+                     int(scope), (unsigned long long)read->addr, b, seen, held);
+        break;
+      }
+    }
+  }
 }

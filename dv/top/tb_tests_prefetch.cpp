@@ -81,7 +81,8 @@ TOP_TEST(lowpri_prefetch_hit) {
   env.run(4);
   size_t reads_before = fetched.size();
   uint64_t count = prefetched.size();
-  for (size_t n = 0; n < prefetched.size(); n++) push(env, int(n % 4), line_read(prefetched[n], part, 0x2, uint32_t(n)));
+  for (size_t n = 0; n < prefetched.size(); n++)
+    push(env, int(n % 4), line_read(prefetched[n], part, 0x2, uint32_t(n)));
   expect_counts(env, part, count, 0, count, "first demand reads of prefetched lines");
   size_t again = count / 2;
   for (size_t n = 0; n < again; n++) push(env, int(n % 4), line_read(prefetched[n], part, 0x2, uint32_t(n)));
@@ -100,7 +101,8 @@ TOP_TEST(lowpri_prefetch_hit) {
     push(env, 1, line_read(line_of(twice), part, n ? 0x2 : 0xF, 3));
     env.drain();
   }
-  if (find_line(env, twice).way < 0) Log::error("lowpri_prefetch_hit: demand line 0x%llx not allocated", (unsigned long long)twice);
+  if (find_line(env, twice).way < 0)
+    Log::error("lowpri_prefetch_hit: demand line 0x%llx not allocated", (unsigned long long)twice);
   push(env, 2, line_read(line_of(incoming), part, 0xF, 4));
   env.drain();
   if (find_line(env, once).way >= 0 || find_line(env, twice).way < 0)

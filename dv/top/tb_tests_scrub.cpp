@@ -20,7 +20,9 @@ constexpr uint8_t kChurnPart = 2;
 
 uint32_t err_count(Env &env, int kind) { return env.apb_read(kRegErrCount + 4 * uint32_t(kind)) & 0xFFFF; }
 
-uint64_t idle_line(int slice, int set, int tag) { return line_addr(slice, kFirstSet + uint32_t(set), 0x6000 + uint32_t(tag)); }
+uint64_t idle_line(int slice, int set, int tag) {
+  return line_addr(slice, kFirstSet + uint32_t(set), 0x6000 + uint32_t(tag));
+}
 
 uint64_t churn_line(Env &env) {
   return line_addr(int(env.rng.below(kSlices)), kFirstSet + uint32_t(env.rng.below(kSets)),
@@ -162,7 +164,8 @@ TOP_TEST(scrub_under_miss) {
   if (corrected < idle_flips.size())
     Log::error("scrub_under_miss: ERR_COUNT[0] is %u for %zu flipped idle halves", corrected, idle_flips.size());
   for (int kind = 1; kind <= 5; kind++)
-    if (err_count(env, kind)) Log::error("scrub_under_miss: ERR_COUNT[%d] is %u after single-bit flips only", kind, err_count(env, kind));
+    if (err_count(env, kind))
+      Log::error("scrub_under_miss: ERR_COUNT[%d] is %u after single-bit flips only", kind, err_count(env, kind));
 
   // Every flipped word has been rewritten by now, so the end-of-test image
   // must not put the flipped bits back
