@@ -177,6 +177,13 @@ fail in that case.
      - A write-through miss, then a write hit on the same ID and one on
        another ID. The same-ID hit waits for the miss, the other does not.
      - written
+   * - ``top_write_ack_flood``
+     - Each port in turn holds B low while it sends 200 small writes to one
+       slice, single beats and FIXED bursts of 16 narrow beats, up to its 64
+       outstanding bursts. The other ports read that slice meanwhile and
+       must complete while B is held. After the release every write gets
+       OKAY and the lines read back as written.
+     - written
    * - ``top_reset_mid_traffic``
      - Reset during random traffic, agents and memory reset alongside.
      - written
@@ -216,6 +223,12 @@ fail in that case.
        hits within the demand reads, some prefetches counted, and memory
        reads between the prefetches and the misses plus prefetches.
      - written
+   * - ``top_lowpri_prefetch_hit``
+     - A partition of two ways with low-priority insertion prefetches 16
+       lines. The first demand read of each is a hit and a prefetch hit, a
+       second read only a hit. A miss then replaces the line hit once after
+       its prefetch, not a demand line hit twice.
+     - written
    * - ``top_irq_*``
      - One test per interrupt cause (``ecc_corrected``,
        ``ecc_clean_uncorr``, ``ecc_dirty_uncorr``, ``poison_read``,
@@ -254,6 +267,14 @@ fail in that case.
        bits of stored data and check bits are flipped. Data checked against
        the model, and no uncorrectable error may be logged.
      - written
+   * - ``top_scrub_under_miss``
+     - Scrubber at its shortest interval while another partition misses and
+       evicts in the ways beside 256 idle lines. Single bits of 200 idle
+       halves and of churning lines are flipped under traffic. No read sees
+       an error, no uncorrectable error is logged, every idle half holds its
+       good word again within one pass after the traffic, and a further
+       pass logs nothing.
+     - known failure (visit rate)
    * - ``top_outstanding_limit``
      - Port 0 offers 80 bursts, first with R and B held low, then with 2,500
        cycles of memory latency. At most 64 are outstanding at any cycle, the
@@ -284,11 +305,26 @@ fail in that case.
        strobes clear, SLVERR and kind 3 on every later read of the half, good
        data in the other half and after a write of the whole half.
      - written
+   * - ``top_poison``
+     - Poisoned halves read with SLVERR and kind 3, cleared by an
+       address-range invalidate of the line not cached, by an address-range
+       clean and invalidate of the line fetched again and written, and by a
+       write of the whole half. A partial write and a clean and invalidate
+       by partition leave the entry. A ninth victim in one slice logs kind 4
+       and reads as memory, and a freed entry takes the next one.
+     - written
    * - ``top_quota_limit``
      - A partition with a quota of 20 reads 60 lines of one slice with the
        allocate hint. Exactly 40 of them go to memory again on a second
        read. Four allocating misses at once two lines below a raised quota
        leave 21 or 22 lines.
+     - written
+   * - ``top_quota_edge``
+     - A partition one line below its quota of 12 in a slice gets two
+       allocating misses at once or one cycle apart, reads or stashes, in
+       one set or two. At most one allocates. At the quota, a miss in a set
+       without its lines does not allocate and one in a set with its line
+       only replaces it. The array invariants are required.
      - written
    * - ``top_trim_shrink``
      - A partition that fills every way of three sets shrinks its mask under
@@ -335,6 +371,20 @@ fail in that case.
    * - ``top_maint_evict_after_pass``
      - Dirty lines of the partition evicted by other traffic during its
        clean, with slow memory writes.
+     - written
+   * - ``top_maint_invalidate``
+     - Invalidate without clean by range, partition, set and way, and all,
+       each while two ports send write-throughs and reads beside the scope.
+       Dirty lines of the scope are invalid at ``DONE``, none is written
+       back, and each reads back as memory held it at the start. Dirty lines
+       outside the scope stay valid and dirty, and every write-through is in
+       memory.
+     - written
+   * - ``top_clean_with_wbb_pending``
+     - Dirty victims wait in the write-back buffers for a memory that takes
+       AW and W slowly, while two ports read misses and one reads the
+       victims. A clean of scope all started then must wait for them, and
+       every write acknowledged before the start is in memory at ``DONE``.
      - written
    * - ``top_maint_trim_mask``
      - A way mask shrunk after the partition filled, with the array
@@ -638,6 +688,14 @@ outside CI. The ordering-model note gives the results.
 Not written
 -----------
 
+Cases of this list that were written under other names are in the tables
+above: the clean by partition and way disable under a write stream is
+``top_maint_partition_stream``, clean and clean-and-invalidate of every
+scope are run by the ``top_maint_*`` tests, a victim evicted during a clean
+walk is
+``top_maint_evict_after_pass``, and way disable with ``WAYS_OFF`` and
+``pwr_down_o`` is ``top_maint_partition_stream`` with ``top_maint_wake``.
+
 .. list-table::
    :header-rows: 1
    :widths: 36 44 20
@@ -645,40 +703,10 @@ Not written
    * - Test
      - Case
      - Waits for
-   * - ``top_clean_partition_way_disable_streaming``
-     - The requirements' case: clean by partition, then way disable, while
-       that partition streams writes
-     - maintenance
-   * - ``top_maint_ops``, ``top_maint_invalidate``
-     - Every operation and scope, idle and under traffic, completion rule,
-       invalidate without clean
-     - maintenance
-   * - ``top_clean_with_wbb_pending``, ``top_clean_walk_evict_race``
-     - Clean with dirty victims waiting, and a victim evicted during the walk
-     - maintenance
-   * - ``top_way_disable``
-     - Way disable under traffic, ``WAYS_OFF`` and ``pwr_down_o``
-     - way-disable walk
-   * - ``top_maint_invalidate``
-     - Invalidate without clean under traffic, every scope
-     - a model of discarded dirty data
-   * - ``top_quota_edge``
-     - Two allocations one line below quota
-     - quotas
-   * - ``top_scrub_under_miss``
-     - Scrubber at its fastest interval under misses with single-bit errors
-     - scrubber
-   * - ``top_poison``
-     - Poisoned half read, cleared by full-half write and invalidate, table
-       overflow
-     - poison table
    * - ``top_counters_carry``
      - A 48-bit read across a carry of bit 31, which takes too long to
        reach in simulation
      - a way to preset a counter
-   * - ``top_lowpri_prefetch_hit``
-     - A demand hit on a prefetched line under low-priority insertion
-     - prefetcher, dueling
    * - ``formal_rob_order``
      - Per-ID order, one B per burst, nothing lost or duplicated, small ROB
      - nothing
