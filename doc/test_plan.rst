@@ -179,10 +179,14 @@ fail in that case.
      - written
    * - ``top_write_ack_flood``
      - Each port in turn holds B low while it sends 200 small writes to one
-       slice, single beats and FIXED bursts of 16 narrow beats, up to its 64
-       outstanding bursts. The other ports read that slice meanwhile and
-       must complete while B is held. After the release every write gets
-       OKAY and the lines read back as written.
+       slice, single beats and FIXED bursts of 16 narrow beats, as many as
+       the port takes. The other ports read that slice meanwhile and must
+       complete while B is held. After the release every write gets OKAY
+       and the lines read back as written.
+     - written
+   * - ``top_write_ack_flood_r_held``
+     - The same with R held too on the writing port, which first reads 48
+       lines of the slice.
      - written
    * - ``top_reset_mid_traffic``
      - Reset during random traffic, agents and memory reset alongside.

@@ -86,31 +86,36 @@ TOP_TEST(bresp_same_id) {
   }
 }
 
-// Each port in turn holds B low while it writes small pieces to lines of one
-// slice, single beats and FIXED bursts of 16 narrow beats that give a piece
-// per beat, until its 64 bursts are outstanding. The other three ports read
-// the same slice meanwhile: hits, misses and the lines being written. Their
-// reads must complete while B is still held, and once B is released every
-// write gets its B and the lines read back as written.
-TOP_TEST(write_ack_flood) {
+namespace {
+
+// WRITE ACKNOWLEDGEMENT FLOOD
+void ack_flood(Env &env, bool hold_r, const char *name) {
   for (int round = 0; round < 4; round++) {
     const int port = round % env.num_ports;
     const int slice = 2 * round + 1;
+    const uint32_t tag = 0x7700 + uint32_t(round) + (hold_r ? 8 : 0);
     std::vector<uint64_t> written, resident;
-    for (uint32_t n = 0; n < 16; n++) written.push_back(line_addr(slice, 0x380 + n, 0x7700 + uint32_t(round)));
-    for (uint32_t n = 0; n < 48; n++) resident.push_back(line_addr(slice, 0x390 + n, 0x7780 + uint32_t(round)));
+    for (uint32_t n = 0; n < 16; n++) written.push_back(line_addr(slice, 0x380 + n, tag));
+    for (uint32_t n = 0; n < 48; n++) resident.push_back(line_addr(slice, 0x390 + n, tag + 0x80));
     install(env, written);
     for (size_t first = 0; first < resident.size(); first += 16)
       install(env, std::vector<uint64_t>(resident.begin() + long(first), resident.begin() + long(first) + 16));
 
-    // WRITES WITH B HELD
+    // WRITES WITH B HELD, AND READS WITH R HELD
     env.agents[size_t(port)]->cfg.b_stall = 100;
-    std::vector<TxnPtr> writes;
+    std::vector<TxnPtr> writes, own_reads;
+    if (hold_r) {
+      env.agents[size_t(port)]->cfg.r_stall = 100;
+      for (size_t n = 0; n < resident.size(); n++) {
+        own_reads.push_back(make_read(resident[n], 1, 5, kIncr, uint32_t(n % 16)));
+        push(env, port, own_reads.back());
+      }
+    }
     for (int i = 0; i < 200; i++) {
       uint64_t line = written[size_t(i % 16)];
       TxnPtr write;
       if (i % 10 == 9) {
-        write = write_through(env, line_addr(slice, 0x3D0 + uint32_t(i % 16), 0x7800 + uint32_t(i)), uint32_t(i % 16));
+        write = write_through(env, line_addr(slice, 0x3D0 + uint32_t(i % 16), tag + 0x100 + uint32_t(i)), uint32_t(i % 16));
       } else if (i % 3 == 0) {
         write = make_write(env.rng, line + 4 * uint64_t(i % 16), 15, 2, kFixed, uint32_t(i % 16));
       } else {
@@ -130,7 +135,7 @@ TOP_TEST(write_ack_flood) {
         int kind = int(env.rng.below(4));
         if (kind < 2) addr = resident[env.rng.below(resident.size())];
         else if (kind == 2) addr = written[env.rng.below(written.size())];
-        else addr = line_addr(slice, 0x3E0 + uint32_t(env.rng.below(16)), 0x7900 + uint32_t(env.rng.below(64)));
+        else addr = line_addr(slice, 0x3E0 + uint32_t(env.rng.below(16)), tag + 0x200 + uint32_t(env.rng.below(64)));
         auto read = make_read(addr, 1, 5, kIncr, uint32_t(env.rng.below(16)));
         read->cache = kind == 3 ? 0x2 : 0xF;
         push(env, other, read);
@@ -139,23 +144,39 @@ TOP_TEST(write_ack_flood) {
     }
     bool reads_done = wait_all(env, reads, 20000, "reads of other ports while one port holds B");
     size_t held = env.agents[size_t(port)]->outstanding();
-    Log::info("write_ack_flood: port %d holds B, %zu of its bursts outstanding, other ports' reads %s at %llu", port,
-              held, reads_done ? "done" : "NOT done", (unsigned long long)env.now());
+    Log::info("%s: port %d holds B, %zu of its bursts outstanding, other ports' reads %s at %llu", name, port, held,
+              reads_done ? "done" : "NOT done", (unsigned long long)env.now());
     if (!reads_done) {
       int pending = 0;
       for (auto &read : reads) pending += read->t_done == kNever;
-      Log::error("write_ack_flood: %d of %zu reads of slice %d by other ports still pending while port %d holds B",
-                 pending, reads.size(), slice, port);
+      Log::error("%s: %d of %zu reads of slice %d by other ports still pending while port %d holds B", name, pending,
+                 reads.size(), slice, port);
     }
     for (auto &write : writes)
-      if (write->t_done != kNever) Log::error("write_ack_flood: %s completed with B held", write->str().c_str());
+      if (write->t_done != kNever) Log::error("%s: %s completed with B held", name, write->str().c_str());
 
     // RELEASE
     env.agents[size_t(port)]->cfg.b_stall = 0;
-    if (!wait_all(env, writes, 20000, "writes after B is released")) return;
-    for (auto &write : writes) check_resp(*write, kOkay, "write_ack_flood");
+    env.agents[size_t(port)]->cfg.r_stall = 0;
+    own_reads.insert(own_reads.end(), writes.begin(), writes.end());
+    if (!wait_all(env, own_reads, 20000, "requests of the port after B and R are released")) return;
+    for (auto &write : writes) check_resp(*write, kOkay, name);
     env.drain();
     for (size_t n = 0; n < written.size(); n++) push(env, port, make_read(written[n], 1, 5, kIncr, uint32_t(n)));
     env.drain();
   }
 }
+
+}  // namespace
+
+// Each port in turn holds B low while it writes small pieces to lines of one
+// slice, single beats and FIXED bursts of 16 narrow beats that give a piece
+// per beat, as many as the port takes. The other three ports read
+// the same slice meanwhile: hits, misses and the lines being written. Their
+// reads must complete while B is still held, and once B is released every
+// write gets its B and the lines read back as written.
+TOP_TEST(write_ack_flood) { ack_flood(env, false, "write_ack_flood"); }
+
+// The same with R held too on the writing port, which first reads 48 lines
+// of the slice, so that its read data and write acknowledgements both wait
+TOP_TEST(write_ack_flood_r_held) { ack_flood(env, true, "write_ack_flood_r_held"); }
