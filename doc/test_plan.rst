@@ -330,6 +330,12 @@ fail in that case.
        without its lines does not allocate and one in a set with its line
        only replaces it. The array invariants are required.
      - written
+   * - ``top_quota_zero_prefetch``
+     - A stream of 64 lines read by partition 6 is prefetched ahead of
+       demand. The same stream in a partition with a quota of 0, and in one
+       with a way mask of 0, reads each line from memory once, nothing
+       beyond it, and caches nothing.
+     - written
    * - ``top_trim_shrink``
      - A partition that fills every way of three sets shrinks its mask under
        its own traffic. New lines follow the new mask, and the end-of-test

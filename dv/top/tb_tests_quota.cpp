@@ -93,3 +93,63 @@ TOP_TEST(quota_edge) {
   Log::info("quota_edge: pairs one line below the quota allocated none in %d rounds, one in %d, two in %d",
             allocated[0], allocated[1], allocated[2]);
 }
+
+namespace {
+
+// Memory reads of a stream of 64 lines read in 8-beat bursts from port 0,
+// with the lines read that lie beyond the stream
+struct StreamReads {
+  size_t inside = 0, beyond = 0;
+  int cached = 0;
+};
+
+StreamReads stream(Env &env, uint64_t first_line, uint8_t part) {
+  StreamReads result;
+  env.mem->on_read = [&](int, uint64_t line, uint64_t) {
+    if (line >= first_line && line < first_line + 64) result.inside++;
+    else if (line >= first_line + 64 && line < first_line + 256) result.beyond++;
+  };
+  for (int n = 0; n < 16; n++) {
+    auto read = make_read((first_line + 4 * uint64_t(n)) * kLineBytes, 7, 5, kIncr, uint32_t(n));
+    read->user = part;
+    push(env, 0, read);
+    env.run(40);
+  }
+  env.drain();
+  env.run(600);
+  env.drain();
+  env.mem->on_read = nullptr;
+  for (uint64_t line = first_line; line < first_line + 64; line++)
+    result.cached += find_line(env, line * kLineBytes).way >= 0;
+  return result;
+}
+
+}  // namespace
+
+// Prefetches of a partition that may not allocate are dropped without a
+// memory read. A stream of 64 lines in partition 6 shows that the
+// prefetcher runs ahead of demand. The same stream in partition 14, with a
+// quota of 0, and in partition 15, with a way mask of 0, reads each of its
+// lines from memory once, reads nothing beyond it and caches nothing.
+TOP_TEST(quota_zero_prefetch) {
+  env.apb_write(kRegPfCtrl, 1 | 16 << 8);
+  env.apb_write(kRegPartCfg + 8 * 14, 0);
+  env.apb_write(kRegPartWays + 8 * 15, 0);
+  if (!env.wait_not_busy(env.maint_limit)) Log::error("quota_zero_prefetch: trim walks did not end");
+
+  StreamReads normal = stream(env, 0x7C000000ULL / kLineBytes, 6);
+  Log::info("quota_zero_prefetch: partition 6 read %zu lines of the stream and %zu beyond it, %d cached", normal.inside,
+            normal.beyond, normal.cached);
+  if (normal.beyond == 0) Log::error("quota_zero_prefetch: the prefetcher read nothing beyond a stream of 64 lines");
+
+  const uint8_t parts[] = {14, 15};
+  for (int n = 0; n < 2; n++) {
+    StreamReads refused = stream(env, 0x7D000000ULL / kLineBytes + 0x10000 * uint64_t(n), parts[n]);
+    Log::info("quota_zero_prefetch: partition %d read %zu lines of the stream and %zu beyond it, %d cached", parts[n],
+              refused.inside, refused.beyond, refused.cached);
+    if (refused.inside != 64 || refused.beyond != 0 || refused.cached != 0)
+      Log::error("quota_zero_prefetch: partition %d, which may not allocate, read %zu lines of a 64-line stream and %zu "
+                 "beyond it, and %d stay cached",
+                 parts[n], refused.inside, refused.beyond, refused.cached);
+  }
+}
