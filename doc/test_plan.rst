@@ -222,6 +222,11 @@ fail in that case.
        random traffic, where hit plus miss equals the demand pieces of every
        partition. Clear, and the unmapped words of each counter block.
      - written
+   * - ``top_counters_silent_maint``
+     - After traffic and a clear, scrub rewrites, a clean of all, a clean
+       and invalidate by range, a trim and a way-disable walk run with the
+       ports idle. Every counter of every partition reads 0.
+     - written
    * - ``top_counters_prefetch``
      - Streams with the prefetcher on. Hit plus miss per partition, prefetch
        hits within the demand reads, some prefetches counted, and memory

@@ -659,3 +659,62 @@ TOP_TEST(maint_invalidate) {
     }
   }
 }
+
+// Maintenance, scrub and trim work is not counted. After traffic in
+// partitions 1 to 3 and a clear of the counters, the scrubber rewrites
+// flipped words, a clean of all, a clean and invalidate by range, a trim of
+// partition 2 and a way-disable walk run with no request at the ports.
+// Every counter of every partition must then read 0.
+TOP_TEST(counters_silent_maint) {
+  const uint32_t kRegScrubCtrl = 0x038, kRegScrubInterval = 0x03C;
+  env.apb_write(kRegPfCtrl, 0);
+  std::vector<uint64_t> lines;
+  for (int n = 0; n < 240; n++) {
+    uint64_t addr = line_addr(n % 8, 0x2A0 + uint32_t(n / 8) % 16, 0x7E00 + uint32_t(n / 128));
+    auto write = make_full_line_write(env.rng, line_of(addr), uint32_t(n & 15));
+    write->user = uint8_t(1 + n % 3);
+    push(env, n % env.num_ports, write);
+    lines.push_back(addr);
+  }
+  env.drain();
+  env.run(48);
+  env.apb_write(kRegCntCtrl, 1);
+  env.run(16);
+
+  // Scrub rewrites
+  for (size_t n = 0; n < lines.size(); n += 5) flip_data_bits(env, lines[n], int(n & 1), {int(n % 266)});
+  env.apb_write(kRegScrubInterval, 0);
+  env.apb_write(kRegScrubCtrl, 1);
+  env.run(4000);
+  env.apb_write(kRegScrubCtrl, 0);
+  env.flips.clear();
+  if ((env.apb_read(kRegErrCount) & 0xFFFF) == 0)
+    Log::error("counters_silent_maint: no corrected error logged, the scrubber rewrote nothing");
+
+  // Clean of all, clean and invalidate by range, trim, way disable
+  if (!start(env, kClean, kAll)) Log::error("counters_silent_maint: clean of all refused");
+  if (!wait_idle(env, 100000, "clean of all")) return;
+  expect_done(env, "clean of all");
+  set_range(env, lines[0], lines[0] + 0x3FFF);
+  if (!start(env, kCleanInvalidate, kRange)) Log::error("counters_silent_maint: clean and invalidate refused");
+  if (!wait_idle(env, 100000, "clean and invalidate by range")) return;
+  expect_done(env, "clean and invalidate by range");
+  env.apb_write(kRegPartCfg + 8 * 2, 4);
+  if (!wait_idle(env, 100000, "trim of partition 2")) return;
+  env.apb_write(kRegWayDisable, 0x0003);
+  if (!wait_idle(env, 100000, "way disable")) return;
+  expect_done(env, "way disable");
+  env.apb_write(kRegWayDisable, 0);
+  env.run(100);
+
+  int counted = 0;
+  for (int part = 0; part < 16; part++)
+    for (int kind = 0; kind < kCntKinds; kind++) {
+      uint32_t addr = kRegCnt + 0x40 * uint32_t(part) + 8 * uint32_t(kind);
+      uint64_t value = env.apb_read(addr) | uint64_t(env.apb_read(addr + 4) & 0xFFFF) << 32;
+      if (value && counted++ < 8)
+        Log::error("counters_silent_maint: counter %d of partition %d reads %llu after maintenance only", kind, part,
+                   (unsigned long long)value);
+    }
+  if (lines_held(env, 0, 2) > 4) Log::error("counters_silent_maint: partition 2 above its quota of 4 after its trim");
+}
