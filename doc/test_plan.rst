@@ -414,6 +414,11 @@ fail in that case.
        Allocating writes go to memory while off and during the wake, and are
        cached after it. ``pwr_down_o`` falls by the fifth cycle.
      - written
+   * - ``top_maint_wake_restart``
+     - Ways 8 to 15 enabled with a wake time of 3,000 cycles, every way
+       about 2,000 cycles later. An allocating write past the first count
+       but inside the restarted one goes to memory, one after it is cached.
+     - written
    * - ``top_maint_trim_quota``
      - A quota lowered to 100 lines after the partition filled 500 lines per
        slice. Reading every line back hits on at most 100 per slice.

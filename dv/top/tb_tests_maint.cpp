@@ -718,3 +718,43 @@ TOP_TEST(counters_silent_maint) {
     }
   if (lines_held(env, 0, 2) > 4) Log::error("counters_silent_maint: partition 2 above its quota of 4 after its trim");
 }
+
+// Ways enabled while an earlier wake is counting restart the count for every
+// waking way. Ways 8 to 15 are enabled first with a wake time of 3,000
+// cycles, every way about 2,000 cycles later. An allocating write past the
+// first count but inside the second goes to memory, and one after the
+// second is cached.
+TOP_TEST(maint_wake_restart) {
+  std::set<uint64_t> written;
+  env.mem->on_write = [&](int, uint32_t, uint64_t addr, const std::vector<uint32_t> &, uint64_t) {
+    written.insert(line_of(addr));
+  };
+  auto goes_to_memory = [&](uint64_t line) {
+    auto write = make_full_line_write(env.rng, line, 1);
+    push(env, 0, write);
+    env.run_until([&] { return write->t_done != kNever; }, 5000, "full-line write");
+    env.run(400);
+    return written.count(line) != 0;
+  };
+
+  env.apb_write(kRegWayDisable, 0xFFFF);
+  if (!wait_idle(env, 100000, "disable of every way")) return;
+  expect_done(env, "disable of every way");
+  env.apb_write(kRegPwrWake, 3000);
+
+  uint64_t first = env.now();
+  env.apb_write(kRegWayDisable, 0x00FF);
+  env.run(1500);
+  if (!goes_to_memory(0xCE0000)) Log::error("maint_wake_restart: allocating write cached during the first wake");
+  uint64_t second = env.now();
+  env.apb_write(kRegWayDisable, 0);
+  Log::info("maint_wake_restart: every way enabled %llu cycles after ways 8 to 15", (unsigned long long)(second - first));
+  if (second - first > 2600) Log::error("maint_wake_restart: second enable too late for the case");
+
+  env.run(first + 3200 - env.now());
+  if (!goes_to_memory(0xCE0001))
+    Log::error("maint_wake_restart: allocating write cached after the first wake time, before the restarted one");
+  env.run(second + 3300 - env.now());
+  if (goes_to_memory(0xCE0002)) Log::error("maint_wake_restart: allocating write not cached after the restarted wake");
+  env.mem->on_write = nullptr;
+}
