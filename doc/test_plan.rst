@@ -419,6 +419,13 @@ fail in that case.
        about 2,000 cycles later. An allocating write past the first count
        but inside the restarted one goes to memory, one after it is cached.
      - written
+   * - ``top_trim_pending_order``
+     - Shrinking way masks of partitions 9 and then 4 written while a clean
+       of all runs with slow memory writes. Both writes complete, a START is
+       refused, and after the clean sets ``DONE`` the trims run as
+       partition 4 then 9 in ``TRIM_STATUS.PART`` without setting ``DONE``
+       again. The array invariants are required.
+     - written
    * - ``top_maint_trim_quota``
      - A quota lowered to 100 lines after the partition filled 500 lines per
        slice. Reading every line back hits on at most 100 per slice.

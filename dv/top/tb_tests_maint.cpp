@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <map>
 #include <set>
+#include <string>
 #include <vector>
 
 #include "Vmxl_tb.h"
@@ -757,4 +758,57 @@ TOP_TEST(maint_wake_restart) {
   env.run(second + 3300 - env.now());
   if (goes_to_memory(0xCE0002)) Log::error("maint_wake_restart: allocating write not cached after the restarted wake");
   env.mem->on_write = nullptr;
+}
+
+// Shrinking partition-table writes while a clean of all runs are accepted
+// and leave their trims pending. Partition 9 is written before partition 4,
+// but the trims start lowest partition first once the clean is done.
+// TRIM_STATUS.PART follows them, neither trim sets DONE, and a START while
+// they are pending is refused.
+TOP_TEST(trim_pending_order) {
+  env.require_invariants = true;
+  for (uint32_t set = 0; set < 4; set++)
+    for (uint32_t tag = 0; tag < 16; tag++) {
+      auto low = make_full_line_write(env.rng, line_of(line_addr(2, 0x1C0 + set, 0x7F00 + tag)), tag);
+      low->user = 4;
+      push(env, int(tag % 4), low);
+      auto high = make_full_line_write(env.rng, line_of(line_addr(3, 0x1C0 + set, 0x7F00 + tag)), tag);
+      high->user = 9;
+      push(env, int(tag % 4), high);
+    }
+  stream_writes(env, 0x7E000000ULL / kLineBytes, 2000, 1, env.num_ports);
+  env.drain();
+  env.mem->cfg.aw_stall = 70;
+
+  if (!start(env, kClean, kAll)) Log::error("trim_pending_order: clean of all refused while idle");
+  if (env.apb(true, kRegPartWays + 8 * 9, 0x000F).slverr) Log::error("trim_pending_order: partition 9 write refused");
+  if (env.apb(true, kRegPartWays + 8 * 4, 0x00F0).slverr) Log::error("trim_pending_order: partition 4 write refused");
+  if (!(env.apb_read(kRegTrimStatus) & 1)) Log::error("trim_pending_order: TRIM_STATUS.BUSY clear with two trims pending");
+  if (start(env, kInvalidate, kAll)) Log::error("trim_pending_order: START accepted with an operation running");
+
+  std::vector<int> order;
+  bool clean_done = false;
+  uint64_t until = env.now() + 400000;
+  while (env.now() < until) {
+    uint32_t maint = env.apb_read(kRegMaintStatus);
+    uint32_t trim = env.apb_read(kRegTrimStatus);
+    if (maint & kStatusDone) {
+      if (clean_done) Log::error("trim_pending_order: MAINT_STATUS.DONE set again while the trims ran");
+      clean_done = true;
+      env.apb_write(kRegMaintStatus, kStatusDone);
+      env.mem->cfg.aw_stall = 0;
+    } else if (clean_done && (trim & 1)) {
+      int part = int((trim >> 4) & 15);
+      if (order.empty() || order.back() != part) order.push_back(part);
+    }
+    if (!(maint & kStatusBusy)) break;
+    env.run(20);
+  }
+  std::string seen;
+  for (int part : order) seen += " " + std::to_string(part);
+  Log::info("trim_pending_order: TRIM_STATUS.PART after the clean:%s", seen.c_str());
+  if (!clean_done) Log::error("trim_pending_order: the clean of all never set DONE");
+  if (env.apb_read(kRegMaintStatus) & kStatusBusy) Log::error("trim_pending_order: still busy at the limit");
+  if (order != std::vector<int>{4, 9}) Log::error("trim_pending_order: trims ran in the order%s, expected 4 9", seen.c_str());
+  env.mem->cfg.aw_stall = 0;
 }
