@@ -177,6 +177,17 @@ fail in that case.
      - A write-through miss, then a write hit on the same ID and one on
        another ID. The same-ID hit waits for the miss, the other does not.
      - written
+   * - ``top_write_ack_flood``
+     - Each port in turn holds B low while it sends 200 small writes to one
+       slice, single beats and FIXED bursts of 16 narrow beats, as many as
+       the port takes. The other ports read that slice meanwhile and must
+       complete while B is held. After the release every write gets OKAY
+       and the lines read back as written.
+     - written
+   * - ``top_write_ack_flood_r_held``
+     - The same with R held too on the writing port, which first reads 48
+       lines of the slice.
+     - written
    * - ``top_reset_mid_traffic``
      - Reset during random traffic, agents and memory reset alongside.
      - written
@@ -211,10 +222,21 @@ fail in that case.
        random traffic, where hit plus miss equals the demand pieces of every
        partition. Clear, and the unmapped words of each counter block.
      - written
+   * - ``top_counters_silent_maint``
+     - After traffic and a clear, scrub rewrites, a clean of all, a clean
+       and invalidate by range, a trim and a way-disable walk run with the
+       ports idle. Every counter of every partition reads 0.
+     - written
    * - ``top_counters_prefetch``
      - Streams with the prefetcher on. Hit plus miss per partition, prefetch
        hits within the demand reads, some prefetches counted, and memory
        reads between the prefetches and the misses plus prefetches.
+     - written
+   * - ``top_lowpri_prefetch_hit``
+     - A partition of two ways with low-priority insertion prefetches 16
+       lines. The first demand read of each is a hit and a prefetch hit, a
+       second read only a hit. A miss then replaces the line hit once after
+       its prefetch, not a demand line hit twice.
      - written
    * - ``top_irq_*``
      - One test per interrupt cause (``ecc_corrected``,
@@ -254,6 +276,14 @@ fail in that case.
        bits of stored data and check bits are flipped. Data checked against
        the model, and no uncorrectable error may be logged.
      - written
+   * - ``top_scrub_under_miss``
+     - Scrubber at its shortest interval while another partition misses and
+       evicts in the ways beside 256 idle lines. Single bits of 200 idle
+       halves and of churning lines are flipped under traffic. No read sees
+       an error, no uncorrectable error is logged, every idle half holds its
+       good word again within one pass after the traffic, and a further
+       pass logs nothing.
+     - known failure (visit rate)
    * - ``top_outstanding_limit``
      - Port 0 offers 80 bursts, first with R and B held low, then with 2,500
        cycles of memory latency. At most 64 are outstanding at any cycle, the
@@ -284,11 +314,32 @@ fail in that case.
        strobes clear, SLVERR and kind 3 on every later read of the half, good
        data in the other half and after a write of the whole half.
      - written
+   * - ``top_poison``
+     - Poisoned halves read with SLVERR and kind 3, cleared by an
+       address-range invalidate of the line not cached, by an address-range
+       clean and invalidate of the line fetched again and written, and by a
+       write of the whole half. A partial write and a clean and invalidate
+       by partition leave the entry. A ninth victim in one slice logs kind 4
+       and reads as memory, and a freed entry takes the next one.
+     - written
    * - ``top_quota_limit``
      - A partition with a quota of 20 reads 60 lines of one slice with the
        allocate hint. Exactly 40 of them go to memory again on a second
        read. Four allocating misses at once two lines below a raised quota
        leave 21 or 22 lines.
+     - written
+   * - ``top_quota_edge``
+     - A partition one line below its quota of 12 in a slice gets two
+       allocating misses at once or one cycle apart, reads or stashes, in
+       one set or two. At most one allocates. At the quota, a miss in a set
+       without its lines does not allocate and one in a set with its line
+       only replaces it. The array invariants are required.
+     - written
+   * - ``top_quota_zero_prefetch``
+     - A stream of 64 lines read by partition 6 is prefetched ahead of
+       demand. The same stream in a partition with a quota of 0, and in one
+       with a way mask of 0, reads each line from memory once, nothing
+       beyond it, and caches nothing.
      - written
    * - ``top_trim_shrink``
      - A partition that fills every way of three sets shrinks its mask under
@@ -336,6 +387,20 @@ fail in that case.
      - Dirty lines of the partition evicted by other traffic during its
        clean, with slow memory writes.
      - written
+   * - ``top_maint_invalidate``
+     - Invalidate without clean by range, partition, set and way, and all,
+       each while two ports send write-throughs and reads beside the scope.
+       Dirty lines of the scope are invalid at ``DONE``, none is written
+       back, and each reads back as memory held it at the start. Dirty lines
+       outside the scope stay valid and dirty, and every write-through is in
+       memory.
+     - written
+   * - ``top_clean_with_wbb_pending``
+     - Dirty victims wait in the write-back buffers for a memory that takes
+       AW and W slowly, while two ports read misses and one reads the
+       victims. A clean of scope all started then must wait for them, and
+       every write acknowledged before the start is in memory at ``DONE``.
+     - written
    * - ``top_maint_trim_mask``
      - A way mask shrunk after the partition filled, with the array
        invariants required at the end.
@@ -348,6 +413,18 @@ fail in that case.
      - Every way disabled and powered down, then enabled with a wake time.
        Allocating writes go to memory while off and during the wake, and are
        cached after it. ``pwr_down_o`` falls by the fifth cycle.
+     - written
+   * - ``top_maint_wake_restart``
+     - Ways 8 to 15 enabled with a wake time of 3,000 cycles, every way
+       about 2,000 cycles later. An allocating write past the first count
+       but inside the restarted one goes to memory, one after it is cached.
+     - written
+   * - ``top_trim_pending_order``
+     - Shrinking way masks of partitions 9 and then 4 written while a clean
+       of all runs with slow memory writes. Both writes complete, a START is
+       refused, and after the clean sets ``DONE`` the trims run as
+       partition 4 then 9 in ``TRIM_STATUS.PART`` without setting ``DONE``
+       again. The array invariants are required.
      - written
    * - ``top_maint_trim_quota``
      - A quota lowered to 100 lines after the partition filled 500 lines per
@@ -651,6 +728,14 @@ outside CI. The ordering-model note gives the results.
 Not written
 -----------
 
+Cases of this list that were written under other names are in the tables
+above: the clean by partition and way disable under a write stream is
+``top_maint_partition_stream``, clean and clean-and-invalidate of every
+scope are run by the ``top_maint_*`` tests, a victim evicted during a clean
+walk is
+``top_maint_evict_after_pass``, and way disable with ``WAYS_OFF`` and
+``pwr_down_o`` is ``top_maint_partition_stream`` with ``top_maint_wake``.
+
 .. list-table::
    :header-rows: 1
    :widths: 36 44 20
@@ -658,40 +743,10 @@ Not written
    * - Test
      - Case
      - Waits for
-   * - ``top_clean_partition_way_disable_streaming``
-     - The requirements' case: clean by partition, then way disable, while
-       that partition streams writes
-     - maintenance
-   * - ``top_maint_ops``, ``top_maint_invalidate``
-     - Every operation and scope, idle and under traffic, completion rule,
-       invalidate without clean
-     - maintenance
-   * - ``top_clean_with_wbb_pending``, ``top_clean_walk_evict_race``
-     - Clean with dirty victims waiting, and a victim evicted during the walk
-     - maintenance
-   * - ``top_way_disable``
-     - Way disable under traffic, ``WAYS_OFF`` and ``pwr_down_o``
-     - way-disable walk
-   * - ``top_maint_invalidate``
-     - Invalidate without clean under traffic, every scope
-     - a model of discarded dirty data
-   * - ``top_quota_edge``
-     - Two allocations one line below quota
-     - quotas
-   * - ``top_scrub_under_miss``
-     - Scrubber at its fastest interval under misses with single-bit errors
-     - scrubber
-   * - ``top_poison``
-     - Poisoned half read, cleared by full-half write and invalidate, table
-       overflow
-     - poison table
    * - ``top_counters_carry``
      - A 48-bit read across a carry of bit 31, which takes too long to
        reach in simulation
      - a way to preset a counter
-   * - ``top_lowpri_prefetch_hit``
-     - A demand hit on a prefetched line under low-priority insertion
-     - prefetcher, dueling
    * - ``formal_mshr_hazard``
      - No line in two MSHRs, a matched entry never freed before its request
        leaves S3, progress within a bound
