@@ -2261,6 +2261,10 @@ uncorrectable.
      - Written back with that half's strobes clear. The half enters the
        poison table.
      - 2
+   * - Uncorrectable half of a dirty line written back by a clean or a
+       clean and invalidate
+     - As for a dirty victim. A clean leaves the line valid and clean.
+     - 2
    * - Read of a poisoned half
      - SLVERR on the beat of that half, until a write covers the whole half
        or an address-range invalidate of the line clears the entry.
