@@ -426,6 +426,12 @@ fail in that case.
        partition 4 then 9 in ``TRIM_STATUS.PART`` without setting ``DONE``
        again. The array invariants are required.
      - written
+   * - ``top_way_disable_writes``
+     - Way 0 disabled while it holds 512 dirty lines of a one-way partition
+       and every port writes and reads them. Every write acknowledged before
+       ``DONE`` is in memory at ``DONE``, and no line of the partition is
+       left valid.
+     - written
    * - ``top_maint_trim_quota``
      - A quota lowered to 100 lines after the partition filled 500 lines per
        slice. Reading every line back hits on at most 100 per slice.

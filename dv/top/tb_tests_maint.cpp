@@ -812,3 +812,78 @@ TOP_TEST(trim_pending_order) {
   if (order != std::vector<int>{4, 9}) Log::error("trim_pending_order: trims ran in the order%s, expected 4 9", seen.c_str());
   env.mem->cfg.aw_stall = 0;
 }
+
+// Partition 7 holds 512 dirty lines in way 0 when way 0 is disabled, and
+// partial writes and reads of those lines from every port race the walk.
+// Writes before the walk reaches a set hit and are cleaned by it, and later
+// ones go to memory, so every write acknowledged before DONE is in memory
+// then and no line is left valid.
+TOP_TEST(way_disable_writes) {
+  const uint8_t part = 7;
+  env.apb_write(kRegPartWays + 8 * part, 0x0001);
+  if (!wait_idle(env, env.maint_limit, "trim walk of the narrowed way mask")) return;
+
+  std::vector<uint64_t> lines;
+  std::vector<TxnPtr> writes;
+  for (uint32_t set = 0; set < 64; set++)
+    for (int slice = 0; slice < 8; slice++) {
+      lines.push_back(line_addr(slice, 0x300 + set, 0x7D00));
+      auto write = make_full_line_write(env.rng, line_of(lines.back()), set & 15);
+      write->user = part;
+      push(env, slice % env.num_ports, write);
+      writes.push_back(write);
+    }
+  env.drain();
+
+  env.apb_write(kRegWayDisable, 0x0001);
+  for (int n = 0; n < 800; n++) {
+    uint64_t addr = lines[env.rng.below(lines.size())];
+    TxnPtr txn = n % 4 == 3 ? make_read(addr, 1, 5, kIncr, uint32_t(n & 15))
+                            : make_write(env.rng, addr + 4 * env.rng.below(16), 0, 2, kIncr, uint32_t(n & 15));
+    txn->user = part;
+    txn->delay = int(env.rng.below(4));
+    push(env, n % env.num_ports, txn);
+    if (txn->write) writes.push_back(txn);
+  }
+  if (!wait_idle(env, 200000, "disable of way 0")) return;
+  uint64_t done = env.now();
+  expect_done(env, "disable of way 0");
+
+  // Memory at DONE holds, for every byte, a write that no write completed
+  // before DONE follows, or one still in flight then
+  std::map<uint64_t, std::vector<const Txn *>> writers;
+  for (auto &write : writes) {
+    if (write->t_addr >= done) continue;
+    for (int n = 0; n <= write->len; n++)
+      for (int lane = 0; lane < kBusBytes; lane++)
+        if ((write->wstrb[size_t(n)] >> lane) & 1)
+          writers[(write->addr & ~uint64_t(kBusBytes - 1)) + uint64_t(n * kBusBytes + lane)].push_back(write.get());
+  }
+  int stale = 0;
+  for (auto &[addr, list] : writers) {
+    uint8_t actual = env.image.read(addr);
+    bool legal = false;
+    for (const Txn *write : list) {
+      bool followed = false;
+      for (const Txn *other : list) followed |= other->t_done < done && other->t_addr > write->t_done;
+      int beat = int((addr - (write->addr & ~uint64_t(kBusBytes - 1))) / kBusBytes);
+      legal |= !followed && write->wdata[size_t(beat)][addr % kBusBytes] == actual;
+    }
+    if (!legal && stale++ < 4)
+      Log::error("way_disable_writes: byte 0x%llx is %02x in memory at DONE, not the last acknowledged write",
+                 (unsigned long long)addr, actual);
+  }
+  int racing = 0;
+  for (size_t n = lines.size(); n < writes.size(); n++) racing += writes[n]->t_done < done;
+  Log::info("way_disable_writes: %zu bytes checked in memory at DONE, %d stale, %d of %zu partial writes done before "
+            "DONE",
+            writers.size(), stale, racing, writes.size() - lines.size());
+  if (racing == 0) Log::error("way_disable_writes: no partial write completed during the walk");
+
+  int valid = 0;
+  for (uint64_t addr : lines) valid += find_line(env, addr).way >= 0;
+  if (valid) Log::error("way_disable_writes: %d lines of the partition valid after way 0 was walked", valid);
+  if ((env.apb_read(kRegPwrStatus) & 0xFFFF) != 0x0001) Log::error("way_disable_writes: WAYS_OFF is not way 0 alone");
+  env.drain();
+  env.apb_write(kRegWayDisable, 0);
+}
