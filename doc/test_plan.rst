@@ -164,6 +164,13 @@ fail in that case.
    * - ``top_registers``
      - Reset values and read-back of the register map.
      - written
+   * - ``top_registers_maint``
+     - Read-back of the maintenance operands, ``MAINT_CTRL`` and
+       ``IRQ_ENABLE``. A ``START`` with ``OP`` 0 or ``SCOPE`` above 3 is
+       ignored whole without an error. W1S bits read 0, a W1C write of clear
+       bits and writes to RO registers change nothing, and ``paddr[1:0]``
+       is ignored.
+     - written
    * - ``top_hash_mode``
      - Fold placement of the specification's examples, then plain mode set
        before traffic. Placement checked through memory IDs and

@@ -887,3 +887,56 @@ TOP_TEST(way_disable_writes) {
   env.drain();
   env.apb_write(kRegWayDisable, 0);
 }
+
+// Maintenance and interrupt registers: read-back of every RW field, START
+// with OP 0 or SCOPE above 3 ignored whole without an error, W1S and W1C
+// bits, writes to RO registers ignored, and paddr[1:0] ignored
+TOP_TEST(registers_maint) {
+  struct Rw {
+    uint32_t addr, mask;
+  } rw[] = {{kRegMaintCtrl, 0x73},      {kRegMaintFirstLo, 0xFFFFFFC0}, {kRegMaintFirstHi, 0xFF},
+            {kRegMaintLastLo, 0xFFFFFFC0}, {kRegMaintLastHi, 0xFF},      {kRegMaintPart, 0xF},
+            {kRegMaintSetWay, 0x070F03FF}, {kRegIrqEnable, 0x101FF}};
+  const uint32_t no_start = ~(1u << 31);
+  for (auto &reg : rw) {
+    for (uint32_t pattern : {0xFFFFFFFFu & no_start, 0x5A5A5A5Au & no_start, uint32_t(env.rng.u64()) & no_start}) {
+      auto write = env.apb(true, reg.addr, pattern);
+      uint32_t value = env.apb_read(reg.addr);
+      if (write.slverr || value != (pattern & reg.mask))
+        Log::error("register 0x%03x reads 0x%08x after writing 0x%08x (pslverr %d), expected 0x%08x", reg.addr, value,
+                   pattern, write.slverr, pattern & reg.mask);
+    }
+  }
+  env.apb_write(kRegIrqEnable, 0);
+
+  // START ignored whole
+  env.apb_write(kRegMaintCtrl, 0x31);
+  for (uint32_t command : {1u << 31 | 0x10u, 1u << 31 | 0x51u, 1u << 31 | 0x73u}) {
+    auto write = env.apb(true, kRegMaintCtrl, command);
+    env.run(4);
+    uint32_t ctrl = env.apb_read(kRegMaintCtrl), status = env.apb_read(kRegMaintStatus);
+    if (write.slverr || ctrl != 0x31 || status != 0)
+      Log::error("MAINT_CTRL write 0x%08x: pslverr %d, MAINT_CTRL 0x%x, MAINT_STATUS 0x%x, expected ignored whole",
+                 command, write.slverr, ctrl, status);
+  }
+
+  // W1S reads 0, W1C of a clear bit, RO writes
+  struct Quiet {
+    uint32_t addr, write, expect;
+  } quiet[] = {{kRegErrStatus, 1u << 31, 0}, {kRegCntCtrl, 1, 0}, {kRegMaintStatus, 0x7, 0},
+               {kRegIrqStatus, 0x101FF, 0}, {kRegId, 0, 0x4D584C43}, {0x004, 0, 0x0100}, {kRegStatus, 0, 1},
+               {kRegPwrStatus, 0xFFFFFFFF, 0}, {kRegTrimStatus, 0xFFFFFFFF, 0}};
+  for (auto &reg : quiet) {
+    auto write = env.apb(true, reg.addr, reg.write);
+    uint32_t value = env.apb_read(reg.addr);
+    if (write.slverr || value != reg.expect)
+      Log::error("register 0x%03x reads 0x%08x after writing 0x%08x (pslverr %d), expected 0x%08x", reg.addr, value,
+                 reg.write, write.slverr, reg.expect);
+  }
+
+  // paddr[1:0]
+  env.apb_write(kRegMaintPart + 3, 0x9);
+  if (env.apb_read(kRegMaintPart + 1) != 0x9)
+    Log::error("MAINT_PART written at offset 3 reads 0x%x at offset 1", env.apb_read(kRegMaintPart + 1));
+  env.apb_write(kRegMaintCtrl, 0);
+}
