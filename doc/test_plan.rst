@@ -335,6 +335,12 @@ fail in that case.
        read. Four allocating misses at once two lines below a raised quota
        leave 21 or 22 lines.
      - written
+   * - ``top_poison_merge_excl``
+     - A whole-half write merged into the pending allocating fill of a
+       poisoned line clears the entry. A failed exclusive write of the half
+       leaves it, and one that passes after an exclusive read of the other
+       half clears it.
+     - written
    * - ``top_quota_edge``
      - A partition one line below its quota of 12 in a slice gets two
        allocating misses at once or one cycle apart, reads or stashes, in

@@ -251,3 +251,68 @@ TOP_TEST(poison) {
   read_checked(env, victims[0], 0, kOkay, "read of the freed half");
   expect_delta(env, 3, reads, 2, "table overflow");
 }
+
+// Two more ways to write a whole poisoned half. One merges into the pending
+// allocating fill of its line and clears the entry. A failed exclusive write
+// clears nothing, and one that passes after an exclusive read of the other
+// half clears it.
+TOP_TEST(poison_merge_excl) {
+  env.apb_write(kRegPartWays + 8 * kPoisonPart, 0x0001);
+  if (!env.wait_not_busy(env.maint_limit)) Log::error("poison_merge_excl: trim walk of the narrowed way mask did not end");
+
+  // MERGE INTO A PENDING FILL
+  uint32_t reads = err_count(env, 3);
+  uint64_t a = poison_victim(env, 5, 0x314, 0xF00, 0);
+  env.mem->cfg.latency = 800;
+  bool fetching = false;
+  env.mem->on_read = [&](int, uint64_t line, uint64_t) { fetching |= line == line_of(a); };
+  auto fill = make_read(a, 1, 5, kIncr, 1);
+  fill->user = kPoisonPart;
+  push(env, 0, fill);
+  env.run_until([&] { return fetching; }, 2000, "memory read of the allocating fill");
+  auto merged = make_write(env.rng, a, 0, 5, kIncr, 2);
+  merged->user = kPoisonPart;
+  push(env, 1, merged);
+  env.drain();
+  env.mem->on_read = nullptr;
+  env.mem->cfg.latency = 160;
+  check_resp(*merged, kOkay, "whole-half write merged into a pending fill");
+  if (fill->rresp.size() == 2 && fill->rresp[1] != kOkay)
+    Log::error("poison_merge_excl: the fill's other half got %s", resp_name(fill->rresp[1]));
+  if (merged->t_done < fill->t_done)
+    Log::info("poison_merge_excl: the whole-half write completed before the fill, so it did not merge");
+  env.ecc_lines.erase(line_of(a));
+  env.flips.erase({line_of(a), 0});
+  read_checked(env, a, 0, kOkay, "read after a whole-half write merged into the fill", 0x2);
+  Log::info("poison_merge_excl: fill half 0 %s", fill->rresp.empty() ? "none" : resp_name(fill->rresp[0]));
+  expect_delta(env, 3, reads, fill->rresp.empty() || fill->rresp[0] == kOkay ? 0 : 1, "merged write");
+
+  // EXCLUSIVE WRITES
+  reads = err_count(env, 3);
+  uint64_t b = poison_victim(env, 7, 0x315, 0xF10, 0);
+  auto failing = make_write(env.rng, b, 0, 5, kIncr, 3);
+  failing->lock = true;
+  failing->cache = 0x2;
+  push(env, 2, failing);
+  env.drain();
+  check_resp(*failing, kOkay, "exclusive write without a reservation");
+  read_checked(env, b, 0, kSlverr, "read after a failed exclusive write of the poisoned half");
+  auto reserve = make_read(b + 32, 0, 5, kIncr, 4);
+  reserve->lock = true;
+  reserve->cache = 0x2;
+  push(env, 3, reserve);
+  env.drain();
+  check_resp(*reserve, kExokay, "exclusive read of the good half");
+  auto passing = make_write(env.rng, b, 0, 5, kIncr, 4);
+  passing->lock = true;
+  passing->cache = 0x2;
+  push(env, 3, passing);
+  env.drain();
+  check_resp(*passing, kExokay, "exclusive write of the poisoned half after a reservation");
+  if (passing->bresp == kExokay) {
+    env.ecc_lines.erase(line_of(b));
+    env.flips.erase({line_of(b), 0});
+    read_checked(env, b, 0, kOkay, "read after a passing exclusive write of the whole half");
+  }
+  expect_delta(env, 3, reads, 1, "exclusive writes");
+}
