@@ -329,17 +329,17 @@ fail in that case.
        by partition leave the entry. A ninth victim in one slice logs kind 4
        and reads as memory, and a freed entry takes the next one.
      - written
-   * - ``top_quota_limit``
-     - A partition with a quota of 20 reads 60 lines of one slice with the
-       allocate hint. Exactly 40 of them go to memory again on a second
-       read. Four allocating misses at once two lines below a raised quota
-       leave 21 or 22 lines.
-     - written
    * - ``top_poison_merge_excl``
      - A whole-half write merged into the pending allocating fill of a
        poisoned line clears the entry. A failed exclusive write of the half
        leaves it, and one that passes after an exclusive read of the other
        half clears it.
+     - written
+   * - ``top_quota_limit``
+     - A partition with a quota of 20 reads 60 lines of one slice with the
+       allocate hint. Exactly 40 of them go to memory again on a second
+       read. Four allocating misses at once two lines below a raised quota
+       leave 21 or 22 lines.
      - written
    * - ``top_quota_edge``
      - A partition one line below its quota of 12 in a slice gets two
