@@ -335,6 +335,12 @@ fail in that case.
        leaves it, and one that passes after an exclusive read of the other
        half clears it.
      - written
+   * - ``top_ecc_dirty_clean``
+     - A clean, and a clean and invalidate, of a dirty line with a
+       double-bit error in one half. One write-back with that half's strobes
+       clear, kind 2 logged once, SLVERR on later reads of the half and OKAY
+       on the other, good data after a write of the half.
+     - written
    * - ``top_quota_limit``
      - A partition with a quota of 20 reads 60 lines of one slice with the
        allocate hint. Exactly 40 of them go to memory again on a second

@@ -316,3 +316,45 @@ TOP_TEST(poison_merge_excl) {
   }
   expect_delta(env, 3, reads, 1, "exclusive writes");
 }
+
+// A clean, and a clean and invalidate, of a dirty line whose half holds a
+// double-bit error write it back like a dirty victim, with that half's
+// strobes clear. A later read of the half must get SLVERR, never memory's
+// older data with OKAY, until a write of the whole half.
+TOP_TEST(ecc_dirty_clean) {
+  for (int round = 0; round < 2; round++) {
+    const int op = round ? kOpCleanInvalidate : 1;
+    uint64_t addr = line_addr(3 + round, 0x316, 0xF20);
+    push(env, 0, make_full_line_write(env.rng, line_of(addr), 1));
+    env.drain();
+    if (!flip_data_bits(env, addr, 1, {5, 140})) return;
+    env.ecc_lines.insert(line_of(addr));
+    uint32_t dirty_errors = err_count(env, 2);
+
+    std::vector<std::pair<uint32_t, uint32_t>> strobes;
+    env.mem->on_write = [&](int, uint32_t id, uint64_t at, const std::vector<uint32_t> &strb, uint64_t) {
+      if (((id >> 6) & 1) && line_of(at) == line_of(addr) && strb.size() == 2) strobes.push_back({strb[0], strb[1]});
+    };
+    set_range(env, addr, addr);
+    run_maint(env, op, kScopeRange, round ? "clean and invalidate of a bad half" : "clean of a bad half");
+    env.drain();
+    env.mem->on_write = nullptr;
+    if (strobes.size() != 1 || strobes[0].first != 0xFFFFFFFFu || strobes[0].second != 0)
+      Log::error("ecc_dirty_clean round %d: %zu write-backs, first strobes 0x%08x 0x%08x, expected one with half 1 clear",
+                 round, strobes.size(), strobes.empty() ? 0 : strobes[0].first, strobes.empty() ? 0 : strobes[0].second);
+    expect_delta(env, 2, dirty_errors, 1, "write-back of a bad half by a clean");
+    if (round && find_line(env, addr).way >= 0) Log::error("ecc_dirty_clean: clean and invalidate left the line valid");
+
+    read_checked(env, addr, 1, kSlverr, "read of the bad half after the clean");
+    read_checked(env, addr, 0, kOkay, "read of the good half after the clean");
+    read_checked(env, addr, 1, kSlverr, "second read of the bad half after the clean", 0xF);
+
+    auto repair = make_write(env.rng, addr + 32, 0, 5, kIncr, 3);
+    push(env, 1, repair);
+    env.drain();
+    check_resp(*repair, kOkay, "write of the whole bad half");
+    env.ecc_lines.erase(line_of(addr));
+    env.flips.erase({line_of(addr), 1});
+    read_checked(env, addr, 1, kOkay, "read after the half was written");
+  }
+}
