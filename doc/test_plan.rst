@@ -291,6 +291,12 @@ fail in that case.
        good word again within one pass after the traffic, and a further
        pass logs nothing.
      - known failure (visit rate)
+   * - ``top_scrub_double_bit``
+     - Double-bit errors found by the scrubber alone. The clean line is
+       invalidated and logged once as kind 1. The dirty line stays valid and
+       dirty, logs kind 2 on every pass and reads SLVERR until a write of the
+       whole half, after which passes log nothing.
+     - written
    * - ``top_outstanding_limit``
      - Port 0 offers 80 bursts, first with R and B held low, then with 2,500
        cycles of memory latency. At most 64 are outstanding at any cycle, the

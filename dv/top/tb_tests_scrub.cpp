@@ -171,3 +171,52 @@ TOP_TEST(scrub_under_miss) {
   // must not put the flipped bits back
   env.flips.clear();
 }
+
+// Double-bit errors found by the scrubber alone. A clean line is invalidated
+// and logged once as kind 1. A dirty line stays valid and dirty, is logged as
+// kind 2 on every pass and its half reads SLVERR, until a write of the whole
+// half, after which passes log nothing and the half reads the written data.
+TOP_TEST(scrub_double_bit) {
+  uint64_t clean = line_addr(4, 0x2E0, 0x6200), dirty = line_addr(5, 0x2E1, 0x6201);
+  push(env, 0, make_read(clean, 1, 5, kIncr, 1));
+  push(env, 1, make_full_line_write(env.rng, line_of(dirty), 2));
+  env.drain();
+  if (!flip_data_bits(env, clean, 1, {17, 99}) || !flip_data_bits(env, dirty, 0, {3, 250})) return;
+  env.ecc_lines.insert(line_of(dirty));
+  uint32_t clean_errors = err_count(env, 1), dirty_errors = err_count(env, 2);
+
+  // Several passes, allowing for the slow visit rate
+  env.apb_write(kRegScrubInterval, 0);
+  env.apb_write(kRegScrubCtrl, 1);
+  uint64_t pass = 1024 + uint64_t(std::max(lines_held(env, 4, -1), lines_held(env, 5, -1)));
+  env.run(3 * 3 * pass);
+  uint32_t logged_clean = err_count(env, 1) - clean_errors, logged_dirty = err_count(env, 2) - dirty_errors;
+  Log::info("scrub_double_bit: kind 1 logged %u times, kind 2 %u times in %llu cycles", logged_clean, logged_dirty,
+            (unsigned long long)(9 * pass));
+  if (logged_clean != 1) Log::error("scrub_double_bit: kind 1 logged %u times for one clean line", logged_clean);
+  if (logged_dirty < 2) Log::error("scrub_double_bit: kind 2 logged %u times over several passes", logged_dirty);
+  if (find_line(env, clean).way >= 0) Log::error("scrub_double_bit: the clean line with a bad half is still valid");
+  Placement place = find_line(env, dirty);
+  if (place.way < 0 || !place.dirty) Log::error("scrub_double_bit: the dirty line with a bad half is not valid and dirty");
+  env.flips.erase({line_of(clean), 1});
+
+  auto bad = make_read(dirty, 0, 5, kIncr, 3);
+  push(env, 2, bad);
+  env.drain();
+  check_resp(*bad, kSlverr, "read of the dirty half the scrubber found bad");
+  auto repair = make_write(env.rng, dirty, 0, 5, kIncr, 4);
+  push(env, 3, repair);
+  env.drain();
+  check_resp(*repair, kOkay, "write of the whole bad half");
+  env.ecc_lines.erase(line_of(dirty));
+  env.flips.erase({line_of(dirty), 0});
+  env.run(pass);
+  uint32_t after = err_count(env, 2);
+  env.run(2 * 3 * pass);
+  if (err_count(env, 2) != after) Log::error("scrub_double_bit: kind 2 still logged after the half was written");
+  auto good = make_read(dirty, 1, 5, kIncr, 5);
+  push(env, 0, good);
+  env.drain();
+  check_resp(*good, kOkay, "read after the half was written");
+  env.apb_write(kRegScrubCtrl, 0);
+}
