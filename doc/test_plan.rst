@@ -297,6 +297,11 @@ fail in that case.
        dirty, logs kind 2 on every pass and reads SLVERR until a write of the
        whole half, after which passes log nothing.
      - written
+   * - ``top_scrub_error_record``
+     - A flipped check bit found by the scrubber in each half and four
+       slices. Kind 0, the address of the half up to bit 39, slice, set, way
+       and half, a syndrome of ``1 << j`` for check bit j, and one count.
+     - written
    * - ``top_outstanding_limit``
      - Port 0 offers 80 bursts, first with R and B held low, then with 2,500
        cycles of memory latency. At most 64 are outstanding at any cycle, the

@@ -220,3 +220,47 @@ TOP_TEST(scrub_double_bit) {
   check_resp(*good, kOkay, "read after the half was written");
   env.apb_write(kRegScrubCtrl, 0);
 }
+
+// The record of a corrected error that the scrubber finds in a flipped check
+// bit: kind 0, the address of the half, its slice, set, way and half, and a
+// syndrome of 1 << j for check bit j, and a count of one.
+TOP_TEST(scrub_error_record) {
+  const uint32_t kRegErrAddrHi = 0x098;
+  for (int round = 0; round < 4; round++) {
+    const int slice = 2 * round, half = round & 1, check_bit = 2 * round + 1;
+    const uint32_t set = 0x2F5 + uint32_t(round);
+    uint64_t addr = line_addr(slice, set, 0x6300 + uint32_t(round) * 0x40001);
+    push(env, 0, make_read(addr, 1, 5, kIncr, 1));
+    env.drain();
+    Placement place = find_line(env, addr);
+    env.apb_write(kRegErrStatus, 1);
+    uint32_t corrected = err_count(env, 0);
+    if (!flip_data_bits(env, addr, half, {256 + check_bit})) return;
+
+    env.apb_write(kRegScrubInterval, 0);
+    env.apb_write(kRegScrubCtrl, 1);
+    if (!env.run_until([&] { return (env.apb_read(kRegErrStatus) & 1) != 0; }, 20000, "scrub record")) return;
+    env.apb_write(kRegScrubCtrl, 0);
+    uint64_t half_addr = addr + 32 * uint64_t(half);
+    struct Field {
+      const char *name;
+      uint32_t seen, expected;
+    } fields[] = {
+        {"ERR_STATUS", env.apb_read(kRegErrStatus) & 0xF01, 0x001},
+        {"ERR_ADDR_LO", env.apb_read(kRegErrAddrLo), uint32_t(half_addr) & ~31u},
+        {"ERR_ADDR_HI", env.apb_read(kRegErrAddrHi), uint32_t(half_addr >> 32) & 0xFF},
+        {"ERR_LOC", env.apb_read(kRegErrLoc),
+         set | uint32_t(place.way) << 16 | uint32_t(slice) << 24 | uint32_t(half) << 28},
+        {"ERR_INFO", env.apb_read(kRegErrInfo), 1u << check_bit},
+    };
+    for (auto &field : fields)
+      if (field.seen != field.expected)
+        Log::error("scrub_error_record round %d: %s 0x%08x, expected 0x%08x", round, field.name, field.seen,
+                   field.expected);
+    env.run(3000);
+    if (err_count(env, 0) != corrected + 1)
+      Log::error("scrub_error_record round %d: ERR_COUNT[0] rose by %u for one flipped check bit", round,
+                 err_count(env, 0) - corrected);
+    env.flips.erase({line_of(addr), half});
+  }
+}
