@@ -752,12 +752,12 @@ Not written
 -----------
 
 Cases of this list that were written under other names are in the tables
-above: the clean by partition and way disable under a write stream is
+above. The clean by partition and way disable under a write stream is
 ``top_maint_partition_stream``, clean and clean-and-invalidate of every
 scope are run by the ``top_maint_*`` tests, a victim evicted during a clean
-walk is
-``top_maint_evict_after_pass``, and way disable with ``WAYS_OFF`` and
-``pwr_down_o`` is ``top_maint_partition_stream`` with ``top_maint_wake``.
+walk is ``top_maint_evict_after_pass``, and way disable with ``WAYS_OFF``
+and ``pwr_down_o`` is ``top_maint_partition_stream`` with
+``top_maint_wake``.
 
 .. list-table::
    :header-rows: 1
