@@ -462,6 +462,12 @@ fail in that case.
        ``DONE`` is in memory at ``DONE``, and no line of the partition is
        left valid.
      - written
+   * - ``top_way_disable_pending_fill``
+     - Way 3 disabled while 64 allocating misses of a partition that owns
+       only way 3 wait 1,500 cycles for memory, with partial writes merged
+       into their fills. Every merged write acknowledged before ``DONE`` is
+       in memory at ``DONE``, and no line is valid.
+     - written
    * - ``top_maint_trim_quota``
      - A quota lowered to 100 lines after the partition filled 500 lines per
        slice. Reading every line back hits on at most 100 per slice.

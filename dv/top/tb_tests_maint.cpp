@@ -940,3 +940,64 @@ TOP_TEST(registers_maint) {
     Log::error("MAINT_PART written at offset 3 reads 0x%x at offset 1", env.apb_read(kRegMaintPart + 1));
   env.apb_write(kRegMaintCtrl, 0);
 }
+
+// Way 3 is disabled while 64 allocating misses of a partition that owns only
+// way 3 wait 1,500 cycles for memory, with partial writes merged into their
+// fills. The walk acts on each line after its fill, so at DONE every
+// merged write is in memory and no line is valid.
+TOP_TEST(way_disable_pending_fill) {
+  const uint8_t part = 8;
+  env.apb_write(kRegPartWays + 8 * part, 0x0008);
+  if (!wait_idle(env, env.maint_limit, "trim walk of the narrowed way mask")) return;
+  env.mem->cfg.latency = 1500;
+
+  std::vector<uint64_t> lines;
+  std::set<uint64_t> fetched;
+  env.mem->on_read = [&](int, uint64_t line, uint64_t) { fetched.insert(line); };
+  for (uint32_t set = 0; set < 8; set++)
+    for (int slice = 0; slice < 8; slice++) {
+      lines.push_back(line_addr(slice, 0x3C0 + set, 0x7B00));
+      auto read = make_read(lines.back(), 1, 5, kIncr, set);
+      read->user = part;
+      push(env, slice % 2, read);
+    }
+  if (!env.run_until([&] { return fetched.size() >= lines.size(); }, 4000, "memory reads of the fills")) return;
+  std::vector<TxnPtr> writes;
+  for (size_t n = 0; n < lines.size(); n++) {
+    auto write = make_write(env.rng, lines[n] + 4 * env.rng.below(16), 0, 2, kIncr, uint32_t(n & 15));
+    write->user = part;
+    push(env, 2 + int(n % 2), write);
+    writes.push_back(write);
+  }
+  env.run(60);
+  env.apb_write(kRegWayDisable, 0x0008);
+  if (!wait_idle(env, 200000, "disable of way 3 with fills pending")) return;
+  uint64_t done = env.now();
+  expect_done(env, "disable of way 3 with fills pending");
+  env.mem->on_read = nullptr;
+
+  int before = 0, stale = 0;
+  for (auto &write : writes) {
+    if (write->t_done >= done) continue;
+    before++;
+    for (int lane = 0; lane < kBusBytes; lane++) {
+      if (!((write->wstrb[0] >> lane) & 1)) continue;
+      uint64_t addr = (write->addr & ~uint64_t(kBusBytes - 1)) + uint64_t(lane);
+      if (env.image.read(addr) != write->wdata[0][size_t(lane)] && stale++ < 4)
+        Log::error("way_disable_pending_fill: byte 0x%llx is %02x in memory at DONE, written %02x and acknowledged at "
+                   "%llu",
+                   (unsigned long long)addr, env.image.read(addr), write->wdata[0][size_t(lane)],
+                   (unsigned long long)write->t_done);
+    }
+  }
+  Log::info("way_disable_pending_fill: %d of %zu merged writes acknowledged before DONE, %d stale bytes", before,
+            writes.size(), stale);
+  if (before == 0) Log::error("way_disable_pending_fill: no write completed before DONE, the case was not reached");
+  for (int slice = 0; slice < 8; slice++)
+    if (int held = lines_held(env, slice, -1))
+      Log::error("way_disable_pending_fill: slice %d holds %d lines after the walk", slice, held);
+  if ((env.apb_read(kRegPwrStatus) & 0xFFFF) != 0x0008) Log::error("way_disable_pending_fill: WAYS_OFF is not way 3");
+  env.drain();
+  env.mem->cfg.latency = 160;
+  env.apb_write(kRegWayDisable, 0);
+}
