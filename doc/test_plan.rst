@@ -468,6 +468,10 @@ fail in that case.
        into their fills. Every merged write acknowledged before ``DONE`` is
        in memory at ``DONE``, and no line is valid.
      - written
+   * - ``top_maint_pending_fill``
+     - The same with a clean and invalidate by range, then by partition, of
+       lines whose fills are pending with merged writes.
+     - written
    * - ``top_maint_trim_quota``
      - A quota lowered to 100 lines after the partition filled 500 lines per
        slice. Reading every line back hits on at most 100 per slice.

@@ -1001,3 +1001,63 @@ TOP_TEST(way_disable_pending_fill) {
   env.mem->cfg.latency = 160;
   env.apb_write(kRegWayDisable, 0);
 }
+
+// A clean and invalidate by range, then by partition, started while 64
+// allocating misses wait 1,500 cycles for memory with partial writes merged
+// into their fills. Each line is acted on after its fill, so at DONE every
+// merged write acknowledged before it is in memory and no line is valid.
+TOP_TEST(maint_pending_fill) {
+  const uint8_t part = 14;
+  env.mem->cfg.latency = 1500;
+  for (int round = 0; round < 2; round++) {
+    const Scope scope = round ? kPartition : kRange;
+    const uint32_t tag = 0x7B10 + uint32_t(round);
+    std::vector<uint64_t> lines;
+    std::set<uint64_t> fetched;
+    env.mem->on_read = [&](int, uint64_t line, uint64_t) { fetched.insert(line); };
+    for (uint32_t set = 0; set < 8; set++)
+      for (int slice = 0; slice < 8; slice++) {
+        lines.push_back(line_addr(slice, 0x3D0 + set, tag));
+        auto read = make_read(lines.back(), 1, 5, kIncr, set);
+        read->user = part;
+        push(env, slice % 2, read);
+      }
+    if (!env.run_until([&] { return fetched.size() >= lines.size(); }, 4000, "memory reads of the fills")) return;
+    std::vector<TxnPtr> writes;
+    for (size_t n = 0; n < lines.size(); n++) {
+      auto write = make_write(env.rng, lines[n] + 4 * env.rng.below(16), 0, 2, kIncr, uint32_t(n & 15));
+      write->user = part;
+      push(env, 2 + int(n % 2), write);
+      writes.push_back(write);
+    }
+    env.run(60);
+    set_range(env, line_addr(0, 0x3D0, tag) & ~uint64_t(0x1FF), line_addr(0, 0x3D7, tag) | 0x1C0);
+    env.apb_write(kRegMaintPart, part);
+    if (!start(env, kCleanInvalidate, scope)) Log::error("maint_pending_fill: clean and invalidate refused");
+    if (!wait_idle(env, 200000, "clean and invalidate with fills pending")) return;
+    uint64_t done = env.now();
+    expect_done(env, "clean and invalidate with fills pending");
+    env.mem->on_read = nullptr;
+
+    int before = 0, stale = 0, valid = 0;
+    for (auto &write : writes) {
+      if (write->t_done >= done) continue;
+      before++;
+      for (int lane = 0; lane < kBusBytes; lane++) {
+        uint64_t addr = (write->addr & ~uint64_t(kBusBytes - 1)) + uint64_t(lane);
+        if (((write->wstrb[0] >> lane) & 1) && env.image.read(addr) != write->wdata[0][size_t(lane)] && stale++ < 4)
+          Log::error("maint_pending_fill scope %d: byte 0x%llx is %02x in memory at DONE, written %02x", int(scope),
+                     (unsigned long long)addr, env.image.read(addr), write->wdata[0][size_t(lane)]);
+      }
+    }
+    for (uint64_t addr : lines) valid += find_line(env, addr).way >= 0;
+    Log::info("maint_pending_fill scope %d: %d of %zu merged writes acknowledged before DONE, %d stale bytes, %d lines "
+              "valid",
+              int(scope), before, writes.size(), stale, valid);
+    if (before == 0) Log::error("maint_pending_fill scope %d: no write completed before DONE", int(scope));
+    if (valid)
+      Log::error("maint_pending_fill scope %d: %d lines valid after the clean and invalidate", int(scope), valid);
+    env.drain();
+  }
+  env.mem->cfg.latency = 160;
+}
