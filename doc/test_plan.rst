@@ -277,6 +277,12 @@ fail in that case.
        are checked against the kind table. ``CLEAR_COUNTS`` then empties
        every count and leaves the record as it was.
      - written
+   * - ``top_errlog_flood``
+     - 128 corrected halves and 32 fills failing on both beats in one
+       slice, sent together from every port. ``ERR_COUNT`` is exactly 128
+       for kind 0 and 64 for kind 6, no other kind counts, and the first
+       record is of one of the two kinds.
+     - written
    * - ``top_ecc_halves_random``
      - Reads, partial and full writes of halves and lines from every port
        over two sets of every slice, with more lines than ways, while single

@@ -1,4 +1,5 @@
 #include <functional>
+#include <vector>
 
 #include "tb_env.h"
 #include "tb_mem.h"
@@ -251,4 +252,44 @@ TOP_TEST(errlog_latency) {
   if (after >> 31) Log::error("errlog_latency: ERR_STATUS.CLEAR_COUNTS reads 1");
   if ((after & 0xF01) != (status & 0xF01))
     Log::error("errlog_latency: ERR_STATUS went from 0x%x to 0x%x on CLEAR_COUNTS", status, after);
+}
+
+// More errors at once than a slice can hold records for: 128 corrected
+// halves and 32 fills failing on both beats, all in slice 3 and sent
+// together from every port. The counts must stay exact, 128 of kind 0 and
+// 64 of kind 6, and no other kind is counted.
+TOP_TEST(errlog_flood) {
+  std::vector<uint64_t> flipped, failing;
+  for (uint32_t n = 0; n < 64; n++) flipped.push_back(line_addr(3, 0x100 + n, 0x6400));
+  for (uint32_t n = 0; n < 32; n++) failing.push_back(line_addr(3, 0x180 + n, 0x6401));
+  for (size_t n = 0; n < flipped.size(); n++)
+    push(env, int(n % 4), make_read(flipped[n], 1, 5, kIncr, uint32_t(n & 15)));
+  env.drain();
+  for (uint64_t addr : flipped)
+    for (int half = 0; half < 2; half++)
+      if (!flip_data_bits(env, addr, half, {int(env.rng.below(266))})) return;
+  for (uint64_t addr : failing) env.mem->regions.push_back({addr, addr + kLineBytes, kSlverr, true, false});
+  env.apb_write(kRegErrStatus, 1u << 31 | 1);
+  env.apb_write(kRegIrqStatus, kIrqAll);
+
+  for (size_t n = 0; n < flipped.size(); n++) {
+    auto read = make_read(flipped[n], 1, 5, kIncr, uint32_t(n & 15));
+    read->cache = 0x2;
+    push(env, int(n % 4), read);
+    if (n < failing.size()) push(env, int((n + 2) % 4), make_read(failing[n], 1, 5, kIncr, uint32_t(n & 15)));
+  }
+  env.drain();
+  env.run(200);
+  env.mem->regions.clear();
+
+  uint32_t expected[9] = {128, 0, 0, 0, 0, 0, 64, 0, 0};
+  for (int kind = 0; kind < 9; kind++)
+    if (err_count(env, kind) != expected[kind])
+      Log::error("errlog_flood: ERR_COUNT[%d] is %u, expected %u", kind, err_count(env, kind), expected[kind]);
+  uint32_t status = env.apb_read(kRegIrqStatus);
+  if ((status & kIrqAll) != 0x41) Log::error("errlog_flood: IRQ_STATUS 0x%05x, expected kinds 0 and 6", status);
+  uint32_t record = env.apb_read(kRegErrStatus);
+  int kind = int((record >> 8) & 15);
+  if (!(record & 1) || (kind != 0 && kind != 6)) Log::error("errlog_flood: ERR_STATUS 0x%x after the flood", record);
+  env.flips.clear();
 }
