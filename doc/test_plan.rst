@@ -245,6 +245,11 @@ fail in that case.
        second read only a hit. A miss then replaces the line hit once after
        its prefetch, not a demand line hit twice.
      - written
+   * - ``top_prefetch_address_ends``
+     - An ascending stream over the last 16 lines of the 40-bit address
+       space and a descending one over the first 16, a line at a time. No
+       line outside each stream is fetched, and prefetches are counted.
+     - written
    * - ``top_irq_*``
      - One test per interrupt cause (``ecc_corrected``,
        ``ecc_clean_uncorr``, ``ecc_dirty_uncorr``, ``poison_read``,

@@ -110,3 +110,38 @@ TOP_TEST(lowpri_prefetch_hit) {
                "(prefetched line in way %d, demand line in way %d)",
                find_line(env, once).way, find_line(env, twice).way);
 }
+
+// Streams at both ends of the 40-bit address space. An ascending stream
+// over the last 16 lines and a descending one over the first 16, each read
+// a line at a time, must fetch no line outside their own 16, because a
+// line beyond either end is never prefetched. Some of their lines are
+// prefetched, which the PREFETCH counter shows.
+TOP_TEST(prefetch_address_ends) {
+  const uint64_t last_line = (1ULL << 34) - 1;
+  env.apb_write(kRegCntCtrl, 1);
+  for (int round = 0; round < 2; round++) {
+    const bool ascending = round == 0;
+    const uint64_t low = ascending ? last_line - 15 : 0;
+    int outside = 0;
+    env.mem->on_read = [&](int, uint64_t line, uint64_t) {
+      if (line >= low && line <= low + 15) return;
+      if (outside++ < 4)
+        Log::error("prefetch_address_ends: line 0x%llx fetched for a %s stream over lines 0x%llx to 0x%llx",
+                   (unsigned long long)line, ascending ? "ascending" : "descending", (unsigned long long)low,
+                   (unsigned long long)(low + 15));
+    };
+    for (int n = 0; n < 16; n++) {
+      uint64_t line = ascending ? low + uint64_t(n) : low + 15 - uint64_t(n);
+      push(env, 0, line_read(line, 0, 0xF, uint32_t(n)));
+      env.run(24);
+    }
+    env.drain();
+    env.run(3000);
+    env.drain();
+    env.mem->on_read = nullptr;
+  }
+  settle(env);
+  uint64_t prefetches = read_counter(env, 0, 3);
+  Log::info("prefetch_address_ends: %llu prefetches counted", (unsigned long long)prefetches);
+  if (prefetches == 0) Log::error("prefetch_address_ends: no prefetch allocated, the streams were not followed");
+}
