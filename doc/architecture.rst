@@ -159,15 +159,20 @@ Each network is built from two-flit queues with credits. At each slice
 input the request and write-data networks have one queue per source port,
 and at each port end the response network has one queue per slice. A flit is
 held in one place per stage: the sender's output register, the midpoint
-register, then its queue. The request and response networks have their
+register, then its queue. A request then also passes the slice input's
+output register. The request and response networks have their
 register stage at the midpoint because a slice can be about 2 mm from a
 port. Credits come back through a register at the receiving end and one at
 the midpoint.
 
 Each slice input picks one port per cycle by round-robin, and a head that has
-waited past the aging limit wins first. The winner goes to the slice straight
-from its queue head, with no output register, and a grant the slice has not
-taken is held so that the offer stays stable. Each port end picks one slice
+waited past the aging limit wins first. The winning request is loaded into
+the slice input's output register whenever that register is empty or the
+slice takes its request in the same cycle, and its credit goes back from
+there. The port choice therefore ends at a register, and the slice's request
+input starts from one. Write data goes to the slice straight from its queue
+head, and a grant the slice has not taken is held so that the offer stays
+stable. Each port end picks one slice
 per cycle the same way. Its choice is registered on entry to the ROB, which
 always takes it, so the response leaves the crossbar unregistered and the
 ROB's slot logic starts from that register.
@@ -241,15 +246,27 @@ decide only whether S0 issues, and they stay off the tag RAM address. The tag
 and NRU rows are read in every cycle in which some source waits. A row read
 for a request that does not issue has no stage in S2 and is not used.
 
+New requests enter through a one-entry skid at the slice input. Its ready is
+asserted while it is empty, the arrays are initialized and the verdict table
+has a free number, which are all registered state, so the crossbar never
+waits on the S0 choice. While the skid is empty S0 takes the request
+straight from the crossbar, and an idle request loses no cycle. A request
+that S0 does not take is held in the skid and goes before any later one. The
+cycle after it leaves, the next request is again taken straight from the
+crossbar, so S0 never idles while requests wait. An exclusive write takes
+its verdict number at the handshake, because its verdict returns three
+cycles after the crossbar's tap and can arrive while the write still waits
+in the skid. While every number is in use the skid takes no request.
+
 Write data
 ~~~~~~~~~~
 
 Write flits wait in the write-data buffer until their request is decided.
 The buffer gives every source port its own ``WdataPortLines`` line slots
 (16). That covers every write request of the port that can still be between
-the ingress and the slice input (the crossbar's request credits plus the
-ingress's two-entry request queue and output skid), and an elaboration check
-holds it there. A flit that finds no free slot of its port is refused, and it
+the ingress and S0 (the ingress's two-entry request queue and output skid,
+the crossbar's request credits and output register, and the slice's
+one-entry input skid), and an elaboration check holds it there. A flit that finds no free slot of its port is refused, and it
 can only be waiting for slots held by requests the slice has already taken
 from that port. One port's data therefore never waits behind another's, and the ports
 cannot deadlock through the buffer.
@@ -396,10 +413,16 @@ The scheduler has two issue lanes, so that one half can be read while the
 other is written:
 
 - The head lane takes every kind of access, in booking order.
-- The write lane takes a fill half, a full write half of the head op, or the
-  first half of a full-line write booked right behind the head op. It issues
-  only beside a head-lane read hit, read from the write-back buffer or
-  victim read.
+- The write lane takes a fill half, a full write half of the head op, or a
+  full half of a write booked right behind the head op. It issues only beside
+  a head-lane read hit, read from the write-back buffer or victim read.
+- For the op behind the head, the write lane takes the first half of a
+  full-line write. Of a partial write that touches both halves and covers one
+  of them, it takes the covered half, even when that is the second half in
+  booking order, and the read-modify-write of the other half follows in the
+  head lane. A read-modify-write never goes in the write lane, because it
+  reads the store when it issues and writes it from D2, so it would meet the
+  head read in one cycle or the head write in the other.
 - A read reaches the macro when it issues and a write reaches it from D2,
   three cycles later. A head-lane read therefore waits while a write of
   either lane to its half is in D2, or to its place is in D0 to D2.
@@ -410,8 +433,11 @@ other is written:
 - The write lane never takes an access of the op behind the head to the set
   and way of the head op, and a fill waits for older booked work on its way,
   so every access to one half of one way of one set keeps its booking order.
-- The last half of the op behind the head stays in the head lane, so that op
-  never finishes ahead of the head.
+- The last half of the op behind the head goes in the write lane only if it
+  is a full half and the head access is a victim read. That op is then
+  finished, and it leaves the op queue in the cycle the head leaves it, so
+  the head lane never sees it. Otherwise the last half stays in the head
+  lane.
 - A write-lane access that carries an acknowledgement, a hit event or a
   write-data slot release issues only beside a victim read, which carries
   none of them. D2 then gives at most one response beat, one hit event and
@@ -784,30 +810,33 @@ The target is 16 cycles from AR handshake to first R beat.
    * - 2
      - Request network midpoint register
    * - 3
-     - Slice-input queue head, port choice, S0
-   * - 4 to 6
+     - Slice-input queue head, port choice, crossbar output register
+   * - 4
+     - S0
+   * - 5 to 7
      - S1 to S3
-   * - 7, 8
+   * - 8, 9
      - D0, D1, read of the critical half
-   * - 9
-     - D2, SECDED correction
    * - 10
-     - Slice response register
+     - D2, SECDED correction
    * - 11
-     - Response network midpoint register
+     - Slice response register
    * - 12
-     - Port-end queue head, port arbitration, ROB arrival register
+     - Response network midpoint register
    * - 13
-     - ROB slot logic, bypass into the R register
+     - Port-end queue head, port arbitration, ROB arrival register
    * - 14
+     - ROB slot logic, bypass into the R register
+   * - 15
      - First beat valid
 
-Every step names the register that ends it. The slice input has no register
-of its own, which pays for the ROB arrival register. The slice's per-port
-response queue adds an output register that the table does not count yet,
-and ``make test-top_perf_latency`` measures 15 cycles, best and worst. One
-cycle is left of the 16 allowed, and a change that spends it needs a new
-count.
+Every step names the register that ends it. The crossbar's output register
+at the slice input takes the port choice off the slice's request input,
+which the block's timing needs. The slice's per-port response queue adds an
+output register that the table does not count yet, and
+``make test-top_perf_latency`` measures 16 cycles, best and worst. No cycle
+is left of the 16 allowed, so a change that adds one on this path must
+remove another.
 
 Hit bandwidth
 ~~~~~~~~~~~~~

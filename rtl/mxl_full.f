@@ -26,10 +26,14 @@ rtl/ingress/mxl_rob.sv
 rtl/prefetch/mxl_prefetch.sv
 rtl/slice/mxl_slice_pkg.sv
 rtl/slice/mxl_data_check.sv
+rtl/slice/mxl_data_cmd.sv
+rtl/slice/mxl_data_hazard.sv
+rtl/slice/mxl_data_queue.sv
 rtl/slice/mxl_data_sched.sv
 rtl/slice/mxl_data_store.sv
 rtl/slice/mxl_duel.sv
 rtl/slice/mxl_ecc_retry.sv
+rtl/slice/mxl_mshr_done.sv
 rtl/slice/mxl_mshr_file.sv
 rtl/slice/mxl_mshr_fill.sv
 rtl/slice/mxl_mshr_wlist.sv
@@ -50,6 +54,8 @@ rtl/slice/mxl_slice_mem.sv
 rtl/slice/mxl_slice_miss.sv
 rtl/slice/mxl_slice_pipe.sv
 rtl/slice/mxl_slice_source.sv
+rtl/slice/mxl_slice_intake.sv
+rtl/slice/mxl_slice_skid.sv
 rtl/slice/mxl_slice_walk.sv
 rtl/slice/mxl_slice_walk_decide.sv
 rtl/slice/mxl_tag_array.sv

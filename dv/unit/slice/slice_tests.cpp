@@ -1842,6 +1842,24 @@ void insertion_policies(Bench& bench) {
     for (int count = 0; count < 4; count++) miss(leader_set(true, index++), true, name + ", low leader");
     miss(follower_set(index++), selector >= 512, name + ", follower after low leaders missed");
   }
+
+  // Under dueling a prefetch fill is low priority outside the normal leaders,
+  // and prefetches leave the selector of partition 5 at 511, so a demand fill
+  // in a follower is still normal.
+  auto prefetch_fill = [&](int set, bool expect_low, const std::string& what) {
+    uint64_t line = fresh(set);
+    bench.issue(bench.prefetch(line, 0, 5));
+    bench.drain();
+    bench.run(100);
+    expect_nru(bench, line, !expect_low, true, "partition 5 dueling, " + what);
+  };
+  prefetch_fill(follower_set(20), true, "prefetch fill in a follower");
+  prefetch_fill(leader_set(false, 8), false, "prefetch fill in a normal leader");
+  prefetch_fill(leader_set(false, 9), false, "prefetch fill in a normal leader");
+  prefetch_fill(leader_set(true, 10), true, "prefetch fill in a low leader");
+  uint64_t line = fresh(follower_set(21));
+  fill_clean(bench, {line}, 5);
+  expect_nru(bench, line, true, false, "partition 5 dueling, demand fill in a follower after prefetch fills");
 }
 
 // SCRUBBER
@@ -2183,6 +2201,70 @@ void read_beside_write_mixed(Bench& bench) {
   if (overlap == 0) bench.fail("the data store never read one half while writing the other");
 }
 
+// Read hits and writes that cover one half and part of the other, on dirty
+// and clean lines of a few sets, with misses that evict. The full half of a
+// write queued behind a read must be issued beside that read in some cycles.
+void partial_write_beside_read_mixed(Bench& bench) {
+  Traffic traffic;
+  auto dirty = pool(bench, {14, 15, 320, 321}, 12);
+  auto clean = pool(bench, {720, 721}, 12);
+  auto thrash = set_lines(bench, 722, 24, 0x410);
+  fill_dirty(bench, dirty);
+  fill_clean(bench, clean);
+  traffic.lines = dirty;
+  traffic.lines.insert(traffic.lines.end(), clean.begin(), clean.end());
+  traffic.lines.insert(traffic.lines.end(), thrash.begin(), thrash.end());
+  traffic.pct_read = 55;
+  traffic.pct_write = 45;
+  traffic.pct_full = 0;
+  traffic.pct_half_full = 80;
+  traffic.pct_alloc = 100;
+  traffic.rate = 90;
+  traffic.count = 8000;
+  uint64_t paired_before = bench.ds_paired;
+  uint64_t rmw_before = bench.ds_paired_rmw;
+  uint64_t start = bench.cycle;
+  bench.run_traffic(traffic);
+  bench.drain();
+  uint64_t paired = bench.ds_paired - paired_before;
+  uint64_t rmw = bench.ds_paired_rmw - rmw_before;
+  std::printf("%llu cycles, read and write issued together in %llu, with a half of a partial write "
+              "in %llu\n",
+              static_cast<unsigned long long>(bench.cycle - start),
+              static_cast<unsigned long long>(paired), static_cast<unsigned long long>(rmw));
+  if (rmw == 0) bench.fail("no half of a partial write was issued beside a read");
+}
+
+// Full-line writes and partial writes behind dirty victims on thrashing sets,
+// with read hits. The op behind a victim move must in some cycles be written
+// whole beside its victim reads.
+void write_whole_beside_victim(Bench& bench) {
+  Traffic traffic;
+  auto hits = pool(bench, {16, 17}, 12);
+  auto thrash = set_lines(bench, 330, 24, 0x420);
+  auto thrash_other = set_lines(bench, 331, 24, 0x430);
+  fill_dirty(bench, hits);
+  traffic.lines = hits;
+  traffic.lines.insert(traffic.lines.end(), thrash.begin(), thrash.end());
+  traffic.lines.insert(traffic.lines.end(), thrash_other.begin(), thrash_other.end());
+  traffic.pct_read = 30;
+  traffic.pct_write = 70;
+  traffic.pct_full = 70;
+  traffic.pct_half_full = 50;
+  traffic.pct_alloc = 100;
+  traffic.rate = 90;
+  traffic.count = 8000;
+  uint64_t last_before = bench.ds_paired_last;
+  uint64_t start = bench.cycle;
+  bench.run_traffic(traffic);
+  bench.drain();
+  uint64_t last = bench.ds_paired_last - last_before;
+  std::printf("%llu cycles, the op behind the head finished beside a victim read in %llu\n",
+              static_cast<unsigned long long>(bench.cycle - start),
+              static_cast<unsigned long long>(last));
+  if (last == 0) bench.fail("the op behind the head never finished beside a victim read");
+}
+
 // An older read of a way and a younger full-line write to the same half of
 // that way, queued behind read hits to other sets so that the write could be
 // paired ahead of its turn. The read must see the old line and the victim's
@@ -2293,6 +2375,8 @@ const TestCase kTests[] = {
     {"error_log_two_uncorrectable", error_log_two_uncorrectable, false},
     {"error_log_two_bad_tags", error_log_two_bad_tags, false},
     {"read_beside_write_mixed", read_beside_write_mixed, false},
+    {"partial_write_beside_read_mixed", partial_write_beside_read_mixed, false},
+    {"write_whole_beside_victim", write_whole_beside_victim, false},
     {"write_after_read_same_half", write_after_read_same_half, false},
 };
 
