@@ -27,12 +27,11 @@ TOP_CHECKS  += $(TOP_MAINT)
 TOP_CHECKS  += bresp_other_ids bresp_same_id
 TOP_CHECKS  += merge_many_writes errlog_latency ecc_halves_random outstanding_limit fill_half_error
 TOP_CHECKS  += ecc_read_write_behind ecc_dirty_whole_half_write
-TOP_CHECKS  += clean_with_wbb_pending maint_invalidate quota_edge scrub_under_miss poison lowpri_prefetch_hit write_ack_flood \
-               write_ack_flood_r_held quota_zero_prefetch counters_silent_maint \
-               maint_wake_restart trim_pending_order way_disable_writes \
-               registers_maint poison_merge_excl ecc_dirty_clean scrub_double_bit \
-               scrub_error_record way_disable_pending_fill maint_pending_fill \
-               errlog_flood prefetch_address_ends
+TOP_CHECKS  += clean_with_wbb_pending maint_invalidate quota_edge scrub_under_miss poison \
+               lowpri_prefetch_hit write_ack_flood write_ack_flood_r_held quota_zero_prefetch \
+               counters_silent_maint maint_wake_restart trim_pending_order way_disable_writes \
+               registers_maint poison_merge_excl ecc_dirty_clean scrub_double_bit scrub_error_record \
+               way_disable_pending_fill maint_pending_fill errlog_flood prefetch_address_ends
 TOP_MEASURES := perf_latency perf_hit_bw perf_hit_bw_one perf_miss_bw perf_mixed_rw
 
 TOP_SV      := $(TOP_TB)/mxl_tb.sv
