@@ -483,6 +483,12 @@ fail in that case.
      - The same with a clean and invalidate by range, then by partition, of
        lines whose fills are pending with merged writes.
      - written
+   * - ``top_reset_mid_trim``
+     - Reset during a trim walk under traffic. The partition table,
+       ``TRIM_STATUS`` and ``MAINT_STATUS`` read their reset values, and a
+       later shrinking write runs its trim to the end with the array
+       invariants required.
+     - written
    * - ``top_maint_trim_quota``
      - A quota lowered to 100 lines after the partition filled 500 lines per
        slice. Reading every line back hits on at most 100 per slice.

@@ -1061,3 +1061,37 @@ TOP_TEST(maint_pending_fill) {
   }
   env.mem->cfg.latency = 160;
 }
+
+// Reset during a trim walk under traffic. Afterwards the partition table,
+// TRIM_STATUS and MAINT_STATUS hold their reset values, and a shrinking
+// write then runs a trim to its end.
+TOP_TEST(reset_mid_trim) {
+  const uint8_t part = 6;
+  stream_writes(env, 0x7A000000ULL / kLineBytes, 1500, part, env.num_ports);
+  env.drain();
+  random_traffic(env, 300, 0x7A000000ULL, 0x20000);
+  env.run(100);
+  env.apb_write(kRegPartWays + 8 * part, 0x0003);
+  env.run(8);
+  if (!(env.apb_read(kRegTrimStatus) & 1)) Log::error("reset_mid_trim: TRIM_STATUS.BUSY clear after a shrinking write");
+  env.run(300 + env.rng.below(300));
+  if (!(env.apb_read(kRegTrimStatus) & 1)) Log::error("reset_mid_trim: the trim ended before the reset");
+  env.reset(4);
+  env.wait_init();
+
+  struct Expect {
+    uint32_t addr, value;
+  } values[] = {{kRegPartWays + 8 * part, 0xFFFF}, {kRegPartCfg + 8 * part, 16384}, {kRegTrimStatus, 0},
+                {kRegMaintStatus, 0}};
+  for (auto &expect : values)
+    if (env.apb_read(expect.addr) != expect.value)
+      Log::error("reset_mid_trim: register 0x%03x reads 0x%x after reset, expected 0x%x", expect.addr,
+                 env.apb_read(expect.addr), expect.value);
+
+  env.require_invariants = true;
+  stream_writes(env, 0x7A800000ULL / kLineBytes, 600, part, env.num_ports);
+  env.drain();
+  env.apb_write(kRegPartWays + 8 * part, 0x000F);
+  if (!wait_idle(env, 200000, "trim after the reset")) return;
+  if (env.apb_read(kRegMaintStatus) & kStatusDone) Log::error("reset_mid_trim: a trim set MAINT_STATUS.DONE");
+}
