@@ -164,6 +164,13 @@ fail in that case.
    * - ``top_registers``
      - Reset values and read-back of the register map.
      - written
+   * - ``top_registers_maint``
+     - Read-back of the maintenance operands, ``MAINT_CTRL`` and
+       ``IRQ_ENABLE``. A ``START`` with ``OP`` 0 or ``SCOPE`` above 3 is
+       ignored whole without an error. W1S bits read 0, a W1C write of clear
+       bits and writes to RO registers change nothing, and ``paddr[1:0]``
+       is ignored.
+     - written
    * - ``top_hash_mode``
      - Fold placement of the specification's examples, then plain mode set
        before traffic. Placement checked through memory IDs and
@@ -238,6 +245,11 @@ fail in that case.
        second read only a hit. A miss then replaces the line hit once after
        its prefetch, not a demand line hit twice.
      - written
+   * - ``top_prefetch_address_ends``
+     - An ascending stream over the last 16 lines of the 40-bit address
+       space and a descending one over the first 16, a line at a time. No
+       line outside each stream is fetched, and prefetches are counted.
+     - written
    * - ``top_irq_*``
      - One test per interrupt cause (``ecc_corrected``,
        ``ecc_clean_uncorr``, ``ecc_dirty_uncorr``, ``poison_read``,
@@ -270,6 +282,12 @@ fail in that case.
        are checked against the kind table. ``CLEAR_COUNTS`` then empties
        every count and leaves the record as it was.
      - written
+   * - ``top_errlog_flood``
+     - 128 corrected halves and 32 fills failing on both beats in one
+       slice, sent together from every port. ``ERR_COUNT`` is exactly 128
+       for kind 0 and 64 for kind 6, no other kind counts, and the first
+       record is of one of the two kinds.
+     - written
    * - ``top_ecc_halves_random``
      - Reads, partial and full writes of halves and lines from every port
        over two sets of every slice, with more lines than ways, while single
@@ -284,6 +302,17 @@ fail in that case.
        good word again within one pass after the traffic, and a further
        pass logs nothing.
      - known failure (visit rate)
+   * - ``top_scrub_double_bit``
+     - Double-bit errors found by the scrubber alone. The clean line is
+       invalidated and logged once as kind 1. The dirty line stays valid and
+       dirty, logs kind 2 on every pass and reads SLVERR until a write of the
+       whole half, after which passes log nothing.
+     - written
+   * - ``top_scrub_error_record``
+     - A flipped check bit found by the scrubber in each half and four
+       slices. Kind 0, the address of the half up to bit 39, slice, set, way
+       and half, a syndrome of ``1 << j`` for check bit j, and one count.
+     - written
    * - ``top_outstanding_limit``
      - Port 0 offers 80 bursts, first with R and B held low, then with 2,500
        cycles of memory latency. At most 64 are outstanding at any cycle, the
@@ -321,6 +350,18 @@ fail in that case.
        write of the whole half. A partial write and a clean and invalidate
        by partition leave the entry. A ninth victim in one slice logs kind 4
        and reads as memory, and a freed entry takes the next one.
+     - written
+   * - ``top_poison_merge_excl``
+     - A whole-half write merged into the pending allocating fill of a
+       poisoned line clears the entry. A failed exclusive write of the half
+       leaves it, and one that passes after an exclusive read of the other
+       half clears it.
+     - written
+   * - ``top_ecc_dirty_clean``
+     - A clean, and a clean and invalidate, of a dirty line with a
+       double-bit error in one half. One write-back with that half's strobes
+       clear, kind 2 logged once, SLVERR on later reads of the half and OKAY
+       on the other, good data after a write of the half.
      - written
    * - ``top_quota_limit``
      - A partition with a quota of 20 reads 60 lines of one slice with the
@@ -425,6 +466,28 @@ fail in that case.
        refused, and after the clean sets ``DONE`` the trims run as
        partition 4 then 9 in ``TRIM_STATUS.PART`` without setting ``DONE``
        again. The array invariants are required.
+     - written
+   * - ``top_way_disable_writes``
+     - Way 0 disabled while it holds 512 dirty lines of a one-way partition
+       and every port writes and reads them. Every write acknowledged before
+       ``DONE`` is in memory at ``DONE``, and no line of the partition is
+       left valid.
+     - written
+   * - ``top_way_disable_pending_fill``
+     - Way 3 disabled while 64 allocating misses of a partition that owns
+       only way 3 wait 1,500 cycles for memory, with partial writes merged
+       into their fills. Every merged write acknowledged before ``DONE`` is
+       in memory at ``DONE``, and no line is valid.
+     - written
+   * - ``top_maint_pending_fill``
+     - The same with a clean and invalidate by range, then by partition, of
+       lines whose fills are pending with merged writes.
+     - written
+   * - ``top_reset_mid_trim``
+     - Reset during a trim walk under traffic. The partition table,
+       ``TRIM_STATUS`` and ``MAINT_STATUS`` read their reset values, and a
+       later shrinking write runs its trim to the end with the array
+       invariants required.
      - written
    * - ``top_maint_trim_quota``
      - A quota lowered to 100 lines after the partition filled 500 lines per
@@ -729,12 +792,12 @@ Not written
 -----------
 
 Cases of this list that were written under other names are in the tables
-above: the clean by partition and way disable under a write stream is
+above. The clean by partition and way disable under a write stream is
 ``top_maint_partition_stream``, clean and clean-and-invalidate of every
 scope are run by the ``top_maint_*`` tests, a victim evicted during a clean
-walk is
-``top_maint_evict_after_pass``, and way disable with ``WAYS_OFF`` and
-``pwr_down_o`` is ``top_maint_partition_stream`` with ``top_maint_wake``.
+walk is ``top_maint_evict_after_pass``, and way disable with ``WAYS_OFF``
+and ``pwr_down_o`` is ``top_maint_partition_stream`` with
+``top_maint_wake``.
 
 .. list-table::
    :header-rows: 1

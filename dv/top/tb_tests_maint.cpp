@@ -812,3 +812,286 @@ TOP_TEST(trim_pending_order) {
   if (order != std::vector<int>{4, 9}) Log::error("trim_pending_order: trims ran in the order%s, expected 4 9", seen.c_str());
   env.mem->cfg.aw_stall = 0;
 }
+
+// Partition 7 holds 512 dirty lines in way 0 when way 0 is disabled, and
+// partial writes and reads of those lines from every port race the walk.
+// Writes before the walk reaches a set hit and are cleaned by it, and later
+// ones go to memory, so every write acknowledged before DONE is in memory
+// then and no line is left valid.
+TOP_TEST(way_disable_writes) {
+  const uint8_t part = 7;
+  env.apb_write(kRegPartWays + 8 * part, 0x0001);
+  if (!wait_idle(env, env.maint_limit, "trim walk of the narrowed way mask")) return;
+
+  std::vector<uint64_t> lines;
+  std::vector<TxnPtr> writes;
+  for (uint32_t set = 0; set < 64; set++)
+    for (int slice = 0; slice < 8; slice++) {
+      lines.push_back(line_addr(slice, 0x300 + set, 0x7D00));
+      auto write = make_full_line_write(env.rng, line_of(lines.back()), set & 15);
+      write->user = part;
+      push(env, slice % env.num_ports, write);
+      writes.push_back(write);
+    }
+  env.drain();
+
+  env.apb_write(kRegWayDisable, 0x0001);
+  for (int n = 0; n < 800; n++) {
+    uint64_t addr = lines[env.rng.below(lines.size())];
+    TxnPtr txn = n % 4 == 3 ? make_read(addr, 1, 5, kIncr, uint32_t(n & 15))
+                            : make_write(env.rng, addr + 4 * env.rng.below(16), 0, 2, kIncr, uint32_t(n & 15));
+    txn->user = part;
+    txn->delay = int(env.rng.below(4));
+    push(env, n % env.num_ports, txn);
+    if (txn->write) writes.push_back(txn);
+  }
+  if (!wait_idle(env, 200000, "disable of way 0")) return;
+  uint64_t done = env.now();
+  expect_done(env, "disable of way 0");
+
+  // Memory at DONE holds, for every byte, a write that no write completed
+  // before DONE follows, or one still in flight then
+  std::map<uint64_t, std::vector<const Txn *>> writers;
+  for (auto &write : writes) {
+    if (write->t_addr >= done) continue;
+    for (int n = 0; n <= write->len; n++)
+      for (int lane = 0; lane < kBusBytes; lane++)
+        if ((write->wstrb[size_t(n)] >> lane) & 1)
+          writers[(write->addr & ~uint64_t(kBusBytes - 1)) + uint64_t(n * kBusBytes + lane)].push_back(write.get());
+  }
+  int stale = 0;
+  for (auto &[addr, list] : writers) {
+    uint8_t actual = env.image.read(addr);
+    bool legal = false;
+    for (const Txn *write : list) {
+      bool followed = false;
+      for (const Txn *other : list) followed |= other->t_done < done && other->t_addr > write->t_done;
+      int beat = int((addr - (write->addr & ~uint64_t(kBusBytes - 1))) / kBusBytes);
+      legal |= !followed && write->wdata[size_t(beat)][addr % kBusBytes] == actual;
+    }
+    if (!legal && stale++ < 4)
+      Log::error("way_disable_writes: byte 0x%llx is %02x in memory at DONE, not the last acknowledged write",
+                 (unsigned long long)addr, actual);
+  }
+  int racing = 0;
+  for (size_t n = lines.size(); n < writes.size(); n++) racing += writes[n]->t_done < done;
+  Log::info("way_disable_writes: %zu bytes checked in memory at DONE, %d stale, %d of %zu partial writes done before "
+            "DONE",
+            writers.size(), stale, racing, writes.size() - lines.size());
+  if (racing == 0) Log::error("way_disable_writes: no partial write completed during the walk");
+
+  int valid = 0;
+  for (uint64_t addr : lines) valid += find_line(env, addr).way >= 0;
+  if (valid) Log::error("way_disable_writes: %d lines of the partition valid after way 0 was walked", valid);
+  if ((env.apb_read(kRegPwrStatus) & 0xFFFF) != 0x0001) Log::error("way_disable_writes: WAYS_OFF is not way 0 alone");
+  env.drain();
+  env.apb_write(kRegWayDisable, 0);
+}
+
+// Maintenance and interrupt registers: read-back of every RW field, START
+// with OP 0 or SCOPE above 3 ignored whole without an error, W1S and W1C
+// bits, writes to RO registers ignored, and paddr[1:0] ignored
+TOP_TEST(registers_maint) {
+  struct Rw {
+    uint32_t addr, mask;
+  } rw[] = {{kRegMaintCtrl, 0x73},      {kRegMaintFirstLo, 0xFFFFFFC0}, {kRegMaintFirstHi, 0xFF},
+            {kRegMaintLastLo, 0xFFFFFFC0}, {kRegMaintLastHi, 0xFF},      {kRegMaintPart, 0xF},
+            {kRegMaintSetWay, 0x070F03FF}, {kRegIrqEnable, 0x101FF}};
+  const uint32_t no_start = ~(1u << 31);
+  for (auto &reg : rw) {
+    for (uint32_t pattern : {0xFFFFFFFFu & no_start, 0x5A5A5A5Au & no_start, uint32_t(env.rng.u64()) & no_start}) {
+      auto write = env.apb(true, reg.addr, pattern);
+      uint32_t value = env.apb_read(reg.addr);
+      if (write.slverr || value != (pattern & reg.mask))
+        Log::error("register 0x%03x reads 0x%08x after writing 0x%08x (pslverr %d), expected 0x%08x", reg.addr, value,
+                   pattern, write.slverr, pattern & reg.mask);
+    }
+  }
+  env.apb_write(kRegIrqEnable, 0);
+
+  // START ignored whole
+  env.apb_write(kRegMaintCtrl, 0x31);
+  for (uint32_t command : {1u << 31 | 0x10u, 1u << 31 | 0x51u, 1u << 31 | 0x73u}) {
+    auto write = env.apb(true, kRegMaintCtrl, command);
+    env.run(4);
+    uint32_t ctrl = env.apb_read(kRegMaintCtrl), status = env.apb_read(kRegMaintStatus);
+    if (write.slverr || ctrl != 0x31 || status != 0)
+      Log::error("MAINT_CTRL write 0x%08x: pslverr %d, MAINT_CTRL 0x%x, MAINT_STATUS 0x%x, expected ignored whole",
+                 command, write.slverr, ctrl, status);
+  }
+
+  // W1S reads 0, W1C of a clear bit, RO writes
+  struct Quiet {
+    uint32_t addr, write, expect;
+  } quiet[] = {{kRegErrStatus, 1u << 31, 0}, {kRegCntCtrl, 1, 0}, {kRegMaintStatus, 0x7, 0},
+               {kRegIrqStatus, 0x101FF, 0}, {kRegId, 0, 0x4D584C43}, {0x004, 0, 0x0100}, {kRegStatus, 0, 1},
+               {kRegPwrStatus, 0xFFFFFFFF, 0}, {kRegTrimStatus, 0xFFFFFFFF, 0}};
+  for (auto &reg : quiet) {
+    auto write = env.apb(true, reg.addr, reg.write);
+    uint32_t value = env.apb_read(reg.addr);
+    if (write.slverr || value != reg.expect)
+      Log::error("register 0x%03x reads 0x%08x after writing 0x%08x (pslverr %d), expected 0x%08x", reg.addr, value,
+                 reg.write, write.slverr, reg.expect);
+  }
+
+  // paddr[1:0]
+  env.apb_write(kRegMaintPart + 3, 0x9);
+  if (env.apb_read(kRegMaintPart + 1) != 0x9)
+    Log::error("MAINT_PART written at offset 3 reads 0x%x at offset 1", env.apb_read(kRegMaintPart + 1));
+  env.apb_write(kRegMaintCtrl, 0);
+}
+
+// Way 3 is disabled while 64 allocating misses of a partition that owns only
+// way 3 wait 1,500 cycles for memory, with partial writes merged into their
+// fills. The walk acts on each line after its fill, so at DONE every
+// merged write is in memory and no line is valid.
+TOP_TEST(way_disable_pending_fill) {
+  const uint8_t part = 8;
+  env.apb_write(kRegPartWays + 8 * part, 0x0008);
+  if (!wait_idle(env, env.maint_limit, "trim walk of the narrowed way mask")) return;
+  env.mem->cfg.latency = 1500;
+
+  std::vector<uint64_t> lines;
+  std::set<uint64_t> fetched;
+  env.mem->on_read = [&](int, uint64_t line, uint64_t) { fetched.insert(line); };
+  for (uint32_t set = 0; set < 8; set++)
+    for (int slice = 0; slice < 8; slice++) {
+      lines.push_back(line_addr(slice, 0x3C0 + set, 0x7B00));
+      auto read = make_read(lines.back(), 1, 5, kIncr, set);
+      read->user = part;
+      push(env, slice % 2, read);
+    }
+  if (!env.run_until([&] { return fetched.size() >= lines.size(); }, 4000, "memory reads of the fills")) return;
+  std::vector<TxnPtr> writes;
+  for (size_t n = 0; n < lines.size(); n++) {
+    auto write = make_write(env.rng, lines[n] + 4 * env.rng.below(16), 0, 2, kIncr, uint32_t(n & 15));
+    write->user = part;
+    push(env, 2 + int(n % 2), write);
+    writes.push_back(write);
+  }
+  env.run(60);
+  env.apb_write(kRegWayDisable, 0x0008);
+  if (!wait_idle(env, 200000, "disable of way 3 with fills pending")) return;
+  uint64_t done = env.now();
+  expect_done(env, "disable of way 3 with fills pending");
+  env.mem->on_read = nullptr;
+
+  int before = 0, stale = 0;
+  for (auto &write : writes) {
+    if (write->t_done >= done) continue;
+    before++;
+    for (int lane = 0; lane < kBusBytes; lane++) {
+      if (!((write->wstrb[0] >> lane) & 1)) continue;
+      uint64_t addr = (write->addr & ~uint64_t(kBusBytes - 1)) + uint64_t(lane);
+      if (env.image.read(addr) != write->wdata[0][size_t(lane)] && stale++ < 4)
+        Log::error("way_disable_pending_fill: byte 0x%llx is %02x in memory at DONE, written %02x and acknowledged at "
+                   "%llu",
+                   (unsigned long long)addr, env.image.read(addr), write->wdata[0][size_t(lane)],
+                   (unsigned long long)write->t_done);
+    }
+  }
+  Log::info("way_disable_pending_fill: %d of %zu merged writes acknowledged before DONE, %d stale bytes", before,
+            writes.size(), stale);
+  if (before == 0) Log::error("way_disable_pending_fill: no write completed before DONE, the case was not reached");
+  for (int slice = 0; slice < 8; slice++)
+    if (int held = lines_held(env, slice, -1))
+      Log::error("way_disable_pending_fill: slice %d holds %d lines after the walk", slice, held);
+  if ((env.apb_read(kRegPwrStatus) & 0xFFFF) != 0x0008) Log::error("way_disable_pending_fill: WAYS_OFF is not way 3");
+  env.drain();
+  env.mem->cfg.latency = 160;
+  env.apb_write(kRegWayDisable, 0);
+}
+
+// A clean and invalidate by range, then by partition, started while 64
+// allocating misses wait 1,500 cycles for memory with partial writes merged
+// into their fills. Each line is acted on after its fill, so at DONE every
+// merged write acknowledged before it is in memory and no line is valid.
+TOP_TEST(maint_pending_fill) {
+  const uint8_t part = 14;
+  env.mem->cfg.latency = 1500;
+  for (int round = 0; round < 2; round++) {
+    const Scope scope = round ? kPartition : kRange;
+    const uint32_t tag = 0x7B10 + uint32_t(round);
+    std::vector<uint64_t> lines;
+    std::set<uint64_t> fetched;
+    env.mem->on_read = [&](int, uint64_t line, uint64_t) { fetched.insert(line); };
+    for (uint32_t set = 0; set < 8; set++)
+      for (int slice = 0; slice < 8; slice++) {
+        lines.push_back(line_addr(slice, 0x3D0 + set, tag));
+        auto read = make_read(lines.back(), 1, 5, kIncr, set);
+        read->user = part;
+        push(env, slice % 2, read);
+      }
+    if (!env.run_until([&] { return fetched.size() >= lines.size(); }, 4000, "memory reads of the fills")) return;
+    std::vector<TxnPtr> writes;
+    for (size_t n = 0; n < lines.size(); n++) {
+      auto write = make_write(env.rng, lines[n] + 4 * env.rng.below(16), 0, 2, kIncr, uint32_t(n & 15));
+      write->user = part;
+      push(env, 2 + int(n % 2), write);
+      writes.push_back(write);
+    }
+    env.run(60);
+    set_range(env, line_addr(0, 0x3D0, tag) & ~uint64_t(0x1FF), line_addr(0, 0x3D7, tag) | 0x1C0);
+    env.apb_write(kRegMaintPart, part);
+    if (!start(env, kCleanInvalidate, scope)) Log::error("maint_pending_fill: clean and invalidate refused");
+    if (!wait_idle(env, 200000, "clean and invalidate with fills pending")) return;
+    uint64_t done = env.now();
+    expect_done(env, "clean and invalidate with fills pending");
+    env.mem->on_read = nullptr;
+
+    int before = 0, stale = 0, valid = 0;
+    for (auto &write : writes) {
+      if (write->t_done >= done) continue;
+      before++;
+      for (int lane = 0; lane < kBusBytes; lane++) {
+        uint64_t addr = (write->addr & ~uint64_t(kBusBytes - 1)) + uint64_t(lane);
+        if (((write->wstrb[0] >> lane) & 1) && env.image.read(addr) != write->wdata[0][size_t(lane)] && stale++ < 4)
+          Log::error("maint_pending_fill scope %d: byte 0x%llx is %02x in memory at DONE, written %02x", int(scope),
+                     (unsigned long long)addr, env.image.read(addr), write->wdata[0][size_t(lane)]);
+      }
+    }
+    for (uint64_t addr : lines) valid += find_line(env, addr).way >= 0;
+    Log::info("maint_pending_fill scope %d: %d of %zu merged writes acknowledged before DONE, %d stale bytes, %d lines "
+              "valid",
+              int(scope), before, writes.size(), stale, valid);
+    if (before == 0) Log::error("maint_pending_fill scope %d: no write completed before DONE", int(scope));
+    if (valid)
+      Log::error("maint_pending_fill scope %d: %d lines valid after the clean and invalidate", int(scope), valid);
+    env.drain();
+  }
+  env.mem->cfg.latency = 160;
+}
+
+// Reset during a trim walk under traffic. Afterwards the partition table,
+// TRIM_STATUS and MAINT_STATUS hold their reset values, and a shrinking
+// write then runs a trim to its end.
+TOP_TEST(reset_mid_trim) {
+  const uint8_t part = 6;
+  stream_writes(env, 0x7A000000ULL / kLineBytes, 1500, part, env.num_ports);
+  env.drain();
+  random_traffic(env, 300, 0x7A000000ULL, 0x20000);
+  env.run(100);
+  env.apb_write(kRegPartWays + 8 * part, 0x0003);
+  env.run(8);
+  if (!(env.apb_read(kRegTrimStatus) & 1)) Log::error("reset_mid_trim: TRIM_STATUS.BUSY clear after a shrinking write");
+  env.run(300 + env.rng.below(300));
+  if (!(env.apb_read(kRegTrimStatus) & 1)) Log::error("reset_mid_trim: the trim ended before the reset");
+  env.reset(4);
+  env.wait_init();
+
+  struct Expect {
+    uint32_t addr, value;
+  } values[] = {{kRegPartWays + 8 * part, 0xFFFF}, {kRegPartCfg + 8 * part, 16384}, {kRegTrimStatus, 0},
+                {kRegMaintStatus, 0}};
+  for (auto &expect : values)
+    if (env.apb_read(expect.addr) != expect.value)
+      Log::error("reset_mid_trim: register 0x%03x reads 0x%x after reset, expected 0x%x", expect.addr,
+                 env.apb_read(expect.addr), expect.value);
+
+  env.require_invariants = true;
+  stream_writes(env, 0x7A800000ULL / kLineBytes, 600, part, env.num_ports);
+  env.drain();
+  env.apb_write(kRegPartWays + 8 * part, 0x000F);
+  if (!wait_idle(env, 200000, "trim after the reset")) return;
+  if (env.apb_read(kRegMaintStatus) & kStatusDone) Log::error("reset_mid_trim: a trim set MAINT_STATUS.DONE");
+}

@@ -251,3 +251,110 @@ TOP_TEST(poison) {
   read_checked(env, victims[0], 0, kOkay, "read of the freed half");
   expect_delta(env, 3, reads, 2, "table overflow");
 }
+
+// Two more ways to write a whole poisoned half. One merges into the pending
+// allocating fill of its line and clears the entry. A failed exclusive write
+// clears nothing, and one that passes after an exclusive read of the other
+// half clears it.
+TOP_TEST(poison_merge_excl) {
+  env.apb_write(kRegPartWays + 8 * kPoisonPart, 0x0001);
+  if (!env.wait_not_busy(env.maint_limit)) Log::error("poison_merge_excl: trim walk of the narrowed way mask did not end");
+
+  // MERGE INTO A PENDING FILL
+  uint32_t reads = err_count(env, 3);
+  uint64_t a = poison_victim(env, 5, 0x314, 0xF00, 0);
+  env.mem->cfg.latency = 800;
+  bool fetching = false;
+  env.mem->on_read = [&](int, uint64_t line, uint64_t) { fetching |= line == line_of(a); };
+  auto fill = make_read(a, 1, 5, kIncr, 1);
+  fill->user = kPoisonPart;
+  push(env, 0, fill);
+  env.run_until([&] { return fetching; }, 2000, "memory read of the allocating fill");
+  auto merged = make_write(env.rng, a, 0, 5, kIncr, 2);
+  merged->user = kPoisonPart;
+  push(env, 1, merged);
+  env.drain();
+  env.mem->on_read = nullptr;
+  env.mem->cfg.latency = 160;
+  check_resp(*merged, kOkay, "whole-half write merged into a pending fill");
+  if (fill->rresp.size() == 2 && fill->rresp[1] != kOkay)
+    Log::error("poison_merge_excl: the fill's other half got %s", resp_name(fill->rresp[1]));
+  if (merged->t_done < fill->t_done)
+    Log::info("poison_merge_excl: the whole-half write completed before the fill, so it did not merge");
+  env.ecc_lines.erase(line_of(a));
+  env.flips.erase({line_of(a), 0});
+  read_checked(env, a, 0, kOkay, "read after a whole-half write merged into the fill", 0x2);
+  Log::info("poison_merge_excl: fill half 0 %s", fill->rresp.empty() ? "none" : resp_name(fill->rresp[0]));
+  expect_delta(env, 3, reads, fill->rresp.empty() || fill->rresp[0] == kOkay ? 0 : 1, "merged write");
+
+  // EXCLUSIVE WRITES
+  reads = err_count(env, 3);
+  uint64_t b = poison_victim(env, 7, 0x315, 0xF10, 0);
+  auto failing = make_write(env.rng, b, 0, 5, kIncr, 3);
+  failing->lock = true;
+  failing->cache = 0x2;
+  push(env, 2, failing);
+  env.drain();
+  check_resp(*failing, kOkay, "exclusive write without a reservation");
+  read_checked(env, b, 0, kSlverr, "read after a failed exclusive write of the poisoned half");
+  auto reserve = make_read(b + 32, 0, 5, kIncr, 4);
+  reserve->lock = true;
+  reserve->cache = 0x2;
+  push(env, 3, reserve);
+  env.drain();
+  check_resp(*reserve, kExokay, "exclusive read of the good half");
+  auto passing = make_write(env.rng, b, 0, 5, kIncr, 4);
+  passing->lock = true;
+  passing->cache = 0x2;
+  push(env, 3, passing);
+  env.drain();
+  check_resp(*passing, kExokay, "exclusive write of the poisoned half after a reservation");
+  if (passing->bresp == kExokay) {
+    env.ecc_lines.erase(line_of(b));
+    env.flips.erase({line_of(b), 0});
+    read_checked(env, b, 0, kOkay, "read after a passing exclusive write of the whole half");
+  }
+  expect_delta(env, 3, reads, 1, "exclusive writes");
+}
+
+// A clean, and a clean and invalidate, of a dirty line whose half holds a
+// double-bit error write it back like a dirty victim, with that half's
+// strobes clear. A later read of the half must get SLVERR, never memory's
+// older data with OKAY, until a write of the whole half.
+TOP_TEST(ecc_dirty_clean) {
+  for (int round = 0; round < 2; round++) {
+    const int op = round ? kOpCleanInvalidate : 1;
+    uint64_t addr = line_addr(3 + round, 0x316, 0xF20);
+    push(env, 0, make_full_line_write(env.rng, line_of(addr), 1));
+    env.drain();
+    if (!flip_data_bits(env, addr, 1, {5, 140})) return;
+    env.ecc_lines.insert(line_of(addr));
+    uint32_t dirty_errors = err_count(env, 2);
+
+    std::vector<std::pair<uint32_t, uint32_t>> strobes;
+    env.mem->on_write = [&](int, uint32_t id, uint64_t at, const std::vector<uint32_t> &strb, uint64_t) {
+      if (((id >> 6) & 1) && line_of(at) == line_of(addr) && strb.size() == 2) strobes.push_back({strb[0], strb[1]});
+    };
+    set_range(env, addr, addr);
+    run_maint(env, op, kScopeRange, round ? "clean and invalidate of a bad half" : "clean of a bad half");
+    env.drain();
+    env.mem->on_write = nullptr;
+    if (strobes.size() != 1 || strobes[0].first != 0xFFFFFFFFu || strobes[0].second != 0)
+      Log::error("ecc_dirty_clean round %d: %zu write-backs, first strobes 0x%08x 0x%08x, expected one with half 1 clear",
+                 round, strobes.size(), strobes.empty() ? 0 : strobes[0].first, strobes.empty() ? 0 : strobes[0].second);
+    expect_delta(env, 2, dirty_errors, 1, "write-back of a bad half by a clean");
+    if (round && find_line(env, addr).way >= 0) Log::error("ecc_dirty_clean: clean and invalidate left the line valid");
+
+    read_checked(env, addr, 1, kSlverr, "read of the bad half after the clean");
+    read_checked(env, addr, 0, kOkay, "read of the good half after the clean");
+    read_checked(env, addr, 1, kSlverr, "second read of the bad half after the clean", 0xF);
+
+    auto repair = make_write(env.rng, addr + 32, 0, 5, kIncr, 3);
+    push(env, 1, repair);
+    env.drain();
+    check_resp(*repair, kOkay, "write of the whole bad half");
+    env.ecc_lines.erase(line_of(addr));
+    env.flips.erase({line_of(addr), 1});
+    read_checked(env, addr, 1, kOkay, "read after the half was written");
+  }
+}

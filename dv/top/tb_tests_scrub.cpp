@@ -171,3 +171,96 @@ TOP_TEST(scrub_under_miss) {
   // must not put the flipped bits back
   env.flips.clear();
 }
+
+// Double-bit errors found by the scrubber alone. A clean line is invalidated
+// and logged once as kind 1. A dirty line stays valid and dirty, is logged as
+// kind 2 on every pass and its half reads SLVERR, until a write of the whole
+// half, after which passes log nothing and the half reads the written data.
+TOP_TEST(scrub_double_bit) {
+  uint64_t clean = line_addr(4, 0x2E0, 0x6200), dirty = line_addr(5, 0x2E1, 0x6201);
+  push(env, 0, make_read(clean, 1, 5, kIncr, 1));
+  push(env, 1, make_full_line_write(env.rng, line_of(dirty), 2));
+  env.drain();
+  if (!flip_data_bits(env, clean, 1, {17, 99}) || !flip_data_bits(env, dirty, 0, {3, 250})) return;
+  env.ecc_lines.insert(line_of(dirty));
+  uint32_t clean_errors = err_count(env, 1), dirty_errors = err_count(env, 2);
+
+  // Several passes, allowing for the slow visit rate
+  env.apb_write(kRegScrubInterval, 0);
+  env.apb_write(kRegScrubCtrl, 1);
+  uint64_t pass = 1024 + uint64_t(std::max(lines_held(env, 4, -1), lines_held(env, 5, -1)));
+  env.run(3 * 3 * pass);
+  uint32_t logged_clean = err_count(env, 1) - clean_errors, logged_dirty = err_count(env, 2) - dirty_errors;
+  Log::info("scrub_double_bit: kind 1 logged %u times, kind 2 %u times in %llu cycles", logged_clean, logged_dirty,
+            (unsigned long long)(9 * pass));
+  if (logged_clean != 1) Log::error("scrub_double_bit: kind 1 logged %u times for one clean line", logged_clean);
+  if (logged_dirty < 2) Log::error("scrub_double_bit: kind 2 logged %u times over several passes", logged_dirty);
+  if (find_line(env, clean).way >= 0) Log::error("scrub_double_bit: the clean line with a bad half is still valid");
+  Placement place = find_line(env, dirty);
+  if (place.way < 0 || !place.dirty) Log::error("scrub_double_bit: the dirty line with a bad half is not valid and dirty");
+  env.flips.erase({line_of(clean), 1});
+
+  auto bad = make_read(dirty, 0, 5, kIncr, 3);
+  push(env, 2, bad);
+  env.drain();
+  check_resp(*bad, kSlverr, "read of the dirty half the scrubber found bad");
+  auto repair = make_write(env.rng, dirty, 0, 5, kIncr, 4);
+  push(env, 3, repair);
+  env.drain();
+  check_resp(*repair, kOkay, "write of the whole bad half");
+  env.ecc_lines.erase(line_of(dirty));
+  env.flips.erase({line_of(dirty), 0});
+  env.run(pass);
+  uint32_t after = err_count(env, 2);
+  env.run(2 * 3 * pass);
+  if (err_count(env, 2) != after) Log::error("scrub_double_bit: kind 2 still logged after the half was written");
+  auto good = make_read(dirty, 1, 5, kIncr, 5);
+  push(env, 0, good);
+  env.drain();
+  check_resp(*good, kOkay, "read after the half was written");
+  env.apb_write(kRegScrubCtrl, 0);
+}
+
+// The record of a corrected error that the scrubber finds in a flipped check
+// bit: kind 0, the address of the half, its slice, set, way and half, and a
+// syndrome of 1 << j for check bit j, and a count of one.
+TOP_TEST(scrub_error_record) {
+  const uint32_t kRegErrAddrHi = 0x098;
+  for (int round = 0; round < 4; round++) {
+    const int slice = 2 * round, half = round & 1, check_bit = 2 * round + 1;
+    const uint32_t set = 0x2F5 + uint32_t(round);
+    uint64_t addr = line_addr(slice, set, 0x6300 + uint32_t(round) * 0x40001);
+    push(env, 0, make_read(addr, 1, 5, kIncr, 1));
+    env.drain();
+    Placement place = find_line(env, addr);
+    env.apb_write(kRegErrStatus, 1);
+    uint32_t corrected = err_count(env, 0);
+    if (!flip_data_bits(env, addr, half, {256 + check_bit})) return;
+
+    env.apb_write(kRegScrubInterval, 0);
+    env.apb_write(kRegScrubCtrl, 1);
+    if (!env.run_until([&] { return (env.apb_read(kRegErrStatus) & 1) != 0; }, 20000, "scrub record")) return;
+    env.apb_write(kRegScrubCtrl, 0);
+    uint64_t half_addr = addr + 32 * uint64_t(half);
+    struct Field {
+      const char *name;
+      uint32_t seen, expected;
+    } fields[] = {
+        {"ERR_STATUS", env.apb_read(kRegErrStatus) & 0xF01, 0x001},
+        {"ERR_ADDR_LO", env.apb_read(kRegErrAddrLo), uint32_t(half_addr) & ~31u},
+        {"ERR_ADDR_HI", env.apb_read(kRegErrAddrHi), uint32_t(half_addr >> 32) & 0xFF},
+        {"ERR_LOC", env.apb_read(kRegErrLoc),
+         set | uint32_t(place.way) << 16 | uint32_t(slice) << 24 | uint32_t(half) << 28},
+        {"ERR_INFO", env.apb_read(kRegErrInfo), 1u << check_bit},
+    };
+    for (auto &field : fields)
+      if (field.seen != field.expected)
+        Log::error("scrub_error_record round %d: %s 0x%08x, expected 0x%08x", round, field.name, field.seen,
+                   field.expected);
+    env.run(3000);
+    if (err_count(env, 0) != corrected + 1)
+      Log::error("scrub_error_record round %d: ERR_COUNT[0] rose by %u for one flipped check bit", round,
+                 err_count(env, 0) - corrected);
+    env.flips.erase({line_of(addr), half});
+  }
+}
