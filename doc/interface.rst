@@ -2496,7 +2496,7 @@ formats below. None of this is visible at the ports. Instances are under
    * - MSHR fill data
      - ``u_miss_side.u_mshrs.u_fill_ram``
    * - MSHR merge buffer
-     - ``u_miss_side.u_mshrs.u_merge_ram``
+     - ``u_miss_side.u_mshrs.u_merge_buf.u_ram``
    * - Write-back buffer data
      - ``u_miss_side.u_wbb.u_ram``
    * - Write-data buffer

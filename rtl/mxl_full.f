@@ -32,6 +32,7 @@ rtl/slice/mxl_duel.sv
 rtl/slice/mxl_ecc_retry.sv
 rtl/slice/mxl_mshr_done.sv
 rtl/slice/mxl_mshr_file.sv
+rtl/slice/mxl_mshr_merge_buf.sv
 rtl/slice/mxl_mshr_fill.sv
 rtl/slice/mxl_mshr_wlist.sv
 rtl/slice/mxl_nru.sv

@@ -112,8 +112,6 @@ module mxl_mshr_file #(
   import mxl_pkg::*;
   import mxl_slice_pkg::*;
 
-  // Merges still to be written are bounded by the targets an entry can hold.
-  localparam int unsigned PendW = $clog2(NumStore + 2);
   localparam int unsigned NumSliceBits = $clog2(Cfg.NumSlices);
 
   // ENTRY STATE
@@ -125,9 +123,8 @@ module mxl_mshr_file #(
   logic [NumMshrs-1:0] crit_q;
   logic [NumMshrs-1:0] closed_q;  // fill data arrived
   logic [NumMshrs-1:0] wmerged_q;
-  logic [PendW-1:0] mb_pending_q[NumMshrs];  // merges not yet written
-  logic [1:0] mb_halves_q[NumMshrs];
-  logic [1:0] mb_held_q[NumMshrs];  // halves written by a merge
+  logic [NumMshrs-1:0][1:0] mb_halves;
+  logic [NumMshrs-1:0] mb_pending;  // merges not yet written
   logic [NumMshrs-1:0] fetch_done_q;
   logic [NumMshrs-1:0] wthru_done_q;
   logic [1:0] half_done_q[NumMshrs];
@@ -166,7 +163,7 @@ module mxl_mshr_file #(
   always_comb begin
     for (int unsigned idx = 0; idx < NumMshrs; idx++) begin
       wthru_pending_o[idx] = valid_q[idx] && kind_q[idx] == MshrWriteThru &&
-          mb_pending_q[idx] == '0 && !wthru_done_q[idx];
+          !mb_pending[idx] && !wthru_done_q[idx];
     end
   end
 
@@ -239,33 +236,40 @@ module mxl_mshr_file #(
   end
 
   // MERGE BUFFER
-  logic [DataW+StrbW-1:0] mb_rd_word;
-  logic                   mb_port_rd;
-  logic [       IdxW-1:0] mb_port_idx;
-  logic                   mb_port_half;
-
-  assign beat_rd_gnt_o = beat_rd_i && !mb_rd_i;
-  assign mb_port_rd    = mb_rd_i || beat_rd_i;
-  assign mb_port_idx   = mb_rd_i ? mb_rd_idx_i : beat_rd_idx_i;
-  assign mb_port_half  = mb_rd_i ? mb_rd_half_i : beat_rd_half_i;
-  assign beat_halves_o = mb_halves_q[beat_rd_idx_i];
-  assign mb_held_o     = mb_held_q[mb_held_idx_i][mb_held_half_i];
-
-  mxl_ram_1r1w #(
-      .Depth(2 * NumMshrs),
-      .Width(DataW + StrbW)
-  ) u_merge_ram (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .rd_req_i (mb_port_rd),
-      .rd_addr_i({mb_port_idx, mb_port_half}),
-      .rd_data_o(mb_rd_word),
-      .wr_req_i (mb_wr_i),
-      .wr_addr_i({mb_wr_idx_i, mb_wr_half_i}),
-      .wr_data_i({mb_wr_mask_i, mb_wr_data_i})
+  mxl_mshr_merge_buf #(
+      .NumMshrs(NumMshrs),
+      .NumStore(NumStore),
+      .DataW   (DataW)
+  ) u_merge_buf (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .alloc_i       (alloc_i),
+      .alloc_idx_i   (alloc_idx_i),
+      .merge_i       (wmerge_i),
+      .merge_idx_i   (wmerge_idx_i),
+      .merge_halves_i(wmerge_halves_i),
+      .wr_i          (mb_wr_i),
+      .wr_idx_i      (mb_wr_idx_i),
+      .wr_half_i     (mb_wr_half_i),
+      .wr_data_i     (mb_wr_data_i),
+      .wr_mask_i     (mb_wr_mask_i),
+      .wr_last_i     (mb_wr_last_i),
+      .held_idx_i    (mb_held_idx_i),
+      .held_half_i   (mb_held_half_i),
+      .held_o        (mb_held_o),
+      .rd_i          (mb_rd_i),
+      .rd_idx_i      (mb_rd_idx_i),
+      .rd_half_i     (mb_rd_half_i),
+      .beat_rd_i     (beat_rd_i),
+      .beat_rd_idx_i (beat_rd_idx_i),
+      .beat_rd_half_i(beat_rd_half_i),
+      .beat_rd_gnt_o (beat_rd_gnt_o),
+      .rd_data_o     (mb_rd_data_o),
+      .rd_mask_o     (mb_rd_mask_o),
+      .beat_halves_o (beat_halves_o),
+      .halves_o      (mb_halves),
+      .pending_o     (mb_pending)
   );
-
-  assign {mb_rd_mask_o, mb_rd_data_o} = mb_rd_word;
 
   // FILL ENGINE
   logic                       finish;
@@ -286,9 +290,9 @@ module mxl_mshr_file #(
     view.has_way       = has_way_q[idx];
     view.half_resp     = half_resp_q[idx];
     view.b_resp        = b_resp_q[idx];
-    view.mb_halves     = mb_halves_q[idx];
+    view.mb_halves     = mb_halves[idx];
     view.half_done     = half_done_q[idx];
-    view.merge_pending = mb_pending_q[idx] != '0;
+    view.merge_pending = mb_pending[idx];
     view.tvalid        = tvalid_q[idx];
     view.targets       = targets_q[idx];
     view.ack_pending   = wpending[idx];
@@ -298,8 +302,9 @@ module mxl_mshr_file #(
   endfunction
 
   mxl_mshr_fill #(
-      .Cfg    (Cfg),
-      .micro_t(micro_t)
+      .Cfg     (Cfg),
+      .micro_t (micro_t),
+      .NumStore(NumStore)
   ) u_fill (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
@@ -414,14 +419,11 @@ module mxl_mshr_file #(
       wthru_done_q <= '0;
       free_pend_q  <= '0;
       for (int unsigned idx = 0; idx < NumMshrs; idx++) begin
-        kind_q[idx]       <= MshrRead;
-        mb_pending_q[idx] <= '0;
-        mb_halves_q[idx]  <= '0;
-        mb_held_q[idx]    <= '0;
-        half_done_q[idx]  <= '0;
-        half_resp_q[idx]  <= {RespOkay, RespOkay};
-        b_resp_q[idx]     <= RespOkay;
-        tvalid_q[idx]     <= '0;
+        kind_q[idx]      <= MshrRead;
+        half_done_q[idx] <= '0;
+        half_resp_q[idx] <= {RespOkay, RespOkay};
+        b_resp_q[idx]    <= RespOkay;
+        tvalid_q[idx]    <= '0;
       end
     end else begin
       valid_q     <= valid_q & ~free_o;
@@ -434,8 +436,6 @@ module mxl_mshr_file #(
         crit_q[alloc_idx_i]       <= alloc_crit_i;
         closed_q[alloc_idx_i]     <= 1'b0;
         wmerged_q[alloc_idx_i]    <= 1'b0;
-        mb_halves_q[alloc_idx_i]  <= '0;
-        mb_held_q[alloc_idx_i]    <= '0;
         fetch_done_q[alloc_idx_i] <= (alloc_kind_i == MshrWriteThru);
         wthru_done_q[alloc_idx_i] <= 1'b0;
         half_done_q[alloc_idx_i]  <= '0;
@@ -452,31 +452,8 @@ module mxl_mshr_file #(
         end
       end
 
-      // Merges accumulate their halves and bytes until the fill closes the
-      // entry, and each merge is counted until its last half is written.
       if (wmerge_i) begin
         wmerged_q[wmerge_idx_i] <= 1'b1;
-        if (alloc_i && alloc_idx_i == wmerge_idx_i) begin
-          mb_halves_q[wmerge_idx_i] <= wmerge_halves_i;
-        end else begin
-          mb_halves_q[wmerge_idx_i] <= mb_halves_q[wmerge_idx_i] | wmerge_halves_i;
-        end
-      end
-
-      for (int unsigned idx = 0; idx < NumMshrs; idx++) begin
-        logic merge_in;
-        logic merge_out;
-        merge_in  = wmerge_i && 32'(wmerge_idx_i) == idx;
-        merge_out = mb_wr_i && mb_wr_last_i && 32'(mb_wr_idx_i) == idx;
-        if (alloc_i && 32'(alloc_idx_i) == idx) begin
-          mb_pending_q[idx] <= PendW'(merge_in);
-        end else begin
-          mb_pending_q[idx] <= mb_pending_q[idx] + PendW'(merge_in) - PendW'(merge_out);
-        end
-      end
-
-      if (mb_wr_i) begin
-        mb_held_q[mb_wr_idx_i][mb_wr_half_i] <= 1'b1;
       end
 
       if (fetch_issued_i) begin
@@ -547,8 +524,6 @@ module mxl_mshr_file #(
   assert property (rsp_mine |-> valid_q[rsp_idx]);
   a_merge_open :
   assert property (wmerge_i && !alloc_i |-> valid_q[wmerge_idx_i] && !closed_q[wmerge_idx_i]);
-  a_merge_written_once :
-  assert property (mb_wr_i && mb_wr_last_i |-> mb_pending_q[mb_wr_idx_i] != '0);
   a_target_open :
   assert property (target_i && !alloc_i |-> valid_q[target_idx_i] && !closed_q[target_idx_i] &&
                    !(&tvalid_q[target_idx_i]));
@@ -574,8 +549,10 @@ module mxl_mshr_file #(
 
   // ACKNOWLEDGEMENT COUNT
   // Each merged write owes exactly one acknowledgement, sent before its entry
-  // frees.
-  logic [PendW-1:0] acks_owed_q[NumMshrs];
+  // frees. An entry holds its own target and at most the whole store.
+  localparam int unsigned AckW = $clog2(NumStore + 2);
+
+  logic [AckW-1:0] acks_owed_q[NumMshrs];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -589,9 +566,9 @@ module mxl_mshr_file #(
         merge_in = wmerge_i && 32'(wmerge_idx_i) == idx;
         ack_out  = ack_pop && 32'(cur_idx) == idx;
         if (alloc_i && 32'(alloc_idx_i) == idx) begin
-          acks_owed_q[idx] <= PendW'(merge_in);
+          acks_owed_q[idx] <= AckW'(merge_in);
         end else begin
-          acks_owed_q[idx] <= acks_owed_q[idx] + PendW'(merge_in) - PendW'(ack_out);
+          acks_owed_q[idx] <= acks_owed_q[idx] + AckW'(merge_in) - AckW'(ack_out);
         end
       end
     end
