@@ -635,6 +635,117 @@ Ordering models
 ``make model`` runs the message and pipeline models and their plan variants
 outside CI. The ordering-model note gives the results.
 
+MSHR hazard proof
+-----------------
+
+``make formal-mxl_mshr_hazard`` runs ``dv/formal/mshr/mxl_mshr_hazard.sby``.
+The proof holds ``mxl_mshr_file``, with its fill engine, merged-write list,
+merge buffer and pass queue, in a model of the slice around it
+(``mxl_mshr_hazard_env``). The slice configuration is the layout one, cut to
+two sets, two ways, 8-line addresses and a merged-write store as large as the
+MSHR count. The SRAM wrappers are replaced by arrays whose read data is free,
+because no property reads data.
+
+The model drives the file as the slice does:
+
+- The first cycle is in reset and no later cycle is.
+- Requests and tag passes move from S0 to S3 one stage a cycle. A request
+  leaves S0 only while no request to its set is in S1 to S3, and it keeps the
+  CAM result and reserved ways of that cycle. A tag pass carries the head of
+  the pass queue.
+- ``pin_i`` marks the entries matched in S1 to S3, and S2 names the view.
+- S3 follows ``mxl_slice_decide``. A read adds a target only to an open
+  entry that is not a write-through, holds no merged write and has room. A
+  write merges only into an open entry that has a way and room in the store.
+  A miss allocates a free entry, with a way that was not reserved when it
+  left S0. Victim, quota and replay checks are left free, so S3 may also do
+  nothing.
+- Each merge is followed, in some later cycle, by the last beat of its
+  merge-buffer write.
+- A fetch or write-through issues only while pending. A read returns two
+  beats and a write one B, OKAY or SLVERR, in any later cycle.
+- The data pipeline takes fill work in any cycle in which it is offered.
+- Of a target, only the halves, the critical half and a two-bit response tag
+  are free.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 30 24
+
+   * - Property
+     - Concurrent SVA (Verilator)
+     - Formal assertion
+   * - No line is owned by two MSHRs
+     - ``a_line_once``
+     - ``mxl_mshr_file_props``
+   * - No reserved way of a set is owned by two MSHRs
+     - ``a_way_once``
+     - ``mxl_mshr_file_props``
+   * - An entry matched by a request in S1 to S3 stays valid, keeps its line
+       and is neither freed nor reallocated until the request leaves S3
+     - ``a_pinned_not_freed``, ``a_pinned_valid``, ``a_pinned_not_reused``
+     - ``mxl_mshr_file_props``, ``f_probe_held``
+   * - Every merged write is acknowledged exactly once, from its own entry,
+       before that entry frees
+     - ``a_ack_owed``, ``a_acks_done_at_free``, ``a_alloc_owes_nothing``,
+       ``a_acked_before_free``
+     - ``mxl_mshr_file_props``, ``f_named_ack_once``,
+       ``f_named_not_lost``
+   * - No entry frees while a memory response for it is still to come
+     - ``a_rsp_owner`` (only a stray response to a free entry)
+     - ``f_memory_quiet_at_free``
+   * - A fill event that may start waits at most one cycle, and a started
+       event ends after one accepted cycle per step and per merged write
+     - ``a_start_waits_once``, ``a_event_steps``
+     - ``f_start_waits_once``, ``f_event_steps``
+
+The concurrent forms sit at the end of ``mxl_mshr_file`` and run in every
+slice test. The formal forms are immediate assertions in
+``mxl_mshr_file_props`` and in the model, because Yosys proves no
+implication. A merged write is followed by name: the model holds one
+arbitrary tag fixed and accepts a merge of that tag only while no other
+merge of it is waiting for its acknowledgement.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - MSHRs
+     - Engine
+     - Depth
+     - Result
+   * - ``bmc4``
+     - 4
+     - abc bmc3
+     - 16 cycles
+     - Pass, 2 minutes
+   * - ``bmc2``
+     - 2
+     - abc bmc3
+     - 17 cycles
+     - Pass, 3 minutes
+   * - ``reach``
+     - 4
+     - smtbmc yices, cover
+     - 20 cycles
+     - Every cover point reached, 40 seconds
+
+The three tasks above are the default tasks of the file, and both proofs
+are bounded. The ``reach`` task shows what the depth reaches at four MSHRs. A
+fill event is held back behind S3 and a merged write is acknowledged at step
+10, an entry with merged writes frees at step 11, and a freed entry is
+allocated again at step 12. A failed fill with merged data that turns into a
+write-through at its tag pass first appears at step 18, beyond both bounded
+proofs, so that path is covered by the slice tests only.
+
+We ran abc pdr (task ``pdr2``) for an unbounded proof at two MSHRs. In about
+ten minutes it proved three of the assertions and left the rest undecided, so
+it is not a default task. Progress of a whole MSHR is not proved either. The
+model's check that an entry with no memory traffic left frees within 40
+cycles, with the data pipeline always ready (task ``progress``), stayed
+undecided after five minutes of pdr. Of progress, the default tasks cover
+only the pace of the fill engine, within their depth.
+
 Not written
 -----------
 
@@ -682,10 +793,10 @@ Not written
    * - ``formal_rob_order``
      - Per-ID order, one B per burst, nothing lost or duplicated, small ROB
      - nothing
-   * - ``formal_mshr_hazard``
-     - No line in two MSHRs, a matched entry never freed before its request
-       leaves S3, progress within a bound
-     - nothing
+   * - ``formal_mshr_hazard`` progress
+     - Every MSHR whose memory traffic is over frees within a bound, with the
+       data pipeline always ready
+     - an unbounded engine that closes, or a deeper bounded run
 
 Cover points
 ------------

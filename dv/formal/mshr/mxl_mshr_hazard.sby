@@ -1,0 +1,43 @@
+[tasks]
+bmc4: big default
+bmc2: little default
+pdr2: little
+reach: big default
+progress:
+
+[options]
+bmc4: mode bmc
+bmc4: depth 16
+bmc2: mode bmc
+bmc2: depth 17
+pdr2: mode prove
+reach: mode cover
+reach: depth 20
+progress: mode prove
+timeout 1500
+
+[engines]
+bmc4: abc bmc3
+bmc2: abc bmc3
+pdr2: abc pdr
+reach: smtbmc yices
+progress: abc pdr
+
+[script]
+big: read_slang -D MXL_LAYOUT -D SYNTHESIS -D FORMAL --top mxl_mshr_hazard_env mxl_pkg.sv mxl_slice_pkg.sv mxl_fifo.sv mxl_mshr_done.sv mxl_mshr_file.sv mxl_mshr_merge_buf.sv mxl_mshr_fill.sv mxl_mshr_wlist.sv mxl_ram_1r1w.sv mxl_mshr_file_props.sv mxl_mshr_hazard_env.sv
+little: read_slang -D MXL_FORMAL_SMALL -D MXL_LAYOUT -D SYNTHESIS -D FORMAL --top mxl_mshr_hazard_env mxl_pkg.sv mxl_slice_pkg.sv mxl_fifo.sv mxl_mshr_done.sv mxl_mshr_file.sv mxl_mshr_merge_buf.sv mxl_mshr_fill.sv mxl_mshr_wlist.sv mxl_ram_1r1w.sv mxl_mshr_file_props.sv mxl_mshr_hazard_env.sv
+progress: read_slang -D MXL_FORMAL_PROGRESS -D MXL_FORMAL_SMALL -D MXL_LAYOUT -D SYNTHESIS -D FORMAL --top mxl_mshr_hazard_env mxl_pkg.sv mxl_slice_pkg.sv mxl_fifo.sv mxl_mshr_done.sv mxl_mshr_file.sv mxl_mshr_merge_buf.sv mxl_mshr_fill.sv mxl_mshr_wlist.sv mxl_ram_1r1w.sv mxl_mshr_file_props.sv mxl_mshr_hazard_env.sv
+prep -top mxl_mshr_hazard_env
+
+[files]
+rtl/pkg/mxl_pkg.sv
+rtl/slice/mxl_slice_pkg.sv
+rtl/common/mxl_fifo.sv
+rtl/slice/mxl_mshr_done.sv
+rtl/slice/mxl_mshr_file.sv
+rtl/slice/mxl_mshr_merge_buf.sv
+rtl/slice/mxl_mshr_fill.sv
+rtl/slice/mxl_mshr_wlist.sv
+dv/formal/mshr/mxl_ram_1r1w.sv
+dv/formal/mshr/mxl_mshr_file_props.sv
+dv/formal/mshr/mxl_mshr_hazard_env.sv

@@ -1,0 +1,624 @@
+// Slice pipeline and memory around one MSHR file, for the hazard proof.
+module mxl_mshr_hazard_env #(
+`ifdef MXL_FORMAL_SMALL
+    parameter int unsigned NumMshrs = 2,
+    parameter int unsigned NumStore = 2,
+`else
+    parameter int unsigned NumMshrs = 4,
+    parameter int unsigned NumStore = 4,
+`endif
+    parameter int unsigned ProgressBound = 40
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    // S0 CHOICES
+    input logic s0_req_i,
+    input logic s0_write_i,
+    input logic s0_pf_i,
+    input logic [2:0] s0_line_sel_i,
+    input logic s0_pass_i,
+    // S3 CHOICES
+    input logic s3_act_i,  // the request's other checks pass
+    input logic [$clog2(NumMshrs)-1:0] alloc_pick_i,
+    input logic alloc_has_way_i,
+    input logic alloc_way_i,
+    input logic alloc_crit_i,
+    input logic [1:0] target_halves_i,
+    input logic target_crit_i,
+    input logic [1:0] wmerge_tag_i,
+    input logic [1:0] wmerge_halves_i,
+    // DATA PIPELINE
+    input logic mb_wr_i,
+    input logic [$clog2(NumMshrs)-1:0] mb_wr_idx_i,
+    input logic mb_wr_half_i,
+    input logic mb_wr_last_i,
+    input logic fill_ready_i,
+    // MEMORY
+    input logic issue_fetch_i,
+    input logic issue_wthru_i,
+    input logic [$clog2(NumMshrs)-1:0] issue_idx_i,
+    input logic rsp_valid_i,
+    input logic rsp_write_i,
+    input logic [$clog2(NumMshrs)-1:0] rsp_idx_i,
+    input logic rsp_slverr_i,
+    // PROBE OF ONE PIPELINE STAGE
+    input logic [1:0] probe_stage_i
+);
+
+  import mxl_pkg::*;
+  import mxl_slice_pkg::*;
+
+  function automatic mxl_cfg_t formal_cfg();
+    mxl_cfg_t cfg;
+    cfg           = MxlLayoutCfg;
+    cfg.NumMshrs  = NumMshrs;
+    cfg.NumSlices = 2;
+    cfg.NumSets   = 2;
+    cfg.NumWays   = 2;
+    cfg.AddrWidth = 9;
+    return cfg;
+  endfunction
+
+  localparam mxl_cfg_t Cfg = formal_cfg();
+  localparam int unsigned IdxW = $clog2(NumMshrs);
+  localparam int unsigned LineW = Cfg.AddrWidth - unsigned'($clog2(Cfg.LineBytes));
+  localparam int unsigned SetW = $clog2(Cfg.NumSets);
+  localparam int unsigned WayW = $clog2(Cfg.NumWays);
+  localparam int unsigned CountW = $clog2(NumMshrs + 1);
+  localparam int unsigned NumSliceBits = $clog2(Cfg.NumSlices);
+  localparam int unsigned OwedW = $clog2(NumStore + 2);
+
+  // RESET
+  // The first cycle is in reset and no later one is.
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    init_q <= 1'b0;
+  end
+
+  always_comb begin
+    assume (rst_ni == !init_q);
+  end
+
+  // MSHR FILE PORTS
+  logic [LineW-1:0] cam_line;
+  logic cam_hit;
+  logic [IdxW-1:0] cam_idx;
+  logic [SetW-1:0] cam_set;
+  logic [Cfg.NumWays-1:0] reserved_ways;
+  logic [NumMshrs-1:0] busy;
+  logic [CountW-1:0] busy_count;
+  logic [IdxW-1:0] view_idx;
+  mshr_kind_e view_kind;
+  logic view_closed;
+  logic view_wmerged;
+  logic view_targets_full;
+  logic view_has_way;
+  logic [WayW-1:0] view_way;
+  logic view_fill_err;
+  logic view_wtargets_full;
+  logic alloc;
+  logic [IdxW-1:0] alloc_idx;
+  logic [LineW-1:0] alloc_line;
+  mshr_kind_e alloc_kind;
+  logic alloc_has_way;
+  logic [WayW-1:0] alloc_way;
+  logic target;
+  logic [IdxW-1:0] target_idx;
+  logic wmerge;
+  logic [IdxW-1:0] wmerge_idx;
+  logic pass;
+  logic [IdxW-1:0] pass_idx;
+  logic s3_match;
+  logic [IdxW-1:0] s3_match_idx;
+  logic [NumMshrs-1:0] pin;
+  logic done_valid;
+  logic [IdxW-1:0] done_idx;
+  logic [LineW-1:0] done_line;
+  logic done_take;
+  logic [Cfg.DataWidth-1:0] fill_rd_data;
+  logic mb_held;
+  logic beat_rd_gnt;
+  logic [Cfg.DataWidth-1:0] mb_rd_data;
+  logic [Cfg.DataWidth/8-1:0] mb_rd_mask;
+  logic [1:0] beat_halves;
+  logic fill_valid;
+  micro_t fill_micro;
+  logic fill_ready;
+  logic [NumMshrs-1:0] fetch_pending;
+  logic [NumMshrs-1:0] wthru_pending;
+  logic fetch_issued;
+  logic wthru_issued;
+  logic [IdxW-1:0] mem_view_idx;
+  logic [LineW-1:0] mem_view_line;
+  logic mem_view_crit;
+  logic mem_rsp_valid;
+  mem_rsp_t mem_rsp;
+  logic [NumMshrs-1:0] free;
+  logic err_valid;
+  err_kind_e err_kind;
+  logic [LineW-1:0] err_line;
+  axi_resp_e err_resp;
+
+  // PIPELINE S0 TO S3
+  typedef struct packed {
+    logic valid;
+    logic pass;
+    logic write;
+    logic pf;
+    logic [LineW-1:0] line;
+    logic hit;
+    logic [IdxW-1:0] idx;
+    logic [Cfg.NumWays-1:0] reserved;
+  } stage_t;
+
+  stage_t s0;
+  stage_t s1_q;
+  stage_t s2_q;
+  stage_t s3_q;
+  logic [SetW-1:0] s0_set;
+  logic [SetW-1:0] s1_set;
+  logic [SetW-1:0] s2_set;
+  logic [SetW-1:0] s3_set;
+  logic set_busy;
+  logic go;
+
+  function automatic logic [SetW-1:0] set_of(logic [LineW-1:0] line);
+    return line[NumSliceBits+:SetW];
+  endfunction
+
+  // A request stays in S0 while an older one to its set is in S1 to S3.
+  assign s0.line = s0_pass_i ? done_line : LineW'(s0_line_sel_i);
+  assign s0_set = set_of(s0.line);
+  assign s1_set = set_of(s1_q.line);
+  assign s2_set = set_of(s2_q.line);
+  assign s3_set = set_of(s3_q.line);
+  assign set_busy = (s1_q.valid && s1_set == s0_set) || (s2_q.valid && s2_set == s0_set) ||
+      (s3_q.valid && s3_set == s0_set);
+  assign go = (s0_pass_i ? done_valid : s0_req_i) && !set_busy;
+
+  assign cam_line = s0.line;
+  assign cam_set = set_of(s0.line);
+  assign done_take = go && s0_pass_i;
+
+  assign s0.valid = go;
+  assign s0.pass = s0_pass_i;
+  assign s0.write = s0_write_i && !s0_pf_i;
+  assign s0.pf = s0_pf_i;
+  assign s0.hit = s0_pass_i || cam_hit;
+  assign s0.idx = s0_pass_i ? done_idx : cam_idx;
+  assign s0.reserved = reserved_ways;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_q <= '0;
+      s2_q <= '0;
+      s3_q <= '0;
+    end else begin
+      s1_q <= s0;
+      s2_q <= s1_q;
+      s3_q <= s2_q;
+    end
+  end
+
+  always_comb begin
+    pin = '0;
+    if (s1_q.valid && s1_q.hit) pin[s1_q.idx] = 1'b1;
+    if (s2_q.valid && s2_q.hit) pin[s2_q.idx] = 1'b1;
+    if (s3_q.valid && s3_q.hit) pin[s3_q.idx] = 1'b1;
+  end
+
+  assign view_idx = s2_q.idx;
+  assign s3_match = s3_q.valid && s3_q.hit;
+  assign s3_match_idx = s3_q.idx;
+
+  // TARGETS
+  // Only the fields that steer the fill engine are left free. A merged write
+  // is named by a two-bit response tag.
+  target_t target_read;
+  target_t wmerge_target;
+
+  always_comb begin
+    target_read                = '0;
+    target_read.halves         = target_halves_i;
+    target_read.crit           = target_crit_i;
+    wmerge_target              = '0;
+    wmerge_target.rsp_tag[1:0] = wmerge_tag_i;
+  end
+
+  // S3 DECISION
+  logic s3_req;
+  logic read_hit_ok;
+  logic write_hit_ok;
+  logic way_ok;
+
+  assign s3_req = s3_q.valid && !s3_q.pass && s3_act_i;
+  assign read_hit_ok = view_kind != MshrWriteThru && !view_closed && !view_wmerged &&
+      !view_targets_full;
+  assign write_hit_ok = view_kind != MshrWriteThru && view_has_way && !view_closed &&
+      !view_wtargets_full;
+  assign way_ok = !alloc_has_way || s3_q.write || !s3_q.reserved[alloc_way_i];
+
+  assign pass = s3_q.valid && s3_q.pass;
+  assign pass_idx = s3_q.idx;
+  assign alloc = s3_req && !s3_q.hit && !busy[alloc_pick_i] && way_ok;
+  assign alloc_idx = alloc_pick_i;
+  assign alloc_line = s3_q.line;
+  assign alloc_kind = s3_q.write ? MshrWriteThru : s3_q.pf ? MshrPrefetch : MshrRead;
+  assign alloc_has_way = alloc_has_way_i && !s3_q.write;
+  assign alloc_way = WayW'(alloc_way_i);
+  assign target = s3_req && !s3_q.write && !s3_q.pf && (s3_q.hit ? read_hit_ok : alloc);
+  assign target_idx = s3_q.hit ? s3_q.idx : alloc_idx;
+  assign wmerge = s3_req && s3_q.write && (s3_q.hit ? write_hit_ok : alloc);
+  assign wmerge_idx = s3_q.hit ? s3_q.idx : alloc_idx;
+
+  // MERGE DATA
+  // Every merge writes its bytes later, ending with a last beat.
+  logic [OwedW-1:0] data_owed_q[NumMshrs];
+  logic mb_wr;
+  logic [NumMshrs-1:0] data_owed;
+
+  always_comb begin
+    for (int unsigned idx = 0; idx < NumMshrs; idx++) begin
+      data_owed[idx] = data_owed_q[idx] != '0;
+    end
+  end
+
+  assign mb_wr = mb_wr_i && data_owed[mb_wr_idx_i];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned idx = 0; idx < NumMshrs; idx++) begin
+        data_owed_q[idx] <= '0;
+      end
+    end else begin
+      for (int unsigned idx = 0; idx < NumMshrs; idx++) begin
+        logic merge_in;
+        logic write_out;
+        merge_in  = wmerge && 32'(wmerge_idx) == idx;
+        write_out = mb_wr && mb_wr_last_i && 32'(mb_wr_idx_i) == idx;
+        if (alloc && 32'(alloc_idx) == idx) begin
+          data_owed_q[idx] <= OwedW'(merge_in);
+        end else begin
+          data_owed_q[idx] <= data_owed_q[idx] + OwedW'(merge_in) - OwedW'(write_out);
+        end
+      end
+    end
+  end
+
+  // MEMORY
+  // A read returns two beats and a write one B, each in any later cycle.
+  logic [NumMshrs-1:0] rd_out_q;
+  logic [NumMshrs-1:0] rd_beat_q;
+  logic [NumMshrs-1:0] wr_out_q;
+
+  assign fetch_issued  = issue_fetch_i && fetch_pending[issue_idx_i];
+  assign wthru_issued  = issue_wthru_i && !issue_fetch_i && wthru_pending[issue_idx_i];
+
+  assign mem_rsp_valid = rsp_valid_i && (rsp_write_i ? wr_out_q[rsp_idx_i] : rd_out_q[rsp_idx_i]);
+  always_comb begin
+    mem_rsp       = '0;
+    mem_rsp.write = rsp_write_i;
+    mem_rsp.src   = MemSrcMshr;
+    mem_rsp.idx   = MemIdxW'(rsp_idx_i);
+    mem_rsp.resp  = rsp_slverr_i ? RespSlverr : RespOkay;
+    mem_rsp.last  = rsp_write_i || rd_beat_q[rsp_idx_i];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_out_q  <= '0;
+      rd_beat_q <= '0;
+      wr_out_q  <= '0;
+    end else begin
+      if (fetch_issued) begin
+        rd_out_q[issue_idx_i]  <= 1'b1;
+        rd_beat_q[issue_idx_i] <= 1'b0;
+      end
+      if (wthru_issued) begin
+        wr_out_q[issue_idx_i] <= 1'b1;
+      end
+      if (mem_rsp_valid && !rsp_write_i) begin
+        rd_beat_q[rsp_idx_i] <= !rd_beat_q[rsp_idx_i];
+        if (rd_beat_q[rsp_idx_i]) begin
+          rd_out_q[rsp_idx_i] <= 1'b0;
+        end
+      end
+      if (mem_rsp_valid && rsp_write_i) begin
+        wr_out_q[rsp_idx_i] <= 1'b0;
+      end
+    end
+  end
+
+  // The data pipeline takes fill work only when it is offered.
+  assign fill_ready = fill_ready_i && fill_valid;
+
+  // The memory view probes the MSHR of one stage.
+  stage_t probe;
+
+  always_comb begin
+    case (probe_stage_i)
+      2'd1: probe = s1_q;
+      2'd2: probe = s2_q;
+      default: probe = s3_q;
+    endcase
+  end
+
+  assign mem_view_idx = probe.idx;
+
+  // DESIGN
+  mxl_mshr_file #(
+      .Cfg     (Cfg),
+      .NumStore(NumStore)
+  ) u_file (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .cam_line_i          (cam_line),
+      .cam_hit_o           (cam_hit),
+      .cam_idx_o           (cam_idx),
+      .cam_set_i           (cam_set),
+      .reserved_ways_o     (reserved_ways),
+      .busy_o              (busy),
+      .busy_count_o        (busy_count),
+      .view_idx_i          (view_idx),
+      .view_kind_o         (view_kind),
+      .view_closed_o       (view_closed),
+      .view_wmerged_o      (view_wmerged),
+      .view_targets_full_o (view_targets_full),
+      .view_has_way_o      (view_has_way),
+      .view_way_o          (view_way),
+      .view_fill_err_o     (view_fill_err),
+      .view_wtargets_full_o(view_wtargets_full),
+      .alloc_i             (alloc),
+      .alloc_idx_i         (alloc_idx),
+      .alloc_line_i        (alloc_line),
+      .alloc_kind_i        (alloc_kind),
+      .alloc_has_way_i     (alloc_has_way),
+      .alloc_way_i         (alloc_way),
+      .alloc_crit_i        (alloc_crit_i),
+      .target_i            (target),
+      .target_idx_i        (target_idx),
+      .target_read_i       (target_read),
+      .wmerge_i            (wmerge),
+      .wmerge_idx_i        (wmerge_idx),
+      .wmerge_target_i     (wmerge_target),
+      .wmerge_halves_i     (wmerge_halves_i),
+      .pass_i              (pass),
+      .pass_idx_i          (pass_idx),
+      .s3_match_i          (s3_match),
+      .s3_match_idx_i      (s3_match_idx),
+      .pin_i               (pin),
+      .done_valid_o        (done_valid),
+      .done_idx_o          (done_idx),
+      .done_line_o         (done_line),
+      .done_take_i         (done_take),
+      .mb_wr_i             (mb_wr),
+      .mb_wr_idx_i         (mb_wr_idx_i),
+      .mb_wr_half_i        (mb_wr_half_i),
+      .mb_wr_data_i        ('0),
+      .mb_wr_mask_i        ('0),
+      .mb_wr_last_i        (mb_wr_last_i),
+      .mb_held_idx_i       ('0),
+      .mb_held_half_i      (1'b0),
+      .mb_held_o           (mb_held),
+      .fill_rd_i           (1'b0),
+      .fill_rd_idx_i       ('0),
+      .fill_rd_half_i      (1'b0),
+      .fill_rd_data_o      (fill_rd_data),
+      .mb_rd_i             (1'b0),
+      .mb_rd_idx_i         ('0),
+      .mb_rd_half_i        (1'b0),
+      .beat_rd_i           (1'b0),
+      .beat_rd_idx_i       ('0),
+      .beat_rd_half_i      (1'b0),
+      .beat_rd_gnt_o       (beat_rd_gnt),
+      .mb_rd_data_o        (mb_rd_data),
+      .mb_rd_mask_o        (mb_rd_mask),
+      .beat_halves_o       (beat_halves),
+      .fill_valid_o        (fill_valid),
+      .fill_micro_o        (fill_micro),
+      .fill_ready_i        (fill_ready),
+      .fetch_pending_o     (fetch_pending),
+      .wthru_pending_o     (wthru_pending),
+      .fetch_issued_i      (fetch_issued),
+      .wthru_issued_i      (wthru_issued),
+      .issued_idx_i        (issue_idx_i),
+      .mem_view_idx_i      (mem_view_idx),
+      .mem_view_line_o     (mem_view_line),
+      .mem_view_crit_o     (mem_view_crit),
+      .mem_rsp_valid_i     (mem_rsp_valid),
+      .mem_rsp_i           (mem_rsp),
+      .free_o              (free),
+      .err_valid_o         (err_valid),
+      .err_kind_o          (err_kind),
+      .err_line_o          (err_line),
+      .err_resp_o          (err_resp)
+  );
+
+  // ONE MERGED WRITE FOLLOWED BY NAME
+  // Port and response tag name a write in flight, so a merge of the chosen
+  // name is accepted only while no other one is outstanding.
+  localparam int unsigned NameW = $bits(wmerge_target.port) + $bits(wmerge_target.rsp_tag);
+
+  // The name register has no reset and holds its arbitrary first value.
+  logic [NameW-1:0] name;
+  logic             named_live_q;
+  logic [ IdxW-1:0] named_idx_q;
+  logic             named_merge;
+  logic             named_ack;
+
+  assign named_merge = wmerge && {wmerge_target.port, wmerge_target.rsp_tag} == name;
+  assign named_ack = fill_valid && fill_ready && fill_micro.kind == MicroAck &&
+      NameW'({fill_micro.op.port, fill_micro.op.rsp_tag}) == name;
+
+  always_comb begin
+    if (rst_ni && wmerge && named_live_q) begin
+      assume ({wmerge_target.port, wmerge_target.rsp_tag} != name);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    name <= name;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      named_live_q <= 1'b0;
+      named_idx_q  <= '0;
+    end else if (named_merge) begin
+      named_live_q <= 1'b1;
+      named_idx_q  <= wmerge_idx;
+    end else if (named_ack) begin
+      named_live_q <= 1'b0;
+    end
+  end
+
+  // FILL ENGINE PACE
+  // An event that may start waits at most one cycle, and a started event
+  // ends after a bounded number of accepted steps.
+  localparam int unsigned MaxSteps = 2 + 2 * NumReadTargets + NumStore;
+  localparam int unsigned TakenW = $clog2(MaxSteps + 2);
+
+  logic              may_start;
+  logic              held_back_q;
+  logic [TakenW-1:0] taken_q;
+
+  assign may_start = u_file.u_fill.event_valid &&
+      (!u_file.u_fill.cur_valid_q || u_file.u_fill.cur_finish) &&
+      !u_file.u_fill.head_view_i.merge_pending;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_back_q <= 1'b0;
+      taken_q     <= '0;
+    end else begin
+      held_back_q <= may_start && !u_file.u_fill.start;
+      if (u_file.u_fill.start) begin
+        taken_q <= '0;
+      end else if (fill_valid && fill_ready && taken_q <= TakenW'(MaxSteps)) begin
+        taken_q <= taken_q + 1'b1;
+      end
+    end
+  end
+
+  // PROPERTIES
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      // A matched entry keeps its line until its request leaves S3.
+      if (probe.valid && probe.hit) begin
+        f_probe_held : assert (busy[probe.idx] && !free[probe.idx] && mem_view_line == probe.line);
+      end
+
+      // No entry frees with a memory response outstanding.
+      f_memory_quiet_at_free : assert ((free & (rd_out_q | wr_out_q)) == '0);
+
+      // The named write is acknowledged once, for its own entry, before that entry frees.
+      if (named_ack) begin
+        f_named_ack_once : assert (named_live_q && fill_micro.op.mshr_idx == MshrW'(named_idx_q));
+      end
+      f_named_not_lost : assert (!(named_live_q && free[named_idx_q]));
+
+      f_start_waits_once : assert (!(held_back_q && may_start) || u_file.u_fill.start);
+      f_event_steps : assert (taken_q <= TakenW'(MaxSteps));
+    end
+  end
+
+`ifdef MXL_FORMAL_PROGRESS
+  // PROGRESS
+  // The data pipeline takes every fill step, writes merged bytes as soon as
+  // they are owed, and S0 takes a waiting tag pass whenever its set is free.
+  // An entry whose memory traffic is over must then free or change kind
+  // within the bound.
+  localparam int unsigned WaitW = $clog2(ProgressBound + 1);
+
+  logic [SetW-1:0] pass_set;
+  logic pass_set_busy;
+  logic [WaitW-1:0] wait_q[NumMshrs];
+
+  assign pass_set = set_of(done_line);
+  assign pass_set_busy = (s1_q.valid && s1_set == pass_set) || (s2_q.valid && s2_set == pass_set) ||
+      (s3_q.valid && s3_set == pass_set);
+
+  always_comb begin
+    if (rst_ni) begin
+      assume (fill_ready_i);
+      assume (!(|data_owed) || (mb_wr_i && mb_wr_last_i && data_owed[mb_wr_idx_i]));
+      assume (!(done_valid && !pass_set_busy) || s0_pass_i);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned idx = 0; idx < NumMshrs; idx++) begin
+        wait_q[idx] <= '0;
+      end
+    end else begin
+      for (int unsigned idx = 0; idx < NumMshrs; idx++) begin
+        if (busy[idx] && !free[idx] && !fetch_pending[idx] && !wthru_pending[idx] &&
+            !rd_out_q[idx] && !wr_out_q[idx] && !data_owed[idx]) begin
+          wait_q[idx] <= wait_q[idx] + WaitW'(wait_q[idx] != WaitW'(ProgressBound));
+        end else begin
+          wait_q[idx] <= '0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      for (int unsigned idx = 0; idx < NumMshrs; idx++) begin
+        assert (wait_q[idx] < WaitW'(ProgressBound));
+      end
+    end
+  end
+`endif
+
+  // REACH
+  // Cover points show what the bounded depth reaches.
+  logic [NumMshrs-1:0] freed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      freed_q <= '0;
+    end else begin
+      freed_q <= freed_q | free;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      c_named_ack : cover (named_ack);
+      c_reuse : cover (alloc && freed_q[alloc_idx]);
+      c_pass_to_write_through : cover (pass && u_file.pass_to_wthru);
+      c_merged_entry_frees : cover ((free & u_file.wmerged_q) != '0);
+      c_start_held_back : cover (held_back_q);
+    end
+  end
+
+  // BOUND CHECKER
+  mxl_mshr_file_props #(
+      .NumMshrs    (NumMshrs),
+      .LineW       (LineW),
+      .WayW        (WayW),
+      .SetW        (SetW),
+      .NumSliceBits(NumSliceBits),
+      .CountW      (OwedW)
+  ) u_props (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .valid_q     (u_file.valid_q),
+      .line_q      (u_file.line_q),
+      .has_way_q   (u_file.has_way_q),
+      .way_q       (u_file.way_q),
+      .free_o      (free),
+      .pin_i       (pin),
+      .wpending    (u_file.wpending),
+      .alloc_i     (alloc),
+      .alloc_idx_i (alloc_idx),
+      .wmerge_i    (wmerge),
+      .wmerge_idx_i(wmerge_idx),
+      .ack_pop     (u_file.ack_pop),
+      .cur_idx     (u_file.cur_idx)
+  );
+
+endmodule
