@@ -731,12 +731,15 @@ merge of it is waiting for its acknowledgement.
      - Every cover point reached, 40 seconds
 
 The three tasks above are the default tasks of the file, and both proofs
-are bounded. The ``reach`` task shows what the depth reaches at four MSHRs. A
+are bounded. Times are for a task run alone. sby runs the three side by
+side, and the whole target took about five minutes. The ``reach`` task shows what the depth reaches at four MSHRs. A
 fill event is held back behind S3 and a merged write is acknowledged at step
 10, an entry with merged writes frees at step 11, and a freed entry is
 allocated again at step 12. A failed fill with merged data that turns into a
 write-through at its tag pass first appears at step 18, beyond both bounded
-proofs, so that path is covered by the slice tests only.
+proofs, so that path is covered by the slice tests only. One run of ``bmc4``
+to depth 17 also passed, in about nine minutes, and is left out of the target
+for its time.
 
 We ran abc pdr (task ``pdr2``) for an unbounded proof at two MSHRs. In about
 ten minutes it proved three of the assertions and left the rest undecided, so
