@@ -642,15 +642,15 @@ MSHR hazard proof
 The proof holds ``mxl_mshr_file``, with its fill engine, merged-write list,
 merge buffer and pass queue, in a model of the slice around it
 (``mxl_mshr_hazard_env``). The slice configuration is the layout one, cut to
-two sets, two ways, 8-line addresses and a merged-write store as large as the
-MSHR count. The SRAM wrappers are replaced by arrays whose read data is free,
-because no property reads data.
+two sets, two ways, an address space of eight lines and a merged-write store
+as large as the MSHR count. The RAM wrapper is replaced by a stand-in whose
+read data is free, because no property reads data.
 
 The model drives the file as the slice does:
 
 - The first cycle is in reset and no later cycle is.
-- Requests and tag passes move from S0 to S3 one stage a cycle. A request
-  leaves S0 only while no request to its set is in S1 to S3, and it keeps the
+- Requests and tag passes move from S0 to S3 one stage a cycle. Either
+  leaves S0 only while nothing of its set is in S1 to S3, and it keeps the
   CAM result and reserved ways of that cycle. A tag pass carries the head of
   the pass queue.
 - ``pin_i`` marks the entries matched in S1 to S3, and S2 names the view.
