@@ -251,7 +251,9 @@ cycle after it leaves, the next request is again taken straight from the
 crossbar, so S0 never idles while requests wait. An exclusive write takes
 its verdict number at the handshake, because its verdict returns three
 cycles after the crossbar's tap and can arrive while the write still waits
-in the skid. While every number is in use the skid takes no request.
+in the skid. Numbers are handed out in order, like the verdicts, but are
+used out of order, so the skid takes no request while the next number is
+still held by its exclusive write, even if other numbers are free.
 
 Write data
 ~~~~~~~~~~

@@ -440,6 +440,10 @@ bench.
    * - ``slice_exclusive_verdicts``
      - Verdicts kept until their exclusive writes use them, failed writes
      - written
+   * - ``slice_exclusive_verdicts_table_full``
+     - Exclusive writes only, with verdicts 40 to 60 cycles late, so the
+       verdict table fills and the slice input closes
+     - written
    * - ``slice_stress_mshr_full``, ``slice_stress_wbb_full``,
        ``slice_stress_replay_full``
      - Full MSHR file, write-back buffer and replay queue

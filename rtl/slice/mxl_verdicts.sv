@@ -12,7 +12,7 @@ module mxl_verdicts #(
     // NUMBERS OF ADMITTED EXCLUSIVE WRITES
     input  logic                      admit_i,
     output logic          [ IdxW-1:0] admit_idx_o,
-    output logic                      full_o,         // every number is in use
+    output logic                      full_o,         // the next number is still in use
     input  logic                      consume_i,
     input  logic          [ IdxW-1:0] consume_idx_i,
     // LOOKUP IN S2
@@ -27,11 +27,14 @@ module mxl_verdicts #(
   logic [Count-1:0] pass_q;
   logic [ IdxW-1:0] in_q;
   logic [ IdxW-1:0] assign_q;
-  logic [   IdxW:0] open_q;
+  logic [Count-1:0] open_q;
   logic             arrives;
 
+  // Writes use their numbers out of order, but numbers are handed out and
+  // verdicts arrive in order. A number is therefore given again only once its
+  // own write has used it, even while other numbers are free.
   assign admit_idx_o   = assign_q;
-  assign full_o        = open_q == (IdxW + 1)'(Count);
+  assign full_o        = open_q[assign_q];
   assign valid_o       = valid_q;
   assign pass_o        = pass_q;
 
@@ -56,11 +59,12 @@ module mxl_verdicts #(
       end
       if (consume_i) begin
         valid_q[consume_idx_i] <= 1'b0;
+        open_q[consume_idx_i]  <= 1'b0;
       end
       if (admit_i) begin
-        assign_q <= assign_q + 1'b1;
+        assign_q         <= assign_q + 1'b1;
+        open_q[assign_q] <= 1'b1;
       end
-      open_q <= open_q + (IdxW + 1)'(admit_i) - (IdxW + 1)'(consume_i);
     end
   end
 
@@ -77,7 +81,9 @@ module mxl_verdicts #(
   a_admit_room :
   assert property (admit_i |-> !full_o);
   a_consume_known :
-  assert property (consume_i |-> valid_q[consume_idx_i]);
+  assert property (consume_i |-> valid_q[consume_idx_i] && open_q[consume_idx_i]);
+  a_verdict_admitted :
+  assert property (in_valid_i |-> open_q[in_q]);
 `endif
 
 endmodule

@@ -114,6 +114,9 @@ module mxl_slice_tb
     // QUOTA COUNTS
     output logic [MxlCfg.NumPartitions*16-1:0] quota_count_o,
 
+    // VERDICT TABLE
+    output logic verdict_full_o,
+
     // DATA STORE ACTIVITY
     output logic ds_read_write_o,  // one half read while the other is written
     output logic ds_paired_o       // two accesses issued in one cycle
@@ -279,6 +282,8 @@ module mxl_slice_tb
       quota_count_o[p*16+:16] = 16'(u_slice.u_pipe.u_quota.count_q[p]);
     end
   end
+
+  assign verdict_full_o = u_slice.u_pipe.u_verdicts.full_o;
 
   // DATA STORE ACTIVITY
   logic [1:0] ds_req;

@@ -586,6 +586,7 @@ void Bench::sample() {
     if (top->init_done_o) fail("init_done_o is high during reset");
     return;
   }
+  if (top->verdict_full_o) verdict_full_cycles++;
   if (top->ds_read_write_o) ds_read_write++;
   if (top->ds_paired_o) ds_paired++;
 

@@ -269,6 +269,7 @@ class Bench {
   int max_mshr_reads = 0;
   int max_wbb_unwritten = 0;
   int max_wbb_in_flight = 0;
+  uint64_t verdict_full_cycles = 0;  // cycles with every verdict number in use
   int max_outstanding = 0;
   uint64_t ds_read_write = 0;  // cycles in which the data store reads one half and writes the other
   uint64_t ds_paired = 0;      // cycles in which the scheduler issues a read and a write

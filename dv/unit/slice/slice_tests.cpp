@@ -212,6 +212,24 @@ void exclusive_verdicts(Bench& bench) {
   bench.run_traffic(traffic);
 }
 
+// Slow verdicts on back-to-back exclusive writes fill the verdict table, so
+// the slice input closes until a write has used its own.
+void exclusive_verdicts_table_full(Bench& bench) {
+  bench.knobs.verdict_lat_min = 40;
+  bench.knobs.verdict_lat_max = 60;
+  Traffic traffic;
+  traffic.lines = pool(bench, {12, 300, 701}, 16);
+  traffic.pct_read = 10;
+  traffic.pct_write = 90;
+  traffic.pct_excl = 100;
+  traffic.rate = 100;
+  traffic.queue_limit = 8;
+  traffic.count = 3000;
+  bench.run_traffic(traffic);
+  bench.drain();
+  if (bench.verdict_full_cycles == 0) bench.fail("the verdict table never filled");
+}
+
 // One port returns its credits slowly, so its responses wait in the slice.
 // Fills forwarded to several targets, reads served from the write-back
 // buffer and write acknowledgements all meet in that port's queue while the
@@ -2251,6 +2269,7 @@ const TestCase kTests[] = {
     {"random_noalloc", random_noalloc, false},
     {"errors_fill_and_write_through", errors_fill_and_write_through, false},
     {"exclusive_verdicts", exclusive_verdicts, false},
+    {"exclusive_verdicts_table_full", exclusive_verdicts_table_full, false},
     {"rsp_queue_slow_port", rsp_queue_slow_port, false},
     {"stress_mshr_full", stress_mshr_full, false},
     {"stress_wbb_full", stress_wbb_full, false},

@@ -18,7 +18,8 @@ SLICE_TESTS := basic_read_write random_mixed random_hash_plain random_backpressu
                writes_merged_into_pending_line writes_merged_many_into_pending_line merged_write_store_full \
                scrub_single_bit scrub_double_bit \
                scrub_races_writes prefetch_drops error_log_two_uncorrectable error_log_two_bad_tags \
-               read_beside_write_mixed write_after_read_same_half
+               read_beside_write_mixed write_after_read_same_half \
+               exclusive_verdicts_table_full
 
 # The layout build (64 sets, one port) runs one random and two directed tests
 SLICE_LAYOUT_DIR   := $(BUILD)/unit/slice_layout
