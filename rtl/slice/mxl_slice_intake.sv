@@ -97,7 +97,10 @@ module mxl_slice_intake #(
     output logic go_o,
     output logic tag_rd_o,
     output logic [LineW-1:0] line_o,
-    output stage_t stage_o
+    output mxl_slice_pkg::src_e src_o,
+    output logic pick_older_o,  // older_o goes, else young_o
+    output stage_t older_o,
+    output stage_t young_o
 );
 
   import mxl_pkg::*;
@@ -255,7 +258,8 @@ module mxl_slice_intake #(
   end
 
   // SOURCE CHOICE
-  stage_t s0_pick;
+  stage_t older;
+  stage_t young;
 
   mxl_slice_source #(
       .Cfg        (Cfg),
@@ -313,27 +317,35 @@ module mxl_slice_intake #(
       .go_o              (go_o),
       .tag_rd_o          (tag_rd_o),
       .line_o            (s0_line),
-      .stage_o           (s0_pick)
+      .src_o             (src_o),
+      .pick_older_o      (pick_older_o),
+      .older_o           (older),
+      .young_o           (young)
   );
 
   assign line_o = s0_line;
 
   // CAM RESULTS
   // A tag pass names its MSHR itself.
-  always_comb begin
-    stage_o = s0_pick;
-    if (s0_pick.src != SrcDone) begin
-      stage_o.mshr_hit = mshr_cam_hit_i;
-      stage_o.mshr_idx = mshr_cam_idx_i;
+  function automatic stage_t with_cam(stage_t stage);
+    stage_t result;
+    result = stage;
+    if (stage.src != SrcDone) begin
+      result.mshr_hit = mshr_cam_hit_i;
+      result.mshr_idx = mshr_cam_idx_i;
     end
-    stage_o.wbb_hit  = wbb_cam_hit_i;
-    stage_o.wbb_idx  = wbb_cam_idx_i;
-    stage_o.wpt_hit  = wpt_cam_hit_i;
-    stage_o.wpt_idx  = wpt_cam_idx_i;
-    stage_o.rq_match = rq_cam;
-    stage_o.reserved = mshr_reserved_i;
-    stage_o.poison   = poison_halves;
-  end
+    result.wbb_hit  = wbb_cam_hit_i;
+    result.wbb_idx  = wbb_cam_idx_i;
+    result.wpt_hit  = wpt_cam_hit_i;
+    result.wpt_idx  = wpt_cam_idx_i;
+    result.rq_match = rq_cam;
+    result.reserved = mshr_reserved_i;
+    result.poison   = poison_halves;
+    return result;
+  endfunction
+
+  assign older_o = with_cam(older);
+  assign young_o = with_cam(young);
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -136,26 +136,31 @@ module mxl_slice_pipe #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // STAGE REGISTERS
-  logic                       s1_valid_q;
-  logic                       s2_valid_q;
-  logic                       s3_valid_q;
-  stage_t                     s1_q;
-  stage_t                     s2_q;
-  stage_t                     s3_q;
-  lookup_t                    s3_look_q;
+  logic                         s1_valid_q;
+  logic                         s2_valid_q;
+  logic                         s3_valid_q;
+  logic                         s1_older_q;
+  stage_t                       s1_older_stage_q;
+  stage_t                       s1_young_stage_q;
+  line_addr_t                   s1_line_q;
+  src_e                         s1_src_q;
+  stage_t                       s1;
+  stage_t                       s2_q;
+  stage_t                       s3_q;
+  lookup_t                      s3_look_q;
 
   // TAG AND NRU ARRAYS
-  logic                       tag_init_done;
-  logic                       nru_init_done;
-  logic                       tag_rd;
-  set_t                       tag_rd_set;
-  tag_row_t                   tag_row;
-  logic     [Cfg.NumWays-1:0] tag_parity_err;
-  logic                       tag_wr;
-  tag_row_t                   tag_wr_row;
-  nru_row_t                   nru_row;
-  logic                       nru_wr;
-  nru_row_t                   nru_wr_row;
+  logic                         tag_init_done;
+  logic                         nru_init_done;
+  logic                         tag_rd;
+  set_t                         tag_rd_set;
+  tag_row_t                     tag_row;
+  logic       [Cfg.NumWays-1:0] tag_parity_err;
+  logic                         tag_wr;
+  tag_row_t                     tag_wr_row;
+  nru_row_t                     nru_row;
+  logic                         nru_wr;
+  nru_row_t                     nru_wr_row;
 
   assign init_done_o = tag_init_done && nru_init_done;
 
@@ -233,7 +238,10 @@ module mxl_slice_pipe #(
   logic             scrub_found;
   way_t             scrub_found_way;
   line_addr_t       s0_line;
-  stage_t           s0;
+  src_e             s0_src;
+  logic             s0_older;
+  stage_t           s0_older_stage;
+  stage_t           s0_young_stage;
 
   mxl_slice_intake #(
       .Cfg        (Cfg),
@@ -262,7 +270,7 @@ module mxl_slice_pipe #(
       .s1_valid_i         (s1_valid_q),
       .s2_valid_i         (s2_valid_q),
       .s3_valid_i         (s3_valid_q),
-      .s1_i               (s1_q),
+      .s1_i               (s1),
       .s2_i               (s2_q),
       .s3_i               (s3_q),
       .s3_tag_write_i     (s3_valid_q && s3_look_q.tag_write),
@@ -312,7 +320,10 @@ module mxl_slice_pipe #(
       .go_o               (go),
       .tag_rd_o           (tag_rd),
       .line_o             (s0_line),
-      .stage_o            (s0)
+      .src_o              (s0_src),
+      .pick_older_o       (s0_older),
+      .older_o            (s0_older_stage),
+      .young_o            (s0_young_stage)
   );
 
   assign mshr_cam_line_o = s0_line;
@@ -328,13 +339,13 @@ module mxl_slice_pipe #(
     mshr_pin_o = '0;
     wbb_pin_o  = '0;
     wpt_pin_o  = '0;
-    if (s1_valid_q && s1_q.mshr_hit) mshr_pin_o[s1_q.mshr_idx] = 1'b1;
+    if (s1_valid_q && s1.mshr_hit) mshr_pin_o[s1.mshr_idx] = 1'b1;
     if (s2_valid_q && s2_q.mshr_hit) mshr_pin_o[s2_q.mshr_idx] = 1'b1;
     if (s3_valid_q && s3_q.mshr_hit) mshr_pin_o[s3_q.mshr_idx] = 1'b1;
-    if (s1_valid_q && s1_q.wbb_hit) wbb_pin_o[s1_q.wbb_idx] = 1'b1;
+    if (s1_valid_q && s1.wbb_hit) wbb_pin_o[s1.wbb_idx] = 1'b1;
     if (s2_valid_q && s2_q.wbb_hit) wbb_pin_o[s2_q.wbb_idx] = 1'b1;
     if (s3_valid_q && s3_q.wbb_hit) wbb_pin_o[s3_q.wbb_idx] = 1'b1;
-    if (s1_valid_q && s1_q.wpt_hit) wpt_pin_o[s1_q.wpt_idx] = 1'b1;
+    if (s1_valid_q && s1.wpt_hit) wpt_pin_o[s1.wpt_idx] = 1'b1;
     if (s2_valid_q && s2_q.wpt_hit) wpt_pin_o[s2_q.wpt_idx] = 1'b1;
     if (s3_valid_q && s3_q.wpt_hit) wpt_pin_o[s3_q.wpt_idx] = 1'b1;
   end
@@ -361,7 +372,7 @@ module mxl_slice_pipe #(
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .cfg_i        (cfg_i),
-      .query_part_i (s1_q.sreq.req.part),
+      .query_part_i (s1.sreq.req.part),
       .s2_valid_i   (s2_valid_q),
       .s2_part_i    (s2_q.sreq.req.part),
       .s3_valid_i   (s3_valid_q),
@@ -389,7 +400,7 @@ module mxl_slice_pipe #(
       .cfg_i            (cfg_i),
       .s2_valid_i       (s2_valid_q),
       .s3_valid_i       (s3_valid_q),
-      .s1_i             (s1_q),
+      .s1_i             (s1),
       .s2_i             (s2_q),
       .s3_i             (s3_q),
       .s3_look_i        (s3_look_q),
@@ -424,9 +435,22 @@ module mxl_slice_pipe #(
   end
 
   always_ff @(posedge clk_i) begin
-    s1_q <= s0;
-    s2_q <= s1_q;
-    s3_q <= s2_q;
+    s1_older_q       <= s0_older;
+    s1_older_stage_q <= s0_older_stage;
+    s1_young_stage_q <= s0_young_stage;
+    s1_line_q        <= s0_line;
+    s1_src_q         <= s0_src;
+    s2_q             <= s1;
+    s3_q             <= s2_q;
+  end
+
+  // S1 MERGE
+  // The line and source come from their own registers, so the S0 interlock
+  // reads no merge.
+  always_comb begin
+    s1               = s1_older_q ? s1_older_stage_q : s1_young_stage_q;
+    s1.sreq.req.line = s1_line_q;
+    s1.src           = s1_src_q;
   end
 
   // S3 DECISION

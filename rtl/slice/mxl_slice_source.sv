@@ -16,70 +16,73 @@ module mxl_slice_source #(
     localparam int unsigned RoomW = $clog2(mxl_slice_pkg::OpQueueDepth + 1),
     localparam int unsigned RqCountW = $clog2(Cfg.ReplayDepth + 1)
 ) (
-    input  logic                                     clk_i,
-    input  logic                                     rst_ni,
-    input  cfg_bcast_t                               cfg_i,
-    input  logic                                     init_done_i,
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
+    input  cfg_bcast_t                                        cfg_i,
+    input  logic                                              init_done_i,
     // STAGES S1 TO S3
-    input  logic                                     s1_valid_i,
-    input  logic                                     s2_valid_i,
-    input  logic                                     s3_valid_i,
+    input  logic                                              s1_valid_i,
+    input  logic                                              s2_valid_i,
+    input  logic                                              s3_valid_i,
     // Only the source and the line of each stage are read.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  stage_t                                   s1_i,
-    input  stage_t                                   s2_i,
-    input  stage_t                                   s3_i,
+    input  stage_t                                            s1_i,
+    input  stage_t                                            s2_i,
+    input  stage_t                                            s3_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                     s3_tag_write_i,
-    input  logic       [       RoomW-1:0]            op_room_i,
-    input  logic       [    RqCountW-1:0]            rq_free_i,
+    input  logic                                              s3_tag_write_i,
+    input  logic                [       RoomW-1:0]            op_room_i,
+    input  logic                [    RqCountW-1:0]            rq_free_i,
     // NEW REQUESTS
-    input  logic                                     head_valid_i,
-    input  line_req_t                                head_i,
-    input  logic       [    VerdictW-1:0]            head_verdict_i,
-    output logic                                     head_take_o,
-    input  logic       [Cfg.NumPorts-1:0]            wdata_line_ready_i,
-    input  logic       [Cfg.NumPorts-1:0][SlotW-1:0] wdata_line_slot_i,
-    output logic       [Cfg.NumPorts-1:0]            wdata_line_take_o,
+    input  logic                                              head_valid_i,
+    input  line_req_t                                         head_i,
+    input  logic                [    VerdictW-1:0]            head_verdict_i,
+    output logic                                              head_take_o,
+    input  logic                [Cfg.NumPorts-1:0]            wdata_line_ready_i,
+    input  logic                [Cfg.NumPorts-1:0][SlotW-1:0] wdata_line_slot_i,
+    output logic                [Cfg.NumPorts-1:0]            wdata_line_take_o,
     // MSHR COMPLETIONS
-    input  logic                                     done_valid_i,
-    input  logic       [    MshrIdxW-1:0]            done_idx_i,
-    input  logic       [       LineW-1:0]            done_line_i,
-    output logic                                     mshr_done_take_o,
+    input  logic                                              done_valid_i,
+    input  logic                [    MshrIdxW-1:0]            done_idx_i,
+    input  logic                [       LineW-1:0]            done_line_i,
+    output logic                                              mshr_done_take_o,
     // ECC RETRIES
-    input  logic                                     ecc_valid_i,
-    input  logic                                     ecc_retry_i,
-    input  line_req_t                                ecc_head_i,
-    input  logic       [        WayW-1:0]            ecc_way_i,
-    input  logic       [       SlotW-1:0]            ecc_wslot_i,
-    input  logic       [             2:0]            ecc_busy_i,
-    output logic       [             2:0][ SetW-1:0] ecc_query_set_o,
-    output logic       [             2:0]            ecc_query_write_o,
-    output logic                                     ecc_take_o,
+    input  logic                                              ecc_valid_i,
+    input  logic                                              ecc_retry_i,
+    input  line_req_t                                         ecc_head_i,
+    input  logic                [        WayW-1:0]            ecc_way_i,
+    input  logic                [       SlotW-1:0]            ecc_wslot_i,
+    input  logic                [             2:0]            ecc_busy_i,
+    output logic                [             2:0][ SetW-1:0] ecc_query_set_o,
+    output logic                [             2:0]            ecc_query_write_o,
+    output logic                                              ecc_take_o,
     // REPLAY QUEUE
-    input  logic                                     rq_valid_i,
-    input  logic       [     RqSlotW-1:0]            rq_slot_i,
-    input  sreq_t                                    rq_sreq_i,
-    output logic                                     rq_take_o,
+    input  logic                                              rq_valid_i,
+    input  logic                [     RqSlotW-1:0]            rq_slot_i,
+    input  sreq_t                                             rq_sreq_i,
+    output logic                                              rq_take_o,
     // MAINTENANCE
-    input  logic                                     walk_valid_i,
+    input  logic                                              walk_valid_i,
     // Only the line, the line hold and the pass itself are read.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  walk_pass_t                               walk_pass_i,
+    input  walk_pass_t                                        walk_pass_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                     walk_take_o,
+    output logic                                              walk_take_o,
     // SCRUB RESULT IN S3
-    input  logic                                     scrub_found_i,
-    input  logic       [        WayW-1:0]            scrub_found_way_i,
+    input  logic                                              scrub_found_i,
+    input  logic                [        WayW-1:0]            scrub_found_way_i,
     // DATA-STORE QUERIES
-    output logic       [             1:0][ SetW-1:0] query_set_o,
-    input  logic       [             1:0]            query_hit_i,
-    input  logic       [             1:0]            query_all_i,
+    output logic                [             1:0][ SetW-1:0] query_set_o,
+    input  logic                [             1:0]            query_hit_i,
+    input  logic                [             1:0]            query_all_i,
     // LOOKUP
-    output logic                                     go_o,
-    output logic                                     tag_rd_o,
-    output logic       [       LineW-1:0]            line_o,
-    output stage_t                                   stage_o
+    output logic                                              go_o,
+    output logic                                              tag_rd_o,
+    output logic                [       LineW-1:0]            line_o,
+    output mxl_slice_pkg::src_e                               src_o,
+    output logic                                              pick_older_o,
+    output stage_t                                            older_o,
+    output stage_t                                            young_o
 );
 
   import mxl_pkg::*;
@@ -155,7 +158,6 @@ module mxl_slice_source #(
   logic       new_write;
   logic       go;
   line_addr_t scrub_line;
-  stage_t     s0;
 
   assign rq_write = rq_sreq_i.req.op == ReqWrite;
   assign new_write = head_i.op == ReqWrite;
@@ -195,8 +197,10 @@ module mxl_slice_source #(
   // The stage leaves out the new request's own checks. When no older source
   // goes, a waiting new request either goes or nothing goes, and the scrubber
   // goes only while none waits, so those checks only decide go.
+  stage_t older;
+  stage_t young;
+
   always_comb begin
-    stage_t older;
     stage_t fresh_stage;
     stage_t scrub_stage;
     older = '0;
@@ -230,23 +234,29 @@ module mxl_slice_source #(
     scrub_stage.sreq.req.line = scrub_line;
     scrub_stage.ecc_way       = scrub_way;
 
-    if (older_ok) begin
-      s0 = older;
-    end else if (head_valid_i) begin
-      s0 = fresh_stage;
-    end else begin
-      s0 = scrub_stage;
-    end
+    young                     = head_valid_i ? fresh_stage : scrub_stage;
   end
 
-  assign stage_o = s0;
-  assign go_o    = go;
-  assign line_o  = s0.sreq.req.line;
+  // Only the line and the source of the choice are used in S0. The older and
+  // the younger stage are registered apart and merged in S1, because the last
+  // select here would otherwise fan out to every stage bit ahead of the tag
+  // RAM address.
+  /* verilator lint_off UNUSEDSIGNAL */
+  stage_t s0;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign s0           = older_ok ? older : young;
+  assign go_o         = go;
+  assign line_o       = s0.sreq.req.line;
+  assign src_o        = s0.src;
+  assign pick_older_o = older_ok;
+  assign older_o      = older;
+  assign young_o      = young;
 
   // The rows are read whenever a source waits, which keeps the checks of the
   // new request off the RAM enables. A read that does not go has no stage
   // behind it in S2, so its row is never used.
-  assign tag_rd_o = s0_open && (older_ok || head_valid_i || scrub_valid);
+  assign tag_rd_o     = s0_open && (older_ok || head_valid_i || scrub_valid);
 
   // TAKES
   logic rq_take;
