@@ -218,7 +218,8 @@ Pipeline
        the MSHRs, write-back buffer, write-pending table, poison table and
        replay queue.
    * - S1
-     - Second cycle of the tag RAM.
+     - Second cycle of the tag RAM. The stage is merged from the registered
+       older-source and younger-source candidates.
    * - S2
      - Parity check, tag compare, hit way, hazard result, victim choice.
    * - S3
