@@ -341,6 +341,17 @@ insert at low priority (bit clear), and a saturating counter per partition,
 moved by demand misses in the leader sets, picks the policy of the other
 sets. The policy is read in S2 and registered with the lookup.
 
+Under dueling a prefetch fill is low priority in every set but the normal
+leaders. A stream covered by the prefetcher makes few demand misses, and
+those fall evenly on both kinds of leader, so the counter then wanders
+around its midpoint. In ``top_duel_fitting_stream`` the stream first enters
+the fitting class's sets while the counter has seen nothing but such
+misses. Whether a stream line was inserted low or normal was then decided by
+where the counter happened to stand, and the fitting class kept 82.3% of its
+hits where low insertion keeps nearly all of them. The normal leaders still
+insert prefetches normally, so that they measure what normal insertion
+costs.
+
 Quota counts (``mxl_quota``) follow the S3 tag writes: one addition for a new
 line in a victim way, and one removal for every valid entry that the write
 clears or replaces. Removals are counted by partition a cycle later, which
@@ -580,12 +591,12 @@ the read pieces that the port has sent. The ingress taps its registered
 request output, so training sees exactly the pieces sent and in their order,
 and writes never reach it. An access next to a stream's last line, ascending
 or descending, confirms it. A confirmed stream issues prefetches for lines up
-to the programmed distance ahead of demand, at most one every other cycle
-and only in cycles when the port has no demand piece to send. A prefetch carries the
+to the programmed distance ahead of demand, ahead of the port's demand
+pieces but never three in a row. A prefetch carries the
 training request's partition and needs no ROB slot. The slice drops a
 prefetch that hits a way, MSHR or write-back entry, that finds the MSHR count
-at or past the threshold, or whose partition is at quota. Prefetch fills use
-the partition's insertion policy and set the prefetched bit.
+at or past the threshold, or whose partition is at quota. Prefetch fills
+set the prefetched bit and follow the insertion rules of the slice.
 
 An entry holds a valid and a confirmed bit, the direction, the last demand
 line, the number of lines prefetched beyond it (8 bits, compared with
@@ -614,14 +625,14 @@ is kept per entry.
   registered in the top level) and lowered by one for each of its own
   requests. At zero it sends one request per 32 cycles, enough to notice
   when its prefetches start to allocate again.
-- The output is withheld for one cycle after each request, the time the
-  port's R channel takes for one line. Without that spacing a stream that
-  refills its distance after a demand stall sends a burst of prefetches, and
-  four ports doing so together push the slices' MSHR counts past the drop
-  threshold. Every dropped prefetch becomes a demand miss that holds its
-  ID's ROB lines for a memory round trip and stalls the port again.
-- The ingress hashes the prefetch line and takes it when neither a read nor
-  a write can go and its slice has a request credit. The prefetch leaves on
+- The output is withheld for one cycle after two requests in a row. Demand
+  of a stream that hits takes every other request cycle, and a prefetcher
+  held to one request every other cycle, or to the cycles demand left idle,
+  only kept level with it. Every cycle it lost to a slice without credit
+  was then lost for good, and demand settled on lines whose fills were
+  still in flight.
+- The ingress hashes the prefetch line and takes it, ahead of any read or
+  write piece, when its slice has a request credit. The prefetch leaves on
   the same request register as demand pieces, with the prefetch opcode and
   no ROB slot.
 
@@ -830,30 +841,34 @@ cycles of memory latency and about 15 of our own, 85% busy needs about 75
 lines in flight per memory port, that is 38 MSHRs in each of its two slices
 out of 48. Demand reads cannot supply that because each port has 32 ROB
 slots, so prefetches must, about 76 lines ahead of demand per port. The
-defaults are a prefetch distance of 96 lines and an MSHR threshold of 47. A
+defaults are a prefetch distance of 128 lines and an MSHR threshold of 47. A
 demand read that merges into an in-flight prefetch counts as a miss. Without
 the prefetcher the memory ports were 34% busy, which is the ROB limit above.
 
 With the prefetcher the demand stream runs close behind the fills, so four
-ports 96 lines ahead can hold 48 MSHRs in a slice and reach the threshold. A
+ports far ahead can hold 48 MSHRs in a slice and reach the threshold. A
 prefetch dropped there leaves a line that the demand stream then misses. That
 miss holds its ID's later ROB lines for a memory round trip, the port stops
 sending demand pieces, its prefetcher stops at its distance, and the memory
 ports run dry until the miss returns. The threshold therefore sits close to
 the 48 MSHRs and still keeps one MSHR of every slice for demand misses.
-Before the crossbar moved to two-flit queues, ``make test-top_perf_miss_bw``
-measured the ports 77% busy at a threshold of 44 and 97% at 47, with 96% of
-the demand reads hitting. With the two-flit queues the demand stream of a
-port runs at the R channel's rate and takes every other request cycle. The
-prefetcher, held to one request every other cycle and to cycles without a
-demand piece, then only keeps level with demand and never regains a cycle
-lost to a slice without credit, so demand settles about 90 lines behind the
-prefetches, where their fills (about 190 cycles from issue to installed
-line) are still in flight. The test measured 1.6% of demand reads as hits at
-91% busy. Sending prefetches ahead of demand, up to two in a row, gave 84%
-by the counters and 49% by the harness at a distance of 96, and 97% with a
-distance of 128, but cost ``top_duel_fitting_stream`` 2 points on seed 2,
-below its 15-point margin, so it has not been adopted.
+
+With the two-flit crossbar queues the demand stream of a port runs at the R
+channel's rate and takes every other request cycle. A prefetcher held to one
+request every other cycle and to cycles without a demand piece only kept
+level with demand and never regained a cycle lost to a slice without credit.
+Demand then settled on lines whose fills were still in flight, and ``make
+test-top_perf_miss_bw`` measured 1.6% of demand reads as hits at 91% busy.
+Prefetches therefore go ahead of demand pieces, up to two in a row.
+
+A prefetch takes about 190 cycles from issue to installed line (12 to the
+memory AR, 160 in memory, the rest in the return path and the fill). At the
+R channel's rate that is about 95 lines of demand, and a distance of 96 left
+no slack. The same test measured 84.0% of demand reads as hits by the
+counters but 49.4% by the harness, which counts a read as covered only when
+its line came back from memory before the read could have been sent. The
+reset distance is therefore 128 lines. The MSHRs in use do not grow with the
+distance, since they hold only the prefetches in flight.
 
 Per missed line the tag RAM sees a lookup and an allocation write for the
 prefetch and a lookup for the demand hit, about 0.64 accesses per cycle. With
