@@ -841,7 +841,7 @@ cycles of memory latency and about 15 of our own, 85% busy needs about 75
 lines in flight per memory port, that is 38 MSHRs in each of its two slices
 out of 48. Demand reads cannot supply that because each port has 32 ROB
 slots, so prefetches must, about 76 lines ahead of demand per port. The
-defaults are a prefetch distance of 128 lines and an MSHR threshold of 47. A
+defaults are a prefetch distance of 112 lines and an MSHR threshold of 47. A
 demand read that merges into an in-flight prefetch counts as a miss. Without
 the prefetcher the memory ports were 34% busy, which is the ROB limit above.
 
@@ -866,9 +866,14 @@ memory AR, 160 in memory, the rest in the return path and the fill). At the
 R channel's rate that is about 95 lines of demand, and a distance of 96 left
 no slack. The same test measured 84.0% of demand reads as hits by the
 counters but 49.4% by the harness, which counts a read as covered only when
-its line came back from memory before the read could have been sent. The
-reset distance is therefore 128 lines. The MSHRs in use do not grow with the
-distance, since they hold only the prefetches in flight.
+its line came back from memory before the read could have been sent. At
+104 lines the harness measured 91.2%, and at 112, 120 and 128 about 97%
+with every port 94% to 96% busy. The reset distance is 112 lines. A longer
+distance lengthens ``top_duel_fitting_stream`` (about 172,000 cycles at 96,
+234,000 at 112, 265,000 at 120 and 570,000 at 128, seed 1), and at 128 it
+cut the fitting class under dueling to 89.3%. The cause of the jump at 128
+has not been found. The MSHRs in use do not grow with the distance, since they hold
+only the prefetches in flight.
 
 Per missed line the tag RAM sees a lookup and an allocation write for the
 prefetch and a lookup for the demand hit, about 0.64 accesses per cycle. With

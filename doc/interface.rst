@@ -1424,7 +1424,7 @@ Global control
      - 15:8
      - ``DISTANCE``
      - RW
-     - 128
+     - 112
      - built
      - Lines ahead of the demand stream that a confirmed stream may
        prefetch. 0 issues no prefetch.

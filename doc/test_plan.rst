@@ -387,9 +387,9 @@ fails when the target is missed.
    * - ``top_perf_miss_bw``
      - Each memory port at least 85% busy, at least 75% of demand reads
        turned into hits
-     - 91% busy, 1.6% of demand reads hit by the counters and 1.2% by the
-       harness (77% and 96% before the two-flit crossbar queues)
-     - known failure (coverage)
+     - 94% busy, 96.9% of demand reads hit by the counters and 97.1% by the
+       harness (distance 112)
+     - written
    * - ``top_perf_mixed_rw``
      - None. Ports 0 and 1 read a resident fitting set while ports 2 and 3
        stream full-line allocating writes. Read, write and total bytes per

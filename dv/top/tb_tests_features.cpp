@@ -700,7 +700,7 @@ TOP_TEST(reset_clears_state) {
 
   struct Expect {
     uint32_t addr, value;
-  } values[] = {{0x020, 0}, {0x024, 4}, {0x028, 1 | 128 << 8}, {0x030, 16 | 8 << 8}, {0x034, 512}, {0x040, 0},
+  } values[] = {{0x020, 0}, {0x024, 4}, {0x028, 1 | 112 << 8}, {0x030, 16 | 8 << 8}, {0x034, 512}, {0x040, 0},
                 {0x054, 0}, {kRegIrqStatus, 0}, {kRegIrqEnable, 0}, {kRegErrStatus, 0},
                 {kRegPartWays + 8 * 3, 0xFFFF}, {kRegPartCfg + 8 * 3, 16384}};
   for (auto &expect : values) {

@@ -36,7 +36,7 @@ module mxl_ctrl_regs #(
 
   // RESET VALUES
   localparam logic [3:0] AgeLimitReset = 4'd4;
-  localparam logic [7:0] PfDistanceReset = 8'd128;
+  localparam logic [7:0] PfDistanceReset = 8'd112;
   localparam logic [MshrFieldW-1:0] MshrThresholdReset = 6'd47;
   localparam logic [7:0] WrHighReset = 8'd16;
   localparam logic [7:0] WrLowReset = 8'd8;

@@ -215,7 +215,7 @@ class RegModel {
   explicit RegModel(const Build& build) : build_(build) {
     add_rw(MXL_CTRL, 0x1u, 0);
     add_rw(MXL_XBAR_CTRL, 0xFu, 4);
-    add_rw(MXL_PF_CTRL, 0xFF01u, (128u << 8) | 1u);
+    add_rw(MXL_PF_CTRL, 0xFF01u, (112u << 8) | 1u);
     add_rw(MXL_MSHR_THRESHOLD, 0x3Fu, 47);
     add_rw(MXL_WR_WATERMARK, 0xFFFFu, (8u << 8) | 16u);
     add_rw(MXL_WR_AGE, 0xFFFu, 512);
