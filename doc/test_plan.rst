@@ -387,7 +387,7 @@ fails when the target is missed.
    * - ``top_perf_miss_bw``
      - Each memory port at least 85% busy, at least 75% of demand reads
        turned into hits
-     - 96% busy, 96.9% of demand reads hit by the counters and 97.2% by the
+     - 96% busy, 97.0% of demand reads hit by the counters and 97.3% by the
        harness (distance 112)
      - written
    * - ``top_perf_mixed_rw``
