@@ -276,9 +276,12 @@ def main():
         out.append(f"  {name}:{line}  {label}  {count}")
     out.append("")
 
-    out.append("LARGEST UNCOVERED BLOCKS (lines, file, first-last)")
-    for length, name, first, last in uncovered_runs(lines)[:40]:
-        out.append(f"  {length:>4}  {name}:{first}-{last}")
+    out.append("LARGEST UNCOVERED BLOCKS PER UNIT (lines, file, first-last)")
+    per_unit_runs = defaultdict(list)
+    for length, name, first, last in uncovered_runs(lines):
+        per_unit_runs[name.split("/")[1]].append(f"  {length:>4}  {name}:{first}-{last}")
+    for unit in sorted(per_unit_runs):
+        out.extend(per_unit_runs[unit][:8])
     out.append("")
 
     # VERDICT

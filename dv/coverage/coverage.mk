@@ -11,6 +11,9 @@ COV_VERILATOR_COVERAGE ?= verilator_coverage
 COV_TOP   ?= $(TOP_CHECKS) $(TOP_MEASURES)
 COV_SLICE ?= $(SLICE_TESTS)
 
+# The longest runs start first
+COV_LONG  := duel_fitting_stream perf_hit_bw perf_miss_bw perf_mixed_rw
+
 # Every run leaves one data file, named bench.test.seed.dat
 COV_EXPECT := $(foreach test,$(COV_TOP),top.$(test).1.dat) \
               $(foreach test,$(COV_SLICE),slice.$(test).1.dat \
@@ -36,7 +39,8 @@ coverage: coverage-benches
 	rm -rf $(COV_DAT)
 	mkdir -p $(COV_DAT)
 	status=0; \
-	$(COV_MAKE) -k -j 2 $(addprefix test-slice_,$(COV_SLICE)) $(addprefix test-top_,$(COV_TOP)) || status=1; \
+	$(COV_MAKE) -k -j 2 $(addprefix test-top_,$(filter $(COV_LONG),$(COV_TOP))) \
+	  $(addprefix test-top_,$(filter-out $(COV_LONG),$(COV_TOP))) $(addprefix test-slice_,$(COV_SLICE)) || status=1; \
 	$(MAKE) --no-print-directory coverage-report || status=1; \
 	[ $$status -eq 0 ] || echo "coverage: FAIL, see the lines above and $(COV_REPORT)"; \
 	exit $$status
