@@ -18,8 +18,8 @@ them all. The status column says:
 - not written: the test does not exist yet, mostly because its feature is
   not built.
 
-This plan records no run. The design review note names the tests of each
-review finding.
+This plan records no run apart from the coverage figures. The design review
+note names the tests of each review finding.
 
 Top level
 ---------
@@ -690,8 +690,9 @@ Not written
 Cover points
 ------------
 
-Each cover point will be an SVA cover property in the RTL or a covergroup in
-the harness, reported by ``make coverage``. None is written yet.
+Every cover point is written in the testbench and counted by ``make
+coverage``. The table gives the events, and the coverage section below says how
+each is sampled.
 
 .. list-table::
    :header-rows: 1
@@ -742,6 +743,62 @@ the harness, reported by ``make coverage``. None is written yet.
    * - ``cp_pwr_down``
      - A power-down output rising and falling
 
+Coverage
+--------
+
+``make coverage`` builds the top and slice benches a second time, into
+``build/coverage``, with Verilator's line and branch counters
+(``--coverage-line``) and the cover properties of ``dv/coverage``
+(``--coverage-user``). It runs the test list of ``make test`` on those two
+benches on seed 1, the measurements included, and the slice tests also on the
+extra seeds that their list keeps. At most two tests run at once. The data
+files are merged with ``verilator_coverage``, and ``dv/coverage/cov_report.py``
+writes ``build/coverage/report.txt``: lines and branches per unit and per
+file, the count of every event of every cover point, and the longest runs of
+uncovered lines.
+
+We count only files under ``rtl/``. Verilator gives a line point to the
+statements of a procedural block and a branch point to each arm of an ``if``
+or ``case``. A continuous assignment has no point, so a module written only
+with assignments has no figure, and the report lists it by name. The unit
+benches are not in the run, because most of their harnesses end without the
+model's ``final``, where the data file is written.
+
+The target fails when any of these holds:
+
+- lines or branches are under 90%;
+- a test fails, or a run leaves no data file;
+- a line of the merged data file cannot be parsed;
+- an exclusion has no reason, or excludes nothing;
+- a cover point of the table above is not written, or one of its events is
+  never seen.
+
+Exclusions are listed in ``dv/coverage/exclusions.tsv``, a file pattern, a
+line range or construct, and the reason on each row. The one row excludes the
+assertion blocks (```ifndef SYNTHESIS``), which synthesis never reads.
+
+The cover points are bound into the RTL from ``dv/coverage/mxl_cov_bind.sv``,
+so no RTL file carries them. Each bind connects the events that a module sees
+to one instance of ``mxl_cov_events``, which holds one labelled cover
+property for each event. Verilator merges the points of one source line
+across instances, so two events never share a property. The burst shapes are
+a covergroup with one cross per burst kind, because Verilator ignores
+``binsof`` and a single cross would keep impossible pairs. A few events need
+a note:
+
+- ``cp_xbar_aged`` is counted in the round-robin arbiters with an age wider
+  than four bits, which are those of the crossbar.
+- ``cp_wpt_b_in_flight`` is a B whose write-pending entry is pinned by a
+  request in S1 to S3.
+- ``cp_ecc_each_case`` has no event for the row of a whole-half write over an
+  uncorrectable dirty half, because the slice never reads that half.
+- ``cp_maint_each_scope`` counts each operation of the line, partition,
+  set-and-way and all scopes as the engine accepts it, way disable and trim
+  once each, and a walk pass that finds its line in an MSHR or a way
+  reserved by one.
+- ``cp_victim_after_write`` is not written. The data scheduler does not show
+  which queued op a victim read waits behind without a search of its queue.
+
 Other runs
 ----------
 
@@ -777,5 +834,4 @@ checks are inductive.
      - ``make mutant-proof-M37``
      - Proved, unbounded, at the layout configuration (64 sets)
 
-``make coverage`` (90% of lines and branches plus the cover points) and
-``make formal`` do not exist yet.
+``make formal`` does not exist yet.
