@@ -799,6 +799,40 @@ a note:
 - ``cp_victim_after_write`` is not written. The data scheduler does not show
   which queued op a victim read waits behind without a search of its queue.
 
+Only the slice bench has been run so far, with ``make coverage COV_TOP=``,
+which leaves the top-level tests out. All 51 of its runs left data, and the
+RTL files that it elaborates give these figures:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Unit
+     - Lines
+     - Branches
+   * - common
+     - 33 of 33 (100%)
+     - 43 of 44 (97.7%)
+   * - slice
+     - 1,056 of 1,087 (97.1%)
+     - 593 of 630 (94.1%)
+   * - Total
+     - 1,089 of 1,120 (97.2%)
+     - 636 of 674 (94.4%)
+
+The slice bench drives no maintenance walk, so ``mxl_slice_walk`` (19 of 48
+lines) and ``mxl_slice_walk_decide`` hold its largest uncovered blocks. Of
+the cover points it can reach, every event is seen. The ingress, crossbar,
+memory-port, exclusive-monitor, maintenance and power-down points lie outside
+the slice and read zero there.
+
+The coverage build of the top bench has not finished. Two of its generated
+files, about 10 MB each, register the coverage points in one function each,
+and each took more than 45 minutes to compile on a loaded machine. The figure
+of the whole RTL against the 90% target is therefore not measured, and
+``make coverage`` fails until it is, and also while ``cp_victim_after_write``
+is not written.
+
 Other runs
 ----------
 

@@ -30,17 +30,18 @@ endif
 
 .PHONY: coverage coverage-benches coverage-report
 
-# Benches are built one after the other, and at most two tests run at once
+# Benches are built one after the other, only those with tests in the list,
+# and at most two tests run at once
 coverage-benches:
-	$(COV_MAKE) $(COV_DIR)/unit/slice/Vmxl_slice_tb
-	$(COV_MAKE) $(COV_DIR)/top/Vmxl_tb
+	$(if $(strip $(COV_SLICE)),$(COV_MAKE) $(COV_DIR)/unit/slice/Vmxl_slice_tb)
+	$(if $(strip $(COV_TOP)),$(COV_MAKE) $(COV_DIR)/top/Vmxl_tb)
 
 coverage: coverage-benches
 	rm -rf $(COV_DAT)
 	mkdir -p $(COV_DAT)
 	status=0; \
 	$(COV_MAKE) -k -j 2 $(addprefix test-top_,$(filter $(COV_LONG),$(COV_TOP))) \
-	  $(addprefix test-top_,$(filter-out $(COV_LONG),$(COV_TOP))) $(addprefix test-slice_,$(COV_SLICE)) || status=1; \
+	  $(addprefix test-slice_,$(COV_SLICE)) $(addprefix test-top_,$(filter-out $(COV_LONG),$(COV_TOP))) || status=1; \
 	$(MAKE) --no-print-directory coverage-report || status=1; \
 	[ $$status -eq 0 ] || echo "coverage: FAIL, see the lines above and $(COV_REPORT)"; \
 	exit $$status
