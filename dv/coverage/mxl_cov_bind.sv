@@ -1,5 +1,8 @@
 // Cover points of the test plan, bound into the design from the testbench side.
 
+// The formatter would break the long event patterns into one token a line.
+// verilog_format: off
+
 // DATA FILE
 // A bind whose target is not in the build is ignored, so every bench shares this file
 bind mxl_tb mxl_cov_dump u_cov_dump ();
@@ -217,3 +220,4 @@ bind mxl_maint mxl_cov_events u_cov_events (
         default: 1'b0
     })
 );
+// verilog_format: on

@@ -4,8 +4,8 @@ module mxl_cov_wrap #(
 ) (
     input logic             clk_i,
     input logic             rst_ni,
-    input logic             grant_i,   // a piece of the burst issues
-    input logic             first_i,   // the piece is the burst's first
+    input logic             grant_i,  // a piece of the burst issues
+    input logic             first_i,  // the piece is the burst's first
     input logic             wrap_i,
     input logic [LineW-1:0] line_i
 );
