@@ -18,8 +18,8 @@ them all. The status column says:
 - not written: the test does not exist yet, mostly because its feature is
   not built.
 
-This plan records no run. The design review note names the tests of each
-review finding.
+This plan records no run apart from the coverage figures. The design review
+note names the tests of each review finding.
 
 Top level
 ---------
@@ -936,8 +936,9 @@ and ``pwr_down_o`` is ``top_maint_partition_stream`` with
 Cover points
 ------------
 
-Each cover point will be an SVA cover property in the RTL or a covergroup in
-the harness, reported by ``make coverage``. None is written yet.
+Every cover point is written in the testbench and counted by ``make
+coverage``. The table gives the events, and the coverage section below says how
+each is sampled.
 
 .. list-table::
    :header-rows: 1
@@ -987,6 +988,96 @@ the harness, reported by ``make coverage``. None is written yet.
        policy
    * - ``cp_pwr_down``
      - A power-down output rising and falling
+
+Coverage
+--------
+
+``make coverage`` builds the top and slice benches a second time, into
+``build/coverage``, with Verilator's line and branch counters
+(``--coverage-line``) and the cover properties of ``dv/coverage``
+(``--coverage-user``). It runs the test list of ``make test`` on those two
+benches on seed 1, the measurements included, and the slice tests also on the
+extra seeds that their list keeps. At most two tests run at once. The data
+files are merged with ``verilator_coverage``, and ``dv/coverage/cov_report.py``
+writes ``build/coverage/report.txt``: lines and branches per unit and per
+file, the count of every event of every cover point, and the longest runs of
+uncovered lines.
+
+We count only files under ``rtl/``. Verilator gives a line point to the
+statements of a procedural block and a branch point to each arm of an ``if``
+or ``case``. A continuous assignment has no point, so a module written only
+with assignments has no figure, and the report lists it by name. The unit
+benches are not in the run, because most of their harnesses end without the
+model's ``final``, where the data file is written.
+
+The target fails when any of these holds:
+
+- lines or branches are under 90%;
+- a test fails, or a run leaves no data file;
+- a line of the merged data file cannot be parsed;
+- an exclusion has no reason, or excludes nothing;
+- a cover point of the table above is not written, or one of its events is
+  never seen.
+
+Exclusions are listed in ``dv/coverage/exclusions.tsv``, a file pattern, a
+line range or construct, and the reason on each row. The one row excludes the
+assertion blocks (```ifndef SYNTHESIS``), which synthesis never reads.
+
+The cover points are bound into the RTL from ``dv/coverage/mxl_cov_bind.sv``,
+so no RTL file carries them. Each bind connects the events that a module sees
+to one instance of ``mxl_cov_events``, which holds one labelled cover
+property for each event. Verilator merges the points of one source line
+across instances, so two events never share a property. The burst shapes are
+a covergroup with one cross per burst kind, because Verilator ignores
+``binsof`` and a single cross would keep impossible pairs. A few events need
+a note:
+
+- ``cp_xbar_aged`` is counted in the round-robin arbiters with an age wider
+  than four bits, which are those of the crossbar.
+- ``cp_wpt_b_in_flight`` is a B whose write-pending entry is pinned by a
+  request in S1 to S3.
+- ``cp_ecc_each_case`` has no event for the row of a whole-half write over an
+  uncorrectable dirty half, because the slice never reads that half.
+- ``cp_maint_each_scope`` counts each operation of the line, partition,
+  set-and-way and all scopes as the engine accepts it, way disable and trim
+  once each, and a walk pass that finds its line in an MSHR or a way
+  reserved by one.
+- ``cp_victim_after_write`` is not written. The data scheduler does not show
+  which queued op a victim read waits behind without a search of its queue.
+
+Only the slice bench has been run so far, with ``make coverage COV_TOP=``,
+which leaves the top-level tests out. All 51 of its runs left data, and the
+RTL files that it elaborates give these figures:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Unit
+     - Lines
+     - Branches
+   * - common
+     - 33 of 33 (100%)
+     - 43 of 44 (97.7%)
+   * - slice
+     - 1,056 of 1,087 (97.1%)
+     - 593 of 630 (94.1%)
+   * - Total
+     - 1,089 of 1,120 (97.2%)
+     - 636 of 674 (94.4%)
+
+The slice bench drives no maintenance walk, so ``mxl_slice_walk`` (19 of 48
+lines) and ``mxl_slice_walk_decide`` hold its largest uncovered blocks. Of
+the cover points it can reach, every event is seen. The ingress, crossbar,
+memory-port, exclusive-monitor, maintenance and power-down points lie outside
+the slice and read zero there.
+
+The coverage build of the top bench has not finished. Two of its generated
+files, about 10 MB each, register the coverage points in one function each,
+and each took more than 45 minutes to compile on a loaded machine. The figure
+of the whole RTL against the 90% target is therefore not measured, and
+``make coverage`` fails until it is, and also while ``cp_victim_after_write``
+is not written.
 
 Other runs
 ----------
@@ -1145,6 +1236,3 @@ at step 10, so a bound of 11 holds one such exchange and little beyond it. A dep
 cycle. Each step costs several times the one before. In a separate run the
 read task checked step 10 in about 50 s and was stopped after more than 2
 minutes on step 11, so the bound stays at 11.
-
-``make coverage`` (90% of lines and branches plus the cover points) does not
-exist yet.
