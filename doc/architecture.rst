@@ -169,8 +169,10 @@ Each slice input picks one port per cycle by round-robin, and a head that has
 waited past the aging limit wins first. The winning request is loaded into
 the slice input's output register whenever that register is empty or the
 slice takes its request in the same cycle, and its credit goes back from
-there. The port choice therefore ends at a register, and the slice's request
-input starts from one. Write data goes to the slice straight from its queue
+there. A request that arrives at an empty queue is offered in the same cycle
+and bypasses the queue. The port choice therefore ends at a register, the
+slice's request input starts from one, and the request takes no more cycles
+than through the queue alone. Write data goes to the slice straight from its queue
 head, and a grant the slice has not taken is held so that the offer stays
 stable. Each port end picks one slice
 per cycle the same way. Its choice is registered on entry to the ROB, which
@@ -178,7 +180,9 @@ always takes it, so the response leaves the crossbar unregistered and the
 ROB's slot logic starts from that register.
 
 A pair of one port and one slice has two credits and a credit round trip of
-five cycles, so it carries 0.4 flits per cycle in each network. One port
+five cycles, so it carries 0.4 flits per cycle in the write-data and response
+networks. A request that bypasses its queue returns its credit a cycle
+earlier, so the request network carries up to 0.5 requests per cycle. One port
 sending every line to one slice therefore runs below full rate. We accept
 that because the hash sends consecutive lines of a port to different slices.
 One port at 30 bytes per cycle loads each response pair with about 0.12
@@ -789,33 +793,31 @@ The target is 16 cycles from AR handshake to first R beat.
    * - 2
      - Request network midpoint register
    * - 3
-     - Slice-input queue head, port choice, crossbar output register
-   * - 4
-     - S0
-   * - 5 to 7
+     - Slice-input queue head, port choice, S0
+   * - 4 to 6
      - S1 to S3
-   * - 8, 9
+   * - 7, 8
      - D0, D1, read of the critical half
-   * - 10
+   * - 9
      - D2, SECDED correction
-   * - 11
+   * - 10
      - Slice response register
-   * - 12
+   * - 11
      - Response network midpoint register
-   * - 13
+   * - 12
      - Port-end queue head, port arbitration, ROB arrival register
-   * - 14
+   * - 13
      - ROB slot logic, bypass into the R register
-   * - 15
+   * - 14
      - First beat valid
 
 Every step names the register that ends it. The crossbar's output register
-at the slice input takes the port choice off the slice's request input,
-which the block's timing needs. The slice's per-port response queue adds an
-output register that the table does not count yet, and
-``make test-top_perf_latency`` measures 16 cycles, best and worst. No cycle
-is left of the 16 allowed, so a change that adds one on this path must
-remove another.
+at the slice input costs no cycle, because a request that finds its
+slice-input queue empty bypasses the queue into that register. The slice's per-port
+response queue adds an output register that the table does not count yet,
+and ``make test-top_perf_latency`` measures 15 cycles, best and worst. One
+cycle is left of the 16 allowed, and a change that spends it needs a new
+count.
 
 Hit bandwidth
 ~~~~~~~~~~~~~

@@ -309,8 +309,8 @@ shown.
      - Missed target (at risk)
      - The count is restated with every register named (architecture note,
        Budgets). The crossbar's output register at the slice input, added
-       later for the block's timing, is counted there and brings the count
-       to 16. The response register sits at the ROB's
+       later for the block's timing, takes a request that finds its queue
+       empty in the cycle it arrives, so it adds no cycle. The response register sits at the ROB's
        input and is the only register between the port arbiter and the
        slot logic.
      - ``test-top_perf_latency``, ``test-xbar`` (idle request and

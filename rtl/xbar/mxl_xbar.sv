@@ -92,8 +92,10 @@ module mxl_xbar #(
   // SLICE INPUTS
   // Each slice input holds a two-flit queue per source port. Requests leave
   // through an output register, so the port choice is not on the slice's
-  // input path. Write data is offered straight from the queue heads, and a
-  // grant that the slice has not taken is held, so the offer stays stable.
+  // input path, and a request that finds its queue empty is offered as it
+  // arrives, so the register costs no cycle. Write data is offered straight
+  // from the queue heads, and a grant that the slice has not taken is held,
+  // so the offer stays stable.
   port_vec_t req_push     [NumSlices];
   port_vec_t req_pop      [NumSlices];
   port_vec_t req_room     [NumSlices];
@@ -106,6 +108,9 @@ module mxl_xbar #(
   for (genvar s = 0; s < NumSlices; s++) begin : g_slice_in
     port_vec_t                req_head_valid;
     line_req_t                req_head           [NumPorts];
+    port_vec_t                req_offer_valid;
+    port_vec_t                req_enqueue;
+    line_req_t                req_offer          [NumPorts];
     logic      [PortIdxW-1:0] req_grant_idx;
     logic                     req_grant_valid;
     logic                     req_accept;
@@ -146,7 +151,7 @@ module mxl_xbar #(
           .clk_i      (clk_i),
           .rst_ni     (rst_ni),
           .flush_i    (1'b0),
-          .in_valid_i (req_push[s][p]),
+          .in_valid_i (req_enqueue[p]),
           .in_ready_o (req_room[s][p]),
           .in_data_i  (req_mid_q[p].req),
           .out_valid_o(req_head_valid[p]),
@@ -171,8 +176,13 @@ module mxl_xbar #(
           .count_o    (wdata_count)
       );
 
-      assign req_pop[s][p]   = req_accept && req_grant[p];
-      assign wdata_pop[s][p] = wdata_accept && wdata_grant[p];
+      assign req_pop[s][p]      = req_accept && req_grant[p];
+      assign wdata_pop[s][p]    = wdata_accept && wdata_grant[p];
+
+      // A request that finds its queue empty bypasses it
+      assign req_offer_valid[p] = req_head_valid[p] || req_push[s][p];
+      assign req_offer[p]       = req_head_valid[p] ? req_head[p] : req_mid_q[p].req;
+      assign req_enqueue[p]     = req_push[s][p] && (req_head_valid[p] || !req_pop[s][p]);
     end
 
     // Request arbitration into the output register
@@ -185,7 +195,7 @@ module mxl_xbar #(
     ) u_req_arb (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
-        .req_i        (req_head_valid),
+        .req_i        (req_offer_valid),
         .age_limit_i  (age_limit),
         .ack_i        (req_accept),
         .grant_o      (req_grant),
@@ -203,7 +213,7 @@ module mxl_xbar #(
 
     always_ff @(posedge clk_i) begin
       if (req_accept) begin
-        req_out_q <= req_head[req_grant_idx];
+        req_out_q <= req_offer[req_grant_idx];
       end
     end
 

@@ -20,7 +20,7 @@ constexpr int kOpWrite = 1;
 
 // Cycles from the ingress output register to the slice input, and from the
 // slice response to the port output, as the latency budget places them.
-constexpr uint64_t kReqLatency = 3;
+constexpr uint64_t kReqLatency = 2;
 constexpr uint64_t kRspLatency = 2;
 
 // A pair with two credits and a five-cycle credit round trip carries two
