@@ -104,8 +104,11 @@ module mxl_data_queue #(
     end
   end
 
+  // Every booking is written, even one that finishes as the head in its own
+  // cycle, because the head issue decision is too late for the enable of
+  // every entry. The slot is free then, and the pointer does not move.
   always_ff @(posedge clk_i) begin
-    if (push) begin
+    if (op_valid_i) begin
       queue_q[wr_ptr_q] <= entry_t'{op: op_i, id: next_id_q};
     end
   end
@@ -164,7 +167,7 @@ module mxl_data_queue #(
   a_second_there :
   assert property (pop_second |-> second_valid_o);
   a_queue_room :
-  assert property (push |-> count_q < RoomW'(QueueDepth) || pop_o);
+  assert property (op_valid_i |-> count_q < RoomW'(QueueDepth) || pop_o);
   a_count_matches :
   assert property (count_q == RoomW'(unsigned'($countones(queue_valid_q))));
 `endif
