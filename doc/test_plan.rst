@@ -813,7 +813,7 @@ bursts, 16 IDs). The checker asserts the following:
 - The B of one ID leaves in AW order, once per burst, only after the final
   piece and every acknowledgement, and with the worst response of its pieces.
 - A write tracker is not handed out again while its burst is open.
-- R is not low for more than 4 cycles in a row while a beat may leave (its
+- R is not low for more than 2 cycles in a row while a beat may leave (its
   half is stored and no other piece is part way through R). B is not low for
   more than 2 cycles in a row while the oldest burst of some ID is complete.
 - R and B hold their payload while stalled.
@@ -865,28 +865,28 @@ than yices on this harness.
      - BMC
      - 11
      - Pass
-     - 317 s
+     - 354 s
    * - ``writes``
      - Writes only
      - k-induction
      - 4
      - Proved
-     - 209 s
+     - 181 s
    * - ``mixed``
      - Both
      - BMC
      - 11
      - Pass
-     - 359 s
+     - 406 s
    * - ``cover``
      - Both
      - Cover
      - 11
      - All reached
-     - 334 s
+     - 357 s
 
 Run times are wall-clock times of one ``make formal-rob_order``, whose four
-tasks run side by side on a shared machine, so the target takes about 6
+tasks run side by side on a shared machine, so the target takes about 7
 minutes.
 
 The cover task shows what the bound reaches. Every slot is reserved and the

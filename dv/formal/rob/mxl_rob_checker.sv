@@ -4,7 +4,7 @@ module mxl_rob_checker #(
     parameter type rsp_t = mxl_pkg::rsp_t,
     parameter type axi_s_r_t = mxl_pkg::axi_s_r_t,
     parameter type axi_s_b_t = mxl_pkg::axi_s_b_t,
-    parameter int unsigned RStallLimit = 4,  // cycles without R while a beat can go
+    parameter int unsigned RStallLimit = 2,  // cycles without R while a beat can go
     parameter int unsigned BStallLimit = 2,  // cycles without B while a burst is complete
     localparam int unsigned SlotWidth = $clog2(Cfg.RobLines),
     localparam int unsigned TrackWidth = $clog2(Cfg.MaxTxns),
