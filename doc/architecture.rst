@@ -817,42 +817,66 @@ The target is 16 cycles from AR handshake to first R beat.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 86
+   :widths: 8 46 46
 
    * - Cycle
      - Step
+     - Register at the end
    * - 0
      - AR handshake
+     - Port's AR queue (``u_ar_fifo``)
    * - 1
-     - Split, hash, ROB slot, request flit in the port's output register
+     - Split, hash, ROB slot, issue choice
+     - Ingress output register (``xbar_req_valid_q``)
    * - 2
-     - Request network midpoint register
+     - Request network to the midpoint
+     - Request midpoint register (``req_mid_valid_q``)
    * - 3
-     - Slice-input queue head, port choice, S0
-   * - 4 to 6
-     - S1 to S3
-   * - 7, 8
-     - D0, D1, read of the critical half
+     - Slice-input queue bypass, port choice
+     - Slice input's output register (``req_out_valid_q``)
+   * - 4
+     - Input skid bypass, S0
+     - S1 registers (``s1_valid_q``)
+   * - 5
+     - S1
+     - S2 register (``s2_valid_q``)
+   * - 6
+     - S2
+     - S3 register (``s3_valid_q``)
+   * - 7
+     - S3 decision, booking into the empty op queue, access issued
+     - D0 register (``stage_valid_q[0]``) and the RAM command register
+   * - 8
+     - D0, macro read of the critical half
+     - D1 register (``stage_valid_q[1]``)
    * - 9
-     - D2, SECDED correction
+     - D1
+     - D2 register (``stage_valid_q[2]``) and the RAM read-data register
    * - 10
-     - Slice response register
+     - D2, SECDED correction, response queue RAM bypassed
+     - Response queue output register (``bypass_valid_q``)
    * - 11
-     - Response network midpoint register
+     - Response network to the midpoint
+     - Response midpoint register (``rsp_mid_valid_q``)
    * - 12
-     - Port-end queue head, port arbitration, ROB arrival register
+     - Response network to the port end
+     - Port-end queue entry (``u_rsp_fifo``)
    * - 13
-     - ROB slot logic, bypass into the R register
+     - Port arbitration
+     - ROB arrival register (``rsp_valid_q``)
    * - 14
-     - First beat valid
+     - ROB slot logic, data RAM bypassed
+     - R register (``queue_filled_q``)
 
-Every step names the register that ends it. The crossbar's output register
-at the slice input costs no cycle, because a request that finds its
-slice-input queue empty bypasses the queue into that register. The slice's per-port
-response queue adds an output register that the table does not count yet,
-and ``make test-top_perf_latency`` measures 15 cycles, best and worst. One
-cycle is left of the 16 allowed, and a change that spends it needs a new
-count.
+The first beat is valid in cycle 15 and is taken there, so the 15 rows are
+the 15 cycles that ``make test-top_perf_latency`` measures, best and worst.
+The cycles were read from the valid bits named in the table, in a waveform
+of that test for a read from port 0 to slice 0.
+
+Every queue on the path is bypassed when it is empty except two. The port's
+AR queue and the port-end response queue have no bypass and cost a cycle
+each. One cycle is left of the 16 allowed, and a change that adds a register
+on this path needs a new count.
 
 Hit bandwidth
 ~~~~~~~~~~~~~
