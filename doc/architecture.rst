@@ -887,8 +887,8 @@ per cycle load the eight slices to about half their rate on average, and each
 port's response input to its full rate. The R channel and the response
 network input of a port must therefore sustain one beat per cycle across
 piece and burst boundaries, and the ROB bypass must not insert bubbles.
-``make test-top_perf_hit_bw`` measures 117.7 bytes per cycle from four ports
-and ``make test-top_perf_hit_bw_one`` 31.9 from one.
+``make test-top_perf_hit_bw`` measures 127.1 bytes per cycle from four ports
+and ``make test-top_perf_hit_bw_one`` 31.8 from one.
 
 Miss bandwidth
 ~~~~~~~~~~~~~~

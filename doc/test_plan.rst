@@ -514,27 +514,27 @@ fails when the target is missed.
      - Status
    * - ``top_perf_latency``
      - Idle read hit, at most 16 cycles
-     - 14 cycles at best, 15 at worst
+     - 15 cycles at best and at worst
      - written
    * - ``top_perf_hit_bw``
      - Four ports, at least 115 bytes per cycle
-     - 117.7
+     - 127.1
      - written
    * - ``top_perf_hit_bw_one``
      - One port, at least 30 bytes per cycle
-     - 31.9
+     - 31.8
      - written
    * - ``top_perf_miss_bw``
      - Each memory port at least 85% busy, at least 75% of demand reads
        turned into hits
-     - 96% busy, 97.0% of demand reads hit by the counters and 97.3% by the
+     - 95% busy, 97.7% of demand reads hit by the counters and 97.8% by the
        harness (distance 112)
      - written
    * - ``top_perf_mixed_rw``
      - None. Ports 0 and 1 read a resident fitting set while ports 2 and 3
        stream full-line allocating writes. Read, write and total bytes per
        cycle are printed, and only a data or protocol error fails it.
-     - 63.7 read, 61.6 write, 125.2 in total
+     - 63.6 read, 61.6 write, 125.2 in total
      - written
    * - ``make synth``
      - 600 MHz, slice cells at most 20% of slice macro area

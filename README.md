@@ -39,7 +39,7 @@ macros.
 | Four AXI4 subordinate ports: INCR, WRAP and FIXED bursts of every length and size, narrow and unaligned, 16 IDs, 64 bursts outstanding | built |
 | Slice hash (XOR fold or plain bits 8:6), partition from AxUSER, allocate hints from AxCACHE | built |
 | Reorder buffer per port: per-ID read order, interleaving at line boundaries, one B per burst in order per ID | built |
-| Crossbar with two-flit queues per port and slice, credits and round-robin arbitration with aging | built |
+| Crossbar with two-flit queues per port and slice, an output register toward each slice that an empty queue bypasses, credits and round-robin arbitration with aging | built |
 | Exclusive-access monitor, 16 reservations | built |
 | Slice pipeline with hazard rules and replay queue, 1,024 sets by 16 ways per slice, NRU within the partition's way mask | built |
 | Quotas per partition and slice, set dueling between normal and low-priority insertion | built |
@@ -50,7 +50,7 @@ macros.
 | Stream prefetcher, 16 streams per port | built |
 | Maintenance engine: clean, invalidate and clean-and-invalidate by range, partition or set and way; way disable with power-down; trim walks | built |
 | Registers, error log, interrupts, per-partition counters (hit, miss, eviction, prefetch, prefetch hit) | built |
-| A read of one data half in the same cycle as a write of the other (fills, stash write halves and the first half of a full-line write go beside a read) | built |
+| A read of one data half in the same cycle as a write of the other (fills, stash write halves, a full half of the write behind the head op, and that op's last half beside a victim read) | built |
 
 Each register's build state is given in `doc/interface.rst`.
 
@@ -68,6 +68,8 @@ Each register's build state is given in `doc/interface.rst`.
 | `make synth-layout` | synthesis of the layout build with cells and flops per unit; `make synth-layout-UNIT` takes one unit, or one part of the slice, at layout sizes |
 | `make slice-shell` | regenerates `syn/mxl_slice_shell.sv`, the slice's stand-in for the block run, from the slice's ports; `make lint` fails when it is out of date |
 | `make pnr` | the layout build through the OpenROAD flow (outside CI) |
+| `make formal` | every SymbiYosys proof in `dv/formal`, one `make formal-NAME` each (outside CI) |
+| `make coverage` | line, branch and cover-point coverage of the top and slice benches against 90% (outside CI; `COV_TOP=` runs the slice bench alone) |
 
 `bash .ci/run` installs what the checks use (ccache among them) and runs `make ci`
 with one job per core. Sources are
@@ -90,12 +92,13 @@ target is also in the known-issues list.
 | Idle read hit, AR handshake to first R beat | at most 16 cycles | 15 cycles | `make test-top_perf_latency` |
 | Hit bandwidth, four ports, 64-beat reads over 4 MB | at least 115 B/cycle | 127.1 B/cycle | `make test-top_perf_hit_bw` |
 | Hit bandwidth, one port | at least 30 B/cycle | 31.8 B/cycle | `make test-top_perf_hit_bw_one` |
-| Miss bandwidth, each memory port busy | at least 85% | 91.0% or more on every port | `make test-top_perf_miss_bw` |
-| Demand reads turned into hits by the prefetcher | at least 75% | 1.6% from the counters, 1.2% from the harness (missed) | `make test-top_perf_miss_bw` |
-| Two ports reading a resident set while two stream allocating writes | no target | read 63.7, write 61.6, total 125.2 B/cycle | `make test-top_perf_mixed_rw` |
-| Slice non-macro cell area against its macro area | at most 20% | 6.2% (25,382 of 411,287 um2, before placement) | `make synth-slice` |
-| Slice setup slack at 600 MHz, slow corner | 0 ps or more | -50.1 ps from `req_valid_i` to `req_ready_o` under both 500 ps port budgets (missed); register to register +46.6 ps, input to register +12.1 ps | `make synth-slice` |
-| Whole 8 MB block with the slices as their timing model, setup slack | 0 ps or more | -205.3 ps inside the ingress, -116.8 ps worst between units, revision 560ca05 (missed) | `make synth` |
+| Miss bandwidth, each memory port busy | at least 85% | 95.0% or more on every port | `make test-top_perf_miss_bw` |
+| Demand reads turned into hits by the prefetcher | at least 75% | 97.7% from the counters, 97.8% from the harness | `make test-top_perf_miss_bw` |
+| Fitting-class hit rate beside a stream in one partition | at least 15 points above normal insertion (the specification's limit) | 98.4% to 98.9% under dueling against 66.7% with normal insertion (seeds 1 to 3) | `make test-top_duel_fitting_stream` |
+| Two ports reading a resident set while two stream allocating writes | no target | read 63.6, write 61.6, total 125.2 B/cycle | `make test-top_perf_mixed_rw` |
+| Slice non-macro cell area against its macro area | at most 20% | 6.2% (25,424 of 411,287 um2, before placement) | `make synth-slice` |
+| Slice setup slack at 600 MHz, slow corner | 0 ps or more | -378.3 ps from `req_valid_i` under the 500 ps input budget to the tag macro address (missed); register to register -341.7 ps; `req_ready_o` now comes from registers (input to output +255.4 ps) | `make synth-slice` |
+| Whole 8 MB block with the slices as their timing model, setup slack | 0 ps or more | -45.3 ps from the crossbar's output register into the slice's `req_valid_i` (the slice's own path to its tag macros, missed); inside the ROB +14.2 ps | `make synth` |
 | Crossbar at full size | fits the slice's cell budget | 247,688 cells, 48,976 flops, +322.8 ps (was 996,096 cells, 186,256 flops) | `make synth-xbar` |
 | Control with counters, setup slack | 0 ps or more | +281.5 ps, 22,119 cells | `make synth-ctrl` |
 | Prefetcher, setup slack | 0 ps or more | +80.4 ps | `make synth-prefetch` |
@@ -104,8 +107,8 @@ target is also in the known-issues list.
 | Memory port, exclusive monitor, setup slack | 0 ps or more | +430.9 ps, +370.1 ps (the monitor on an earlier revision) | `make synth-mem_port`, `synth-excl` |
 | Layout build within the flow's limit | about 40,000 cells | 286,993 cells, 41,423 flops (missed) | `make synth-layout SYNTH_HIERARCHICAL=1 SYNTH_MEMORY_MAX_BITS=8192` |
 | Layout routed clean at both corners | no DRC, no negative slack | not run | `make pnr` |
-| CI run on a clean clone, eight cores | within 15 minutes, aim 10 | 13 min 28 s on six of the eight cores (`taskset -c 2-7`), with a two-core CI run and a synthesis on the same machine | `taskset -c 2-7 bash .ci/run` |
-| CI run on a clean clone, two cores | within 60 minutes | 37 min 10 s, with the other six cores nearly idle | `taskset -c 0,1 bash .ci/run` |
+| CI run on a clean clone, eight cores | within 15 minutes, aim 10 | 17 min 36 s on five of the eight cores (`taskset -c 2-6`), beside a two-core CI run and a block synthesis; 10 min 19 s on eight cores for the previous revision, which had 23 fewer top-level tests | `taskset -c 2-6 bash .ci/run` |
+| CI run on a clean clone, two cores | within 60 minutes | 42 min 5 s, beside the five-core run | `taskset -c 0,1 bash .ci/run` |
 
 The synthesis figures are from OpenROAD-flow-scripts on ASAP7 before
 placement, with 500 ps input and output budgets on every port of a unit
@@ -118,33 +121,32 @@ number of writes merge into a pending line.
 
 ## Known issues
 
-- Prefetch coverage is 1.6% against 75% while every memory port is 91% busy (`make test-top_perf_miss_bw`). A port sends a prefetch only in a cycle without a demand piece and never two cycles in a row, while a demand stream of hits takes every other cycle, so the prefetcher never gets ahead of demand, and demand settles on lines whose prefetch is still in flight. The faster data store of this revision leaves fewer free cycles (17% before it). Letting prefetches go ahead of demand pieces, two in a row, with a distance of 128 gave 97%, but cut the margin of `top_duel_fitting_stream` below its 15 points on seed 2, so it was taken out again. Two attempts were made.
-- The slice misses 600 MHz by 50.1 ps on one path, from `req_valid_i` through the S0 take to `req_ready_o`, 15 levels between the two 500 ps port budgets of a unit synthesized alone (`make synth-slice`); register to register has +46.6 ps and input to register +12.1 ps. It was -585.1 ps at the start of this round. On revision 560ca05, before the last data-store and merged-write changes, the same run gave -89.4 ps. `req_ready_o` should come from registered state only, so that the crossbar's arbiter does not wait on the slice's take logic.
+- The slice misses 600 MHz by 378.3 ps (`make synth-slice` on this revision), from `req_valid_i` under the 500 ps input budget to the tag macro address (23 levels); register to register is -341.7 ps, from the walk's `line_op_q` through the same source choice to the tag macro address. Most of each path is a serial chain of ten buffers that synthesis builds for the S0 source select's fan-out, ending in one gate that drives eight tag macros with 561 ps of slew. The figure is not stable before placement: nearly the same RTL gave -24.8 ps and -205.1 ps on two branches of this round, and -50.1 ps on the previous revision. Fixing it needs the select duplicated per macro group or gate sizing and buffering in the synthesis step. Three attempts were made. `req_ready_o` now comes from registers only (input to output +255.4 ps).
 - The layout build is 286,993 cells after synthesis, seven times the flow's limit of about 40,000, and one slice is about 103,000 cells, so `make pnr` has not been run. Every array over the RAM threshold is already a macro; the remaining flops are control state and queues. The fallback is layout unit by unit, with the slice taken as its pipeline, miss side, data side and error-record merger (each under 36,000 cells, `make synth-layout-UNIT`). Their input-to-output paths (for example `walk_pass_i` to `op_o` in the pipeline, 28 levels) must first be registered or budgeted from the block. Two attempts were made.
-- The whole block misses 600 MHz in `make synth` (revision 560ca05): -205.3 ps inside the ingress, from the AW queue to the reorder buffer's write trackers (38 levels), a path the ingress synthesized alone does not show, and -116.8 ps between units, from the crossbar's request register to the slice's request input (12 levels in the crossbar). A register on the crossbar's slice output would cost a cycle of the idle read hit, which has one to spare.
+- The whole block misses 600 MHz by 45.3 ps in `make synth` on this revision, on one path family: from the crossbar's request output register into the slice's `req_valid_i`, whose timing model carries the slice's own path to its tag macros (see the slice line above). Inside the ROB the write trackers' pending counts through the 64-way B arbiter have +38.7 ps and piece state into the R queue's beat count +14.2 ps; a block step on revision 794a99e gave -18.2 ps on those paths, so they have no margin before placement. The slice model hides the slice's own register-to-register failures from the block run. Crossbar write data reaches `wdata_i` with +11.0 ps.
 - `make synth` times the block with the slice as a slow-corner timing model, so hold between units is not checked before layout. Every `make synth` synthesizes the slice again.
-- The data scheduler pairs only fills, stash write halves and the first half of a full-line write with a read of the other half. Partial writes, a write queued behind a head write and the last half of the op behind the head are not paired.
-- The slice's response register adds one cycle over the budget's count: the idle read hit is 15 cycles of the 16 allowed, and the architecture note's budget table does not place that cycle yet.
+- A read-modify-write half never issues beside another access, and a write behind a head write is not paired, because the data store takes one write per cycle. `make test-top_perf_mixed_rw` did not move with the wider pairing, because that test has no partial writes and uses the data store at about half its rate.
 - A slice whose per-port response queue is fully booked holds its data-store queue until that port's credits return, because write acknowledgements share the queue (review case X2). Nothing bounds how many acknowledgements one port can have waiting, so a separate store would only move the stall.
 - A write that finds the slice's merged-write store nearly full (under two of its 96 entries free) waits in the replay queue for its fill, then hits. The store keeps each write's whole response target, about 14 bits where 9 would do. The merged writes of one MSHR are acknowledged one per cycle, so the MSHR is freed that many cycles after its fill.
-- With fitting and streaming classes in one partition, `top_duel_fitting_stream` measures 82.3% hits for the fitting class under set dueling against 66.6% with normal insertion, where the previous revision gave 98.9%. It still meets the 15-point margin; the change that cost the difference has not been found.
+- Under set dueling a prefetch fill is low priority outside the normal leader sets. Streams that no prefetch covers still take the selector's policy, so without the prefetcher `top_duel_fitting_stream` measures 90.4% against 80.9%, under the 15-point margin (a run with `+pf_ctrl=0`, not in the test list). Its simulated time grows with `PF_CTRL.DISTANCE` (about 190,000 cycles at the reset value of 112, 570,000 at 128) for a reason not found. Prefetch coverage falls from 97% to 49% between distances 112 and 96, so the reset value has about 16 lines of margin.
 - The tag and NRU rows are read whenever a request waits at S0, also for requests that do not issue, which costs read power.
 - With slow memory a port holds about 34 single-line read misses (its reorder-buffer lines plus two), not 64, before AR ready stays low until data returns, as the specification states (`make test-top_outstanding_limit`).
 - A full-line allocating write miss is stashed in its own pipeline pass rather than through an MSHR.
 - A tag parity error on a line's valid or partition bit can leave that partition's quota count one line off until reset.
-- The scrubber runs only in cycles with no new request at the slice input, so unbroken traffic delays it.
+- The scrubber runs only in cycles with no new request at the slice input, so unbroken traffic delays it. It keeps one visit in flight, so at `SCRUB_INTERVAL` 0 to 4 it visits every 2 to 5 cycles, not every interval, and a pass takes up to about twice the specification's bound (`top_scrub_under_miss`, a known failure).
 - Partition, set-and-way and way-disable walks leave poison-table entries; only address-range invalidates clear them, as the specification states.
 - A range operation steps through every line address at one per cycle, so a range much larger than the cache is slow, and a range line waiting for a fill holds later requests at that slice's input.
 - The prefetch throttle is global, so a port streaming resident data prefetches at full rate while another port's prefetches allocate. Only adjacent lines confirm a stream.
 - The per-partition counters keep a low part per counter in flops that is folded into a register file at least every 120 cycles; the bound is checked by an assertion in simulation only.
-- `mxl_slice_pipe.sv` (735 lines, most of them ports and port maps), `mxl_data_sched.sv` (716) and `mxl_mshr_file.sv` (605) are over the guideline of about 600 lines of logic per file.
 - Reads issue in AR order and W is not taken before its AW.
-- Formal proofs of the reorder buffer, the MSHR hazard logic and the merged-write lists, and coverage, are not written or run yet. The one proof in the tree shows mutant M37 equivalent (`make mutant-proof-M37`, k-induction), on the condition, checked by reading the slice and not proved, that the slice reads the walk's pass line only while a pass is open.
+- `make formal` runs outside CI. The reorder buffer's write side is proved for every depth, its read side and mixed traffic only to 11 cycles at 2 IDs and 4 lines (`make formal-rob_order`). The MSHR hazard proof is bounded, depth 16 at four MSHRs and 17 at two (`make formal-mxl_mshr_hazard`); an unbounded run (abc pdr) does not close, progress of a whole MSHR is not proved, and a failed fill that becomes a write-through first occurs at step 18, beyond both depths. The merged-write lists have no proof of their own. The proofs use the bitwuzla engine, which the CI tool check does not yet require. Mutant M37 is shown equivalent (`make mutant-proof-M37`, k-induction) on the condition, checked by reading the slice and not proved, that the slice reads the walk's pass line only while a pass is open.
 - The exclusive monitor's unit model was written with its RTL; the top-level exclusive tests come from the specification alone.
 - Mutants M09 and M32 survive and are waived without a proof: by reading the RTL, the reset value M09 changes is never read, and the recency ranks M32 compares stay a permutation.
 - No top-level test reads a 48-bit counter across a carry of bit 31 (the control testbench does), because no counter can be preset. The error-log bound of 32 cycles is checked for every kind except 4, poison table full (`make test-top_errlog_latency`).
 - At layout sizes, the slice tests `replay_full_behind_ecc_retry` and `wbb_freed_at_w_accept` fail since the counts were cut (the first needs more read tags than a layout port has), and `victim_read_after_partial_write`, `write_pending_b_during_lookup`, `error_flood` and `error_log_two_bad_tags` fail with any layout counts, the last because it uses sets past 64. None of them is in the layout test list; all pass at full size.
 - The harness checks the exact strobes of a write-through only in directed tests, and its random memory errors fail whole bursts, never one beat.
 - The hardware does not check that the block is empty when the hash mode changes; the specification leaves that to software.
-- `top_duel_fitting_stream` takes two to four minutes a seed and is the longest top-level test.
-- The CI run has not been timed on all eight cores of an idle machine on this revision; six cores took 13 min 28 s with other jobs on the machine (`taskset -c 2-7 bash .ci/run` on a clean clone), and two cores 37 min 10 s. A clean clone holds about 9 GB of builds and mutant copies after the run, and a full disk shows up as mutant rows that do not build.
+- `make coverage` has been run on the slice bench only (`make coverage COV_TOP=`: 97.2% of lines and 94.4% of branches of the files it elaborates). The coverage build of the top bench did not finish compiling (two generated files of about 10 MB each), so the whole-RTL figure against 90% is not measured. Line coverage counts procedural statements only, so modules of continuous assignments have no line figure. Cover point `cp_victim_after_write` is not written.
+- A port that holds `b_ready` low accepts 33 to 36 write bursts, not 64 (`make test-top_write_ack_flood`). The specification bounds acceptance only while B is taken.
+- The write-data slot check in the slice (`WdataPortLines` against the request buffers between the ingress and S0) is met exactly at the layout build's 8 lines, so one more request buffer on that path needs 16.
+- The CI run has not been timed on all eight cores of an idle machine on this revision (17 min 36 s on five cores beside other runs, 42 min 5 s on two). A clean clone holds about 9 GB of builds and mutant copies after the run, and a full disk shows up as mutant rows that do not build.
