@@ -107,7 +107,7 @@ target is also in the known-issues list.
 | Memory port, exclusive monitor, setup slack | 0 ps or more | +430.9 ps, +370.1 ps (the monitor on an earlier revision) | `make synth-mem_port`, `synth-excl` |
 | Layout build within the flow's limit | about 40,000 cells | 286,993 cells, 41,423 flops (missed) | `make synth-layout SYNTH_HIERARCHICAL=1 SYNTH_MEMORY_MAX_BITS=8192` |
 | Layout routed clean at both corners | no DRC, no negative slack | not run | `make pnr` |
-| CI run on a clean clone, eight cores | within 15 minutes, aim 10 | 17 min 36 s on five of the eight cores (`taskset -c 2-6`), beside a two-core CI run and a block synthesis; 10 min 19 s on eight cores for the previous revision, which had 23 fewer top-level tests | `taskset -c 2-6 bash .ci/run` |
+| CI run on a clean clone, eight cores | within 15 minutes, aim 10 | 10 min 49 s on an idle machine with an empty ccache (revision 37a4a7d) | `bash .ci/run` |
 | CI run on a clean clone, two cores | within 60 minutes | 42 min 5 s, beside the five-core run | `taskset -c 0,1 bash .ci/run` |
 
 The synthesis figures are from OpenROAD-flow-scripts on ASAP7 before
@@ -149,4 +149,4 @@ number of writes merge into a pending line.
 - `make coverage` has been run on the slice bench only (`make coverage COV_TOP=`: 97.2% of lines and 94.4% of branches of the files it elaborates). The coverage build of the top bench did not finish compiling (two generated files of about 10 MB each), so the whole-RTL figure against 90% is not measured. Line coverage counts procedural statements only, so modules of continuous assignments have no line figure. Cover point `cp_victim_after_write` is not written.
 - A port that holds `b_ready` low accepts 33 to 36 write bursts, not 64 (`make test-top_write_ack_flood`). The specification bounds acceptance only while B is taken.
 - The write-data slot check in the slice (`WdataPortLines` against the request buffers between the ingress and S0) is met exactly at the layout build's 8 lines, so one more request buffer on that path needs 16.
-- The CI run has not been timed on all eight cores of an idle machine on this revision (17 min 36 s on five cores beside other runs, 42 min 5 s on two). A clean clone holds about 9 GB of builds and mutant copies after the run, and a full disk shows up as mutant rows that do not build.
+- A clean clone holds about 9 GB of builds and mutant copies after the CI run, and a full disk shows up as mutant rows that do not build. The two-core run (42 min 5 s) was timed beside a five-core run, not alone.
