@@ -736,8 +736,8 @@ narrow beats, and unaligned start addresses. Bursts that break an AXI4 rule
 (a 4 KB crossing, a wrong WRAP length or alignment) must not be issued. The
 block does not check for them.
 
-W beats are taken only for a burst whose AW has been accepted. The block may
-hold ``w_ready`` low until then. A W beat whose strobes are all clear writes
+W beats are taken only for a burst whose AW has been accepted, and
+`Outstanding transactions`_ gives every case in which ``w_ready`` is low. A W beat whose strobes are all clear writes
 nothing. A write piece with no strobe set at all is not sent to a slice. It
 changes nothing, clears no reservation, is not counted and adds OKAY to its
 burst's B.
@@ -816,16 +816,65 @@ Outstanding transactions
 A port holds up to 64 bursts (``MAX_TXNS``), reads and writes together, with
 any mix of its 16 IDs. A read burst is outstanding from its AR handshake to
 its last R handshake, and a write burst from its AW handshake to its B
-handshake. At 64, ``ar_ready`` and ``aw_ready`` stay low until a burst
-completes. Below 64, and while the master accepts R and B, every AR and AW is
-accepted within a bounded time.
+handshake. The limit is the only one that ``ar_ready`` and ``aw_ready``
+follow. It holds whatever the memory latency, and whether or not the master
+takes R and B.
 
-Reads are split in AR order. Every read line piece holds one of the port's
-``CFG_INGRESS.ROB_LINES`` lines from its issue until its data has been read
-out for R, and the port holds at most two AR bursts with pieces not yet
-issued. While every ROB line is held by pieces that wait for memory, a port
-therefore accepts at most ``ROB_LINES + 2`` single-piece reads (34 in the
-full build), and the bound above includes one memory round trip.
+Once the port is open after reset (see `Reset and initialisation`_), the
+ready signals depend only on the number of bursts outstanding at the start
+of the cycle:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Outstanding
+     - ``ar_ready`` and ``aw_ready``
+   * - 0 to 62
+     - Both high.
+   * - 63
+     - Exactly one of them high, AR and AW in alternate cycles, so that
+       neither channel can keep the last place from the other. An AR or AW
+       presented alone is accepted in that cycle or the next.
+   * - 64
+     - Both low. They rise in the cycle after the R or B handshake that
+       completes a burst.
+
+Bursts that are accepted but cannot yet be worked on wait in the port, reads
+in AR order and writes in AW order, in queues that hold ``MAX_TXNS`` bursts
+each. A read line piece is sent to its slice only once it holds one of the
+port's ``ROB_LINES`` reorder lines (32), which it keeps from then until its
+data has been read out for R. Read bursts beyond those lines wait in the
+port, so a master that holds ``r_ready`` low or a slow memory delays its
+reads but not their acceptance. The layout build has 8 of each
+(``MAX_TXNS``, ``ROB_LINES``).
+
+W beats are taken in AW order, each for the oldest accepted write burst whose
+data is not yet complete. ``w_ready`` is low in these cases only:
+
+- No accepted write burst waits for data. The port does not take W ahead of
+  its AW.
+- The port's two line buffers both hold complete write pieces that wait to
+  be sent, for a crossbar credit of their slice or for the port's request
+  output, which reads and prefetches share. That wait depends on the slices
+  alone and ends without any R or B handshake.
+
+A write burst holds its B response from its AW handshake, and its pieces
+are written into the cache as they arrive, whether or not B is taken. With
+``b_ready`` held low a port therefore accepts 64 write bursts and all their W
+beats, every write takes effect and is seen by later reads of any port, and
+the 64 B responses follow in AW order per ID once ``b_ready`` rises. Held B
+responses and held R data never stop the port from accepting W beats.
+
+Exclusive bursts count towards the 64 and wait in the same queues as other
+bursts. A waiting exclusive has no effect on the monitor. Each rule of
+`Exclusive access`_ applies when the exclusive line piece arrives at its
+slice, however long it waited in the port. A write of any port that arrives
+at the slice between an exclusive read and the matching exclusive write
+therefore clears the reservation and the exclusive write fails. Because
+reads and writes are not ordered against each other, a master must wait for
+the response of its exclusive read before it issues the matching exclusive
+write, as AXI4 requires.
 
 A master that holds ``r_ready`` or ``b_ready`` low stalls only its own port.
 Requests of other ports, to any slice or line, go on completing.
