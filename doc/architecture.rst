@@ -139,6 +139,21 @@ takes its B tracker at AW acceptance, and a write piece issues once its data
 is gathered. A slice therefore never waits for a port, and a master that
 stalls R or B stops only its own port.
 
+Accepted bursts wait in two queues per port, AR and AW, each with room for
+all 64 (``mxl_ingress_queue``). Reads wait there for ROB slots and writes for
+their W beats, so ``ar_ready`` and ``aw_ready`` follow only the count of
+outstanding bursts, whatever the memory latency and whether R or B is taken.
+The ROB keeps its 32 slots. Each queue is a 1R1W register-file RAM behind
+four head entries in flops:
+
+- An entry goes straight to the head entries while nothing waits in the RAM,
+  and to the RAM otherwise, so order is kept.
+- Every RAM input leaves a register. The read command is registered, and the
+  four head entries cover that cycle and the two-cycle read, so a queue that
+  has spilled into the RAM still pops once per cycle.
+- At the layout build's 8 bursts the array is under the RAM threshold and
+  the wrapper keeps it in flops.
+
 The ROB keeps the order of its slots per ID and releases a piece to R once
 it and every older piece of its ID are complete. Different IDs interleave at
 piece boundaries. The data buffer is a 1R1W RAM of 64 half-line entries.
@@ -175,14 +190,17 @@ slice's request input starts from one, and the request takes no more cycles
 than through the queue alone. Write data goes to the slice straight from its queue
 head, and a grant the slice has not taken is held so that the offer stays
 stable. Each port end picks one slice
-per cycle the same way. Its choice is registered on entry to the ROB, which
-always takes it, so the response leaves the crossbar unregistered and the
-ROB's slot logic starts from that register.
+per cycle the same way. A response that arrives at an empty port-end queue is
+offered to the arbiter in the same cycle and enters the queue only if it
+loses. The choice is registered on entry to the ROB, which always takes it,
+so the response leaves the crossbar unregistered and the ROB's slot logic
+starts from that register.
 
 A pair of one port and one slice has two credits and a credit round trip of
 five cycles, so it carries 0.4 flits per cycle in the write-data and response
-networks. A request that bypasses its queue returns its credit a cycle
-earlier, so the request network carries up to 0.5 requests per cycle. One port
+networks. A request or response that bypasses its queue returns its credit a cycle
+earlier, so the request and response networks carry up to 0.5 flits per
+cycle per pair. One port
 sending every line to one slice therefore runs below full rate. We accept
 that because the hash sends consecutive lines of a port to different slices.
 One port at 30 bytes per cycle loads each response pair with about 0.12
@@ -823,60 +841,61 @@ The target is 16 cycles from AR handshake to first R beat.
      - Step
      - Register at the end
    * - 0
-     - AR handshake
-     - Port's AR queue (``u_ar_fifo``)
-   * - 1
-     - Split, hash, ROB slot, issue choice
+     - AR handshake, AR queue bypassed, split, hash, ROB slot, issue choice
      - Ingress output register (``xbar_req_valid_q``)
-   * - 2
+   * - 1
      - Request network to the midpoint
      - Request midpoint register (``req_mid_valid_q``)
-   * - 3
+   * - 2
      - Slice-input queue bypass, port choice
      - Slice input's output register (``req_out_valid_q``)
-   * - 4
+   * - 3
      - Input skid bypass, S0
      - S1 registers (``s1_valid_q``)
-   * - 5
+   * - 4
      - S1
      - S2 register (``s2_valid_q``)
-   * - 6
+   * - 5
      - S2
      - S3 register (``s3_valid_q``)
-   * - 7
+   * - 6
      - S3 decision, booking into the empty op queue, access issued
      - D0 register (``stage_valid_q[0]``) and the RAM command register
-   * - 8
+   * - 7
      - D0, macro read of the critical half
      - D1 register (``stage_valid_q[1]``)
-   * - 9
+   * - 8
      - D1
      - D2 register (``stage_valid_q[2]``) and the RAM read-data register
-   * - 10
+   * - 9
      - D2, SECDED correction, response queue RAM bypassed
      - Response queue output register (``bypass_valid_q``)
-   * - 11
+   * - 10
      - Response network to the midpoint
      - Response midpoint register (``rsp_mid_valid_q``)
-   * - 12
-     - Response network to the port end
-     - Port-end queue entry (``u_rsp_fifo``)
-   * - 13
-     - Port arbitration
+   * - 11
+     - Response network to the port end, port-end queue bypassed, port
+       arbitration
      - ROB arrival register (``rsp_valid_q``)
-   * - 14
+   * - 12
      - ROB slot logic, data RAM bypassed
      - R register (``queue_filled_q``)
 
-The first beat is valid in cycle 15 and is taken there, so the 15 rows are
-the 15 cycles that ``make test-top_perf_latency`` measures, best and worst.
-The cycles were read from the valid bits named in the table, in a waveform
-of that test for a read from port 0 to slice 0.
+The first beat is valid in cycle 13 and is taken there, so the 13 rows are
+the 13 cycles that ``make test-top_perf_latency`` measures, best and worst.
+The rows were recounted from the 15-cycle table after the two queue bypasses
+below, which each remove one register from the path.
 
-Every queue on the path is bypassed when it is empty except two. The port's
-AR queue and the port-end response queue have no bypass and cost a cycle
-each. One cycle is left of the 16 allowed, and a change that adds a register
-on this path needs a new count.
+Every queue on the path is bypassed when it is empty. A read burst that finds
+the port's AR queue (``u_ar_fifo``) empty is split in its handshake cycle
+and issues then if the ROB has a free line and every slice has a request
+credit for the port. Requiring every credit keeps the address hash off the
+issue decision, which starts at the AR input. A burst that cannot issue at
+once waits in the queue and issues a cycle later, as before. A response that
+finds its port-end queue (``u_rsp_fifo``) empty is offered to the port's
+arbiter as it leaves the midpoint register, and enters the queue only if it
+loses. Three cycles are left of the 16 allowed, and a change that adds a
+register on this path needs a new count.
 
 Hit bandwidth
 ~~~~~~~~~~~~~

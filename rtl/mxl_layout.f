@@ -20,6 +20,7 @@ rtl/common/mxl_secded_enc.sv
 rtl/common/mxl_skid.sv
 rtl/common/mxl_sync_cell.sv
 rtl/ingress/mxl_burst_split.sv
+rtl/ingress/mxl_ingress_queue.sv
 rtl/ingress/mxl_ingress_write.sv
 rtl/ingress/mxl_ingress.sv
 rtl/ingress/mxl_rob_write.sv

@@ -56,8 +56,7 @@ module mxl_ingress #(
   localparam int unsigned PieceWidth = OffsetWidth + 1;
   localparam int unsigned TxnCountWidth = unsigned'($clog2(Cfg.MaxTxns + 1));
   localparam int unsigned ReqCreditWidth = unsigned'($clog2(Cfg.XbarReqDepth + 1));
-  localparam int unsigned BurstFifoDepth = 2;
-  localparam int unsigned FifoCountWidth = unsigned'($clog2(BurstFifoDepth + 1));
+  localparam int unsigned QueueCountWidth = unsigned'($clog2(Cfg.MaxTxns + 1));
   localparam int unsigned BusBytesLog = unsigned'($clog2(Cfg.DataWidth / 8));
   localparam logic [2:0] MaxSize = BusBytesLog[2:0];
   localparam logic [TxnCountWidth-1:0] MaxTxns = TxnCountWidth'(Cfg.MaxTxns);
@@ -130,8 +129,9 @@ module mxl_ingress #(
   end
 
   // CREDITS
-  logic   [ReqCreditWidth-1:0] req_credit_q  [NumSlices];
+  logic   [ReqCreditWidth-1:0] req_credit_q   [NumSlices];
   logic   [     NumSlices-1:0] req_credit_ok;
+  logic                        req_credit_all;
   logic                        req_issue;
   slice_t                      req_slice;
 
@@ -155,52 +155,68 @@ module mxl_ingress #(
     end
   end
 
+  assign req_credit_all = &req_credit_ok;
+
   // READ SPLIT
-  logic                           ar_head_valid;
-  logic      [FifoCountWidth-1:0] ar_fifo_count;
+  // A burst that finds the AR queue empty is split straight from the AR
+  // channel in its handshake cycle. It issues then only while every slice
+  // has a credit, which keeps the address hash off the issue decision, and
+  // otherwise it waits in the queue like any other burst.
+  logic                            ar_queue_valid;
+  logic                            ar_queue_empty;
+  logic      [QueueCountWidth-1:0] ar_queue_count;
+  logic                            ar_bypass;
+  logic                            ar_push;
+  logic                            ar_head_valid;
   // Protection, QoS and region are not used by the cache
   /* verilator lint_off UNUSEDSIGNAL */
-  axi_s_ax_t                      ar_head;
+  axi_s_ax_t                       ar_queue_head;
+  axi_s_ax_t                       ar_head;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                           ar_pop;
-  logic                           rd_started_q;
-  logic      [     AddrWidth-1:0] rd_addr_q;
-  logic      [    BeatsWidth-1:0] rd_left_q;
-  logic      [     AddrWidth-1:0] rd_addr;
-  logic      [    BeatsWidth-1:0] rd_left;
-  logic      [     LineWidth-1:0] rd_line;
-  logic      [   OffsetWidth-1:0] rd_offset;
-  logic      [    PieceWidth-1:0] rd_beats;
-  logic      [   OffsetWidth-1:0] rd_wrap;
-  logic      [     LineBytes-1:0] rd_mask;
-  logic                           rd_crit_half;
-  logic                           rd_last;
-  logic      [     AddrWidth-1:0] rd_next_addr;
-  logic      [    BeatsWidth-1:0] rd_next_left;
-  slice_t                         rd_slice;
-  logic                           slot_free;
-  logic      [     SlotWidth-1:0] slot;
-  logic                           rd_ready;
-  logic                           rd_grant;
+  logic                            ar_pop;
+  logic                            rd_started_q;
+  logic      [      AddrWidth-1:0] rd_addr_q;
+  logic      [     BeatsWidth-1:0] rd_left_q;
+  logic      [      AddrWidth-1:0] rd_addr;
+  logic      [     BeatsWidth-1:0] rd_left;
+  logic      [      LineWidth-1:0] rd_line;
+  logic      [    OffsetWidth-1:0] rd_offset;
+  logic      [     PieceWidth-1:0] rd_beats;
+  logic      [    OffsetWidth-1:0] rd_wrap;
+  logic      [      LineBytes-1:0] rd_mask;
+  logic                            rd_crit_half;
+  logic                            rd_last;
+  logic      [      AddrWidth-1:0] rd_next_addr;
+  logic      [     BeatsWidth-1:0] rd_next_left;
+  slice_t                          rd_slice;
+  logic                            slot_free;
+  logic      [      SlotWidth-1:0] slot;
+  logic                            rd_ready;
+  logic                            rd_grant;
 
-  mxl_fifo #(
+  mxl_ingress_queue #(
       .T    (axi_s_ax_t),
-      .Depth(BurstFifoDepth)
+      .Depth(Cfg.MaxTxns)
   ) u_ar_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (ar_fire),
+      .in_valid_i (ar_push),
       .in_ready_o (ar_fifo_ready),
       .in_data_i  (axi_req_i.ar),
-      .out_valid_o(ar_head_valid),
+      .out_valid_o(ar_queue_valid),
       .out_ready_i(ar_pop),
-      .out_data_o (ar_head),
-      .count_o    (ar_fifo_count)
+      .out_data_o (ar_queue_head),
+      .empty_o    (ar_queue_empty),
+      .count_o    (ar_queue_count)
   );
 
-  assign rd_addr = rd_started_q ? rd_addr_q : ar_head.addr;
-  assign rd_left = rd_started_q ? rd_left_q : BeatsWidth'(ar_head.len) + 1'b1;
+  assign ar_bypass     = ar_queue_empty;
+  assign ar_head_valid = ar_bypass ? ar_fire : ar_queue_valid;
+  assign ar_head       = ar_bypass ? axi_req_i.ar : ar_queue_head;
+  assign ar_push       = ar_fire && !(ar_bypass && rd_grant && rd_last);
+
+  assign rd_addr       = rd_started_q ? rd_addr_q : ar_head.addr;
+  assign rd_left       = rd_started_q ? rd_left_q : BeatsWidth'(ar_head.len) + 1'b1;
 
   mxl_burst_split #(
       .Cfg(Cfg)
@@ -222,8 +238,9 @@ module mxl_ingress #(
   );
 
   assign rd_slice = mxl_pkg::mxl_slice_of(rd_line, cfg_i.hash_plain);
-  assign rd_ready = ar_head_valid && slot_free && req_credit_ok[rd_slice];
-  assign ar_pop   = rd_grant && rd_last;
+  assign rd_ready = ar_head_valid && slot_free
+                 && (ar_bypass ? req_credit_all : req_credit_ok[rd_slice]);
+  assign ar_pop = rd_grant && rd_last && !ar_bypass;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -446,8 +463,12 @@ module mxl_ingress #(
   assert property (rd_grant |-> slot_free);
   a_rd_piece :
   assert property (rd_ready |-> rd_beats != '0 && BeatsWidth'(rd_beats) <= rd_left);
-  a_fifo_counts :
-  assert property (ar_fifo_count <= FifoCountWidth'(BurstFifoDepth));
+  a_queue_room :
+  assert property (ar_push |-> ar_fifo_ready);
+  a_queue_holds_reads :
+  assert property (ar_queue_count <= txn_count_q);
+  a_bypass_not_started :
+  assert property (ar_bypass |-> !rd_started_q);
   a_one_grant :
   assert property ($onehot0({rd_grant, wr_grant, pf_grant}));
   a_pf_first :

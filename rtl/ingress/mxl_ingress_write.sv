@@ -50,9 +50,9 @@ module mxl_ingress_write #(
   localparam int unsigned BeatsWidth = 9;
   localparam int unsigned PieceWidth = OffsetWidth + 1;
   localparam int unsigned WdataCreditWidth = unsigned'($clog2(Cfg.XbarWdataDepth + 1));
-  localparam int unsigned BurstFifoDepth = 2;
   localparam int unsigned WreqFifoDepth = 2;
-  localparam int unsigned FifoCountWidth = unsigned'($clog2(BurstFifoDepth + 1));
+  localparam int unsigned FifoCountWidth = unsigned'($clog2(WreqFifoDepth + 1));
+  localparam int unsigned QueueCountWidth = unsigned'($clog2(Cfg.MaxTxns + 1));
   localparam int unsigned NumAsm = 2;  // write assembly buffers
   localparam logic [PieceWidth-1:0] OneBeat = 1;
 
@@ -129,7 +129,8 @@ module mxl_ingress_write #(
   // while the buffer of its piece is free.
   aw_entry_t aw_entry;
   logic aw_head_valid;
-  logic [FifoCountWidth-1:0] aw_fifo_count;
+  logic aw_queue_empty;
+  logic [QueueCountWidth-1:0] aw_queue_count;
   aw_entry_t aw_head;
   logic aw_pop;
   logic w_fire;
@@ -170,20 +171,21 @@ module mxl_ingress_write #(
 
   assign aw_entry = '{ax: aw_i, track: aw_track_i};
 
-  mxl_fifo #(
+  // Bursts wait here for their W beats, as many as the port may hold
+  mxl_ingress_queue #(
       .T    (aw_entry_t),
-      .Depth(BurstFifoDepth)
+      .Depth(Cfg.MaxTxns)
   ) u_aw_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
       .in_valid_i (aw_valid_i),
       .in_ready_o (aw_ready_o),
       .in_data_i  (aw_entry),
       .out_valid_o(aw_head_valid),
       .out_ready_i(aw_pop),
       .out_data_o (aw_head),
-      .count_o    (aw_fifo_count)
+      .empty_o    (aw_queue_empty),
+      .count_o    (aw_queue_count)
   );
 
   assign wr_addr = wr_started_q ? wr_addr_q : aw_head.ax.addr;
@@ -427,8 +429,9 @@ module mxl_ingress_write #(
   a_wr_piece :
   assert property (w_fire && !piece_open |-> wr_beats != '0 && BeatsWidth'(wr_beats) <= wr_left);
   a_fifo_counts :
-  assert property (aw_fifo_count <= FifoCountWidth'(BurstFifoDepth)
-                   && wreq_count <= FifoCountWidth'(WreqFifoDepth));
+  assert property (wreq_count <= FifoCountWidth'(WreqFifoDepth));
+  a_aw_queue_empty :
+  assert property (aw_queue_empty == (aw_queue_count == '0));
   a_wr_strb_in_mask :
   assert property (w_fire && !piece_open |-> (piece_strb & ~wr_mask) == '0);
   a_wreq_taken_when_valid :

@@ -65,6 +65,7 @@ module mxl_rob #(
     logic [OffsetWidth-1:0] beats;
     logic [OffsetWidth-1:0] wrap;
     logic                   last;
+    logic                   single;  // one beat, kept to shorten the start path
   } piece_t;
 
   typedef struct packed {
@@ -180,7 +181,6 @@ module mxl_rob #(
   logic                                     active_bypass;
   slot_t                                    sel_slot;
   piece_t                                   sel_piece;
-  logic               [     BeatsWidth-1:0] sel_left;
   logic                                     sel_half;
   logic                                     sel_data;
   logic                                     sel_bypass;
@@ -209,11 +209,9 @@ module mxl_rob #(
     if (active_q) begin
       sel_slot  = active_slot_q;
       sel_piece = active_piece_q;
-      sel_left  = active_left_q;
     end else begin
       sel_slot  = start_slot;
       sel_piece = start_piece;
-      sel_left  = BeatsWidth'(start_piece.beats) + 1'b1;
     end
   end
 
@@ -225,7 +223,7 @@ module mxl_rob #(
   assign sel_bypass = active_q ? active_bypass : !grant_valid;
   assign sel_data = half_valid_q[active_slot_q][active_piece_q.offset[OffsetWidth-1]] || active_bypass;
   assign take = queue_space && (active_q ? sel_data : start_valid);
-  assign take_final = (sel_left == OneBeat);
+  assign take_final = active_q ? (active_left_q == OneBeat) : start_piece.single;
   assign sel_resp = sel_bypass ? rsp_q.resp : half_resp_q[sel_slot][sel_half];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -239,7 +237,7 @@ module mxl_rob #(
       active_slot_q         <= sel_slot;
       active_piece_q        <= sel_piece;
       active_piece_q.offset <= step_offset(sel_piece.offset, sel_piece.size, sel_piece.wrap);
-      active_left_q         <= sel_left - 1'b1;
+      active_left_q         <= active_q ? active_left_q - 1'b1 : BeatsWidth'(start_piece.beats);
     end
   end
 
@@ -331,7 +329,8 @@ module mxl_rob #(
           size: slot_size_i,
           beats: slot_beats_i,
           wrap: slot_wrap_i,
-          last: slot_last_i
+          last: slot_last_i,
+          single: (slot_beats_i == '0)
       };
     end
     if (arrive) begin

@@ -38,27 +38,28 @@ module mxl_rob_write #(
   // Any free tracker is taken at AW acceptance. The trackers of one ID are
   // listed in AW order, and a list head whose burst is complete may send its
   // B, so a write waiting on memory holds back only its own ID.
-  logic               [NumTracks-1:0] track_busy_q;
-  logic               [NumTracks-1:0] track_final_q;
-  logic               [NumTracks-1:0] track_head_q;  // oldest tracker of its ID
-  logic               [NumTracks-1:0] track_has_next_q;
-  track_t                             track_next_q                              [NumTracks];
-  logic               [PendWidth-1:0] track_pend_q                              [NumTracks];
-  logic               [  IdWidth-1:0] track_id_q                                [NumTracks];
-  mxl_pkg::axi_resp_e                 track_resp_q                              [NumTracks];
-  logic               [   NumIds-1:0] id_busy_q;  // the ID has a tracker
-  track_t                             id_tail_q                                 [   NumIds];
-  logic               [NumTracks-1:0] track_inc;
-  logic               [NumTracks-1:0] track_dec;
-  logic               [NumTracks-1:0] track_done;
-  logic               [NumTracks-1:0] b_grant;
-  track_t                             b_track;
-  logic                               b_grant_valid;
-  logic                               b_load;
-  logic               [  IdWidth-1:0] b_id;
-  logic                               track_to_head;
-  logic                               b_valid_q;
-  axi_s_b_t                           b_q;
+  logic [NumTracks-1:0] track_busy_q;
+  logic [NumTracks-1:0] track_final_q;
+  logic [NumTracks-1:0] track_head_q;  // oldest tracker of its ID
+  logic [NumTracks-1:0] track_has_next_q;
+  track_t track_next_q[NumTracks];
+  logic [PendWidth-1:0] track_pend_q[NumTracks];
+  logic [NumTracks-1:0] track_idle_q;  // no piece awaits its acknowledgement
+  logic [IdWidth-1:0] track_id_q[NumTracks];
+  mxl_pkg::axi_resp_e track_resp_q[NumTracks];
+  logic [NumIds-1:0] id_busy_q;  // the ID has a tracker
+  track_t id_tail_q[NumIds];
+  logic [NumTracks-1:0] track_inc;
+  logic [NumTracks-1:0] track_dec;
+  logic [NumTracks-1:0] track_done;
+  logic [NumTracks-1:0] b_grant;
+  track_t b_track;
+  logic b_grant_valid;
+  logic b_load;
+  logic [IdWidth-1:0] b_id;
+  logic track_to_head;
+  logic b_valid_q;
+  axi_s_b_t b_q;
 
   always_comb begin
     track_o = '0;
@@ -71,14 +72,15 @@ module mxl_rob_write #(
 
   always_comb begin
     for (int unsigned track = 0; track < NumTracks; track++) begin
-      track_inc[track] = piece_valid_i && piece_sent_i && (piece_track_i == track_t'(track));
-      track_dec[track] = ack_i && (ack_track_i == track_t'(track));
-      track_done[track] = track_head_q[track] && track_final_q[track]
-                       && (track_pend_q[track] == '0);
+      track_inc[track]  = piece_valid_i && piece_sent_i && (piece_track_i == track_t'(track));
+      track_dec[track]  = ack_i && (ack_track_i == track_t'(track));
+      track_done[track] = track_head_q[track] && track_final_q[track] && track_idle_q[track];
     end
   end
 
   // B arbitration
+  // A zero pending count is kept as a flag of its own, so that the B arbiter
+  // starts from registers.
   mxl_rr_arb #(
       .N       (NumTracks),
       .AgeWidth(2)
@@ -106,6 +108,7 @@ module mxl_rob_write #(
       track_final_q    <= '0;
       track_head_q     <= '0;
       track_has_next_q <= '0;
+      track_idle_q     <= '1;
       id_busy_q        <= '0;
       for (int unsigned track = 0; track < NumTracks; track++) begin
         track_next_q[track] <= '0;
@@ -120,8 +123,10 @@ module mxl_rob_write #(
       for (int unsigned track = 0; track < NumTracks; track++) begin
         if (track_inc[track] && !track_dec[track]) begin
           track_pend_q[track] <= track_pend_q[track] + 1'b1;
+          track_idle_q[track] <= 1'b0;
         end else if (track_dec[track] && !track_inc[track]) begin
           track_pend_q[track] <= track_pend_q[track] - 1'b1;
+          track_idle_q[track] <= (track_pend_q[track] == PendWidth'(1'b1));
         end
         if (track_dec[track] && (ack_resp_i > track_resp_q[track])) begin
           track_resp_q[track] <= ack_resp_i;
@@ -147,6 +152,7 @@ module mxl_rob_write #(
         track_final_q[track_o]    <= 1'b0;
         track_has_next_q[track_o] <= 1'b0;
         track_pend_q[track_o]     <= '0;
+        track_idle_q[track_o]     <= 1'b1;
         track_id_q[track_o]       <= track_id_i;
         track_resp_q[track_o]     <= mxl_pkg::RespOkay;
         id_busy_q[track_id_i]     <= 1'b1;
@@ -187,6 +193,13 @@ module mxl_rob_write #(
   default disable iff (!rst_ni);
   // verilog_format: on
 
+  logic [NumTracks-1:0] track_idle_now;
+  always_comb begin
+    for (int unsigned track = 0; track < NumTracks; track++) begin
+      track_idle_now[track] = (track_pend_q[track] == '0);
+    end
+  end
+
   a_ack_to_pending_track :
   assert property (ack_i |-> track_busy_q[ack_track_i]
                    && (track_pend_q[ack_track_i] != '0
@@ -201,6 +214,8 @@ module mxl_rob_write #(
   assert property (b_load |-> track_busy_q[b_track] && track_head_q[b_track]);
   a_head_busy :
   assert property ((track_head_q & ~track_busy_q) == '0);
+  a_idle_flag :
+  assert property (track_idle_q == track_idle_now);
   a_pend_no_overflow :
   assert property (piece_valid_i && piece_sent_i |-> track_pend_q[piece_track_i] != '1);
 

@@ -334,9 +334,10 @@ module mxl_xbar #(
   end
 
   // PORT OUTPUTS
-  // Each port end holds a two-flit queue per slice. The arbiter output is
-  // registered on entry to the reorder buffer, so it is not registered again
-  // here.
+  // Each port end holds a two-flit queue per slice. A flit that finds its
+  // queue empty is offered to the arbiter in the cycle it arrives and enters
+  // the queue only if it loses. The arbiter output is registered on entry to
+  // the reorder buffer, so it is not registered again here.
   slice_vec_t rsp_push   [NumPorts];
   slice_vec_t rsp_pop    [NumPorts];
   slice_vec_t rsp_room   [NumPorts];
@@ -352,11 +353,15 @@ module mxl_xbar #(
     for (genvar s = 0; s < NumSlices; s++) begin : g_slice
       localparam logic [PortIdxW-1:0] PortId = PortIdxW'(p);
 
+      logic rsp_arrive;
+      logic rsp_queued;
+      rsp_t rsp_queue_head;
       /* verilator lint_off UNUSEDSIGNAL */
       logic [RspCountW-1:0] rsp_count;
       /* verilator lint_on UNUSEDSIGNAL */
 
-      assign rsp_push[p][s] = rsp_mid_valid_q[s] && (rsp_mid_q[s].port == PortId);
+      assign rsp_arrive = rsp_mid_valid_q[s] && (rsp_mid_q[s].port == PortId);
+      assign rsp_push[p][s] = rsp_arrive && (rsp_queued || !rsp_grant[s]);
 
       mxl_fifo #(
           .T    (rsp_t),
@@ -368,13 +373,15 @@ module mxl_xbar #(
           .in_valid_i (rsp_push[p][s]),
           .in_ready_o (rsp_room[p][s]),
           .in_data_i  (rsp_mid_q[s].rsp),
-          .out_valid_o(rsp_head_valid[s]),
+          .out_valid_o(rsp_queued),
           .out_ready_i(rsp_pop[p][s]),
-          .out_data_o (rsp_head[s]),
+          .out_data_o (rsp_queue_head),
           .count_o    (rsp_count)
       );
 
-      assign rsp_pop[p][s] = rsp_grant[s];
+      assign rsp_head_valid[s] = rsp_queued || rsp_arrive;
+      assign rsp_head[s]       = rsp_queued ? rsp_queue_head : rsp_mid_q[s].rsp;
+      assign rsp_pop[p][s]     = rsp_grant[s] && rsp_queued;
     end
 
     // The reorder buffer takes a beat every cycle, so a grant is a pop.
@@ -395,11 +402,12 @@ module mxl_xbar #(
     assign rsp_valid_o[p] = rsp_grant_valid;
     assign rsp_o[p]       = rsp_head[rsp_grant_idx];
 
+    // A bypassed flit frees its credit as a queued one does
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         rsp_freed_q[p] <= '0;
       end else begin
-        rsp_freed_q[p] <= rsp_pop[p];
+        rsp_freed_q[p] <= rsp_grant_valid ? rsp_grant : '0;
       end
     end
   end

@@ -119,6 +119,7 @@ class IngressBench {
   void phase_latency();
   void phase_stream();
   void phase_bresp();
+  void phase_outstanding();
   void push_line_write(unsigned id, uint64_t addr, uint64_t ack_delay);
   void reset_mid_traffic();
 
@@ -143,6 +144,7 @@ class IngressBench {
   double r_ready_rate_ = 0.8;
   double b_ready_rate_ = 0.8;
   double credit_rate_ = 0.5;
+  bool hold_reads_ = false;  // slices keep every read response back
 
   // Expected line requests, flits and responses
   std::deque<ExpectReq> exp_rd_;
@@ -266,7 +268,7 @@ void IngressBench::drive_rsp() {
   std::vector<unsigned> ready;
   for (unsigned n = 0; n < rsps_.size(); n++) {
     const Rsp& r = rsps_[n];
-    if (r.ready_cycle > cycle_) continue;
+    if (r.ready_cycle > cycle_ || (hold_reads_ && !r.write)) continue;
     bool blocked = false;
     if (!r.write && r.order == 1) {
       for (const Rsp& other : rsps_) blocked |= other.group == r.group && other.order == 0;
@@ -658,8 +660,8 @@ bool IngressBench::idle() const {
   return true;
 }
 
-// One read on an idle port: its line request must be valid in the second
-// cycle after the AR handshake.
+// One read on an idle port: it bypasses the empty AR queue, so its line
+// request must be valid in the cycle after the AR handshake.
 void IngressBench::phase_latency() {
   enable_ = true;
   enable_toggle_ = ~uint64_t{0};
@@ -679,7 +681,7 @@ void IngressBench::phase_latency() {
   }
   std::printf("latency: AR handshake in cycle %llu, line request valid in cycle %llu\n",
               (unsigned long long)handshake, (unsigned long long)request);
-  if (request != handshake + 2) error("idle read request not valid two cycles after AR");
+  if (request != handshake + 1) error("idle read request not valid in the cycle after AR");
   while (!idle() && cycle_ < limit + 2000) step();
   enable_toggle_ = cycle_ + 3000;
 }
@@ -757,6 +759,48 @@ void IngressBench::phase_bresp() {
   enable_toggle_ = cycle_ + 3000;
 }
 
+// With read responses, R and B all held, the port takes 64 single-line
+// bursts, reads beyond the ROB lines included, and every write's data, but
+// not a 65th burst. Everything completes in order once released. The rounds
+// are all reads, all writes, and half of each.
+void IngressBench::phase_outstanding() {
+  enable_ = true;
+  enable_toggle_ = ~uint64_t{0};
+  credit_rate_ = 1.0;
+  for (unsigned round = 0; round < 3; round++) {
+    const unsigned reads = round == 0 ? kMaxTxns : round == 1 ? 0 : kMaxTxns / 2;
+    const unsigned writes = kMaxTxns - reads;
+    const uint64_t first = ar_count_ + aw_count_;
+    r_ready_rate_ = b_ready_rate_ = 0.0;
+    hold_reads_ = true;
+    for (unsigned n = 0; n <= kMaxTxns; n++) {
+      const uint64_t addr = 0x200000 + (uint64_t{round} << 16) + 64 * uint64_t{n};
+      if (n < reads || (n == kMaxTxns && reads != 0)) {
+        Ax a;
+        a.burst = {addr, 1, 5, axi::kIncr};
+        a.id = n % kIds;
+        ar_q_.push_back(a);
+      } else {
+        push_line_write(n % kIds, addr, 0);
+      }
+    }
+    const uint64_t limit = cycle_ + 800;
+    while (cycle_ < limit) step();
+    const uint64_t taken = ar_count_ + aw_count_ - first;
+    std::printf("outstanding: round %u, %llu of %u bursts taken with R, B and read data held\n", round,
+                (unsigned long long)taken, kMaxTxns + 1);
+    if (taken != kMaxTxns) error("port did not hold exactly 64 bursts");
+    if (!exp_wr_.empty() || !exp_flit_.empty()) error("write of an accepted burst not sent with B held");
+    if (w_q_.size() != 2 * aw_q_.size()) error("W beats of accepted bursts not taken with B held");
+    r_ready_rate_ = b_ready_rate_ = 1.0;
+    hold_reads_ = false;
+    const uint64_t drain = cycle_ + 20000;
+    while (!idle() && cycle_ < drain && errors_ == 0) step();
+    if (!idle()) error("held bursts did not complete");
+  }
+  enable_toggle_ = cycle_ + 3000;
+}
+
 // Reset in the middle of traffic: every transfer in flight is dropped on both
 // sides, and a new burst waits at the port from the first cycle after reset.
 void IngressBench::reset_mid_traffic() {
@@ -828,6 +872,7 @@ int IngressBench::run() {
   phase_latency();
   phase_stream();
   phase_bresp();
+  phase_outstanding();
 
   struct Mode {
     double r_ready, b_ready, credit;

@@ -3,7 +3,7 @@ UNIT_TESTS += burst_split ingress
 INGRESS_RTL := rtl/pkg/mxl_pkg.sv rtl/common/mxl_ram_pkg.sv rtl/common/mxl_fifo.sv \
                rtl/common/mxl_rr_arb.sv rtl/common/mxl_ram_array.sv rtl/common/mxl_ram_1r1w.sv \
                rtl/common/mxl_ram_1r1w_tiles.sv rtl/common/mxl_ram_1r1w_macro.sv \
-               rtl/ingress/mxl_burst_split.sv rtl/ingress/mxl_rob_write.sv rtl/ingress/mxl_rob.sv \
+               rtl/ingress/mxl_burst_split.sv rtl/ingress/mxl_ingress_queue.sv rtl/ingress/mxl_rob_write.sv rtl/ingress/mxl_rob.sv \
                rtl/ingress/mxl_ingress_write.sv rtl/ingress/mxl_ingress.sv
 INGRESS_HDR := $(wildcard dv/unit/ingress/*.h dv/common/*.h)
 SPLIT_BIN   := $(BUILD)/unit/burst_split/Vsplit_tb
