@@ -852,8 +852,8 @@ reads but not their acceptance. The layout build has 8 of each
 W beats are taken in AW order, each for the oldest accepted write burst whose
 data is not yet complete. ``w_ready`` is low in these cases only:
 
-- No accepted write burst waits for data. The port does not take W ahead of
-  its AW.
+- No write burst accepted in an earlier cycle waits for data. The port does
+  not take W ahead of its AW, nor in the cycle of the AW handshake.
 - The port's two line buffers both hold complete write pieces that wait to
   be sent, for a crossbar credit of their slice or for the port's request
   output, which reads and prefetches share. That wait depends on the slices
