@@ -25,6 +25,7 @@ module mxl_burst_split #(
 );
 
   localparam int unsigned SpanWidth = 12;  // bytes of a burst container, up to 16 beats of 128
+  localparam int unsigned EndWidth = BeatsWidth + 6;  // bytes from the line start to the burst end
   localparam logic [SpanWidth-1:0] LineSpan = SpanWidth'(LineBytes);
 
   logic [OffsetWidth-1:0] size_mask;
@@ -36,9 +37,13 @@ module mxl_burst_split #(
   logic                   wrap_in_line;
   logic                   wrap_across;
   logic [ PieceWidth-1:0] beats_to_end;
+  logic [ BeatsWidth-1:0] run_beats;
+  logic [   EndWidth-1:0] run_end;
+  logic                   run_in_line;
   logic [ PieceWidth-1:0] beats;
-  logic [  SpanWidth-1:0] mask_lo;
-  logic [  SpanWidth-1:0] mask_hi;
+  logic                   last;
+  logic [OffsetWidth-1:0] mask_lo;
+  logic [   EndWidth-1:0] mask_hi;
   logic [  AddrWidth-1:0] line_base;
   logic [  AddrWidth-1:0] next_line_base;
   logic [  LineBytes-1:0] lo_mask;
@@ -55,15 +60,24 @@ module mxl_burst_split #(
   assign wrap_base      = offset & ~container_mask[OffsetWidth-1:0];
 
   // PIECE LENGTH
+  // The run of beats left ends inside this line when its end offset is at
+  // most the line size. That one sum also bounds the byte mask, which keeps
+  // the shift and compare of the beat count off the mask and last-piece paths.
   assign beats_to_end   = PieceWidth'((LineSpan - SpanWidth'(aligned)) >> size_i);
+  assign run_beats      = (burst_i == mxl_pkg::BurstFixed) ? BeatsWidth'(1'b1) : beats_left_i;
+  assign run_end        = EndWidth'(aligned) + (EndWidth'(run_beats) << size_i);
+  assign run_in_line    = (run_end <= EndWidth'(LineBytes));
 
   always_comb begin
     if (burst_i == mxl_pkg::BurstFixed) begin
       beats = PieceWidth'(1);
-    end else if (wrap_in_line || (beats_left_i <= BeatsWidth'(beats_to_end))) begin
+      last  = (beats_left_i == BeatsWidth'(1'b1));
+    end else if (wrap_in_line || run_in_line) begin
       beats = PieceWidth'(beats_left_i);
+      last  = 1'b1;
     end else begin
       beats = beats_to_end;
+      last  = 1'b0;
     end
   end
 
@@ -72,16 +86,16 @@ module mxl_burst_split #(
   // run of bytes from the first beat's address.
   always_comb begin
     if (wrap_in_line) begin
-      mask_lo = SpanWidth'(wrap_base);
-      mask_hi = SpanWidth'(wrap_base) + container;
+      mask_lo = wrap_base;
+      mask_hi = EndWidth'(wrap_base) + EndWidth'(container);
     end else begin
-      mask_lo = SpanWidth'(offset);
-      mask_hi = SpanWidth'(aligned) + (SpanWidth'(beats) << size_i);
+      mask_lo = offset;
+      mask_hi = run_end;
     end
   end
 
   assign lo_mask = {LineBytes{1'b1}} << mask_lo;
-  assign hi_mask = (mask_hi >= LineSpan) ? {LineBytes{1'b1}} : ~({LineBytes{1'b1}} << mask_hi);
+  assign hi_mask = (mask_hi >= EndWidth'(LineBytes)) ? {LineBytes{1'b1}} : ~({LineBytes{1'b1}} << mask_hi[OffsetWidth-1:0]);
   assign mask_o = lo_mask & hi_mask;
 
   // NEXT PIECE
@@ -106,7 +120,7 @@ module mxl_burst_split #(
   assign beats_o     = beats;
   assign wrap_o      = wrap_in_line ? container_mask[OffsetWidth-1:0] : {OffsetWidth{1'b1}};
   assign crit_half_o = offset[OffsetWidth-1];
-  assign last_o      = (BeatsWidth'(beats) == beats_left_i);
+  assign last_o      = last;
   assign next_left_o = beats_left_i - BeatsWidth'(beats);
 
 endmodule

@@ -160,8 +160,11 @@ module mxl_ingress #(
   // READ SPLIT
   // A burst that finds the AR queue empty is split straight from the AR
   // channel in its handshake cycle. It issues then only while every slice
-  // has a credit, which keeps the address hash off the issue decision, and
-  // otherwise it waits in the queue like any other burst.
+  // has a credit, which keeps the address hash off the issue decision. It
+  // enters the queue in any case, so that the queue write does not wait for
+  // the splitter. A burst that left whole is dropped from the queue head in
+  // the next cycle. The splitter registers load in every bypass cycle and
+  // are read only if the first piece left.
   logic                            ar_queue_valid;
   logic                            ar_queue_empty;
   logic      [QueueCountWidth-1:0] ar_queue_count;
@@ -174,6 +177,7 @@ module mxl_ingress #(
   axi_s_ax_t                       ar_head;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                            ar_pop;
+  logic                            rd_skip_q;  // the head burst left whole from the AR channel
   logic                            rd_started_q;
   logic      [      AddrWidth-1:0] rd_addr_q;
   logic      [     BeatsWidth-1:0] rd_left_q;
@@ -211,9 +215,9 @@ module mxl_ingress #(
   );
 
   assign ar_bypass     = ar_queue_empty;
-  assign ar_head_valid = ar_bypass ? ar_fire : ar_queue_valid;
+  assign ar_head_valid = ar_bypass ? ar_fire : ar_queue_valid && !rd_skip_q;
   assign ar_head       = ar_bypass ? axi_req_i.ar : ar_queue_head;
-  assign ar_push       = ar_fire && !(ar_bypass && rd_grant && rd_last);
+  assign ar_push       = ar_fire;
 
   assign rd_addr       = rd_started_q ? rd_addr_q : ar_head.addr;
   assign rd_left       = rd_started_q ? rd_left_q : BeatsWidth'(ar_head.len) + 1'b1;
@@ -240,17 +244,25 @@ module mxl_ingress #(
   assign rd_slice = mxl_pkg::mxl_slice_of(rd_line, cfg_i.hash_plain);
   assign rd_ready = ar_head_valid && slot_free
                  && (ar_bypass ? req_credit_all : req_credit_ok[rd_slice]);
-  assign ar_pop = rd_grant && rd_last && !ar_bypass;
+  assign ar_pop = !ar_bypass && ((rd_grant && rd_last) || rd_skip_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      rd_skip_q    <= 1'b0;
       rd_started_q <= 1'b0;
       rd_addr_q    <= '0;
       rd_left_q    <= '0;
-    end else if (rd_grant) begin
-      rd_started_q <= !rd_last;
-      rd_addr_q    <= rd_next_addr;
-      rd_left_q    <= rd_next_left;
+    end else begin
+      rd_skip_q <= ar_bypass && rd_grant && rd_last;
+      if (ar_bypass) begin
+        rd_started_q <= rd_grant && !rd_last;
+        rd_addr_q    <= rd_next_addr;
+        rd_left_q    <= rd_next_left;
+      end else if (rd_grant) begin
+        rd_started_q <= !rd_last;
+        rd_addr_q    <= rd_next_addr;
+        rd_left_q    <= rd_next_left;
+      end
     end
   end
 
@@ -469,6 +481,8 @@ module mxl_ingress #(
   assert property (ar_queue_count <= txn_count_q);
   a_bypass_not_started :
   assert property (ar_bypass |-> !rd_started_q);
+  a_skip_on_queued_head :
+  assert property (rd_skip_q |-> ar_queue_valid && !rd_started_q && !rd_grant);
   a_one_grant :
   assert property ($onehot0({rd_grant, wr_grant, pf_grant}));
   a_pf_first :
