@@ -50,23 +50,26 @@ module mxl_burst_split #(
   logic [  LineBytes-1:0] hi_mask;
 
   // BURST GEOMETRY
-  assign size_mask      = ~({OffsetWidth{1'b1}} << size_i);
-  assign container      = ({4'd0, len_i} + 12'd1) << size_i;
-  assign container_mask = container - 1'b1;
-  assign offset         = addr_i[OffsetWidth-1:0];
-  assign aligned        = offset & ~size_mask;
-  assign wrap_in_line   = (burst_i == mxl_pkg::BurstWrap) && (container <= LineSpan);
-  assign wrap_across    = (burst_i == mxl_pkg::BurstWrap) && (container > LineSpan);
-  assign wrap_base      = offset & ~container_mask[OffsetWidth-1:0];
+  assign size_mask = ~({OffsetWidth{1'b1}} << size_i);
+  // The mask is formed without a carry, because it feeds the next address
+  assign container_mask = (SpanWidth'(len_i) << size_i) | SpanWidth'(size_mask);
+  assign container = container_mask + 1'b1;
+  assign offset = addr_i[OffsetWidth-1:0];
+  assign aligned = offset & ~size_mask;
+  assign wrap_in_line   = (burst_i == mxl_pkg::BurstWrap)
+                       && (container_mask[SpanWidth-1:OffsetWidth] == '0);
+  assign wrap_across    = (burst_i == mxl_pkg::BurstWrap)
+                       && (container_mask[SpanWidth-1:OffsetWidth] != '0);
+  assign wrap_base = offset & ~container_mask[OffsetWidth-1:0];
 
   // PIECE LENGTH
   // The run of beats left ends inside this line when its end offset is at
   // most the line size. That one sum also bounds the byte mask, which keeps
   // the shift and compare of the beat count off the mask and last-piece paths.
-  assign beats_to_end   = PieceWidth'((LineSpan - SpanWidth'(aligned)) >> size_i);
-  assign run_beats      = (burst_i == mxl_pkg::BurstFixed) ? BeatsWidth'(1'b1) : beats_left_i;
-  assign run_end        = EndWidth'(aligned) + (EndWidth'(run_beats) << size_i);
-  assign run_in_line    = (run_end <= EndWidth'(LineBytes));
+  assign beats_to_end = PieceWidth'((LineSpan - SpanWidth'(aligned)) >> size_i);
+  assign run_beats = (burst_i == mxl_pkg::BurstFixed) ? BeatsWidth'(1'b1) : beats_left_i;
+  assign run_end = EndWidth'(aligned) + (EndWidth'(run_beats) << size_i);
+  assign run_in_line = (run_end <= EndWidth'(LineBytes));
 
   always_comb begin
     if (burst_i == mxl_pkg::BurstFixed) begin
