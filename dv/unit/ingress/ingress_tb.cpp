@@ -686,27 +686,34 @@ void IngressBench::phase_latency() {
   enable_toggle_ = cycle_ + 3000;
 }
 
-// A 64-beat full-width read burst leaves as one line request per cycle.
+// A 64-beat full-width read burst leaves as one line request per cycle. A
+// second burst of the same ID, offered back to back, waits behind it whole
+// (the request order is checked on every request) until ROB lines free up.
 void IngressBench::phase_stream() {
   r_ready_rate_ = b_ready_rate_ = credit_rate_ = 1.0;
   Ax a;
   a.burst = {0x40000, 63, 5, axi::kIncr};
   a.id = 7;
   ar_q_.push_back(a);
+  a.burst.addr = 0x48000;
+  ar_q_.push_back(a);
+  ar_shown_ = true;
+  const uint64_t start = reqs_;
   uint64_t first = 0;
   uint64_t last = 0;
-  const uint64_t limit = cycle_ + 400;
-  while (reqs_ == 0 || !exp_rd_.empty() || !ar_q_.empty()) {
+  const uint64_t limit = cycle_ + 800;
+  while (reqs_ == start || !exp_rd_.empty() || !ar_q_.empty()) {
     if (cycle_ >= limit) break;
     const uint64_t before = reqs_;
     step();
     if (reqs_ != before) {
       if (first == 0) first = cycle_;
-      last = cycle_;
+      if (reqs_ - start <= 32) last = cycle_;
     }
   }
   std::printf("stream: 32 line requests in %llu cycles\n", (unsigned long long)(last - first + 1));
   if (last - first + 1 != 32) error("line requests of one burst not issued one per cycle");
+  if (reqs_ - start != 64) error("second burst of the stream not issued");
   while (!idle() && cycle_ < limit + 2000) step();
 }
 
