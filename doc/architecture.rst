@@ -199,8 +199,9 @@ starts from that register.
 A pair of one port and one slice has two credits and a credit round trip of
 five cycles, so it carries 0.4 flits per cycle in the write-data and response
 networks. A request or response that bypasses its queue returns its credit a cycle
-earlier, so the request and response networks carry up to 0.5 flits per
-cycle per pair. One port
+earlier, so the request network carries up to 0.5 requests per cycle. The
+response rate of one pair has not been measured since the port-end bypass
+was added. One port
 sending every line to one slice therefore runs below full rate. We accept
 that because the hash sends consecutive lines of a port to different slices.
 One port at 30 bytes per cycle loads each response pair with about 0.12
