@@ -167,6 +167,12 @@ response. Write trackers are taken from a free list and kept in a list per
 ID, and any list head whose burst is complete may send its B, so a write
 waiting on memory holds back only the later writes of its own ID.
 
+Two flags are kept beside the counts they summarize, so that the widest
+choices of the ROB start from registers. Each tracker has a flag for a zero
+pending count, which feeds the 64-way B arbiter, and each slot a flag for a
+one-beat piece, which ends a piece that the start arbiter picks without
+going through its beat count.
+
 Crossbar
 --------
 
