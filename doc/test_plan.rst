@@ -49,6 +49,12 @@ test that cannot find the arrays, or cannot finish a pending trim, logs that
 the check did not run, and ``top_invariants`` and ``top_invariants_clean``
 fail in that case.
 
+Each directed test draws part of its case from the seed: the ports, IDs and
+slices it uses, address offsets, burst lengths, delays, which port stalls and
+which bits are flipped. The structure of the case and every check stay the
+same, so seeds 1 to 3 run three different cases of it. A failure is
+reproduced with its seed (``+verilator+seed+N``).
+
 .. list-table::
    :header-rows: 1
    :widths: 28 52 20
@@ -161,6 +167,10 @@ fail in that case.
        set dueling and under forced normal insertion. Prints the three hit
        rates and checks the margin of the specification.
      - written
+   * - ``top_duel_fitting_stream_pf_off``
+     - The same with ``PF_CTRL`` 0, so that every fill of the stream is a
+       demand fill that follows the selector.
+     - known failure (margin)
    * - ``top_registers``
      - Reset values and read-back of the register map.
      - written
@@ -318,6 +328,29 @@ fail in that case.
        cycles of memory latency. At most 64 are outstanding at any cycle, the
        other ports complete meanwhile, and every burst completes in the end.
      - written
+   * - ``top_outstanding_reads``
+     - A random port offers 72 single-line read misses on random IDs while
+       memory answers after 3,000 cycles, first spread over every slice and
+       then all in one slice. The port holds exactly 64 before the first read
+       completes, and every read returns its line's own data.
+     - known failure
+   * - ``top_outstanding_writes``
+     - A random port holds B low and offers 72 writes on random IDs: hits,
+       stashes, write-throughs and write-throughs that memory fails. It
+       holds exactly 64 and takes all their W beats, and after the release
+       each write gets its own response.
+     - known failure
+   * - ``top_outstanding_mixed``
+     - Reads and writes in a random mix on one port, with B held and either
+       slow memory or R held on hits. The port holds exactly 64.
+     - known failure
+   * - ``top_outstanding_exclusive``
+     - Sixteen exclusive reads, one per ID, among plain read misses that
+       fill the port, then the exclusive writes among plain writes with B
+       held, after another port wrote a random few of the reserved lines.
+       Each exclusive write gets EXOKAY unless its line was written, and
+       OKAY then. The port holds exactly 64 in both halves.
+     - known failure
    * - ``top_fill_half_error``
      - Memory fails one beat of an allocating fill with SLVERR or DECERR.
        That half's beats get the response, the other half reads good data
@@ -382,6 +415,15 @@ fail in that case.
        with a way mask of 0, reads each line from memory once, nothing
        beyond it, and caches nothing.
      - written
+   * - ``top_quota_tag_parity``
+     - Partition 5 fills its quota of 8 lines in five slices, and one bit of
+       one of its tag entries is flipped in each: valid, dirty, partition,
+       tag or parity. A read of the set finds the entry and logs it once.
+       With the scrubber off the partition then fills 7 lines there, and
+       the partition that a damaged partition field names gains none. After
+       two scrub passes the partition fills all 8. The array invariants are
+       required.
+     - known failure
    * - ``top_trim_shrink``
      - A partition that fills every way of three sets shrinks its mask under
        its own traffic. New lines follow the new mask, and the end-of-test
@@ -410,6 +452,13 @@ fail in that case.
      - Clean and clean-and-invalidate by range with writes racing to the
        same lines, and an empty range.
      - written
+   * - ``top_maint_range_large``
+     - Clean, clean and invalidate, then invalidate by a range of four times
+       the cache size at a random line, with traffic on both sides of its
+       edges. Lines of the range that no request touched are in memory and
+       clean, or invalid, at ``DONE``, and lines outside stay dirty. The
+       invalidate writes nothing back and its lines read what memory held.
+     - known failure
    * - ``top_maint_set_way_reserved``
      - Clean and invalidate of every way of a set in turn while reads miss
        in that set with 600 cycles of memory latency.
@@ -502,7 +551,9 @@ Measurements
 
 The targets are those of the performance section of the interface
 specification. A measurement runs once, at seed 1, prints its figure and
-fails when the target is missed.
+fails when the target is missed. Unlike the checks, the measurements keep
+fixed traffic, with only the data drawn from the seed, so that their
+figures stay comparable from one revision to the next.
 
 .. list-table::
    :header-rows: 1

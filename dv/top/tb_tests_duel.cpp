@@ -57,20 +57,29 @@ double fitting_hit_rate(Env &env, int part, int insert, bool stream, uint64_t ba
   return 100.0 * (1.0 - double(misses) / lines);
 }
 
+void duel(Env &env, const char *name) {
+  double alone = fitting_hit_rate(env, 1, 0, false, 0x100000000ULL);
+  double duel = fitting_hit_rate(env, 2, 0, true, 0x140000000ULL);
+  double normal = fitting_hit_rate(env, 3, 1, true, 0x180000000ULL);
+  Log::info("%s: fitting class hit rate alone %.1f%%, with a stream under dueling %.1f%%, "
+            "with a stream under normal insertion %.1f%%",
+            name, alone, duel, normal);
+  if (duel < normal + kDuelMargin) {
+    Log::error("%s: dueling keeps the fitting class at %.1f%%, less than %.0f points above normal insertion (%.1f%%)",
+               name, duel, kDuelMargin, normal);
+  }
+}
+
 }  // namespace
 
 // A cache-fitting class and a stream share one partition. Set dueling must
 // keep the fitting class's lines where insertion forced to normal lets the
 // stream flush them.
-TOP_TEST(duel_fitting_stream) {
-  double alone = fitting_hit_rate(env, 1, 0, false, 0x100000000ULL);
-  double duel = fitting_hit_rate(env, 2, 0, true, 0x140000000ULL);
-  double normal = fitting_hit_rate(env, 3, 1, true, 0x180000000ULL);
-  Log::info("fitting class hit rate: alone %.1f%%, with a stream under dueling %.1f%%, "
-            "with a stream under normal insertion %.1f%%",
-            alone, duel, normal);
-  if (duel < normal + kDuelMargin) {
-    Log::error("dueling keeps the fitting class at %.1f%%, less than %.0f points above normal insertion (%.1f%%)",
-               duel, kDuelMargin, normal);
-  }
+TOP_TEST(duel_fitting_stream) { duel(env, "duel_fitting_stream"); }
+
+// The same with the prefetcher off, so that every fill of the stream is a
+// demand fill and follows the selector
+TOP_TEST(duel_fitting_stream_pf_off) {
+  env.apb_write(kRegPfCtrl, 0);
+  duel(env, "duel_fitting_stream_pf_off");
 }

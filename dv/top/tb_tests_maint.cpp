@@ -71,10 +71,11 @@ void expect_done(Env &env, const char *what, bool wb_err = false) {
 // Full-line writes, each to a line of its own, issued in order over the ports
 std::vector<TxnPtr> stream_writes(Env &env, uint64_t first_line, int count, int part, int ports) {
   std::vector<TxnPtr> writes;
+  const int first_port = int(env.rng.below(uint64_t(ports)));
   for (int i = 0; i < count; i++) {
-    auto write = make_full_line_write(env.rng, first_line + uint64_t(i), uint32_t(i & 7));
+    auto write = make_full_line_write(env.rng, first_line + uint64_t(i), uint32_t(env.rng.below(16)));
     write->user = uint8_t(part);
-    push(env, i % ports, write);
+    push(env, (first_port + i) % ports, write);
     writes.push_back(write);
   }
   return writes;
@@ -215,16 +216,16 @@ TOP_TEST(maint_range_race) {
 // set is cleaned and invalidated in turn while reads miss in that set
 TOP_TEST(maint_set_way_reserved) {
   env.mem->cfg.latency = 600;
-  const int slice = 5;
-  const uint32_t set = 0x155;
+  const int slice = int(env.rng.below(8));
+  const uint32_t set = uint32_t(env.rng.below(1024));
   std::vector<uint64_t> lines;
   for (uint32_t tag = 1; tag <= 24; tag++) lines.push_back(line_addr(slice, set, tag * 3));
   for (int i = 0; i < 16; i++) push(env, i % env.num_ports, make_full_line_write(env.rng, lines[size_t(i)] / kLineBytes, 2));
   env.drain();
 
   for (int way = 0; way < 16; way++) {
-    auto miss = make_read(lines[size_t(16 + way % 8)], 1, 5, kIncr, 3);
-    push(env, way % env.num_ports, miss);
+    auto miss = make_read(lines[size_t(16 + way % 8)], 1, 5, kIncr, uint32_t(env.rng.below(16)));
+    push(env, int(env.rng.below(env.num_ports)), miss);
     env.run(40);
     env.apb_write(kRegMaintSetWay, set | uint32_t(way) << 16 | uint32_t(slice) << 24);
     if (!start(env, kCleanInvalidate, kSetWay)) Log::error("set and way %d refused while idle", way);
@@ -289,10 +290,12 @@ TOP_TEST(maint_start_busy) {
 // must be in memory when the clean is done.
 TOP_TEST(maint_evict_after_pass) {
   const int part = 6;
+  const uint32_t first_set = 960 + uint32_t(env.rng.below(57));
   std::vector<TxnPtr> writes;
   for (int slice = 0; slice < 8; slice++) {
     for (uint32_t tag = 1; tag <= 16; tag++) {
-      auto write = make_full_line_write(env.rng, line_addr(slice, 1000 + uint32_t(slice), tag) / kLineBytes, 5);
+      auto write = make_full_line_write(env.rng, line_addr(slice, first_set + uint32_t(slice), tag) / kLineBytes,
+                                        uint32_t(env.rng.below(16)));
       write->user = part;
       push(env, slice % env.num_ports, write);
       writes.push_back(write);
@@ -307,7 +310,7 @@ TOP_TEST(maint_evict_after_pass) {
   // Misses of another partition evict the dirty lines of the late sets
   for (int slice = 0; slice < 8; slice++) {
     for (uint32_t tag = 100; tag < 118; tag++) {
-      auto read = make_read(line_addr(slice, 1000 + uint32_t(slice), tag), 1, 5, kIncr, 6);
+      auto read = make_read(line_addr(slice, first_set + uint32_t(slice), tag), 1, 5, kIncr, uint32_t(env.rng.below(16)));
       read->user = 1;
       push(env, slice % env.num_ports, read);
     }
@@ -338,7 +341,7 @@ TOP_TEST(maint_trim_mask) {
 // Write-backs of a clean that memory answers with SLVERR set WB_ERR and are
 // logged as kind 8; the operation still completes
 TOP_TEST(maint_wb_error) {
-  const uint64_t base = 0xC000000;
+  const uint64_t base = 0xC000000 + 0x10000 * env.rng.below(64);
   const int lines = 64;
   stream_writes(env, base / kLineBytes, lines, 0, env.num_ports);
   env.drain();
@@ -366,8 +369,8 @@ TOP_TEST(maint_wake) {
     written.insert(line_of(addr));
   };
   auto write_line = [&](uint64_t line) {
-    auto write = make_full_line_write(env.rng, line, 1);
-    push(env, 0, write);
+    auto write = make_full_line_write(env.rng, line, uint32_t(env.rng.below(16)));
+    push(env, int(env.rng.below(env.num_ports)), write);
     env.run_until([&] { return write->t_done != kNever; }, 5000, "full-line write");
     env.run(400);
     return written.count(line) != 0;
@@ -1094,4 +1097,180 @@ TOP_TEST(reset_mid_trim) {
   env.apb_write(kRegPartWays + 8 * part, 0x000F);
   if (!wait_idle(env, 200000, "trim after the reset")) return;
   if (env.apb_read(kRegMaintStatus) & kStatusDone) Log::error("reset_mid_trim: a trim set MAINT_STATUS.DONE");
+}
+
+namespace {
+
+// LARGE RANGES
+constexpr uint64_t kCacheLines = 131072;
+
+struct RangeLines {
+  uint64_t first, last;              // addresses of the first and last line of the range
+  std::vector<uint64_t> inside, outside;
+};
+
+RangeLines pick_range(Env &env) {
+  RangeLines range;
+  range.first = 0x40000000ULL + env.rng.below(0x40000) * kLineBytes;
+  range.last = range.first + (4 * kCacheLines - 1) * kLineBytes;
+  std::set<uint64_t> used;
+  auto take = [&](std::vector<uint64_t> &list, uint64_t addr) {
+    if (used.insert(addr).second) list.push_back(addr);
+  };
+  take(range.inside, range.first);
+  take(range.inside, range.last);
+  take(range.outside, range.first - kLineBytes);
+  take(range.outside, range.last + kLineBytes);
+  while (range.inside.size() < 256) take(range.inside, range.first + env.rng.below(4 * kCacheLines) * kLineBytes);
+  while (range.outside.size() < 64) {
+    uint64_t offset = (1 + env.rng.below(kCacheLines)) * kLineBytes;
+    take(range.outside, env.rng.pct(50) ? range.first - offset : range.last + offset);
+  }
+  return range;
+}
+
+// Full-line writes of every line, which leave them all dirty
+std::map<uint64_t, TxnPtr> dirty_all(Env &env, const RangeLines &range, const char *what) {
+  std::map<uint64_t, TxnPtr> writes;
+  for (auto *list : {&range.inside, &range.outside})
+    for (uint64_t addr : *list) {
+      auto write = make_full_line_write(env.rng, line_of(addr), uint32_t(env.rng.below(16)));
+      push(env, int(env.rng.below(env.num_ports)), write);
+      writes[addr] = write;
+    }
+  env.drain();
+  int clean = 0;
+  for (auto &[addr, write] : writes) clean += !find_line(env, addr).dirty;
+  if (clean) Log::error("%s: %d of %zu lines not dirty after their writes", what, clean, writes.size());
+  return writes;
+}
+
+}  // namespace
+
+// An address range four times the cache size, placed at a random line, runs
+// as a walk. A clean and a clean and invalidate, in random order, start
+// while partial writes and reads race to lines inside and outside the range.
+// At DONE every line of the range that no racing write touched is in memory,
+// and it is valid and clean after the clean and invalid after the clean and
+// invalidate. Lines outside the range stay valid and dirty. An invalidate
+// follows with traffic only outside the range. It writes nothing back, the
+// lines of the range read what memory held, and those outside stay dirty.
+TOP_TEST(maint_range_large) {
+  RangeLines range = pick_range(env);
+  set_range(env, range.first, range.last);
+  Log::info("maint_range_large: lines 0x%llx to 0x%llx", (unsigned long long)line_of(range.first),
+            (unsigned long long)line_of(range.last));
+  const bool clean_first = env.rng.pct(50);
+
+  for (int round = 0; round < 2; round++) {
+    const Op op = (round == 0) == clean_first ? kClean : kCleanInvalidate;
+    const char *what = op == kClean ? "clean of a large range" : "clean and invalidate of a large range";
+    auto writes = dirty_all(env, range, what);
+
+    // Racing writes and reads on both sides of the range edges. A read after
+    // the walk has passed may install a line again, so read lines are left
+    // out of the state checks like written ones.
+    std::set<uint64_t> raced;
+    for (int n = 0; n < 400; n++) {
+      bool in = env.rng.pct(50);
+      const auto &list = in ? range.inside : range.outside;
+      uint64_t addr = list[env.rng.below(list.size())];
+      TxnPtr txn;
+      raced.insert(addr);
+      if (env.rng.pct(50)) {
+        txn = make_write(env.rng, addr + 4 * env.rng.below(16), 0, 2, kIncr, uint32_t(env.rng.below(16)));
+      } else {
+        txn = make_read(addr, int(env.rng.below(2)), 5, kIncr, uint32_t(env.rng.below(16)));
+        txn->cache = env.rng.pct(50) ? 0xF : 0x2;
+      }
+      txn->delay = int(env.rng.below(30));
+      push(env, int(env.rng.below(env.num_ports)), txn);
+    }
+    env.run(100);
+    uint64_t begin = start_cycle(env);
+    if (!start(env, op, kRange)) Log::error("%s: refused while idle", what);
+    if (!wait_idle(env, 300000, what)) return;
+    Log::info("%s: DONE %llu cycles after the start", what, (unsigned long long)(env.now() - begin));
+    expect_done(env, what);
+
+    std::vector<TxnPtr> quiet;
+    int wrong_inside = 0, wrong_outside = 0;
+    for (uint64_t addr : range.inside) {
+      if (raced.count(addr)) continue;
+      quiet.push_back(writes[addr]);
+      Placement place = find_line(env, addr);
+      bool right = op == kClean ? place.way >= 0 && !place.dirty : place.way < 0;
+      if (!right && wrong_inside++ < 4)
+        Log::error("%s: line 0x%llx of the range is %s at DONE", what, (unsigned long long)line_of(addr),
+                   place.way < 0 ? "invalid" : place.dirty ? "valid and dirty" : "valid and clean");
+    }
+    for (uint64_t addr : range.outside) {
+      if (raced.count(addr)) continue;
+      Placement place = find_line(env, addr);
+      if ((place.way < 0 || !place.dirty) && wrong_outside++ < 4)
+        Log::error("%s: line 0x%llx outside the range is %s at DONE", what, (unsigned long long)line_of(addr),
+                   place.way < 0 ? "invalid" : "clean");
+    }
+    if (wrong_inside || wrong_outside)
+      Log::error("%s: %d lines of the range and %d outside it in the wrong state", what, wrong_inside, wrong_outside);
+    if (check_in_memory(env, quiet, begin, what) == 0) Log::error("%s: no line of the range was left quiet", what);
+    env.drain();
+  }
+
+  // Invalidate with traffic only outside the range
+  dirty_all(env, range, "invalidate of a large range");
+  std::set<uint64_t> inside_lines;
+  std::map<uint64_t, std::array<uint8_t, kLineBytes>> before;
+  for (uint64_t addr : range.inside) {
+    inside_lines.insert(line_of(addr));
+    for (int b = 0; b < kLineBytes; b++) before[line_of(addr)][size_t(b)] = env.image.read(addr + uint64_t(b));
+  }
+  int written_back = 0;
+  env.mem->on_write = [&](int, uint32_t, uint64_t addr, const std::vector<uint32_t> &, uint64_t) {
+    written_back += int(inside_lines.count(line_of(addr)));
+  };
+  for (int n = 0; n < 300; n++) {
+    uint64_t addr = range.outside[env.rng.below(range.outside.size())];
+    auto txn = env.rng.pct(50) ? make_write(env.rng, addr + 4 * env.rng.below(16), 0, 2, kIncr, uint32_t(n & 15))
+                               : make_read(addr, 1, 5, kIncr, uint32_t(n & 15));
+    txn->delay = int(env.rng.below(30));
+    push(env, int(env.rng.below(env.num_ports)), txn);
+  }
+  env.run(100);
+  if (!start(env, kInvalidate, kRange)) Log::error("invalidate of a large range: refused while idle");
+  if (!wait_idle(env, 300000, "invalidate of a large range")) return;
+  expect_done(env, "invalidate of a large range");
+  env.drain();
+  env.mem->on_write = nullptr;
+  if (written_back) Log::error("invalidate of a large range: %d lines of the range written to memory", written_back);
+
+  int valid = 0, lost = 0;
+  for (uint64_t addr : range.inside) valid += find_line(env, addr).way >= 0;
+  for (uint64_t addr : range.outside) lost += !find_line(env, addr).dirty;
+  if (valid) Log::error("invalidate of a large range: %d of %zu lines of the range still valid", valid, range.inside.size());
+  if (lost) Log::error("invalidate of a large range: %d lines outside the range not valid and dirty", lost);
+
+  // The discarded data reads back as memory held it
+  for (auto &[line, data] : before) env.model.add_maybe(line, ~0ULL, data, env.now(), env.now());
+  std::vector<TxnPtr> reads;
+  for (uint64_t addr : range.inside) {
+    auto read = make_read(addr, 1, 5, kIncr, uint32_t(reads.size() & 15));
+    read->cache = 0x2;
+    push(env, int(reads.size() % 4), read);
+    reads.push_back(read);
+  }
+  env.drain();
+  int stale = 0;
+  for (auto &read : reads) {
+    if (read->rdata.size() != 2) continue;
+    for (int b = 0; b < kLineBytes; b++) {
+      uint8_t seen = read->rdata[size_t(b / kBusBytes)][size_t(b % kBusBytes)];
+      uint8_t held = before[line_of(read->addr)][size_t(b)];
+      if (seen == held) continue;
+      if (stale++ < 4)
+        Log::error("invalidate of a large range: line 0x%llx byte %d reads %02x, memory held %02x",
+                   (unsigned long long)line_of(read->addr), b, seen, held);
+      break;
+    }
+  }
 }

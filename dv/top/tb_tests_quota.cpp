@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <set>
 
 #include "tb_env.h"
 #include "tb_tests.h"
@@ -37,12 +38,14 @@ TOP_TEST(quota_edge) {
   env.run(8);
 
   int allocated[3] = {0, 0, 0};
+  const int first_slice = int(env.rng.below(8));
   for (int round = 0; round < 8; round++) {
-    const int slice = round;
-    const uint32_t base = 0x40 + 0x60 * uint32_t(round);
+    const int slice = (first_slice + round) % 8;
+    const uint32_t base = 0x40 + 0x60 * uint32_t(round) + uint32_t(env.rng.below(0x20));
     const bool first_write = round & 1, second_write = round & 2, same_set = round & 4;
 
-    for (uint32_t n = 0; n + 1 < kQuota; n++) fill_one(env, line_addr(slice, base + n, 0x4000 + n), int(n % 4));
+    for (uint32_t n = 0; n + 1 < kQuota; n++)
+      fill_one(env, line_addr(slice, base + n, 0x4000 + n), int(env.rng.below(env.num_ports)));
     int held = lines_held(env, slice, kPart);
     if (held != int(kQuota) - 1) {
       Log::error("quota_edge round %d: %d lines held in slice %d after %u allocations below the quota", round, held,
@@ -56,8 +59,9 @@ TOP_TEST(quota_edge) {
     auto one = allocating(env, first, first_write, 2);
     auto two = allocating(env, second, second_write, 3);
     two->delay = round % 3 == 1 ? 1 : 0;
-    push(env, 0, one);
-    push(env, 1, two);
+    const int port = int(env.rng.below(env.num_ports));
+    push(env, port, one);
+    push(env, (port + 1 + int(env.rng.below(uint64_t(env.num_ports - 1)))) % env.num_ports, two);
     env.drain();
     held = lines_held(env, slice, kPart);
     int installed = (find_line(env, first).way >= 0) + (find_line(env, second).way >= 0);
@@ -152,4 +156,148 @@ TOP_TEST(quota_zero_prefetch) {
                  "beyond it, and %d stay cached",
                  parts[n], refused.inside, refused.beyond, refused.cached);
   }
+}
+
+namespace {
+
+// TAG PARITY AND QUOTA COUNTS
+constexpr int kParityPart = 5;
+constexpr int kPassPart = 10;             // non-allocating reads that make the pass
+constexpr uint32_t kParityQuota = 8;
+constexpr uint32_t kRegScrubCtrl = 0x038;
+constexpr uint32_t kRegScrubInterval = 0x03C;
+constexpr uint32_t kErrCountTag = kRegErrCount + 4 * 5;
+
+struct ParityRound {
+  const char *field;
+  int bit;          // bit of the 28-bit tag entry
+  int slice;
+  int other = -1;   // partition the damaged entry names, when it is not kParityPart
+  std::set<uint32_t> sets;
+  uint64_t damaged = 0;
+};
+
+// A fresh line of the slice in a set that the round has not used
+uint64_t fresh_line(Env &env, ParityRound &round, uint32_t tag) {
+  for (;;) {
+    uint32_t set = uint32_t(env.rng.below(1024));
+    if (round.sets.insert(set).second) return line_addr(round.slice, set, tag);
+  }
+}
+
+// One allocating read at a time, so that no miss of the partition is
+// decided beside another
+void allocate(Env &env, uint64_t addr, int part) {
+  auto read = make_read(addr, 1, 5, kIncr, uint32_t(env.rng.below(16)));
+  read->cache = 0xF;
+  read->user = uint8_t(part);
+  push(env, int(env.rng.below(env.num_ports)), read);
+  wait_all(env, {read}, 5000, "allocating read of the tag parity test");
+}
+
+// Sends allocating misses of the partition to sets without its lines until
+// two in a row stay uncached, and returns the lines it then holds
+int saturate(Env &env, ParityRound &round, int part, uint32_t tag) {
+  int refused = 0;
+  for (int n = 0; n < int(kParityQuota) + 8 && refused < 2; n++) {
+    uint64_t addr = fresh_line(env, round, tag + uint32_t(n));
+    allocate(env, addr, part);
+    refused = find_line(env, addr).way < 0 ? refused + 1 : 0;
+  }
+  return lines_held(env, round.slice, part);
+}
+
+void expect_held(int held, int expected, const ParityRound &round, int part, const char *when) {
+  if (held != expected)
+    Log::error("quota_tag_parity: %s, %s bit flipped in slice %d, partition %d holds %d lines at quota %u, expected %d",
+               when, round.field, round.slice, part, held, kParityQuota, expected);
+  if (held > int(kParityQuota))
+    Log::error("quota_tag_parity: partition %d holds %d lines in slice %d, above its quota of %u", part, held,
+               round.slice, kParityQuota);
+}
+
+}  // namespace
+
+// One bit of a tag entry of partition 5 is flipped in each of five slices,
+// after the partition filled its quota of 8 lines there: the valid, dirty,
+// a partition, a tag and the parity bit. A non-allocating read of the set
+// makes the pass that finds the entry, clears it and logs it once. No count
+// is lowered for the lost line, so with the scrubber off the partition then
+// fills only 7 lines of the slice, and the partition that a damaged
+// partition field names, itself at quota, gains none. After the scrubber has
+// run two passes, the counts are exact again and the partition fills all 8.
+TOP_TEST(quota_tag_parity) {
+  env.require_invariants = true;
+  env.apb_write(kRegPfCtrl, 0);
+  std::vector<ParityRound> rounds = {{"valid", 27, 0},
+                                     {"dirty", 26, 0},
+                                     {"partition", 22 + int(env.rng.below(4)), 0},
+                                     {"tag", 1 + int(env.rng.below(21)), 0},
+                                     {"parity", 0, 0}};
+  std::vector<int> slices = {0, 1, 2, 3, 4, 5, 6, 7};
+  for (size_t n = slices.size() - 1; n > 0; n--) std::swap(slices[n], slices[env.rng.below(n + 1)]);
+  for (size_t n = 0; n < rounds.size(); n++) rounds[n].slice = slices[n];
+  for (int part = 0; part < 16; part++) env.apb_write(kRegPartCfg + 8 * uint32_t(part), kParityQuota);
+  if (!env.wait_not_busy(env.maint_limit)) Log::error("quota_tag_parity: trim walks of the lowered quotas did not end");
+
+  for (auto &round : rounds) {
+    const uint32_t tag = 0x6100 + 0x40 * uint32_t(round.slice);
+    if (round.bit >= 22 && round.bit <= 25) round.other = kParityPart ^ (1 << (round.bit - 22));
+
+    // Both partitions at quota
+    std::vector<uint64_t> lines;
+    for (uint32_t n = 0; n < kParityQuota; n++) {
+      lines.push_back(fresh_line(env, round, tag + n));
+      allocate(env, lines.back(), kParityPart);
+    }
+    if (round.other >= 0)
+      for (uint32_t n = 0; n < kParityQuota; n++) allocate(env, fresh_line(env, round, tag + 0x10 + n), round.other);
+    env.drain();
+    int held = lines_held(env, round.slice, kParityPart);
+    if (held != int(kParityQuota)) {
+      Log::error("quota_tag_parity: partition %d holds %d lines in slice %d after %u allocations, before any flip",
+                 kParityPart, held, round.slice, kParityQuota);
+      continue;
+    }
+
+    // Flip, then a pass over the set
+    round.damaged = lines[env.rng.below(lines.size())];
+    uint32_t count_before = env.apb_read(kErrCountTag);
+    if (!flip_tag(env, round.damaged, round.bit)) continue;
+    uint64_t neighbour = line_addr(round.slice, uint32_t(round.damaged >> 9) & 1023, tag + 0x3F);
+    auto pass = make_read(neighbour, 1, 5, kIncr, 1);
+    pass->cache = 0x2;
+    pass->user = kPassPart;
+    push(env, int(env.rng.below(env.num_ports)), pass);
+    env.drain();
+    uint32_t logged = env.apb_read(kErrCountTag) - count_before;
+    if (logged != 1)
+      Log::error("quota_tag_parity: %s bit flipped, ERR_COUNT[5] rose by %u, expected 1", round.field, logged);
+    if (find_line(env, round.damaged).way >= 0)
+      Log::error("quota_tag_parity: line 0x%llx still valid after the pass that found its bad entry",
+                 (unsigned long long)round.damaged);
+
+    // Refill with the scrubber off
+    expect_held(saturate(env, round, kParityPart, tag + 0x20), int(kParityQuota) - 1, round, kParityPart,
+                "scrubber off");
+    if (round.other >= 0)
+      expect_held(saturate(env, round, round.other, tag + 0x30), int(kParityQuota), round, round.other,
+                  "scrubber off");
+  }
+
+  // Two scrub passes, each at most one visit per set and two cycles per line
+  uint64_t pass_cycles = 0;
+  for (auto &round : rounds) {
+    int valid = lines_held(env, round.slice, -1);
+    pass_cycles = std::max(pass_cycles, uint64_t(1024 + 2 * std::max(valid, 0)));
+  }
+  env.apb_write(kRegScrubInterval, 1);
+  env.apb_write(kRegScrubCtrl, 1);
+  env.run(2 * pass_cycles + 200);
+  for (auto &round : rounds) {
+    const uint32_t tag = 0x6100 + 0x40 * uint32_t(round.slice);
+    expect_held(saturate(env, round, kParityPart, tag + 0x28), int(kParityQuota), round, kParityPart,
+                "after two scrub passes");
+  }
+  env.apb_write(kRegScrubCtrl, 0);
 }

@@ -22,7 +22,7 @@ TOP_CHECKS  += counters counters_prefetch merge_fill_slverr_many dirty_victim_po
 TOP_CHECKS  += ecc_dirty_victim duel_fitting_stream
 TOP_MAINT   := maint_partition_stream maint_range_race maint_set_way_reserved maint_wbb_full \
                maint_reset_mid_walk maint_start_busy maint_evict_after_pass maint_trim_mask \
-               maint_wb_error maint_wake maint_trim_quota
+               maint_wb_error maint_wake maint_trim_quota maint_range_large
 TOP_CHECKS  += $(TOP_MAINT)
 TOP_CHECKS  += bresp_other_ids bresp_same_id
 TOP_CHECKS  += merge_many_writes errlog_latency ecc_halves_random outstanding_limit fill_half_error
@@ -33,6 +33,8 @@ TOP_CHECKS  += clean_with_wbb_pending maint_invalidate quota_edge scrub_under_mi
                registers_maint poison_merge_excl ecc_dirty_clean scrub_double_bit scrub_error_record \
                way_disable_pending_fill maint_pending_fill errlog_flood prefetch_address_ends \
                reset_mid_trim
+TOP_CHECKS  += outstanding_reads outstanding_writes outstanding_mixed outstanding_exclusive quota_tag_parity \
+               duel_fitting_stream_pf_off
 TOP_MEASURES := perf_latency perf_hit_bw perf_hit_bw_one perf_miss_bw perf_mixed_rw
 
 TOP_SV      := $(TOP_TB)/mxl_tb.sv
@@ -73,7 +75,8 @@ $(addprefix test-top_,$(TOP_MEASURES)): test-top_%: $(TOP_BIN)
 	$(TOP_RUN) $(TOP_BIN) $* 1 $(TOP_KNOWN) $(TOP_DIR)/logs measure
 
 # Runs of a minute or more, which the CI command starts ahead of the others
-TOP_LONG := $(addprefix seed-top_duel_fitting_stream.,$(TOP_SEEDS)) test-top_perf_hit_bw
+TOP_LONG := $(addprefix seed-top_duel_fitting_stream.,$(TOP_SEEDS)) \
+            $(addprefix seed-top_duel_fitting_stream_pf_off.,$(TOP_SEEDS)) test-top_perf_hit_bw
 
 # Every maintenance test in one target, so that a maintenance mutant row names them all
 .PHONY: test-top_maint_all
