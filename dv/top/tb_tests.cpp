@@ -69,9 +69,10 @@ const std::map<std::string, Test> &top_tests() { return registry(); }
 // BASIC
 TOP_TEST(smoke) {
   for (int p = 0; p < env.num_ports; p++) {
-    uint64_t addr = 0x10000 + p * 0x1000;
-    auto write = make_write(env.rng, addr, 1, 5, kIncr, p);
-    auto read = make_read(addr, 1, 5, kIncr, p);
+    uint64_t addr = 0x10000 + p * 0x1000 + kLineBytes * env.rng.below(60);
+    int len = int(env.rng.below(4));
+    auto write = make_write(env.rng, addr, len, 5, kIncr, uint32_t(env.rng.below(16)));
+    auto read = make_read(addr, len, 5, kIncr, uint32_t(env.rng.below(16)));
     push(env, p, write);
     read->after = write->seq;
     push(env, p, read);
@@ -92,19 +93,19 @@ TOP_TEST(single_miss) {
                {"write-through, full line", true, 0x2, 1, 5},
                {"write-through, partial", true, 0xA, 0, 2},
                {"stash", true, 0xA, 1, 5}};
-  uint64_t addr = 0x1000000;
+  uint64_t addr = 0x1000000 + 0x100000 * env.rng.below(16) + kLineBytes * env.rng.below(64);
   for (auto &item : cases) {
-    auto txn = item.write ? make_write(env.rng, addr, item.len, item.size, kIncr, 1)
-                          : make_read(addr, item.len, item.size, kIncr, 1);
+    auto txn = item.write ? make_write(env.rng, addr, item.len, item.size, kIncr, uint32_t(env.rng.below(16)))
+                          : make_read(addr, item.len, item.size, kIncr, uint32_t(env.rng.below(16)));
     txn->cache = uint8_t(item.cache);
-    push(env, 0, txn);
+    push(env, int(env.rng.below(env.num_ports)), txn);
     bool done = env.run_until([&] { return txn->t_done != kNever; }, 3000, item.name);
     Log::info("single_miss: %s %s", item.name, done ? "completed" : "did not complete");
     if (done) {
       env.drain();
       auto check = make_read(addr, 1, 5, kIncr, 2);
       check->cache = 0x2;
-      push(env, 1, check);
+      push(env, int(env.rng.below(env.num_ports)), check);
       done = env.run_until([&] { return check->t_done != kNever; }, 3000, "read back");
     }
 
@@ -211,9 +212,12 @@ TOP_TEST(rw_same_line) {
 
 // R1: a read of a victim right after its eviction, served from the write-back buffer
 TOP_TEST(victim_read) {
+  const int first_slice = int(env.rng.below(8));
+  const uint32_t first_set = 0x100 + 0x10 * uint32_t(env.rng.below(48));
   for (int gap = 0; gap < 12; gap++) {
-    int slice = gap % 8;
-    uint32_t set = 0x100 + gap;
+    int slice = (first_slice + gap) % 8;
+    uint32_t set = first_set + uint32_t(gap);
+    const int writer = int(env.rng.below(env.num_ports)), evicter = int(env.rng.below(env.num_ports));
     std::vector<uint64_t> lines;
     for (uint32_t tag = 1; tag <= 17; tag++) lines.push_back(line_addr(slice, set, tag + gap * 32) / kLineBytes);
 
@@ -221,15 +225,15 @@ TOP_TEST(victim_read) {
     TxnPtr last;
     for (int i = 0; i < 16; i++) {
       last = make_full_line_write(env.rng, lines[i], 1);
-      push(env, 0, last);
+      push(env, writer, last);
     }
     env.drain();
     auto evict = make_full_line_write(env.rng, lines[16], 2);
-    push(env, 1, evict);
+    push(env, evicter, evict);
     for (int i = 0; i < 16; i++) {
-      auto read = make_read(lines[i] * kLineBytes, 1, 5, kIncr, uint32_t(i));
+      auto read = make_read(lines[i] * kLineBytes, 1, 5, kIncr, uint32_t(env.rng.below(16)));
       read->delay = gap;
-      push(env, 2 + (i & 1), read);
+      push(env, (evicter + 1 + int(env.rng.below(uint64_t(env.num_ports - 1)))) % env.num_ports, read);
     }
     env.drain();
   }
@@ -239,10 +243,12 @@ TOP_TEST(victim_read) {
 TOP_TEST(same_set) {
   env.apb_write(kRegPartWays + 8 * 1, 0x00FF);
   env.apb_write(kRegPartWays + 8 * 2, 0xFF0F);
+  const int slice = int(env.rng.below(8));
+  const uint32_t set = uint32_t(env.rng.below(1024));
   for (int round = 0; round < 4; round++) {
     for (int i = 0; i < 40; i++) {
       for (int port = 0; port < 2; port++) {
-        uint64_t addr = line_addr(3, 0x55, uint32_t(port * 1000 + round * 100 + i));
+        uint64_t addr = line_addr(slice, set, uint32_t(port * 1000 + round * 100 + i));
         auto txn = env.rng.pct(50) ? make_full_line_write(env.rng, addr / kLineBytes, uint32_t(i & 15))
                                    : make_read(addr, 1, 5, kIncr, uint32_t(i & 15));
         txn->user = uint8_t(port + 1);
@@ -256,38 +262,42 @@ TOP_TEST(same_set) {
 
 // Same-ID reads spread over slices while one slice has every MSHR busy
 TOP_TEST(mshr_full_same_id) {
+  const int full = int(env.rng.below(8)), port = int(env.rng.below(env.num_ports));
+  const uint32_t id = uint32_t(env.rng.below(16)), first_set = uint32_t(env.rng.below(8)) * 128;
   for (int i = 0; i < 120; i++) {
-    auto read = make_read(line_addr(5, uint32_t(i), 7), 1, 5, kIncr, 1 + uint32_t(i % 15));
-    push(env, 1 + i % 3, read);
+    auto read = make_read(line_addr(full, first_set + uint32_t(i), 7), 1, 5, kIncr, (id + 1 + uint32_t(i % 15)) % 16);
+    push(env, (port + 1 + i % 3) % env.num_ports, read);
   }
   env.run(30);
   for (int i = 0; i < 24; i++) {
-    auto read = make_read(line_addr(i % 8, 0x300 + i, 9), 1, 5, kIncr, 0);
-    push(env, 0, read);
+    auto read = make_read(line_addr((full + i) % 8, 0x300 + uint32_t(i), 9), int(env.rng.below(2)), 5, kIncr, id);
+    push(env, port, read);
   }
-  push(env, 0, make_read(0x7000000, 63, 5, kIncr, 0));
+  push(env, port, make_read(0x7000000 + 0x800 * env.rng.below(64), 63, 5, kIncr, id));
   env.drain();
 }
 
 // ERRORS
 // A partial write merged into a pending fill that returns SLVERR
 TOP_TEST(fill_error_merge) {
+  const uint64_t base = 0x9000000 + 0x10000 * env.rng.below(16);
   for (int gap = 0; gap < 10; gap++) {
-    uint64_t addr = 0x9000000 + gap * 0x1000;
+    uint64_t addr = base + gap * 0x1000 + kLineBytes * env.rng.below(64);
+    int reader = int(env.rng.below(env.num_ports));
     env.mem->regions.push_back({addr, addr + kLineBytes, kSlverr, true, false});
-    auto read = make_read(addr, 1, 5, kIncr, 2);
+    auto read = make_read(addr, 1, 5, kIncr, uint32_t(env.rng.below(16)));
     read->cache = 0x6;
-    push(env, 0, read);
-    auto write = make_write(env.rng, addr + 8 * gap, 0, 3, kIncr, 4);
+    push(env, reader, read);
+    auto write = make_write(env.rng, addr + 8 * gap, 0, 3, kIncr, uint32_t(env.rng.below(16)));
     write->delay = 2 + gap;
     write->cache = 0x2;
-    push(env, 1, write);
+    push(env, (reader + 1 + int(env.rng.below(uint64_t(env.num_ports - 1)))) % env.num_ports, write);
     env.drain();
     check_resp(*read, kSlverr, "fill_error_merge read");
     check_resp(*write, kOkay, "fill_error_merge write");
     env.mem->regions.clear();
 
-    push(env, 2, make_read(addr, 1, 5, kIncr, 3));
+    push(env, int(env.rng.below(env.num_ports)), make_read(addr, 1, 5, kIncr, 3));
     env.drain();
   }
 }
@@ -295,11 +305,11 @@ TOP_TEST(fill_error_merge) {
 TOP_TEST(memory_errors) {
   // Write-through errors by address
   for (int i = 0; i < 8; i++) {
-    uint64_t addr = 0xA000000 + i * 0x1000;
+    uint64_t addr = 0xA000000 + i * 0x1000 + kLineBytes * env.rng.below(64);
     env.mem->regions.push_back({addr, addr + kLineBytes, i & 1 ? kDecerr : kSlverr, false, true});
-    auto write = make_write(env.rng, addr + 4, 0, 2, kIncr, 1);
+    auto write = make_write(env.rng, addr + 4 * env.rng.below(16), 0, 2, kIncr, uint32_t(env.rng.below(16)));
     write->cache = 0x2;
-    push(env, i % env.num_ports, write);
+    push(env, int(env.rng.below(env.num_ports)), write);
     env.drain();
     check_resp(*write, i & 1 ? kDecerr : kSlverr, "write-through error");
   }
@@ -307,10 +317,10 @@ TOP_TEST(memory_errors) {
 
   // Fill errors by address
   for (int i = 0; i < 8; i++) {
-    uint64_t addr = 0xA100000 + i * 0x1000;
+    uint64_t addr = 0xA100000 + i * 0x1000 + kLineBytes * env.rng.below(64);
     env.mem->regions.push_back({addr, addr + kLineBytes, i & 1 ? kDecerr : kSlverr, true, false});
-    auto read = make_read(addr, 1, 5, kIncr, 1);
-    push(env, i % env.num_ports, read);
+    auto read = make_read(addr, 1, 5, kIncr, uint32_t(env.rng.below(16)));
+    push(env, int(env.rng.below(env.num_ports)), read);
     env.drain();
     check_resp(*read, i & 1 ? kDecerr : kSlverr, "fill error");
   }
@@ -392,20 +402,23 @@ TOP_TEST(backpressure) {
   env.drain();
 
   // One port stalls R completely while the others go on
-  env.agents[0]->cfg.r_stall = 100;
-  for (auto *agent : env.agents) agent->cfg.b_stall = 0;
-  for (int p = 1; p < env.num_ports; p++) env.agents[p]->cfg.r_stall = 0;
-  for (int i = 0; i < 8; i++) push(env, 0, make_read(0xD100000 + i * 0x1000, 15, 5, kIncr, uint32_t(i)));
+  const int stalled = int(env.rng.below(env.num_ports));
+  for (auto *agent : env.agents) agent->cfg.r_stall = agent->cfg.b_stall = 0;
+  env.agents[size_t(stalled)]->cfg.r_stall = 100;
+  for (int i = 0; i < 8; i++)
+    push(env, stalled, make_read(0xD100000 + i * 0x1000 + 0x200 * env.rng.below(8), 15, 5, kIncr,
+                                 uint32_t(env.rng.below(16))));
   env.run(400);
   std::vector<TxnPtr> others;
   for (int i = 0; i < 40; i++) {
-    auto read = make_read(0xD200000 + i * 0x800, 3, 5, kIncr, uint32_t(i & 15));
+    auto read = make_read(0xD200000 + i * 0x800 + kLineBytes * env.rng.below(28), int(env.rng.below(4)), 5, kIncr,
+                          uint32_t(env.rng.below(16)));
     others.push_back(read);
-    push(env, 1 + i % (env.num_ports - 1), read);
+    push(env, (stalled + 1 + i % (env.num_ports - 1)) % env.num_ports, read);
   }
   env.run_until([&] { return std::all_of(others.begin(), others.end(), [](auto &t) { return t->t_done != kNever; }); },
-                20000, "other ports while port 0 stalls R");
-  env.agents[0]->cfg.r_stall = 0;
+                20000, "other ports while one port stalls R");
+  env.agents[size_t(stalled)]->cfg.r_stall = 0;
   env.drain();
 }
 
@@ -423,10 +436,12 @@ TOP_TEST(reset_mid_traffic) {
 TOP_TEST(first_cycle) {
   for (int round = 0; round < 2; round++) {
     env.reset(5);
-    auto read = make_read(0xF000000 + round * 64, 1, 5, kIncr, 1);
-    auto write = make_write(env.rng, 0xF001000 + round * 64, 1, 5, kIncr, 2);
-    push(env, 0, read);
-    push(env, 1, write);
+    uint64_t offset = round * 64 + 128 * env.rng.below(16);
+    int reader = int(env.rng.below(env.num_ports));
+    auto read = make_read(0xF000000 + offset, 1, 5, kIncr, uint32_t(env.rng.below(16)));
+    auto write = make_write(env.rng, 0xF001000 + offset, 1, 5, kIncr, uint32_t(env.rng.below(16)));
+    push(env, reader, read);
+    push(env, (reader + 1 + int(env.rng.below(uint64_t(env.num_ports - 1)))) % env.num_ports, write);
     env.run_until([&] { return env.first_accept != kNever; }, env.init_limit + 100, "first address handshake");
     uint64_t after = env.first_accept - env.reset_release();
     Log::info("first_cycle: first address accepted %llu cycles after reset release, limit %llu",
@@ -435,19 +450,22 @@ TOP_TEST(first_cycle) {
     uint32_t status = env.apb_read(kRegStatus);
     if (!(status & 1)) Log::error("STATUS.INIT_DONE clear after the first accepted access");
     env.drain();
-    push(env, 2, make_read(0xF001000 + round * 64, 1, 5, kIncr, 3));
+    push(env, int(env.rng.below(env.num_ports)), make_read(0xF001000 + offset, 1, 5, kIncr, 3));
     env.drain();
   }
 }
 
 // Exclusive pairs with plain writes racing from other ports
 TOP_TEST(exclusive) {
+  const uint64_t base = 0x3000000 + 0x1000 * env.rng.below(256);
+  const uint32_t first_id = uint32_t(env.rng.below(16));
   for (int i = 0; i < 60; i++) {
-    uint64_t addr = 0x3000000 + (i % 6) * kLineBytes + 8 * (i % 4);
-    int port = i % env.num_ports;
-    auto read = make_read(addr, 0, 3, kIncr, uint32_t(i % 4));
+    uint64_t addr = base + (i % 6) * kLineBytes + 8 * (i % 4);
+    int port = int(env.rng.below(env.num_ports));
+    uint32_t id = (first_id + uint32_t(i % 4)) % 16;
+    auto read = make_read(addr, 0, 3, kIncr, id);
     read->lock = true;
-    auto write = make_write(env.rng, addr, 0, 3, kIncr, uint32_t(i % 4));
+    auto write = make_write(env.rng, addr, 0, 3, kIncr, id);
     write->lock = true;
     write->after = read->seq = env.next_seq();
     push(env, port, read);
@@ -533,23 +551,25 @@ TOP_TEST(registers) {
 
 // ECC
 TOP_TEST(ecc_single) {
-  auto write = make_full_line_write(env.rng, 0x2000000 / kLineBytes, 1);
-  push(env, 0, write);
+  const uint64_t addr = 0x2000000 + kLineBytes * env.rng.below(0x4000);
+  auto write = make_full_line_write(env.rng, addr / kLineBytes, 1);
+  push(env, int(env.rng.below(env.num_ports)), write);
   env.drain();
-  if (!flip_data_bits(env, 0x2000000, 0, {17})) return;
-  push(env, 1, make_read(0x2000000, 1, 5, kIncr, 2));
+  if (!flip_data_bits(env, addr, int(env.rng.below(2)), {int(env.rng.below(266))})) return;
+  push(env, int(env.rng.below(env.num_ports)), make_read(addr, 1, 5, kIncr, 2));
   env.drain();
   if ((env.apb_read(kRegErrCount) & 0xFFFF) == 0) Log::error("ERR_COUNT[0] did not count the corrected error");
 }
 
 TOP_TEST(ecc_double_dirty) {
-  uint64_t addr = 0x2100000;
-  push(env, 0, make_full_line_write(env.rng, addr / kLineBytes, 1));
+  const uint64_t addr = 0x2100000 + kLineBytes * env.rng.below(0x4000);
+  const int first_bit = int(env.rng.below(256));
+  push(env, int(env.rng.below(env.num_ports)), make_full_line_write(env.rng, addr / kLineBytes, 1));
   env.drain();
-  if (!flip_data_bits(env, addr, 1, {3, 200})) return;
+  if (!flip_data_bits(env, addr, 1, {first_bit, (first_bit + 1 + int(env.rng.below(255))) % 256})) return;
   env.ecc_lines.insert(addr / kLineBytes);
   auto read = make_read(addr, 1, 5, kIncr, 2);
-  push(env, 1, read);
+  push(env, int(env.rng.below(env.num_ports)), read);
   env.drain();
   if (read->rresp.size() == 2 && (read->rresp[0] != kOkay || read->rresp[1] != kSlverr))
     Log::error("double error in half 1 of a dirty line: responses %s, %s, expected OKAY, SLVERR",
@@ -558,13 +578,14 @@ TOP_TEST(ecc_double_dirty) {
 }
 
 TOP_TEST(ecc_double_clean) {
-  uint64_t addr = 0x2200000;
+  const uint64_t addr = 0x2200000 + kLineBytes * env.rng.below(0x4000);
+  const int half = int(env.rng.below(2)), first_bit = int(env.rng.below(256));
   auto read = make_read(addr, 1, 5, kIncr, 1);
-  push(env, 0, read);
+  push(env, int(env.rng.below(env.num_ports)), read);
   env.drain();
-  if (!flip_data_bits(env, addr, 0, {5, 6})) return;
+  if (!flip_data_bits(env, addr, half, {first_bit, (first_bit + 1 + int(env.rng.below(255))) % 256})) return;
   auto again = make_read(addr, 1, 5, kIncr, 2);
-  push(env, 1, again);
+  push(env, int(env.rng.below(env.num_ports)), again);
   env.drain();
   check_resp(*again, kOkay, "double error on a clean line");
   if ((env.apb_read(kRegErrCount + 4) & 0xFFFF) == 0) Log::error("ERR_COUNT[1] did not count the error");

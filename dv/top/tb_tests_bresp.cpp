@@ -30,18 +30,21 @@ void install(Env &env, const std::vector<uint64_t> &lines) {
 // A write-through miss waits about 160 cycles for memory. Write hits on other
 // IDs behind it on the same port must get their B first.
 TOP_TEST(bresp_other_ids) {
+  const int first_port = int(env.rng.below(4));
   for (int round = 0; round < 4; round++) {
-    const uint64_t base = 0x2000000 + uint64_t(round) * 0x10000;
+    const uint64_t base = 0x2000000 + uint64_t(round) * 0x10000 + 0x40000 * env.rng.below(16);
     std::vector<uint64_t> hit_lines;
     for (int n = 0; n < 6; n++) hit_lines.push_back(base + 0x1000 + uint64_t(n) * kLineBytes);
     install(env, hit_lines);
 
-    const int port = round % env.num_ports;
-    auto slow = write_through(env, base + 0x8000 + 4 * uint64_t(round), 1);
+    const int port = (first_port + round) % env.num_ports;
+    const uint32_t slow_id = uint32_t(env.rng.below(16));
+    auto slow = write_through(env, base + 0x8000 + 4 * env.rng.below(16), slow_id);
     push(env, port, slow);
     std::vector<TxnPtr> hits;
     for (int n = 0; n < 6; n++) {
-      auto hit = make_write(env.rng, hit_lines[size_t(n)] + 32 * uint64_t(n & 1), 0, 5, kIncr, uint32_t(2 + n));
+      auto hit = make_write(env.rng, hit_lines[size_t(n)] + 32 * uint64_t(n & 1), 0, 5, kIncr,
+                            (slow_id + 1 + uint32_t(n)) % 16);
       hits.push_back(hit);
       push(env, port, hit);
     }
@@ -63,16 +66,18 @@ TOP_TEST(bresp_other_ids) {
 
 // The same case on one ID: the write hit must wait for the older write's B.
 TOP_TEST(bresp_same_id) {
+  const int first_port = int(env.rng.below(4));
   for (int round = 0; round < 4; round++) {
-    const uint64_t base = 0x3000000 + uint64_t(round) * 0x10000;
-    const std::vector<uint64_t> hit_lines = {base + 0x1000, base + 0x1040};
+    const uint64_t base = 0x3000000 + uint64_t(round) * 0x10000 + 0x40000 * env.rng.below(16);
+    const std::vector<uint64_t> hit_lines = {base + 0x1000, base + 0x1040 + kLineBytes * env.rng.below(32)};
     install(env, hit_lines);
 
-    const int port = round % env.num_ports;
-    auto slow = write_through(env, base + 0x8000, 5);
+    const int port = (first_port + round) % env.num_ports;
+    const uint32_t id = uint32_t(env.rng.below(16));
+    auto slow = write_through(env, base + 0x8000 + 4 * env.rng.below(16), id);
     push(env, port, slow);
-    auto hit = make_write(env.rng, hit_lines[0], 1, 5, kIncr, 5);
-    auto other = make_write(env.rng, hit_lines[1], 1, 5, kIncr, 6);
+    auto hit = make_write(env.rng, hit_lines[0], 1, 5, kIncr, id);
+    auto other = make_write(env.rng, hit_lines[1], 1, 5, kIncr, (id + 1 + uint32_t(env.rng.below(15))) % 16);
     push(env, port, hit);
     push(env, port, other);
     if (!wait_all(env, {slow, hit, other}, 5000, "bresp_same_id")) return;
@@ -90,10 +95,11 @@ namespace {
 
 // WRITE ACKNOWLEDGEMENT FLOOD
 void ack_flood(Env &env, bool hold_r, const char *name) {
+  const int first_port = int(env.rng.below(4)), first_slice = int(env.rng.below(8));
   for (int round = 0; round < 4; round++) {
-    const int port = round % env.num_ports;
-    const int slice = 2 * round + 1;
-    const uint32_t tag = 0x7700 + uint32_t(round) + (hold_r ? 8 : 0);
+    const int port = (first_port + round) % env.num_ports;
+    const int slice = (first_slice + 2 * round + 1) % 8;
+    const uint32_t tag = 0x7700 + uint32_t(round) + (hold_r ? 8 : 0) + 0x10 * uint32_t(env.rng.below(16));
     std::vector<uint64_t> written, resident;
     for (uint32_t n = 0; n < 16; n++) written.push_back(line_addr(slice, 0x380 + n, tag));
     for (uint32_t n = 0; n < 48; n++) resident.push_back(line_addr(slice, 0x390 + n, tag + 0x80));

@@ -62,9 +62,11 @@ void expect_exclusive(const Txn &write, bool pass, const char *what) {
 // buffer, and always answers B after 160 cycles, so it then waits for its B.
 TOP_TEST(victim_reread) {
   int in_window = 0;
+  const int first_slice = int(env.rng.below(8));
+  const uint32_t first_set = 0x180 + 0x10 * uint32_t(env.rng.below(32));
   for (int round = 0; round < 12; round++) {
-    int slice = round % 8;
-    uint32_t set = 0x180 + uint32_t(round);
+    int slice = (first_slice + round) % 8;
+    uint32_t set = first_set + uint32_t(round);
     std::vector<uint64_t> lines;
     for (uint32_t tag = 1; tag <= 17; tag++) lines.push_back(line_addr(slice, set, tag * 5 + uint32_t(round) * 97));
     env.mem->cfg.aw_stall = env.mem->cfg.w_stall = round & 1 ? 70 : 0;
@@ -251,52 +253,63 @@ TOP_TEST(same_set_collide) {
 // allocating misses take every MSHR of slice 5. Other IDs of the port must complete
 // meanwhile, and the ID's reads return in AR order once the port resumes.
 TOP_TEST(same_id_slices_mshr_full) {
-  env.mem->cfg.ar_hold = 1u << 2;
+  const int full = int(env.rng.below(8)), port = int(env.rng.below(env.num_ports));
+  const int memory_port = full / 2;
+  std::vector<int> others;
+  for (int slice = 0; slice < 8; slice++)
+    if (slice / 2 != memory_port) others.push_back(slice);
+  for (size_t n = others.size() - 1; n > 0; n--) std::swap(others[n], others[env.rng.below(n + 1)]);
+  const uint32_t id = uint32_t(env.rng.below(16));
+
+  env.mem->cfg.ar_hold = 1u << memory_port;
   for (int i = 0; i < 72; i++) {
-    auto read = make_read(line_addr(5, uint32_t(i), 0x33), 1, 5, kIncr, uint32_t(i % 16));
+    auto read = make_read(line_addr(full, uint32_t(i), 0x33), 1, 5, kIncr, uint32_t(env.rng.below(16)));
     read->cache = 0x6;
-    push(env, 1 + i % 3, read);
+    push(env, (port + 1 + i % 3) % env.num_ports, read);
   }
   env.run(200);
 
-  // ID 0: first to the blocked slice, then one to every other slice
+  // One ID: first to the blocked slice, then one to every other slice, the
+  // one that shares its memory port last
   std::vector<TxnPtr> same_id, other_ids;
-  same_id.push_back(make_read(line_addr(5, 0x300, 0x44), 1, 5, kIncr, 0));
-  for (int slice : {0, 1, 2, 3, 6, 7, 4}) same_id.push_back(make_read(line_addr(slice, 0x301, 0x44), 1, 5, kIncr, 0));
-  for (auto &read : same_id) push(env, 0, read);
+  same_id.push_back(make_read(line_addr(full, 0x300, 0x44), 1, 5, kIncr, id));
+  for (int slice : others) same_id.push_back(make_read(line_addr(slice, 0x301, 0x44), 1, 5, kIncr, id));
+  same_id.push_back(make_read(line_addr(full ^ 1, 0x301, 0x44), 1, 5, kIncr, id));
+  for (auto &read : same_id) push(env, port, read);
   for (int i = 0; i < 12; i++) {
-    int slice = std::vector<int>{0, 1, 2, 3, 6, 7}[i % 6];
-    other_ids.push_back(make_read(line_addr(slice, 0x302 + uint32_t(i), 0x44), 1, 5, kIncr, 1 + uint32_t(i % 15)));
-    push(env, 0, other_ids.back());
+    int slice = others[size_t(i) % others.size()];
+    other_ids.push_back(
+        make_read(line_addr(slice, 0x302 + uint32_t(i), 0x44), 1, 5, kIncr, (id + 1 + uint32_t(i % 15)) % 16));
+    push(env, port, other_ids.back());
   }
 
-  wait_all(env, other_ids, 4000, "other IDs of port 0 while slice 5 has no free MSHR");
+  wait_all(env, other_ids, 4000, "other IDs of the port while one slice has no free MSHR");
   for (auto &read : same_id)
     if (read->t_first_r != kNever)
-      Log::error("same_id_slices_mshr_full: %s returned while the older same-ID read to slice 5 waits",
-                 read->str().c_str());
+      Log::error("same_id_slices_mshr_full: %s returned while the older same-ID read to slice %d waits",
+                 read->str().c_str(), full);
 
-  Log::info("same_id_slices_mshr_full: other IDs done by cycle %llu, memory port 2 resumes AR at %llu",
+  Log::info("same_id_slices_mshr_full: port %d, other IDs done by cycle %llu, memory port %d resumes AR at %llu", port,
             (unsigned long long)std::max_element(other_ids.begin(), other_ids.end(),
                                                  [](auto &a, auto &b) { return a->t_done < b->t_done; })
                 ->get()
                 ->t_done,
-            (unsigned long long)env.now());
+            memory_port, (unsigned long long)env.now());
   // No fill returns within one memory latency of the release, so the reads
-  // of slice 5 that memory sees in that time were all waiting in MSHRs
+  // of the full slice that memory sees in that time were all waiting in MSHRs
   uint64_t release = env.now();
   int held_misses = 0;
   env.mem->on_read = [&](int, uint64_t line, uint64_t now) {
-    if (slice_of(line * kLineBytes, false) == 5 && now < release + uint64_t(env.mem->cfg.latency)) held_misses++;
+    if (slice_of(line * kLineBytes, false) == full && now < release + uint64_t(env.mem->cfg.latency)) held_misses++;
   };
   env.mem->cfg.ar_hold = 0;
   env.drain();
   env.mem->on_read = nullptr;
-  Log::info("same_id_slices_mshr_full: %d reads of slice 5 sent within one latency of the release", held_misses);
+  Log::info("same_id_slices_mshr_full: %d reads of slice %d sent within one latency of the release", held_misses, full);
   if (held_misses < 48)
-    Log::error("same_id_slices_mshr_full: only %d reads of slice 5 were waiting at memory port 2, so its 48 MSHRs "
+    Log::error("same_id_slices_mshr_full: only %d reads of slice %d were waiting at memory port %d, so its 48 MSHRs "
                "were not all busy",
-               held_misses);
+               held_misses, full, memory_port);
   for (size_t i = 1; i < same_id.size(); i++)
     if (same_id[i]->t_first_r < same_id[i - 1]->t_done)
       Log::error("same_id_slices_mshr_full: %s returned before the older %s finished", same_id[i]->str().c_str(),
@@ -308,8 +321,12 @@ TOP_TEST(same_id_slices_mshr_full) {
 // as write-throughs carrying exactly their strobes, and each B carries the
 // write-through's response (SLVERR on odd rounds, where memory refuses writes).
 TOP_TEST(merge_fill_slverr) {
+  const int first_slice = int(env.rng.below(8));
   for (int round = 0; round < 12; round++) {
-    uint64_t line_base = line_addr(round % 8, 0x2C0 + uint32_t(round), 0x77);
+    std::vector<int> ports = {0, 1, 2, 3};
+    for (size_t n = ports.size() - 1; n > 0; n--) std::swap(ports[n], ports[env.rng.below(n + 1)]);
+    uint64_t line_base =
+        line_addr((first_slice + round) % 8, 0x2C0 + uint32_t(round), 0x77 + uint32_t(env.rng.below(64)));
     uint64_t line = line_of(line_base);
     Resp write_resp = round & 1 ? kSlverr : kOkay;
     env.mem->regions.push_back({line_base, line_base + kLineBytes, kSlverr, true, (round & 1) != 0});
@@ -319,25 +336,25 @@ TOP_TEST(merge_fill_slverr) {
       if (line_of(addr) == line && !((id >> 6) & 1)) through.push_back(line_mask(strb));
     };
 
-    auto reader = make_read(line_base, 1, 5, kIncr, 2);
+    auto reader = make_read(line_base, 1, 5, kIncr, uint32_t(env.rng.below(16)));
     reader->cache = 0x6;
-    push(env, 0, reader);
+    push(env, ports[0], reader);
     env.run_until([&] { return reader->t_addr != kNever; }, 2000, "AR of the allocating read");
     env.run(uint64_t(round));
-    auto first = make_write(env.rng, line_base + 8 * (round % 4), 0, 3, kIncr, 4);
+    auto first = make_write(env.rng, line_base + 8 * (round % 4), 0, 3, kIncr, uint32_t(env.rng.below(16)));
     first->cache = 0x2;
-    push(env, 1, first);
+    push(env, ports[1], first);
     std::vector<TxnPtr> writes{first};
     if (round % 3 != 2) {
       auto second = make_write(env.rng, line_base + 40 + 4 * (round % 5), 0, 2, kIncr, 5);
       second->cache = 0x6;
       second->delay = 3;
-      push(env, 3, second);
+      push(env, ports[3], second);
       writes.push_back(second);
     }
-    auto late_reader = make_read(line_base + 32, 0, 5, kIncr, 6);
+    auto late_reader = make_read(line_base + 32, 0, 5, kIncr, uint32_t(env.rng.below(16)));
     late_reader->delay = 2;
-    push(env, 2, late_reader);
+    push(env, ports[2], late_reader);
     env.drain();
 
     check_resp(*reader, kSlverr, "merge_fill_slverr first reader");
@@ -373,56 +390,58 @@ TOP_TEST(merge_fill_slverr) {
 // Sequences whose outcome follows from the reservation rules alone, each
 // access completing before the next starts
 TOP_TEST(excl_basic) {
-  uint64_t base = 0x3800000;
+  const uint64_t base = 0x3800000 + 0x100000 * env.rng.below(32);
   auto addr = [&](int n) { return base + uint64_t(n) * 0x1040; };
+  std::vector<int> ports = {0, 1, 2, 3};
+  for (size_t n = ports.size() - 1; n > 0; n--) std::swap(ports[n], ports[env.rng.below(n + 1)]);
 
   // Seventeen reservations: the oldest is dropped
-  for (int id = 0; id < 16; id++) alone(env, 0, exclusive_read(addr(id), uint32_t(id)));
-  alone(env, 1, exclusive_read(addr(16), 0));
-  expect_exclusive(*alone(env, 0, exclusive_write(env.rng, addr(0), 0)), false, "oldest of 17 reservations");
+  for (int id = 0; id < 16; id++) alone(env, ports[0], exclusive_read(addr(id), uint32_t(id)));
+  alone(env, ports[1], exclusive_read(addr(16), 0));
+  expect_exclusive(*alone(env, ports[0], exclusive_write(env.rng, addr(0), 0)), false, "oldest of 17 reservations");
   for (int id = 1; id < 16; id++)
-    expect_exclusive(*alone(env, 0, exclusive_write(env.rng, addr(id), uint32_t(id))), true, "reservation kept");
-  expect_exclusive(*alone(env, 1, exclusive_write(env.rng, addr(16), 0)), true, "youngest reservation");
+    expect_exclusive(*alone(env, ports[0], exclusive_write(env.rng, addr(id), uint32_t(id))), true, "reservation kept");
+  expect_exclusive(*alone(env, ports[1], exclusive_write(env.rng, addr(16), 0)), true, "youngest reservation");
 
   // A passing write clears its own reservation
-  alone(env, 0, exclusive_read(addr(20), 1));
-  expect_exclusive(*alone(env, 0, exclusive_write(env.rng, addr(20), 1)), true, "pair");
-  expect_exclusive(*alone(env, 0, exclusive_write(env.rng, addr(20), 1)), false, "second write of one reservation");
+  alone(env, ports[0], exclusive_read(addr(20), 1));
+  expect_exclusive(*alone(env, ports[0], exclusive_write(env.rng, addr(20), 1)), true, "pair");
+  expect_exclusive(*alone(env, ports[0], exclusive_write(env.rng, addr(20), 1)), false, "second write of one reservation");
 
   // A plain write from another port clears it, one with no strobe does not
-  alone(env, 0, exclusive_read(addr(21), 2));
-  alone(env, 1, make_write(env.rng, addr(21) + 32, 0, 2, kIncr, 2));
-  expect_exclusive(*alone(env, 0, exclusive_write(env.rng, addr(21), 2)), false, "plain write between");
-  alone(env, 0, exclusive_read(addr(22), 3));
-  alone(env, 1, make_write(env.rng, addr(22), 0, 3, kIncr, 3, 0));
-  expect_exclusive(*alone(env, 0, exclusive_write(env.rng, addr(22), 3)), true, "write without strobes between");
+  alone(env, ports[0], exclusive_read(addr(21), 2));
+  alone(env, ports[1], make_write(env.rng, addr(21) + 32, 0, 2, kIncr, 2));
+  expect_exclusive(*alone(env, ports[0], exclusive_write(env.rng, addr(21), 2)), false, "plain write between");
+  alone(env, ports[0], exclusive_read(addr(22), 3));
+  alone(env, ports[1], make_write(env.rng, addr(22), 0, 3, kIncr, 3, 0));
+  expect_exclusive(*alone(env, ports[0], exclusive_write(env.rng, addr(22), 3)), true, "write without strobes between");
 
   // Two holders: the first write passes and clears the other
-  alone(env, 0, exclusive_read(addr(23), 4));
-  alone(env, 2, exclusive_read(addr(23), 4));
-  expect_exclusive(*alone(env, 2, exclusive_write(env.rng, addr(23), 4)), true, "first of two holders");
-  expect_exclusive(*alone(env, 0, exclusive_write(env.rng, addr(23), 4)), false, "second of two holders");
+  alone(env, ports[0], exclusive_read(addr(23), 4));
+  alone(env, ports[2], exclusive_read(addr(23), 4));
+  expect_exclusive(*alone(env, ports[2], exclusive_write(env.rng, addr(23), 4)), true, "first of two holders");
+  expect_exclusive(*alone(env, ports[0], exclusive_write(env.rng, addr(23), 4)), false, "second of two holders");
 
   // A failing write clears only its own reservation
-  alone(env, 0, exclusive_read(addr(24), 5));
-  expect_exclusive(*alone(env, 2, exclusive_write(env.rng, addr(24), 5)), false, "write without reservation");
-  expect_exclusive(*alone(env, 0, exclusive_write(env.rng, addr(24), 5)), true, "holder after a failed write");
+  alone(env, ports[0], exclusive_read(addr(24), 5));
+  expect_exclusive(*alone(env, ports[2], exclusive_write(env.rng, addr(24), 5)), false, "write without reservation");
+  expect_exclusive(*alone(env, ports[0], exclusive_write(env.rng, addr(24), 5)), true, "holder after a failed write");
 
   // A reservation is replaced by the next exclusive read of its port and ID
-  alone(env, 0, exclusive_read(addr(25), 6));
-  alone(env, 0, exclusive_read(addr(26), 6));
-  expect_exclusive(*alone(env, 0, exclusive_write(env.rng, addr(25), 6)), false, "replaced reservation");
+  alone(env, ports[0], exclusive_read(addr(25), 6));
+  alone(env, ports[0], exclusive_read(addr(26), 6));
+  expect_exclusive(*alone(env, ports[0], exclusive_write(env.rng, addr(25), 6)), false, "replaced reservation");
 
   // Exclusives wider than a line piece are normal accesses with OKAY, and
   // their writes clear reservations
-  alone(env, 1, exclusive_read(addr(27) + kLineBytes, 7));
+  alone(env, ports[1], exclusive_read(addr(27) + kLineBytes, 7));
   auto wide_read = make_read(addr(27) + 32, 1, 5, kIncr, 7);
   wide_read->lock = true;
-  check_resp(*alone(env, 0, wide_read), kOkay, "exclusive read of two pieces");
+  check_resp(*alone(env, ports[0], wide_read), kOkay, "exclusive read of two pieces");
   auto wide_write = make_write(env.rng, addr(27) + 32, 1, 5, kIncr, 7);
   wide_write->lock = true;
-  check_resp(*alone(env, 0, wide_write), kOkay, "exclusive write of two pieces");
-  expect_exclusive(*alone(env, 1, exclusive_write(env.rng, addr(27) + kLineBytes, 7)), false,
+  check_resp(*alone(env, ports[0], wide_write), kOkay, "exclusive write of two pieces");
+  expect_exclusive(*alone(env, ports[1], exclusive_write(env.rng, addr(27) + kLineBytes, 7)), false,
                    "reservation after a wide exclusive write");
   env.drain();
   for (int n = 0; n < 28; n++) push(env, 3, make_read(addr(n), 1, 5, kIncr, 9));

@@ -20,40 +20,45 @@ const char *const kBehindNames[] = {"whole bad half", "part of the bad half", "p
 // partial write to the bad half gets SLVERR and leaves it bad, and a write to
 // the other half lands.
 TOP_TEST(ecc_read_write_behind) {
+  const int first_slice = int(env.rng.below(8));
   for (int round = 0; round < 12; round++) {
     bool dirty = round & 1;
     Behind behind = Behind((round >> 1) % 3);
     int gap = round / 6;   // cycles from the AR handshake of the read to the offer of the write
     int bad = (round >> 2) & 1;
-    uint64_t base = line_addr(round % 8, 0x3E0 + uint32_t(round), 0x55);
+    const int reader = int(env.rng.below(env.num_ports));
+    const int writer = (reader + 1 + int(env.rng.below(uint64_t(env.num_ports - 1)))) % env.num_ports;
+    const int first_bit = int(env.rng.below(256));
+    uint64_t base = line_addr((first_slice + round) % 8, 0x3E0 + uint32_t(round), 0x55 + uint32_t(env.rng.below(64)));
     uint64_t line = line_of(base);
 
     // RESIDENT LINE
     if (dirty) {
       auto fill = make_full_line_write(env.rng, line, 1);
       fill->cache = 0xF;
-      push(env, 0, fill);
+      push(env, reader, fill);
     } else {
       auto fill = make_read(base, 1, 5, kIncr, 1);
       fill->cache = 0xF;
-      push(env, 0, fill);
+      push(env, reader, fill);
     }
     env.drain();
-    if (!flip_data_bits(env, base, bad, {30, 140})) continue;
+    if (!flip_data_bits(env, base, bad, {first_bit, (first_bit + 1 + int(env.rng.below(255))) % 256})) continue;
     if (dirty) env.ecc_lines.insert(line);
     uint32_t clean_before = err_count(env, 1), dirty_before = err_count(env, 2);
 
     // READ, THEN THE WRITE
-    auto read = make_read(base, 1, 5, kIncr, 2);
+    auto read = make_read(base, 1, 5, kIncr, uint32_t(env.rng.below(16)));
     read->cache = 0x2;
-    push(env, 0, read);
+    push(env, reader, read);
     env.run_until([&] { return read->t_addr != kNever; }, 2000, "AR of the read");
     env.run(uint64_t(gap));
     uint64_t half_base = base + 32 * uint64_t(behind == Behind::kPartOtherHalf ? 1 - bad : bad);
-    auto write = behind == Behind::kWholeBadHalf ? make_write(env.rng, half_base, 0, 5, kIncr, 3, 100)
-                                                 : make_write(env.rng, half_base + 4, 0, 2, kIncr, 3, 100);
+    auto write = behind == Behind::kWholeBadHalf
+                     ? make_write(env.rng, half_base, 0, 5, kIncr, 3, 100)
+                     : make_write(env.rng, half_base + 4 * env.rng.below(8), 0, 2, kIncr, 3, 100);
     write->cache = 0xF;
-    push(env, 1, write);
+    push(env, writer, write);
     env.drain();
 
     // RESPONSES
@@ -106,15 +111,17 @@ TOP_TEST(ecc_read_write_behind) {
 // a full-line write, replaces the half with OKAY. The half is never read,
 // so nothing is logged. A read afterwards gets the written data with OKAY.
 TOP_TEST(ecc_dirty_whole_half_write) {
+  const int first_slice = int(env.rng.below(8));
   for (int round = 0; round < 4; round++) {
     int bad = round & 1;
     bool full_line = round & 2;
-    uint64_t base = line_addr(2 * round + 1, 0x3F0 + uint32_t(round), 0x66);
+    const int first_bit = int(env.rng.below(256));
+    uint64_t base = line_addr((first_slice + 2 * round + 1) % 8, 0x3F0 + uint32_t(round), 0x66 + uint32_t(env.rng.below(64)));
     auto fill = make_full_line_write(env.rng, line_of(base), 1);
     fill->cache = 0xF;
-    push(env, 0, fill);
+    push(env, int(env.rng.below(env.num_ports)), fill);
     env.drain();
-    if (!flip_data_bits(env, base, bad, {30, 140})) continue;
+    if (!flip_data_bits(env, base, bad, {first_bit, (first_bit + 1 + int(env.rng.below(255))) % 256})) continue;
     env.ecc_lines.insert(line_of(base));
     uint32_t before = err_count(env, 2);
 

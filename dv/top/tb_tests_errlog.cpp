@@ -189,9 +189,10 @@ TOP_TEST(errlog_latency) {
   env.apb_write(kRegPartWays + 8 * kOneWay, 0x0001);
   uint64_t worst = 0;
   uint32_t round = 0;
+  const uint32_t rotation = uint32_t(env.rng.below(8)), first_set = 0x100 + uint32_t(env.rng.below(0x200));
   for (auto &item : log_cases()) {
     for (int shown = 0; shown < 3; shown++, round++) {
-      uint64_t addr = line_addr(int(round % 8), 0x100 + round, 0x3A0 + round);
+      uint64_t addr = line_addr(int((round + rotation) % 8), first_set + round, 0x3A0 + round);
       env.apb_write(kRegIrqStatus, kIrqAll);
       env.apb_write(kRegErrStatus, 1);
       uint32_t count_before = err_count(env, item.kind);
@@ -255,13 +256,15 @@ TOP_TEST(errlog_latency) {
 }
 
 // More errors at once than a slice can hold records for: 128 corrected
-// halves and 32 fills failing on both beats, all in slice 3 and sent
+// halves and 32 fills failing on both beats, all in one slice and sent
 // together from every port. The counts must stay exact, 128 of kind 0 and
 // 64 of kind 6, and no other kind is counted.
 TOP_TEST(errlog_flood) {
   std::vector<uint64_t> flipped, failing;
-  for (uint32_t n = 0; n < 64; n++) flipped.push_back(line_addr(3, 0x100 + n, 0x6400));
-  for (uint32_t n = 0; n < 32; n++) failing.push_back(line_addr(3, 0x180 + n, 0x6401));
+  const int slice = int(env.rng.below(8));
+  const uint32_t first_set = 0x80 * uint32_t(env.rng.below(7));
+  for (uint32_t n = 0; n < 64; n++) flipped.push_back(line_addr(slice, first_set + n, 0x6400));
+  for (uint32_t n = 0; n < 32; n++) failing.push_back(line_addr(slice, first_set + 0x80 + n, 0x6401));
   for (size_t n = 0; n < flipped.size(); n++)
     push(env, int(n % 4), make_read(flipped[n], 1, 5, kIncr, uint32_t(n & 15)));
   env.drain();

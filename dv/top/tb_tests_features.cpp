@@ -187,6 +187,7 @@ uint64_t poison_line(Env &env, int slice, uint32_t set, uint32_t tag, int half) 
 // 10 of two ways; then random traffic where hit plus miss must equal the
 // demand pieces of every partition
 TOP_TEST(counters) {
+  const int rotation = int(env.rng.below(4));
   env.apb_write(kRegPfCtrl, 0);
   env.apb_write(kRegPartWays + 8 * 9, 0x0003);
   env.apb_write(kRegPartWays + 8 * 10, 0x0003);
@@ -207,39 +208,43 @@ TOP_TEST(counters) {
   for (int p = 1; p <= 6; p++) {
     uint8_t part = uint8_t(p);
     int lines = 3 + p;
-    uint64_t base = 0x30000000ULL + uint64_t(p) * 0x1000000ULL;
+    uint64_t base = 0x30000000ULL + uint64_t(p) * 0x1000000ULL + 0x10000 * env.rng.below(16);
     auto at = [&](int region, int n) { return base + uint64_t(region) * 0x100000 + uint64_t(n) * 0x1040; };
 
     // Allocating read misses, then read and partial write hits
-    for (int n = 0; n < lines; n++) tally.push(env, n % 4, line_read(at(0, n), 0xF, part, uint32_t(n)));
+    for (int n = 0; n < lines; n++) tally.push(env, (n + rotation) % 4, line_read(at(0, n), 0xF, part, uint32_t(n)));
     env.drain();
-    for (int n = 0; n < lines; n++) tally.push(env, (n + 1) % 4, line_read(at(0, n), 0x2, part, uint32_t(n)));
+    for (int n = 0; n < lines; n++)
+      tally.push(env, (n + 1 + rotation) % 4, line_read(at(0, n), 0x2, part, uint32_t(n)));
     env.drain();
     for (int n = 0; n < lines; n++) {
       auto write = make_write(env.rng, at(0, n) + 8, 0, 3, kIncr, uint32_t(n));
       write->user = part;
       write->cache = 0x2;
-      tally.push(env, (n + 2) % 4, write);
+      tally.push(env, (n + 2 + rotation) % 4, write);
     }
     env.drain();
     expected[p][kMiss] += uint64_t(lines);
     expected[p][kHit] += 2 * uint64_t(lines);
 
     // Stashes, then non-allocating reads that miss twice
-    for (int n = 0; n < lines; n++) tally.push(env, n % 4, line_write(env, at(1, n), 0xF, part, uint32_t(n)));
-    for (int n = 0; n < lines; n++) tally.push(env, (n + 3) % 4, line_read(at(2, n), 0x2, part, uint32_t(n)));
+    for (int n = 0; n < lines; n++)
+      tally.push(env, (n + rotation) % 4, line_write(env, at(1, n), 0xF, part, uint32_t(n)));
+    for (int n = 0; n < lines; n++)
+      tally.push(env, (n + 3 + rotation) % 4, line_read(at(2, n), 0x2, part, uint32_t(n)));
     env.drain();
-    for (int n = 0; n < lines; n++) tally.push(env, (n + 1) % 4, line_read(at(2, n), 0x2, part, uint32_t(n)));
+    for (int n = 0; n < lines; n++)
+      tally.push(env, (n + 1 + rotation) % 4, line_read(at(2, n), 0x2, part, uint32_t(n)));
     env.drain();
     expected[p][kMiss] += 3 * uint64_t(lines);
 
     // A burst of four pieces, and a write with no strobe, which is not counted
     auto wide = make_read(at(3, 0), 7, 5, kIncr, 1);
     wide->user = part;
-    tally.push(env, 0, wide);
+    tally.push(env, rotation, wide);
     auto empty = make_write(env.rng, at(3, 8), 1, 5, kIncr, 2, 0);
     empty->user = part;
-    tally.push(env, 1, empty);
+    tally.push(env, (1 + rotation) % 4, empty);
     env.drain();
     expected[p][kMiss] += 4;
   }
@@ -249,25 +254,29 @@ TOP_TEST(counters) {
   // partition 11 hits the partition-9 line left, which keeps its partition,
   // so the next eviction by partition 10 counts for 9 or 10, never 11.
   uint64_t evict_lines[5];
-  for (uint32_t n = 0; n < 5; n++) evict_lines[n] = line_addr(3, 0x3A1, 0x500 + n);
+  const int evict_slice = int(env.rng.below(8));
+  const uint32_t evict_set = 0x3A1 - uint32_t(env.rng.below(0x100));
+  for (uint32_t n = 0; n < 5; n++) evict_lines[n] = line_addr(evict_slice, evict_set, 0x500 + n);
   for (int n = 0; n < 3; n++) {
-    tally.push(env, 0, line_read(evict_lines[n], 0xF, 9, uint32_t(n)));
+    tally.push(env, rotation, line_read(evict_lines[n], 0xF, 9, uint32_t(n)));
     env.drain();
   }
-  tally.push(env, 1, line_read(evict_lines[3], 0xF, 10, 4));
+  tally.push(env, (1 + rotation) % 4, line_read(evict_lines[3], 0xF, 10, 4));
   env.drain();
   expected[9][kMiss] += 3;
   expected[10][kMiss] += 1;
   bool survivor = false;
   for (int n = 0; n < 3 && !survivor; n++) {
     uint64_t memory_reads = env.mem->read_bursts();
-    tally.push(env, 2, line_read(evict_lines[n], 0x2, 11, 5));
+    tally.push(env, (2 + rotation) % 4, line_read(evict_lines[n], 0x2, 11, 5));
     env.drain();
     survivor = env.mem->read_bursts() == memory_reads;
     expected[11][survivor ? kHit : kMiss] += 1;
   }
-  if (!survivor) Log::error("counters: no partition-9 line of slice 3 set 0x3a1 left after one eviction by partition 10");
-  tally.push(env, 3, line_read(evict_lines[4], 0xF, 10, 6));
+  if (!survivor)
+    Log::error("counters: no partition-9 line of slice %d set 0x%x left after one eviction by partition 10", evict_slice,
+               evict_set);
+  tally.push(env, (3 + rotation) % 4, line_read(evict_lines[4], 0xF, 10, 6));
   env.drain();
   expected[10][kMiss] += 1;
 
@@ -359,37 +368,38 @@ TOP_TEST(counters_prefetch) {
 
 // INTERRUPTS
 TOP_TEST(irq_ecc_corrected) {
-  uint64_t addr = 0x2400000;
+  uint64_t addr = 0x2400000 + kLineBytes * env.rng.below(0x100);
   irq_case(env, 0, 0, [&] {
-    push(env, 0, line_write(env, addr, 0xF, 0));
+    push(env, int(env.rng.below(env.num_ports)), line_write(env, addr, 0xF, 0));
     env.drain();
-    flip_data_bits(env, addr, 0, {33});
-    push(env, 1, line_read(addr, 0x2, 0));
+    flip_data_bits(env, addr, int(env.rng.below(2)), {int(env.rng.below(266))});
+    push(env, int(env.rng.below(env.num_ports)), line_read(addr, 0x2, 0));
   });
 }
 
 TOP_TEST(irq_ecc_clean_uncorr) {
-  uint64_t addr = 0x2410000;
+  uint64_t addr = 0x2410000 + kLineBytes * env.rng.below(0x100);
   irq_case(env, 1, 1, [&] {
-    push(env, 0, line_read(addr, 0xF, 0));
+    push(env, int(env.rng.below(env.num_ports)), line_read(addr, 0xF, 0));
     env.drain();
-    flip_data_bits(env, addr, 1, {12, 13});
+    int bit = int(env.rng.below(255));
+    flip_data_bits(env, addr, int(env.rng.below(2)), {bit, bit + 1});
     auto read = line_read(addr, 0x2, 0);
-    push(env, 1, read);
+    push(env, int(env.rng.below(env.num_ports)), read);
     env.drain();
     check_resp(*read, kOkay, "read of a clean line with a double-bit error");
   });
 }
 
 TOP_TEST(irq_ecc_dirty_uncorr) {
-  uint64_t addr = 0x2420000;
+  uint64_t addr = 0x2420000 + kLineBytes * env.rng.below(0x100);
   irq_case(env, 2, 2, [&] {
-    push(env, 0, line_write(env, addr, 0xF, 0));
+    push(env, int(env.rng.below(env.num_ports)), line_write(env, addr, 0xF, 0));
     env.drain();
-    flip_data_bits(env, addr, 0, {100, 260});
+    flip_data_bits(env, addr, 0, {int(env.rng.below(256)), 256 + int(env.rng.below(10))});
     env.ecc_lines.insert(line_of(addr));
     auto read = make_read(addr, 0, 5, kIncr, 2);
-    push(env, 1, read);
+    push(env, int(env.rng.below(env.num_ports)), read);
     env.drain();
     check_resp(*read, kSlverr, "read of a dirty half with a double-bit error");
   });
@@ -399,11 +409,11 @@ TOP_TEST(irq_poison_read) {
   env.apb_write(kRegPartWays + 8 * kOneWay, 0x0001);
   uint64_t addr = 0;
   irq_case(env, 3, 3, [&] {
-    addr = poison_line(env, 2, 0x1D0, 0x600, 1);
+    addr = poison_line(env, int(env.rng.below(8)), 0x1D0 + uint32_t(env.rng.below(16)), 0x600, 1);
     env.apb_write(kRegIrqStatus, kIrqAll);
     env.apb_write(kRegErrStatus, 1);
     auto read = make_read(addr + 32, 0, 5, kIncr, 3);
-    push(env, 2, read);
+    push(env, int(env.rng.below(env.num_ports)), read);
     env.drain();
     check_resp(*read, kSlverr, "read of a poisoned half");
   });
@@ -416,31 +426,33 @@ TOP_TEST(irq_poison_full) {
   irq_case(
       env, 4, 4,
       [&] {
+        int slice = int(env.rng.below(8));
+        uint32_t first_set = 0x1E0 + uint32_t(env.rng.below(16));
         for (uint32_t n = 0; n <= uint32_t(kPoisonEntries); n++)
-          poison_line(env, 6, 0x1E0 + n, 0x700 + 32 * n, int(n & 1));
+          poison_line(env, slice, first_set + n, 0x700 + 32 * n, int(env.rng.below(2)));
       },
       false);
 }
 
 TOP_TEST(irq_tag_parity) {
-  uint64_t addr = 0x2430000;
+  uint64_t addr = 0x2430000 + kLineBytes * env.rng.below(0x100);
   irq_case(env, 5, 5, [&] {
-    push(env, 0, line_read(addr, 0xF, 0));
+    push(env, int(env.rng.below(env.num_ports)), line_read(addr, 0xF, 0));
     env.drain();
-    flip_tag(env, addr, 0);
+    flip_tag(env, addr, int(env.rng.below(28)));
     auto read = line_read(addr, 0x2, 0);
-    push(env, 1, read);
+    push(env, int(env.rng.below(env.num_ports)), read);
     env.drain();
     check_resp(*read, kOkay, "read of a line whose tag entry fails parity");
   });
 }
 
 TOP_TEST(irq_fill_resp) {
-  uint64_t addr = 0x2440000;
+  uint64_t addr = 0x2440000 + kLineBytes * env.rng.below(0x100);
   irq_case(env, 6, 6, [&] {
     env.mem->regions.push_back({addr, addr + kLineBytes, kDecerr, true, false});
     auto read = line_read(addr, 0xF, 0);
-    push(env, 0, read);
+    push(env, int(env.rng.below(env.num_ports)), read);
     env.drain();
     env.mem->regions.clear();
     check_resp(*read, kDecerr, "fill that returns DECERR");
@@ -448,12 +460,12 @@ TOP_TEST(irq_fill_resp) {
 }
 
 TOP_TEST(irq_write_thru_resp) {
-  uint64_t addr = 0x2450000;
+  uint64_t addr = 0x2450000 + kLineBytes * env.rng.below(0x100);
   irq_case(env, 7, 7, [&] {
     env.mem->regions.push_back({addr, addr + kLineBytes, kSlverr, false, true});
-    auto write = make_write(env.rng, addr + 16, 0, 2, kIncr, 1);
+    auto write = make_write(env.rng, addr + 4 * env.rng.below(16), 0, 2, kIncr, uint32_t(env.rng.below(16)));
     write->cache = 0x2;
-    push(env, 0, write);
+    push(env, int(env.rng.below(env.num_ports)), write);
     env.drain();
     env.mem->regions.clear();
     check_resp(*write, kSlverr, "write-through that returns SLVERR");
@@ -462,9 +474,9 @@ TOP_TEST(irq_write_thru_resp) {
 
 TOP_TEST(irq_write_back_resp) {
   env.apb_write(kRegPartWays + 8 * kOneWay, 0x0001);
-  uint64_t addr = line_addr(4, 0x2E2, 0x800);
+  uint64_t addr = line_addr(int(env.rng.below(8)), 0x2E0 + uint32_t(env.rng.below(16)), 0x800);
   irq_case(env, 8, 8, [&] {
-    push(env, 0, line_write(env, addr, 0xF, kOneWay));
+    push(env, int(env.rng.below(env.num_ports)), line_write(env, addr, 0xF, kOneWay));
     env.drain();
     env.mem->regions.push_back({addr, addr + kLineBytes, kSlverr, false, true});
     WriteBackWatch watch(env, line_of(addr));

@@ -16,11 +16,15 @@ uint32_t err_count(Env &env, int kind) { return env.apb_read(kRegErrCount + 4 * 
 // and a partial write that meets the fill leaves as a write-through of its
 // own strobes. One failed beat logs one kind-6 record naming the line.
 TOP_TEST(fill_half_error) {
+  const int first_slice = int(env.rng.below(8));
   for (int round = 0; round < 8; round++) {
     int bad = round & 1;
     Resp resp = round & 2 ? kDecerr : kSlverr;
     bool whole_line = !(round & 4);
-    uint64_t base = line_addr(round, 0x3C0 + uint32_t(round), 0x74);
+    const int reader_port = int(env.rng.below(env.num_ports));
+    const int writer_port = (reader_port + 1 + int(env.rng.below(uint64_t(env.num_ports - 1)))) % env.num_ports;
+    uint64_t base = line_addr((first_slice + round) % 8, 0x3C0 + uint32_t(round) + 8 * uint32_t(env.rng.below(8)),
+                              0x74 + uint32_t(env.rng.below(64)));
     uint64_t line = line_of(base);
     uint64_t bad_half = base + 32 * uint64_t(bad);
     uint64_t good_half = base + 32 * uint64_t(1 - bad);
@@ -42,13 +46,14 @@ TOP_TEST(fill_half_error) {
     };
 
     // FILL AND MERGED WRITE
-    auto reader = whole_line ? make_read(base, 1, 5, kIncr, 1) : make_read(good_half, 0, 5, kIncr, 1);
+    const uint32_t id = uint32_t(env.rng.below(16));
+    auto reader = whole_line ? make_read(base, 1, 5, kIncr, id) : make_read(good_half, 0, 5, kIncr, id);
     reader->cache = 0x6;
-    push(env, 0, reader);
+    push(env, reader_port, reader);
     env.run_until([&] { return fill_ar != kNever; }, 2000, "memory read of the allocating fill");
-    auto write = make_write(env.rng, good_half + 8, 0, 3, kIncr, 2, 100);
+    auto write = make_write(env.rng, good_half + 8 * env.rng.below(4), 0, 3, kIncr, uint32_t(env.rng.below(16)), 100);
     write->cache = 0xF;
-    push(env, 1, write);
+    push(env, writer_port, write);
     env.drain();
     env.mem->regions.clear();
 
@@ -85,7 +90,7 @@ TOP_TEST(fill_half_error) {
     // NOTHING INSTALLED
     auto again = make_read(base, 1, 5, kIncr, 3);
     again->cache = 0x6;
-    push(env, 2, again);
+    push(env, int(env.rng.below(env.num_ports)), again);
     env.drain();
     check_resp(*again, kOkay, "fill_half_error read after the failed fill");
     if (line_reads != 2)

@@ -49,11 +49,15 @@ struct MemoryWrite {
 // bit 0 overlaps the writes in pairs, bit 1 fails the fill with SLVERR, and
 // bit 2 with bit 1 also fails every write-through.
 TOP_TEST(merge_many_writes) {
+  const int first_slice = int(env.rng.below(8));
   for (int round = 0; round < 8; round++) {
     bool overlap = round & 1;
     bool fill_fails = (round >> 1) & 1;
     bool write_fails = fill_fails && ((round >> 2) & 1);
-    uint64_t base = line_addr(round, 0x1A0 + uint32_t(round), 0x2C5);
+    const int first_port = int(env.rng.below(env.num_ports));
+    const uint32_t first_id = uint32_t(env.rng.below(15));
+    uint64_t base = line_addr((first_slice + round) % 8, 0x1A0 + uint32_t(round) + 8 * uint32_t(env.rng.below(32)),
+                              0x2C5 + uint32_t(env.rng.below(64)));
     uint64_t line = line_of(base);
     uint64_t latency = uint64_t(env.mem->cfg.latency);
     if (write_fails) env.mem->regions.push_back({base, base + kLineBytes, kSlverr, false, true});
@@ -85,25 +89,25 @@ TOP_TEST(merge_many_writes) {
     };
 
     // FILL AND WRITES
-    auto reader = make_read(base, 1, 5, kIncr, 2);
+    auto reader = make_read(base, 1, 5, kIncr, uint32_t(env.rng.below(16)));
     reader->cache = 0x6;
-    push(env, 0, reader);
+    push(env, first_port, reader);
     env.run_until([&] { return fill_ar != kNever; }, 2000, "memory read of the allocating fill");
     std::vector<TxnPtr> writes;
     for (int n = 0; n < kMergeWrites; n++) {
       int slot = overlap ? n % 4 : (n * 3) % 8;
-      auto write = make_write(env.rng, base + 8 * uint64_t(slot), 0, 3, kIncr, uint32_t(4 + n / 4), 75);
+      auto write = make_write(env.rng, base + 8 * uint64_t(slot), 0, 3, kIncr, first_id + uint32_t(n / 4), 75);
       write->wstrb[0] |= 1u << ((8 * slot) % kBusBytes);
       write->cache = uint8_t(n & 1 ? 0x2 : 0xF);
-      push(env, n % 4, write);
+      push(env, (first_port + n) % 4, write);
       writes.push_back(write);
     }
     wait_all(env, writes, 4000, "merge_many_writes writes");
     uint64_t last_w = 0;
     for (auto &write : writes) last_w = std::max(last_w, write->t_last_w);
     env.run(20);
-    auto late_reader = make_read(base, 1, 5, kIncr, 9);
-    push(env, 3, late_reader);
+    auto late_reader = make_read(base, 1, 5, kIncr, uint32_t(env.rng.below(16)));
+    push(env, int(env.rng.below(env.num_ports)), late_reader);
     env.drain();
     env.mem->on_read = nullptr;
     env.mem->on_write = nullptr;

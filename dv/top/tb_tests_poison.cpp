@@ -29,13 +29,15 @@ TOP_TEST(ecc_dirty_victim) {
   const int part = 5;
   env.apb_write(kRegPartWays + 8 * part, 0x0010);
   env.run(8);
-  uint64_t victim = line_addr(2, 0x40, 0x11);
-  uint64_t other = line_addr(2, 0x40, 0x12);
+  const int slice = int(env.rng.below(8)), first_bit = int(env.rng.below(256));
+  const uint32_t set = uint32_t(env.rng.below(1024));
+  uint64_t victim = line_addr(slice, set, 0x11);
+  uint64_t other = line_addr(slice, set, 0x12);
   auto write = make_full_line_write(env.rng, victim / kLineBytes, 1);
   write->user = part;
-  push(env, 0, write);
+  push(env, int(env.rng.below(env.num_ports)), write);
   env.drain();
-  if (!flip_data_bits(env, victim, 1, {3, 200})) return;
+  if (!flip_data_bits(env, victim, 1, {first_bit, (first_bit + 1 + int(env.rng.below(255))) % 256})) return;
   env.ecc_lines.insert(victim / kLineBytes);
   env.allow_ecc_errors = true;
 
@@ -155,12 +157,13 @@ void run_maint(Env &env, int op, int scope, const char *what) {
 // partition. Nine victims in one slice overflow its table of eight: the
 // ninth logs kind 4 and reads as memory, and a freed entry takes the next.
 TOP_TEST(poison) {
+  const int rotation = int(env.rng.below(8));
   env.apb_write(kRegPartWays + 8 * kPoisonPart, 0x0001);
   if (!env.wait_not_busy(env.maint_limit)) Log::error("poison: trim walk of the narrowed way mask did not end");
 
   // ADDRESS-RANGE INVALIDATE OF A LINE NOT CACHED
   uint32_t reads = err_count(env, 3);
-  uint64_t a = poison_victim(env, 1, 0x310, 0xA00, 1);
+  uint64_t a = poison_victim(env, (1 + rotation) % 8, 0x310, 0xA00, 1);
   read_checked(env, a, 1, kSlverr, "read of a poisoned half");
   set_range(env, a, a);
   run_maint(env, kOpInvalidate, kScopeRange, "invalidate of a poisoned line by range");
@@ -176,7 +179,7 @@ TOP_TEST(poison) {
 
   // ADDRESS-RANGE CLEAN AND INVALIDATE OF THE LINE FETCHED AGAIN AND WRITTEN
   reads = err_count(env, 3);
-  uint64_t b = poison_victim(env, 2, 0x311, 0xB00, 0);
+  uint64_t b = poison_victim(env, (2 + rotation) % 8, 0x311, 0xB00, 0);
   auto refetch = make_read(b, 1, 5, kIncr, 6);
   refetch->user = kPoisonPart;
   push(env, 3, refetch);
@@ -201,7 +204,7 @@ TOP_TEST(poison) {
 
   // PARTIAL AND WHOLE-HALF WRITES
   reads = err_count(env, 3);
-  uint64_t c = poison_victim(env, 3, 0x312, 0xC00, 1);
+  uint64_t c = poison_victim(env, (3 + rotation) % 8, 0x312, 0xC00, 1);
   auto partial = make_write(env.rng, c + 32 + 12, 0, 2, kIncr, 8);
   partial->cache = 0x2;
   push(env, 1, partial);
@@ -220,7 +223,7 @@ TOP_TEST(poison) {
 
   // A PARTITION WALK LEAVES THE ENTRY
   reads = err_count(env, 3);
-  uint64_t d = poison_victim(env, 4, 0x313, 0xD00, 0);
+  uint64_t d = poison_victim(env, (4 + rotation) % 8, 0x313, 0xD00, 0);
   env.apb_write(kRegMaintPart, kPoisonPart);
   run_maint(env, kOpCleanInvalidate, kScopePartition, "clean and invalidate by partition");
   read_checked(env, d, 0, kSlverr, "read of a poisoned half after a partition walk");
@@ -230,9 +233,10 @@ TOP_TEST(poison) {
   reads = err_count(env, 3);
   uint32_t full = err_count(env, 4);
   std::vector<uint64_t> victims;
-  for (uint32_t n = 0; n < 8; n++) victims.push_back(poison_victim(env, 6, 0x320 + n, 0xE00 + 4 * n, int(n & 1)));
+  for (uint32_t n = 0; n < 8; n++)
+    victims.push_back(poison_victim(env, (6 + rotation) % 8, 0x320 + n, 0xE00 + 4 * n, int(n & 1)));
   expect_delta(env, 4, full, 0, "eight poisoned halves in one slice");
-  uint64_t ninth = poison_victim(env, 6, 0x328, 0xE40, 1);
+  uint64_t ninth = poison_victim(env, (6 + rotation) % 8, 0x328, 0xE40, 1);
   expect_delta(env, 4, full, 1, "ninth poisoned half in one slice");
   expect_memory_half(env, ninth, 1);
   read_checked(env, ninth, 1, kOkay, "read of a half the full table did not take");
@@ -245,7 +249,7 @@ TOP_TEST(poison) {
   check_resp(*repair, kOkay, "write of the whole half of the first entry");
   env.ecc_lines.erase(line_of(victims[0]));
   env.flips.erase({line_of(victims[0]), 0});
-  uint64_t tenth = poison_victim(env, 6, 0x329, 0xE80, 0);
+  uint64_t tenth = poison_victim(env, (6 + rotation) % 8, 0x329, 0xE80, 0);
   expect_delta(env, 4, full, 1, "poisoned half after an entry was freed");
   read_checked(env, tenth, 0, kSlverr, "read of a poisoned half after an entry was freed");
   read_checked(env, victims[0], 0, kOkay, "read of the freed half");
@@ -257,12 +261,13 @@ TOP_TEST(poison) {
 // clears nothing, and one that passes after an exclusive read of the other
 // half clears it.
 TOP_TEST(poison_merge_excl) {
+  const int rotation = int(env.rng.below(8));
   env.apb_write(kRegPartWays + 8 * kPoisonPart, 0x0001);
   if (!env.wait_not_busy(env.maint_limit)) Log::error("poison_merge_excl: trim walk of the narrowed way mask did not end");
 
   // MERGE INTO A PENDING FILL
   uint32_t reads = err_count(env, 3);
-  uint64_t a = poison_victim(env, 5, 0x314, 0xF00, 0);
+  uint64_t a = poison_victim(env, (5 + rotation) % 8, 0x314, 0xF00, 0);
   env.mem->cfg.latency = 800;
   bool fetching = false;
   env.mem->on_read = [&](int, uint64_t line, uint64_t) { fetching |= line == line_of(a); };
@@ -289,7 +294,7 @@ TOP_TEST(poison_merge_excl) {
 
   // EXCLUSIVE WRITES
   reads = err_count(env, 3);
-  uint64_t b = poison_victim(env, 7, 0x315, 0xF10, 0);
+  uint64_t b = poison_victim(env, (7 + rotation) % 8, 0x315, 0xF10, 0);
   auto failing = make_write(env.rng, b, 0, 5, kIncr, 3);
   failing->lock = true;
   failing->cache = 0x2;
@@ -322,10 +327,11 @@ TOP_TEST(poison_merge_excl) {
 // strobes clear. A later read of the half must get SLVERR, never memory's
 // older data with OKAY, until a write of the whole half.
 TOP_TEST(ecc_dirty_clean) {
+  const int rotation = int(env.rng.below(8));
   for (int round = 0; round < 2; round++) {
     const int op = round ? kOpCleanInvalidate : 1;
-    uint64_t addr = line_addr(3 + round, 0x316, 0xF20);
-    push(env, 0, make_full_line_write(env.rng, line_of(addr), 1));
+    uint64_t addr = line_addr((3 + round + rotation) % 8, 0x316, 0xF20 + uint32_t(env.rng.below(64)));
+    push(env, int(env.rng.below(env.num_ports)), make_full_line_write(env.rng, line_of(addr), 1));
     env.drain();
     if (!flip_data_bits(env, addr, 1, {5, 140})) return;
     env.ecc_lines.insert(line_of(addr));

@@ -177,18 +177,23 @@ TOP_TEST(scrub_under_miss) {
 // kind 2 on every pass and its half reads SLVERR, until a write of the whole
 // half, after which passes log nothing and the half reads the written data.
 TOP_TEST(scrub_double_bit) {
-  uint64_t clean = line_addr(4, 0x2E0, 0x6200), dirty = line_addr(5, 0x2E1, 0x6201);
-  push(env, 0, make_read(clean, 1, 5, kIncr, 1));
-  push(env, 1, make_full_line_write(env.rng, line_of(dirty), 2));
+  const int clean_slice = int(env.rng.below(8)), dirty_slice = (clean_slice + 1 + int(env.rng.below(7))) % 8;
+  const uint32_t set = 0x2E0 + uint32_t(env.rng.below(16));
+  const int clean_bit = int(env.rng.below(255)), dirty_bit = int(env.rng.below(255));
+  uint64_t clean = line_addr(clean_slice, set, 0x6200), dirty = line_addr(dirty_slice, set + 1, 0x6201);
+  push(env, int(env.rng.below(env.num_ports)), make_read(clean, 1, 5, kIncr, 1));
+  push(env, int(env.rng.below(env.num_ports)), make_full_line_write(env.rng, line_of(dirty), 2));
   env.drain();
-  if (!flip_data_bits(env, clean, 1, {17, 99}) || !flip_data_bits(env, dirty, 0, {3, 250})) return;
+  if (!flip_data_bits(env, clean, 1, {clean_bit, clean_bit + 1}) ||
+      !flip_data_bits(env, dirty, 0, {dirty_bit, dirty_bit + 1}))
+    return;
   env.ecc_lines.insert(line_of(dirty));
   uint32_t clean_errors = err_count(env, 1), dirty_errors = err_count(env, 2);
 
   // Several passes, allowing for the slow visit rate
   env.apb_write(kRegScrubInterval, 0);
   env.apb_write(kRegScrubCtrl, 1);
-  uint64_t pass = 1024 + uint64_t(std::max(lines_held(env, 4, -1), lines_held(env, 5, -1)));
+  uint64_t pass = 1024 + uint64_t(std::max(lines_held(env, clean_slice, -1), lines_held(env, dirty_slice, -1)));
   env.run(3 * 3 * pass);
   uint32_t logged_clean = err_count(env, 1) - clean_errors, logged_dirty = err_count(env, 2) - dirty_errors;
   Log::info("scrub_double_bit: kind 1 logged %u times, kind 2 %u times in %llu cycles", logged_clean, logged_dirty,
@@ -226,11 +231,12 @@ TOP_TEST(scrub_double_bit) {
 // syndrome of 1 << j for check bit j, and a count of one.
 TOP_TEST(scrub_error_record) {
   const uint32_t kRegErrAddrHi = 0x098;
+  const int rotation = int(env.rng.below(8));
   for (int round = 0; round < 4; round++) {
-    const int slice = 2 * round, half = round & 1, check_bit = 2 * round + 1;
-    const uint32_t set = 0x2F5 + uint32_t(round);
+    const int slice = (2 * round + rotation) % 8, half = int(env.rng.below(2)), check_bit = int(env.rng.below(10));
+    const uint32_t set = 0x2F5 + uint32_t(round) + 4 * uint32_t(env.rng.below(64));
     uint64_t addr = line_addr(slice, set, 0x6300 + uint32_t(round) * 0x40001);
-    push(env, 0, make_read(addr, 1, 5, kIncr, 1));
+    push(env, int(env.rng.below(env.num_ports)), make_read(addr, 1, 5, kIncr, 1));
     env.drain();
     Placement place = find_line(env, addr);
     env.apb_write(kRegErrStatus, 1);
