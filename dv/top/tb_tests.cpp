@@ -188,7 +188,7 @@ TOP_TEST(wrap_midline) {
 TOP_TEST(collide) {
   // A handful of lines written and read by every port at once
   for (int round = 0; round < 6; round++) {
-    uint64_t base = 0xC00000 + round * 0x40000;
+    uint64_t base = 0xC00000 + round * 0x40000 + kLineBytes * env.rng.below(0x800);
     for (int i = 0; i < 400; i++) {
       int port = int(env.rng.below(env.num_ports));
       auto txn = random_burst(env.rng, env.rng.pct(50), base, 4 * kLineBytes, 4);
@@ -199,12 +199,13 @@ TOP_TEST(collide) {
 }
 
 TOP_TEST(rw_same_line) {
-  uint64_t line = 0x1234500 / kLineBytes;
+  uint64_t line = 0x1234500 / kLineBytes + env.rng.below(0x10000);
+  const int port = int(env.rng.below(env.num_ports));
   for (int i = 0; i < 300; i++) {
     auto write = random_burst(env.rng, true, line * kLineBytes, kLineBytes, 2);
     auto read = random_burst(env.rng, false, line * kLineBytes, kLineBytes, 2);
-    push(env, 0, write);
-    push(env, 0, read);
+    push(env, port, write);
+    push(env, port, read);
     if (env.rng.pct(10)) env.run(env.rng.below(200));
   }
   env.drain();

@@ -489,7 +489,7 @@ TOP_TEST(irq_write_back_resp) {
 
 TOP_TEST(irq_maint_done) {
   irq_case(env, 16, -1, [&] {
-    push(env, 0, line_write(env, 0x2460000, 0xF, 0));
+    push(env, int(env.rng.below(env.num_ports)), line_write(env, 0x2460000 + kLineBytes * env.rng.below(0x100), 0xF, 0));
     env.drain();
     auto result = env.maint(1, 3, env.maint_limit);
     if (result != Env::MaintResult::kDone) Log::error("irq_maint_done: clean of scope all did not complete");
@@ -503,8 +503,9 @@ TOP_TEST(irq_maint_done) {
 // B carries its response. Kind 6 is logged every round, kind 7 on rounds
 // where memory refuses the write-through.
 TOP_TEST(merge_fill_slverr_many) {
+  const int first_slice = int(env.rng.below(8));
   for (int round = 0; round < 8; round++) {
-    uint64_t base = line_addr(round % 8, 0x2D0 + uint32_t(round), 0x91);
+    uint64_t base = line_addr((first_slice + round) % 8, 0x2D0 + uint32_t(round), 0x91 + uint32_t(env.rng.below(64)));
     uint64_t line = line_of(base);
     Resp write_resp = round & 1 ? kSlverr : kOkay;
     env.mem->regions.push_back({base, base + kLineBytes, kSlverr, true, (round & 1) != 0});
@@ -586,13 +587,15 @@ TOP_TEST(merge_fill_slverr_many) {
 // half brings back good data with OKAY.
 TOP_TEST(dirty_victim_poison) {
   env.apb_write(kRegPartWays + 8 * kOneWay, 0x0001);
+  const int rotation = int(env.rng.below(8));
   for (int round = 0; round < 4; round++) {
     int half = round & 1;
-    int slice = 2 * round + 1;
-    uint64_t addr = line_addr(slice, 0x2F0 + uint32_t(round), 0x900);
-    push(env, 0, line_write(env, addr, 0xF, kOneWay, 1));
+    int slice = (2 * round + 1 + rotation) % 8;
+    int first_bit = int(env.rng.below(255));
+    uint64_t addr = line_addr(slice, 0x2F0 + uint32_t(round) + 4 * uint32_t(env.rng.below(64)), 0x900);
+    push(env, int(env.rng.below(env.num_ports)), line_write(env, addr, 0xF, kOneWay, 1));
     env.drain();
-    flip_data_bits(env, addr, half, {20, 211});
+    flip_data_bits(env, addr, half, {first_bit, first_bit + 1});
     env.ecc_lines.insert(line_of(addr));
     uint32_t poison_before = err_count(env, 3);
     {
@@ -740,60 +743,64 @@ TOP_TEST(reset_clears_state) {
 }
 
 // PARTITIONS
-// Partition 5 with a quota of 20 lines reads 60 lines of slice 2 in turn, in
+// Partition 5 with a quota of 20 lines reads 60 lines of one slice in turn, in
 // 60 sets, with the allocate hint. The first 20 allocate and the rest behave
 // as non-allocating, so reading all 60 again goes to memory exactly 40 times.
 // Raising the quota to 22 and sending four allocating misses at once must
 // leave 20 to 22 lines, because misses decided back to back may be refused
-// up to two lines below the quota. Slice 3 is not limited by slice 2's count.
+// up to two lines below the quota. Another slice is not limited by that count.
 // The prefetcher is off so that memory reads are demand reads.
 TOP_TEST(quota_limit) {
   env.require_invariants = true;
   env.apb_write(kRegPfCtrl, 0);
   env.apb_write(kRegPartCfg + 8 * 5, 20);
+  const int limited = int(env.rng.below(8)), other = (limited + 1 + int(env.rng.below(7))) % 8;
+  const uint32_t first_set = 0x100 + 0x80 * uint32_t(env.rng.below(6));
   std::vector<uint64_t> lines;
-  for (uint32_t n = 0; n < 60; n++) lines.push_back(line_addr(2, 0x100 + n, 0x3300 + n));
+  for (uint32_t n = 0; n < 60; n++) lines.push_back(line_addr(limited, first_set + n, 0x3300 + n));
   for (auto line : lines) {
     push(env, int(line >> 9) % 4, line_read(line, 0xF, 5, 1));
     env.drain();
   }
-  for (uint32_t n = 0; n < 15; n++) push(env, 1, line_read(line_addr(3, 0x100 + n, 0x3300), 0xF, 5, 2));
+  for (uint32_t n = 0; n < 15; n++) push(env, 1, line_read(line_addr(other, first_set + n, 0x3300), 0xF, 5, 2));
   env.drain();
 
   auto held = [&] {
     int count = 0;
-    for (uint32_t n = 0; n < 80; n++) count += find_line(env, line_addr(2, 0x100 + n, 0x3300 + n)).part == 5;
+    for (uint32_t n = 0; n < 80; n++) count += find_line(env, line_addr(limited, first_set + n, 0x3300 + n)).part == 5;
     return count;
   };
   uint64_t memory_reads = env.mem->read_bursts();
   for (auto line : lines) push(env, 0, line_read(line, 0x2, 5, 3));
-  for (uint32_t n = 0; n < 15; n++) push(env, 2, line_read(line_addr(3, 0x100 + n, 0x3300), 0x2, 5, 4));
+  for (uint32_t n = 0; n < 15; n++) push(env, 2, line_read(line_addr(other, first_set + n, 0x3300), 0x2, 5, 4));
   env.drain();
   memory_reads = env.mem->read_bursts() - memory_reads;
   if (memory_reads != 40)
-    Log::error("quota_limit: reading 60 lines of slice 2 and 15 of slice 3 again made %llu memory reads, expected 40",
-               (unsigned long long)memory_reads);
-  if (held() != 20) Log::error("quota_limit: partition 5 holds %d lines of slice 2 with a quota of 20", held());
+    Log::error("quota_limit: reading 60 lines of slice %d and 15 of slice %d again made %llu memory reads, expected 40",
+               limited, other, (unsigned long long)memory_reads);
+  if (held() != 20)
+    Log::error("quota_limit: partition 5 holds %d lines of slice %d with a quota of 20", held(), limited);
 
   env.apb_write(kRegPartCfg + 8 * 5, 22);
   env.run(8);
-  for (uint32_t n = 60; n < 64; n++) push(env, int(n % 4), line_read(line_addr(2, 0x100 + n, 0x3300 + n), 0xF, 5, n % 16));
+  for (uint32_t n = 60; n < 64; n++) push(env, int(n % 4), line_read(line_addr(limited, first_set + n, 0x3300 + n), 0xF, 5, n % 16));
   env.drain();
   int count = held();
   if (count < 20 || count > 22)
     Log::error("quota_limit: four misses two lines below a quota of 22 left %d lines", count);
 }
 
-// Partition 7 fills every way of three sets of slice 1 with dirty lines,
+// Partition 7 fills every way of three sets of one slice with dirty lines,
 // then shrinks to ways 0 to 3 under its own traffic. New allocations must
 // follow the new mask four cycles after the write, and after the trim walk
 // the end-of-test check finds no line of 7 outside its mask and no dirty
 // data lost.
 TOP_TEST(trim_shrink) {
   env.require_invariants = true;
+  const int slice = int(env.rng.below(8));
   for (uint32_t set = 0; set < 3; set++)
     for (uint32_t tag = 0; tag < 16; tag++)
-      push(env, int(tag % 4), line_write(env, line_addr(1, 0x40 + set, 0x2100 + tag), 0xF, 7, tag));
+      push(env, int(tag % 4), line_write(env, line_addr(slice, 0x40 + set, 0x2100 + tag), 0xF, 7, tag));
   env.drain();
   for (int i = 0; i < 200; i++) {
     auto txn = random_burst(env.rng, env.rng.pct(50), 0xE800000, 0x20000, 8);

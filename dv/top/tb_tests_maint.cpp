@@ -957,19 +957,21 @@ TOP_TEST(way_disable_pending_fill) {
   std::vector<uint64_t> lines;
   std::set<uint64_t> fetched;
   env.mem->on_read = [&](int, uint64_t line, uint64_t) { fetched.insert(line); };
+  const int rotation = int(env.rng.below(4));
+  const uint32_t first_set = 0x3C0 - 8 * uint32_t(env.rng.below(64));
   for (uint32_t set = 0; set < 8; set++)
     for (int slice = 0; slice < 8; slice++) {
-      lines.push_back(line_addr(slice, 0x3C0 + set, 0x7B00));
-      auto read = make_read(lines.back(), 1, 5, kIncr, set);
+      lines.push_back(line_addr(slice, first_set + set, 0x7B00));
+      auto read = make_read(lines.back(), 1, 5, kIncr, uint32_t(env.rng.below(16)));
       read->user = part;
-      push(env, slice % 2, read);
+      push(env, (slice % 2 + rotation) % 4, read);
     }
   if (!env.run_until([&] { return fetched.size() >= lines.size(); }, 4000, "memory reads of the fills")) return;
   std::vector<TxnPtr> writes;
   for (size_t n = 0; n < lines.size(); n++) {
     auto write = make_write(env.rng, lines[n] + 4 * env.rng.below(16), 0, 2, kIncr, uint32_t(n & 15));
     write->user = part;
-    push(env, 2 + int(n % 2), write);
+    push(env, (2 + int(n % 2) + rotation) % 4, write);
     writes.push_back(write);
   }
   env.run(60);
@@ -1012,6 +1014,7 @@ TOP_TEST(way_disable_pending_fill) {
 TOP_TEST(maint_pending_fill) {
   const uint8_t part = 14;
   env.mem->cfg.latency = 1500;
+  const int rotation = int(env.rng.below(4));
   for (int round = 0; round < 2; round++) {
     const Scope scope = round ? kPartition : kRange;
     const uint32_t tag = 0x7B10 + uint32_t(round);
@@ -1021,16 +1024,16 @@ TOP_TEST(maint_pending_fill) {
     for (uint32_t set = 0; set < 8; set++)
       for (int slice = 0; slice < 8; slice++) {
         lines.push_back(line_addr(slice, 0x3D0 + set, tag));
-        auto read = make_read(lines.back(), 1, 5, kIncr, set);
+        auto read = make_read(lines.back(), 1, 5, kIncr, uint32_t(env.rng.below(16)));
         read->user = part;
-        push(env, slice % 2, read);
+        push(env, (slice % 2 + rotation) % 4, read);
       }
     if (!env.run_until([&] { return fetched.size() >= lines.size(); }, 4000, "memory reads of the fills")) return;
     std::vector<TxnPtr> writes;
     for (size_t n = 0; n < lines.size(); n++) {
       auto write = make_write(env.rng, lines[n] + 4 * env.rng.below(16), 0, 2, kIncr, uint32_t(n & 15));
       write->user = part;
-      push(env, 2 + int(n % 2), write);
+      push(env, (2 + int(n % 2) + rotation) % 4, write);
       writes.push_back(write);
     }
     env.run(60);

@@ -46,7 +46,8 @@ void expect_counts(Env &env, int part, uint64_t hit, uint64_t miss, uint64_t pf_
 // set replaces it ahead of a demand line hit twice.
 TOP_TEST(lowpri_prefetch_hit) {
   const uint8_t part = 6;
-  const uint64_t first = 0x70000000ULL / kLineBytes;
+  const uint64_t first = 0x70000000ULL / kLineBytes + 0x400 * env.rng.below(256);
+  const int port = int(env.rng.below(env.num_ports));
   env.apb_write(kRegPartWays + 8 * part, 0x0003);
   env.apb_write(kRegPartCfg + 8 * part, 2u << 16 | 16384);
   env.apb_write(kRegPfCtrl, 1 | 16 << 8);
@@ -57,7 +58,7 @@ TOP_TEST(lowpri_prefetch_hit) {
   env.mem->on_read = [&](int, uint64_t line, uint64_t) { fetched.insert(line); };
   auto train = make_read(first * kLineBytes, 7, 5, kIncr, 1);
   train->user = part;
-  push(env, 0, train);
+  push(env, port, train);
   env.run_until([&] { return fetched.size() >= 20; }, 8000, "16 prefetches after a stream of four lines");
   env.apb_write(kRegPfCtrl, 0);
   settle(env);
@@ -82,10 +83,11 @@ TOP_TEST(lowpri_prefetch_hit) {
   size_t reads_before = fetched.size();
   uint64_t count = prefetched.size();
   for (size_t n = 0; n < prefetched.size(); n++)
-    push(env, int(n % 4), line_read(prefetched[n], part, 0x2, uint32_t(n)));
+    push(env, int(n + size_t(port)) % 4, line_read(prefetched[n], part, 0x2, uint32_t(n)));
   expect_counts(env, part, count, 0, count, "first demand reads of prefetched lines");
   size_t again = count / 2;
-  for (size_t n = 0; n < again; n++) push(env, int(n % 4), line_read(prefetched[n], part, 0x2, uint32_t(n)));
+  for (size_t n = 0; n < again; n++)
+    push(env, int(n + size_t(port)) % 4, line_read(prefetched[n], part, 0x2, uint32_t(n)));
   expect_counts(env, part, count + again, 0, count, "second demand reads of prefetched lines");
   if (fetched.size() != reads_before) Log::error("lowpri_prefetch_hit: a demand read of a prefetched line reached memory");
   env.mem->on_read = nullptr;
@@ -130,9 +132,11 @@ TOP_TEST(prefetch_address_ends) {
                    (unsigned long long)line, ascending ? "ascending" : "descending", (unsigned long long)low,
                    (unsigned long long)(low + 15));
     };
+    const int port = int(env.rng.below(env.num_ports));
+    const uint32_t first_id = uint32_t(env.rng.below(16));
     for (int n = 0; n < 16; n++) {
       uint64_t line = ascending ? low + uint64_t(n) : low + 15 - uint64_t(n);
-      push(env, 0, line_read(line, 0, 0xF, uint32_t(n)));
+      push(env, port, line_read(line, 0, 0xF, (first_id + uint32_t(n)) % 16));
       env.run(24);
     }
     env.drain();

@@ -262,7 +262,7 @@ TOP_TEST(quota_tag_parity) {
 
     // Flip, then a pass over the set
     round.damaged = lines[env.rng.below(lines.size())];
-    uint32_t count_before = env.apb_read(kErrCountTag);
+    uint32_t count_before = env.apb_read(kErrCountTag) & 0xFFFF;
     if (!flip_tag(env, round.damaged, round.bit)) continue;
     uint64_t neighbour = line_addr(round.slice, uint32_t(round.damaged >> 9) & 1023, tag + 0x3F);
     auto pass = make_read(neighbour, 1, 5, kIncr, 1);
@@ -270,7 +270,7 @@ TOP_TEST(quota_tag_parity) {
     pass->user = kPassPart;
     push(env, int(env.rng.below(env.num_ports)), pass);
     env.drain();
-    uint32_t logged = env.apb_read(kErrCountTag) - count_before;
+    uint32_t logged = (env.apb_read(kErrCountTag) & 0xFFFF) - count_before;
     if (logged != 1)
       Log::error("quota_tag_parity: %s bit flipped, ERR_COUNT[5] rose by %u, expected 1", round.field, logged);
     if (find_line(env, round.damaged).way >= 0)
