@@ -11,8 +11,8 @@ namespace {
 
 constexpr int kMaxTxns = 64;        // bursts a port must hold, reads and writes together
 constexpr int kExtra = 8;           // bursts offered beyond the limit
-constexpr int kSlowMemory = 3000;   // memory latency that keeps every miss outstanding
-constexpr uint64_t kAcceptLimit = 2000;
+constexpr int kSlowMemory = 1500;   // memory latency that keeps every miss outstanding
+constexpr uint64_t kAcceptLimit = 1000;
 
 int accepted(const std::vector<TxnPtr> &txns) {
   return int(std::count_if(txns.begin(), txns.end(), [](const TxnPtr &txn) { return txn->t_addr != kNever; }));
@@ -125,9 +125,10 @@ TxnPtr line_read(Env &env, uint64_t addr) {
   return read;
 }
 
-// Full-line write hits, stashes, partial hits and write-throughs, some of
-// them into a region where memory answers SLVERR, so that a B given to the
-// wrong burst of an ID shows in its response
+// Full-line write hits, stashes, partial hits, FIXED bursts of 16 narrow
+// beats that give a piece per beat, bursts over four lines and
+// write-throughs, some of them into a region where memory answers SLVERR, so
+// that a B given to the wrong burst of an ID shows in its response
 struct WriteMix {
   std::vector<uint64_t> resident;
   uint64_t error_base;
@@ -137,7 +138,7 @@ struct WriteMix {
 TxnPtr mixed_write(Env &env, LinePicker &lines, WriteMix &mix, uint32_t id, int *expected) {
   TxnPtr write;
   *expected = kOkay;
-  switch (env.rng.below(5)) {
+  switch (env.rng.below(7)) {
     case 0:
       write = make_full_line_write(env.rng, line_of(lines.next()), id);
       write->cache = 0xF;
@@ -152,6 +153,14 @@ TxnPtr mixed_write(Env &env, LinePicker &lines, WriteMix &mix, uint32_t id, int 
     case 3:
       write = make_write(env.rng, lines.next() + 8 * env.rng.below(8), 0, 3, kIncr, id);
       write->cache = 0x2;
+      break;
+    case 4:
+      write = make_write(env.rng, mix.resident[env.rng.below(mix.resident.size())] + 4 * env.rng.below(16), 15, 2,
+                         kFixed, id);
+      break;
+    case 5:
+      write = make_write(env.rng, 0x7D000000ULL + 0x100 * env.rng.below(0x10000), 7, 5, kIncr, id);
+      write->cache = 0xF;
       break;
     default:
       write = make_write(env.rng, mix.error_base + uint64_t(mix.error_lines++) * kLineBytes + 4, 0, 2, kIncr, id);
