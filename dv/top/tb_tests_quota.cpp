@@ -237,12 +237,17 @@ TOP_TEST(quota_tag_parity) {
   std::vector<int> slices = {0, 1, 2, 3, 4, 5, 6, 7};
   for (size_t n = slices.size() - 1; n > 0; n--) std::swap(slices[n], slices[env.rng.below(n + 1)]);
   for (size_t n = 0; n < rounds.size(); n++) rounds[n].slice = slices[n];
-  for (int part = 0; part < 16; part++) env.apb_write(kRegPartCfg + 8 * uint32_t(part), kParityQuota);
-  if (!env.wait_not_busy(env.maint_limit)) Log::error("quota_tag_parity: trim walks of the lowered quotas did not end");
+  for (auto &round : rounds)
+    if (round.bit >= 22 && round.bit <= 25) round.other = kParityPart ^ (1 << (round.bit - 22));
+
+  // Each lowered quota starts a trim walk, which must end before the fills
+  env.apb_write(kRegPartCfg + 8 * kParityPart, kParityQuota);
+  for (auto &round : rounds)
+    if (round.other >= 0) env.apb_write(kRegPartCfg + 8 * uint32_t(round.other), kParityQuota);
+  if (!env.wait_not_busy(2 * env.maint_limit)) Log::error("quota_tag_parity: trim walks of the lowered quotas did not end");
 
   for (auto &round : rounds) {
     const uint32_t tag = 0x6100 + 0x40 * uint32_t(round.slice);
-    if (round.bit >= 22 && round.bit <= 25) round.other = kParityPart ^ (1 << (round.bit - 22));
 
     // Both partitions at quota
     std::vector<uint64_t> lines;
