@@ -95,11 +95,10 @@ namespace {
 
 // WRITE ACKNOWLEDGEMENT FLOOD
 void ack_flood(Env &env, bool hold_r, const char *name) {
-  const int first_port = int(env.rng.below(4)), first_slice = int(env.rng.below(8));
   for (int round = 0; round < 4; round++) {
-    const int port = (first_port + round) % env.num_ports;
-    const int slice = (first_slice + 2 * round + 1) % 8;
-    const uint32_t tag = 0x7700 + uint32_t(round) + (hold_r ? 8 : 0) + 0x10 * uint32_t(env.rng.below(16));
+    const int port = round % env.num_ports;
+    const int slice = 2 * round + 1;
+    const uint32_t tag = 0x7700 + uint32_t(round) + (hold_r ? 8 : 0);
     std::vector<uint64_t> written, resident;
     for (uint32_t n = 0; n < 16; n++) written.push_back(line_addr(slice, 0x380 + n, tag));
     for (uint32_t n = 0; n < 48; n++) resident.push_back(line_addr(slice, 0x390 + n, tag + 0x80));

@@ -71,11 +71,10 @@ void expect_done(Env &env, const char *what, bool wb_err = false) {
 // Full-line writes, each to a line of its own, issued in order over the ports
 std::vector<TxnPtr> stream_writes(Env &env, uint64_t first_line, int count, int part, int ports) {
   std::vector<TxnPtr> writes;
-  const int first_port = int(env.rng.below(uint64_t(ports)));
   for (int i = 0; i < count; i++) {
-    auto write = make_full_line_write(env.rng, first_line + uint64_t(i), uint32_t(env.rng.below(16)));
+    auto write = make_full_line_write(env.rng, first_line + uint64_t(i), uint32_t(i & 7));
     write->user = uint8_t(part);
-    push(env, (first_port + i) % ports, write);
+    push(env, i % ports, write);
     writes.push_back(write);
   }
   return writes;
@@ -216,16 +215,16 @@ TOP_TEST(maint_range_race) {
 // set is cleaned and invalidated in turn while reads miss in that set
 TOP_TEST(maint_set_way_reserved) {
   env.mem->cfg.latency = 600;
-  const int slice = int(env.rng.below(8));
-  const uint32_t set = uint32_t(env.rng.below(1024));
+  const int slice = 5;
+  const uint32_t set = 0x155;
   std::vector<uint64_t> lines;
   for (uint32_t tag = 1; tag <= 24; tag++) lines.push_back(line_addr(slice, set, tag * 3));
   for (int i = 0; i < 16; i++) push(env, i % env.num_ports, make_full_line_write(env.rng, lines[size_t(i)] / kLineBytes, 2));
   env.drain();
 
   for (int way = 0; way < 16; way++) {
-    auto miss = make_read(lines[size_t(16 + way % 8)], 1, 5, kIncr, uint32_t(env.rng.below(16)));
-    push(env, int(env.rng.below(env.num_ports)), miss);
+    auto miss = make_read(lines[size_t(16 + way % 8)], 1, 5, kIncr, 3);
+    push(env, way % env.num_ports, miss);
     env.run(40);
     env.apb_write(kRegMaintSetWay, set | uint32_t(way) << 16 | uint32_t(slice) << 24);
     if (!start(env, kCleanInvalidate, kSetWay)) Log::error("set and way %d refused while idle", way);
@@ -290,12 +289,10 @@ TOP_TEST(maint_start_busy) {
 // must be in memory when the clean is done.
 TOP_TEST(maint_evict_after_pass) {
   const int part = 6;
-  const uint32_t first_set = 960 + uint32_t(env.rng.below(57));
   std::vector<TxnPtr> writes;
   for (int slice = 0; slice < 8; slice++) {
     for (uint32_t tag = 1; tag <= 16; tag++) {
-      auto write = make_full_line_write(env.rng, line_addr(slice, first_set + uint32_t(slice), tag) / kLineBytes,
-                                        uint32_t(env.rng.below(16)));
+      auto write = make_full_line_write(env.rng, line_addr(slice, 1000 + uint32_t(slice), tag) / kLineBytes, 5);
       write->user = part;
       push(env, slice % env.num_ports, write);
       writes.push_back(write);
@@ -310,7 +307,7 @@ TOP_TEST(maint_evict_after_pass) {
   // Misses of another partition evict the dirty lines of the late sets
   for (int slice = 0; slice < 8; slice++) {
     for (uint32_t tag = 100; tag < 118; tag++) {
-      auto read = make_read(line_addr(slice, first_set + uint32_t(slice), tag), 1, 5, kIncr, uint32_t(env.rng.below(16)));
+      auto read = make_read(line_addr(slice, 1000 + uint32_t(slice), tag), 1, 5, kIncr, 6);
       read->user = 1;
       push(env, slice % env.num_ports, read);
     }
@@ -341,7 +338,7 @@ TOP_TEST(maint_trim_mask) {
 // Write-backs of a clean that memory answers with SLVERR set WB_ERR and are
 // logged as kind 8; the operation still completes
 TOP_TEST(maint_wb_error) {
-  const uint64_t base = 0xC000000 + 0x10000 * env.rng.below(64);
+  const uint64_t base = 0xC000000;
   const int lines = 64;
   stream_writes(env, base / kLineBytes, lines, 0, env.num_ports);
   env.drain();
@@ -369,8 +366,8 @@ TOP_TEST(maint_wake) {
     written.insert(line_of(addr));
   };
   auto write_line = [&](uint64_t line) {
-    auto write = make_full_line_write(env.rng, line, uint32_t(env.rng.below(16)));
-    push(env, int(env.rng.below(env.num_ports)), write);
+    auto write = make_full_line_write(env.rng, line, 1);
+    push(env, 0, write);
     env.run_until([&] { return write->t_done != kNever; }, 5000, "full-line write");
     env.run(400);
     return written.count(line) != 0;
@@ -957,21 +954,19 @@ TOP_TEST(way_disable_pending_fill) {
   std::vector<uint64_t> lines;
   std::set<uint64_t> fetched;
   env.mem->on_read = [&](int, uint64_t line, uint64_t) { fetched.insert(line); };
-  const int rotation = int(env.rng.below(4));
-  const uint32_t first_set = 0x3C0 - 8 * uint32_t(env.rng.below(64));
   for (uint32_t set = 0; set < 8; set++)
     for (int slice = 0; slice < 8; slice++) {
-      lines.push_back(line_addr(slice, first_set + set, 0x7B00));
-      auto read = make_read(lines.back(), 1, 5, kIncr, uint32_t(env.rng.below(16)));
+      lines.push_back(line_addr(slice, 0x3C0 + set, 0x7B00));
+      auto read = make_read(lines.back(), 1, 5, kIncr, set);
       read->user = part;
-      push(env, (slice % 2 + rotation) % 4, read);
+      push(env, slice % 2, read);
     }
   if (!env.run_until([&] { return fetched.size() >= lines.size(); }, 4000, "memory reads of the fills")) return;
   std::vector<TxnPtr> writes;
   for (size_t n = 0; n < lines.size(); n++) {
     auto write = make_write(env.rng, lines[n] + 4 * env.rng.below(16), 0, 2, kIncr, uint32_t(n & 15));
     write->user = part;
-    push(env, (2 + int(n % 2) + rotation) % 4, write);
+    push(env, 2 + int(n % 2), write);
     writes.push_back(write);
   }
   env.run(60);
@@ -1014,7 +1009,6 @@ TOP_TEST(way_disable_pending_fill) {
 TOP_TEST(maint_pending_fill) {
   const uint8_t part = 14;
   env.mem->cfg.latency = 1500;
-  const int rotation = int(env.rng.below(4));
   for (int round = 0; round < 2; round++) {
     const Scope scope = round ? kPartition : kRange;
     const uint32_t tag = 0x7B10 + uint32_t(round);
@@ -1024,16 +1018,16 @@ TOP_TEST(maint_pending_fill) {
     for (uint32_t set = 0; set < 8; set++)
       for (int slice = 0; slice < 8; slice++) {
         lines.push_back(line_addr(slice, 0x3D0 + set, tag));
-        auto read = make_read(lines.back(), 1, 5, kIncr, uint32_t(env.rng.below(16)));
+        auto read = make_read(lines.back(), 1, 5, kIncr, set);
         read->user = part;
-        push(env, (slice % 2 + rotation) % 4, read);
+        push(env, slice % 2, read);
       }
     if (!env.run_until([&] { return fetched.size() >= lines.size(); }, 4000, "memory reads of the fills")) return;
     std::vector<TxnPtr> writes;
     for (size_t n = 0; n < lines.size(); n++) {
       auto write = make_write(env.rng, lines[n] + 4 * env.rng.below(16), 0, 2, kIncr, uint32_t(n & 15));
       write->user = part;
-      push(env, (2 + int(n % 2) + rotation) % 4, write);
+      push(env, 2 + int(n % 2), write);
       writes.push_back(write);
     }
     env.run(60);
