@@ -349,7 +349,9 @@ reproduced with its seed (``+verilator+seed+N``).
        fill the port, then the exclusive writes among plain writes with B
        held, after another port wrote a random few of the reserved lines.
        Each exclusive write gets EXOKAY unless its line was written, and
-       OKAY then. The port holds exactly 64 in both halves.
+       OKAY then. The port holds exactly 64 in both halves. Every test
+       of this group checks ``ar_ready`` and ``aw_ready`` in every cycle
+       against the specification's table of bursts outstanding.
      - known failure
    * - ``top_fill_half_error``
      - Memory fails one beat of an allocating fill with SLVERR or DECERR.

@@ -1100,6 +1100,7 @@ namespace {
 
 // LARGE RANGES
 constexpr uint64_t kCacheLines = 131072;
+constexpr uint64_t kRangeWalkLimit = 40000;   // a walk of every set under this traffic takes about 6,300 cycles
 
 struct RangeLines {
   uint64_t first, last;              // addresses of the first and last line of the range
@@ -1186,7 +1187,7 @@ TOP_TEST(maint_range_large) {
     env.run(100);
     uint64_t begin = start_cycle(env);
     if (!start(env, op, kRange)) Log::error("%s: refused while idle", what);
-    if (!wait_idle(env, 300000, what)) return;
+    if (!wait_idle(env, kRangeWalkLimit, what)) return;
     Log::info("%s: DONE %llu cycles after the start", what, (unsigned long long)(env.now() - begin));
     expect_done(env, what);
 
@@ -1235,7 +1236,7 @@ TOP_TEST(maint_range_large) {
   }
   env.run(100);
   if (!start(env, kInvalidate, kRange)) Log::error("invalidate of a large range: refused while idle");
-  if (!wait_idle(env, 300000, "invalidate of a large range")) return;
+  if (!wait_idle(env, kRangeWalkLimit, "invalidate of a large range")) return;
   expect_done(env, "invalidate of a large range");
   env.drain();
   env.mem->on_write = nullptr;
