@@ -26,8 +26,7 @@ int written(const std::vector<TxnPtr> &txns) {
   return int(std::count_if(txns.begin(), txns.end(), [](const TxnPtr &txn) { return txn->t_last_w != kNever; }));
 }
 
-// Fresh lines, each in a set and tag of its own, spread over the slices
-// given by mask
+// Lines at a random slice of the mask, set and tag, none picked twice
 class LinePicker {
  public:
   LinePicker(Env &env, uint32_t tag_base) : env_(env), tag_base_(tag_base) {}
