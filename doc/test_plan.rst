@@ -49,11 +49,16 @@ test that cannot find the arrays, or cannot finish a pending trim, logs that
 the check did not run, and ``top_invariants`` and ``top_invariants_clean``
 fail in that case.
 
-Each directed test draws part of its case from the seed: the ports, IDs and
-slices it uses, address offsets, burst lengths, delays, which port stalls and
-which bits are flipped. The structure of the case and every check stay the
-same, so seeds 1 to 3 run three different cases of it. A failure is
-reproduced with its seed (``+verilator+seed+N``).
+Most directed tests draw part of their case from the seed: the ports, IDs
+and slices they use, address offsets, burst lengths, delays, which port
+stalls and which bits are flipped. The structure of each case and every
+check stay the same, so seeds 1 to 3 run three different cases. A failure is
+reproduced with its seed (``+verilator+seed+N``). The tests of maintenance
+operations, way disable and trim walks, apart from
+``top_maint_range_large`` and ``top_trim_shrink``, the write
+acknowledgement floods and ``top_write_starvation`` keep the traffic they
+had, with no seed-driven part added, because such versions of them have not
+been run on every seed yet.
 
 .. list-table::
    :header-rows: 1
