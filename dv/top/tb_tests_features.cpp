@@ -187,6 +187,7 @@ uint64_t poison_line(Env &env, int slice, uint32_t set, uint32_t tag, int half) 
 // 10 of two ways; then random traffic where hit plus miss must equal the
 // demand pieces of every partition
 TOP_TEST(counters) {
+  const int rotation = int(env.rng.below(4));
   env.apb_write(kRegPfCtrl, 0);
   env.apb_write(kRegPartWays + 8 * 9, 0x0003);
   env.apb_write(kRegPartWays + 8 * 10, 0x0003);
@@ -207,39 +208,43 @@ TOP_TEST(counters) {
   for (int p = 1; p <= 6; p++) {
     uint8_t part = uint8_t(p);
     int lines = 3 + p;
-    uint64_t base = 0x30000000ULL + uint64_t(p) * 0x1000000ULL;
+    uint64_t base = 0x30000000ULL + uint64_t(p) * 0x1000000ULL + 0x10000 * env.rng.below(16);
     auto at = [&](int region, int n) { return base + uint64_t(region) * 0x100000 + uint64_t(n) * 0x1040; };
 
     // Allocating read misses, then read and partial write hits
-    for (int n = 0; n < lines; n++) tally.push(env, n % 4, line_read(at(0, n), 0xF, part, uint32_t(n)));
+    for (int n = 0; n < lines; n++) tally.push(env, (n + rotation) % 4, line_read(at(0, n), 0xF, part, uint32_t(n)));
     env.drain();
-    for (int n = 0; n < lines; n++) tally.push(env, (n + 1) % 4, line_read(at(0, n), 0x2, part, uint32_t(n)));
+    for (int n = 0; n < lines; n++)
+      tally.push(env, (n + 1 + rotation) % 4, line_read(at(0, n), 0x2, part, uint32_t(n)));
     env.drain();
     for (int n = 0; n < lines; n++) {
       auto write = make_write(env.rng, at(0, n) + 8, 0, 3, kIncr, uint32_t(n));
       write->user = part;
       write->cache = 0x2;
-      tally.push(env, (n + 2) % 4, write);
+      tally.push(env, (n + 2 + rotation) % 4, write);
     }
     env.drain();
     expected[p][kMiss] += uint64_t(lines);
     expected[p][kHit] += 2 * uint64_t(lines);
 
     // Stashes, then non-allocating reads that miss twice
-    for (int n = 0; n < lines; n++) tally.push(env, n % 4, line_write(env, at(1, n), 0xF, part, uint32_t(n)));
-    for (int n = 0; n < lines; n++) tally.push(env, (n + 3) % 4, line_read(at(2, n), 0x2, part, uint32_t(n)));
+    for (int n = 0; n < lines; n++)
+      tally.push(env, (n + rotation) % 4, line_write(env, at(1, n), 0xF, part, uint32_t(n)));
+    for (int n = 0; n < lines; n++)
+      tally.push(env, (n + 3 + rotation) % 4, line_read(at(2, n), 0x2, part, uint32_t(n)));
     env.drain();
-    for (int n = 0; n < lines; n++) tally.push(env, (n + 1) % 4, line_read(at(2, n), 0x2, part, uint32_t(n)));
+    for (int n = 0; n < lines; n++)
+      tally.push(env, (n + 1 + rotation) % 4, line_read(at(2, n), 0x2, part, uint32_t(n)));
     env.drain();
     expected[p][kMiss] += 3 * uint64_t(lines);
 
     // A burst of four pieces, and a write with no strobe, which is not counted
     auto wide = make_read(at(3, 0), 7, 5, kIncr, 1);
     wide->user = part;
-    tally.push(env, 0, wide);
+    tally.push(env, rotation, wide);
     auto empty = make_write(env.rng, at(3, 8), 1, 5, kIncr, 2, 0);
     empty->user = part;
-    tally.push(env, 1, empty);
+    tally.push(env, (1 + rotation) % 4, empty);
     env.drain();
     expected[p][kMiss] += 4;
   }
@@ -249,25 +254,29 @@ TOP_TEST(counters) {
   // partition 11 hits the partition-9 line left, which keeps its partition,
   // so the next eviction by partition 10 counts for 9 or 10, never 11.
   uint64_t evict_lines[5];
-  for (uint32_t n = 0; n < 5; n++) evict_lines[n] = line_addr(3, 0x3A1, 0x500 + n);
+  const int evict_slice = int(env.rng.below(8));
+  const uint32_t evict_set = 0x3A1 - uint32_t(env.rng.below(0x100));
+  for (uint32_t n = 0; n < 5; n++) evict_lines[n] = line_addr(evict_slice, evict_set, 0x500 + n);
   for (int n = 0; n < 3; n++) {
-    tally.push(env, 0, line_read(evict_lines[n], 0xF, 9, uint32_t(n)));
+    tally.push(env, rotation, line_read(evict_lines[n], 0xF, 9, uint32_t(n)));
     env.drain();
   }
-  tally.push(env, 1, line_read(evict_lines[3], 0xF, 10, 4));
+  tally.push(env, (1 + rotation) % 4, line_read(evict_lines[3], 0xF, 10, 4));
   env.drain();
   expected[9][kMiss] += 3;
   expected[10][kMiss] += 1;
   bool survivor = false;
   for (int n = 0; n < 3 && !survivor; n++) {
     uint64_t memory_reads = env.mem->read_bursts();
-    tally.push(env, 2, line_read(evict_lines[n], 0x2, 11, 5));
+    tally.push(env, (2 + rotation) % 4, line_read(evict_lines[n], 0x2, 11, 5));
     env.drain();
     survivor = env.mem->read_bursts() == memory_reads;
     expected[11][survivor ? kHit : kMiss] += 1;
   }
-  if (!survivor) Log::error("counters: no partition-9 line of slice 3 set 0x3a1 left after one eviction by partition 10");
-  tally.push(env, 3, line_read(evict_lines[4], 0xF, 10, 6));
+  if (!survivor)
+    Log::error("counters: no partition-9 line of slice %d set 0x%x left after one eviction by partition 10", evict_slice,
+               evict_set);
+  tally.push(env, (3 + rotation) % 4, line_read(evict_lines[4], 0xF, 10, 6));
   env.drain();
   expected[10][kMiss] += 1;
 
@@ -359,37 +368,38 @@ TOP_TEST(counters_prefetch) {
 
 // INTERRUPTS
 TOP_TEST(irq_ecc_corrected) {
-  uint64_t addr = 0x2400000;
+  uint64_t addr = 0x2400000 + kLineBytes * env.rng.below(0x100);
   irq_case(env, 0, 0, [&] {
-    push(env, 0, line_write(env, addr, 0xF, 0));
+    push(env, int(env.rng.below(env.num_ports)), line_write(env, addr, 0xF, 0));
     env.drain();
-    flip_data_bits(env, addr, 0, {33});
-    push(env, 1, line_read(addr, 0x2, 0));
+    flip_data_bits(env, addr, int(env.rng.below(2)), {int(env.rng.below(266))});
+    push(env, int(env.rng.below(env.num_ports)), line_read(addr, 0x2, 0));
   });
 }
 
 TOP_TEST(irq_ecc_clean_uncorr) {
-  uint64_t addr = 0x2410000;
+  uint64_t addr = 0x2410000 + kLineBytes * env.rng.below(0x100);
   irq_case(env, 1, 1, [&] {
-    push(env, 0, line_read(addr, 0xF, 0));
+    push(env, int(env.rng.below(env.num_ports)), line_read(addr, 0xF, 0));
     env.drain();
-    flip_data_bits(env, addr, 1, {12, 13});
+    int bit = int(env.rng.below(255));
+    flip_data_bits(env, addr, int(env.rng.below(2)), {bit, bit + 1});
     auto read = line_read(addr, 0x2, 0);
-    push(env, 1, read);
+    push(env, int(env.rng.below(env.num_ports)), read);
     env.drain();
     check_resp(*read, kOkay, "read of a clean line with a double-bit error");
   });
 }
 
 TOP_TEST(irq_ecc_dirty_uncorr) {
-  uint64_t addr = 0x2420000;
+  uint64_t addr = 0x2420000 + kLineBytes * env.rng.below(0x100);
   irq_case(env, 2, 2, [&] {
-    push(env, 0, line_write(env, addr, 0xF, 0));
+    push(env, int(env.rng.below(env.num_ports)), line_write(env, addr, 0xF, 0));
     env.drain();
-    flip_data_bits(env, addr, 0, {100, 260});
+    flip_data_bits(env, addr, 0, {int(env.rng.below(256)), 256 + int(env.rng.below(10))});
     env.ecc_lines.insert(line_of(addr));
     auto read = make_read(addr, 0, 5, kIncr, 2);
-    push(env, 1, read);
+    push(env, int(env.rng.below(env.num_ports)), read);
     env.drain();
     check_resp(*read, kSlverr, "read of a dirty half with a double-bit error");
   });
@@ -399,11 +409,11 @@ TOP_TEST(irq_poison_read) {
   env.apb_write(kRegPartWays + 8 * kOneWay, 0x0001);
   uint64_t addr = 0;
   irq_case(env, 3, 3, [&] {
-    addr = poison_line(env, 2, 0x1D0, 0x600, 1);
+    addr = poison_line(env, int(env.rng.below(8)), 0x1D0 + uint32_t(env.rng.below(16)), 0x600, 1);
     env.apb_write(kRegIrqStatus, kIrqAll);
     env.apb_write(kRegErrStatus, 1);
     auto read = make_read(addr + 32, 0, 5, kIncr, 3);
-    push(env, 2, read);
+    push(env, int(env.rng.below(env.num_ports)), read);
     env.drain();
     check_resp(*read, kSlverr, "read of a poisoned half");
   });
@@ -416,31 +426,33 @@ TOP_TEST(irq_poison_full) {
   irq_case(
       env, 4, 4,
       [&] {
+        int slice = int(env.rng.below(8));
+        uint32_t first_set = 0x1E0 + uint32_t(env.rng.below(16));
         for (uint32_t n = 0; n <= uint32_t(kPoisonEntries); n++)
-          poison_line(env, 6, 0x1E0 + n, 0x700 + 32 * n, int(n & 1));
+          poison_line(env, slice, first_set + n, 0x700 + 32 * n, int(env.rng.below(2)));
       },
       false);
 }
 
 TOP_TEST(irq_tag_parity) {
-  uint64_t addr = 0x2430000;
+  uint64_t addr = 0x2430000 + kLineBytes * env.rng.below(0x100);
   irq_case(env, 5, 5, [&] {
-    push(env, 0, line_read(addr, 0xF, 0));
+    push(env, int(env.rng.below(env.num_ports)), line_read(addr, 0xF, 0));
     env.drain();
-    flip_tag(env, addr, 0);
+    flip_tag(env, addr, int(env.rng.below(28)));
     auto read = line_read(addr, 0x2, 0);
-    push(env, 1, read);
+    push(env, int(env.rng.below(env.num_ports)), read);
     env.drain();
     check_resp(*read, kOkay, "read of a line whose tag entry fails parity");
   });
 }
 
 TOP_TEST(irq_fill_resp) {
-  uint64_t addr = 0x2440000;
+  uint64_t addr = 0x2440000 + kLineBytes * env.rng.below(0x100);
   irq_case(env, 6, 6, [&] {
     env.mem->regions.push_back({addr, addr + kLineBytes, kDecerr, true, false});
     auto read = line_read(addr, 0xF, 0);
-    push(env, 0, read);
+    push(env, int(env.rng.below(env.num_ports)), read);
     env.drain();
     env.mem->regions.clear();
     check_resp(*read, kDecerr, "fill that returns DECERR");
@@ -448,12 +460,12 @@ TOP_TEST(irq_fill_resp) {
 }
 
 TOP_TEST(irq_write_thru_resp) {
-  uint64_t addr = 0x2450000;
+  uint64_t addr = 0x2450000 + kLineBytes * env.rng.below(0x100);
   irq_case(env, 7, 7, [&] {
     env.mem->regions.push_back({addr, addr + kLineBytes, kSlverr, false, true});
-    auto write = make_write(env.rng, addr + 16, 0, 2, kIncr, 1);
+    auto write = make_write(env.rng, addr + 4 * env.rng.below(16), 0, 2, kIncr, uint32_t(env.rng.below(16)));
     write->cache = 0x2;
-    push(env, 0, write);
+    push(env, int(env.rng.below(env.num_ports)), write);
     env.drain();
     env.mem->regions.clear();
     check_resp(*write, kSlverr, "write-through that returns SLVERR");
@@ -462,9 +474,9 @@ TOP_TEST(irq_write_thru_resp) {
 
 TOP_TEST(irq_write_back_resp) {
   env.apb_write(kRegPartWays + 8 * kOneWay, 0x0001);
-  uint64_t addr = line_addr(4, 0x2E2, 0x800);
+  uint64_t addr = line_addr(int(env.rng.below(8)), 0x2E0 + uint32_t(env.rng.below(16)), 0x800);
   irq_case(env, 8, 8, [&] {
-    push(env, 0, line_write(env, addr, 0xF, kOneWay));
+    push(env, int(env.rng.below(env.num_ports)), line_write(env, addr, 0xF, kOneWay));
     env.drain();
     env.mem->regions.push_back({addr, addr + kLineBytes, kSlverr, false, true});
     WriteBackWatch watch(env, line_of(addr));
@@ -477,7 +489,7 @@ TOP_TEST(irq_write_back_resp) {
 
 TOP_TEST(irq_maint_done) {
   irq_case(env, 16, -1, [&] {
-    push(env, 0, line_write(env, 0x2460000, 0xF, 0));
+    push(env, int(env.rng.below(env.num_ports)), line_write(env, 0x2460000 + kLineBytes * env.rng.below(0x100), 0xF, 0));
     env.drain();
     auto result = env.maint(1, 3, env.maint_limit);
     if (result != Env::MaintResult::kDone) Log::error("irq_maint_done: clean of scope all did not complete");
@@ -491,8 +503,9 @@ TOP_TEST(irq_maint_done) {
 // B carries its response. Kind 6 is logged every round, kind 7 on rounds
 // where memory refuses the write-through.
 TOP_TEST(merge_fill_slverr_many) {
+  const int first_slice = int(env.rng.below(8));
   for (int round = 0; round < 8; round++) {
-    uint64_t base = line_addr(round % 8, 0x2D0 + uint32_t(round), 0x91);
+    uint64_t base = line_addr((first_slice + round) % 8, 0x2D0 + uint32_t(round), 0x91 + uint32_t(env.rng.below(64)));
     uint64_t line = line_of(base);
     Resp write_resp = round & 1 ? kSlverr : kOkay;
     env.mem->regions.push_back({base, base + kLineBytes, kSlverr, true, (round & 1) != 0});
@@ -574,13 +587,15 @@ TOP_TEST(merge_fill_slverr_many) {
 // half brings back good data with OKAY.
 TOP_TEST(dirty_victim_poison) {
   env.apb_write(kRegPartWays + 8 * kOneWay, 0x0001);
+  const int rotation = int(env.rng.below(8));
   for (int round = 0; round < 4; round++) {
     int half = round & 1;
-    int slice = 2 * round + 1;
-    uint64_t addr = line_addr(slice, 0x2F0 + uint32_t(round), 0x900);
-    push(env, 0, line_write(env, addr, 0xF, kOneWay, 1));
+    int slice = (2 * round + 1 + rotation) % 8;
+    int first_bit = int(env.rng.below(255));
+    uint64_t addr = line_addr(slice, 0x2F0 + uint32_t(round) + 4 * uint32_t(env.rng.below(64)), 0x900);
+    push(env, int(env.rng.below(env.num_ports)), line_write(env, addr, 0xF, kOneWay, 1));
     env.drain();
-    flip_data_bits(env, addr, half, {20, 211});
+    flip_data_bits(env, addr, half, {first_bit, first_bit + 1});
     env.ecc_lines.insert(line_of(addr));
     uint32_t poison_before = err_count(env, 3);
     {
@@ -728,60 +743,64 @@ TOP_TEST(reset_clears_state) {
 }
 
 // PARTITIONS
-// Partition 5 with a quota of 20 lines reads 60 lines of slice 2 in turn, in
+// Partition 5 with a quota of 20 lines reads 60 lines of one slice in turn, in
 // 60 sets, with the allocate hint. The first 20 allocate and the rest behave
 // as non-allocating, so reading all 60 again goes to memory exactly 40 times.
 // Raising the quota to 22 and sending four allocating misses at once must
 // leave 20 to 22 lines, because misses decided back to back may be refused
-// up to two lines below the quota. Slice 3 is not limited by slice 2's count.
+// up to two lines below the quota. Another slice is not limited by that count.
 // The prefetcher is off so that memory reads are demand reads.
 TOP_TEST(quota_limit) {
   env.require_invariants = true;
   env.apb_write(kRegPfCtrl, 0);
   env.apb_write(kRegPartCfg + 8 * 5, 20);
+  const int limited = int(env.rng.below(8)), other = (limited + 1 + int(env.rng.below(7))) % 8;
+  const uint32_t first_set = 0x100 + 0x80 * uint32_t(env.rng.below(6));
   std::vector<uint64_t> lines;
-  for (uint32_t n = 0; n < 60; n++) lines.push_back(line_addr(2, 0x100 + n, 0x3300 + n));
+  for (uint32_t n = 0; n < 60; n++) lines.push_back(line_addr(limited, first_set + n, 0x3300 + n));
   for (auto line : lines) {
     push(env, int(line >> 9) % 4, line_read(line, 0xF, 5, 1));
     env.drain();
   }
-  for (uint32_t n = 0; n < 15; n++) push(env, 1, line_read(line_addr(3, 0x100 + n, 0x3300), 0xF, 5, 2));
+  for (uint32_t n = 0; n < 15; n++) push(env, 1, line_read(line_addr(other, first_set + n, 0x3300), 0xF, 5, 2));
   env.drain();
 
   auto held = [&] {
     int count = 0;
-    for (uint32_t n = 0; n < 80; n++) count += find_line(env, line_addr(2, 0x100 + n, 0x3300 + n)).part == 5;
+    for (uint32_t n = 0; n < 80; n++) count += find_line(env, line_addr(limited, first_set + n, 0x3300 + n)).part == 5;
     return count;
   };
   uint64_t memory_reads = env.mem->read_bursts();
   for (auto line : lines) push(env, 0, line_read(line, 0x2, 5, 3));
-  for (uint32_t n = 0; n < 15; n++) push(env, 2, line_read(line_addr(3, 0x100 + n, 0x3300), 0x2, 5, 4));
+  for (uint32_t n = 0; n < 15; n++) push(env, 2, line_read(line_addr(other, first_set + n, 0x3300), 0x2, 5, 4));
   env.drain();
   memory_reads = env.mem->read_bursts() - memory_reads;
   if (memory_reads != 40)
-    Log::error("quota_limit: reading 60 lines of slice 2 and 15 of slice 3 again made %llu memory reads, expected 40",
-               (unsigned long long)memory_reads);
-  if (held() != 20) Log::error("quota_limit: partition 5 holds %d lines of slice 2 with a quota of 20", held());
+    Log::error("quota_limit: reading 60 lines of slice %d and 15 of slice %d again made %llu memory reads, expected 40",
+               limited, other, (unsigned long long)memory_reads);
+  if (held() != 20)
+    Log::error("quota_limit: partition 5 holds %d lines of slice %d with a quota of 20", held(), limited);
 
   env.apb_write(kRegPartCfg + 8 * 5, 22);
   env.run(8);
-  for (uint32_t n = 60; n < 64; n++) push(env, int(n % 4), line_read(line_addr(2, 0x100 + n, 0x3300 + n), 0xF, 5, n % 16));
+  for (uint32_t n = 60; n < 64; n++) push(env, int(n % 4), line_read(line_addr(limited, first_set + n, 0x3300 + n), 0xF, 5, n % 16));
   env.drain();
   int count = held();
   if (count < 20 || count > 22)
     Log::error("quota_limit: four misses two lines below a quota of 22 left %d lines", count);
 }
 
-// Partition 7 fills every way of three sets of slice 1 with dirty lines,
+// Partition 7 fills every way of three sets of one slice with dirty lines,
 // then shrinks to ways 0 to 3 under its own traffic. New allocations must
 // follow the new mask four cycles after the write, and after the trim walk
 // the end-of-test check finds no line of 7 outside its mask and no dirty
 // data lost.
 TOP_TEST(trim_shrink) {
   env.require_invariants = true;
+  const int slice = int(env.rng.below(8));
   for (uint32_t set = 0; set < 3; set++)
     for (uint32_t tag = 0; tag < 16; tag++)
-      push(env, int(tag % 4), line_write(env, line_addr(1, 0x40 + set, 0x2100 + tag), 0xF, 7, tag));
+      push(env, int(tag % 4), line_write(env, line_addr(slice, 0x40 + set, 0x2100 + tag), 0xF, 7, tag));
   env.drain();
   for (int i = 0; i < 200; i++) {
     auto txn = random_burst(env.rng, env.rng.pct(50), 0xE800000, 0x20000, 8);
