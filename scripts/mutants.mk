@@ -18,6 +18,11 @@ mutant-$(1): bench-$(2)
 endef
 $(foreach row,$(MUTANT_ROWS),$(eval $(call mutant_rule,$(word 1,$(subst :, ,$(row))),$(word 2,$(subst :, ,$(row))))))
 
+# Every row's old text must stand on its recorded file and line
+.PHONY: mutants-check
+mutants-check:
+	python3 scripts/mutants.py check
+
 .PHONY: mutants
 mutants: $(addprefix mutant-,$(MUTANT_IDS))
 	python3 scripts/mutants.py report --build $(MUTANT_DIR)

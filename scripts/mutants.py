@@ -308,6 +308,38 @@ def copy(args):
     return 0
 
 
+def check(args):
+    """Fails when a row's old text is not on its recorded line, and says where it is now."""
+    rows = select(read_table(), args)
+    if not rows:
+        print("mutants: the table has no rows")
+        return 1
+    sources = []
+    for folder, _dirs, names in os.walk(os.path.join(ROOT, "rtl")):
+        sources += [os.path.relpath(os.path.join(folder, name), ROOT)
+                    for name in names if name.endswith(".sv")]
+    wrong = 0
+    for row in rows:
+        ident, _unit, _kind, path, number, old, _new, _test = row
+        try:
+            with open(os.path.join(ROOT, path)) as handle:
+                lines = handle.read().split("\n")
+        except OSError:
+            lines = None
+        if lines is not None and 0 < int(number) <= len(lines) and lines[int(number) - 1].strip() == old:
+            continue
+        wrong += 1
+        found = []
+        for source in sorted(sources):
+            with open(os.path.join(ROOT, source)) as handle:
+                found += [f"{source}:{index}" for index, text in enumerate(handle, 1)
+                          if text.strip() == old]
+        where = "file missing" if lines is None else "not on line " + number
+        print(f"{ident}\t{path}\t{where}; text now at: {', '.join(found) or 'nowhere'}")
+    print(f"mutants: {len(rows) - wrong} of {len(rows)} rows match their file and line")
+    return 1 if wrong else 0
+
+
 def run(args):
     rows = select(read_table(), args)
     if not rows:
@@ -329,7 +361,7 @@ def main():
     draw_parser.add_argument("--test", required=True)
     draw_parser.add_argument("--count", type=int, required=True)
     draw_parser.add_argument("files", nargs="+")
-    for name in ("run", "one", "report", "copy"):
+    for name in ("run", "one", "report", "copy", "check"):
         sub_parser = sub.add_parser(name)
         sub_parser.add_argument("--build", default="build/mutants")
         sub_parser.add_argument("--jobs", type=int, default=4)
@@ -341,7 +373,8 @@ def main():
     if args.command == "draw":
         draw(args)
         return 0
-    return {"run": run, "one": one, "report": report, "copy": copy}[args.command](args)
+    commands = {"run": run, "one": one, "report": report, "copy": copy, "check": check}
+    return commands[args.command](args)
 
 
 if __name__ == "__main__":
