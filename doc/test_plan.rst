@@ -825,86 +825,106 @@ The model drives the file as the slice does:
 - Of a target, only the halves, the critical half and a two-bit response tag
   are free.
 
+Every property is written once, in ``dv/formal/mshr/mxl_mshr_checker.sv``.
+The model instantiates that checker, and ``dv/formal/mshr/mxl_mshr_bind.sv``
+binds the same module into every ``mxl_mshr_file`` of the slice testbench,
+so each property also runs as concurrent SVA in every slice test. Each is a
+clocked assertion of one expression over registered history, the form that
+Yosys proves and Verilator runs.
+
 .. list-table::
    :header-rows: 1
-   :widths: 46 30 24
+   :widths: 62 38
 
    * - Property
-     - Concurrent SVA (Verilator)
-     - Formal assertion
+     - Assertion
    * - No line is owned by two MSHRs
      - ``a_line_once``
-     - ``mxl_mshr_file_props``
    * - No reserved way of a set is owned by two MSHRs
      - ``a_way_once``
-     - ``mxl_mshr_file_props``
    * - An entry matched by a request in S1 to S3 stays valid, keeps its line
-       and is neither freed nor reallocated until the request leaves S3
-     - ``a_pinned_not_freed``, ``a_pinned_valid``, ``a_pinned_not_reused``
-     - ``mxl_mshr_file_props``, ``f_probe_held``
-   * - Every merged write is acknowledged exactly once, from its own entry,
-       before that entry frees
+       and is neither freed nor reallocated while it is matched
+     - ``a_pinned_valid``, ``a_pinned_line_kept``, ``a_pinned_not_freed``,
+       ``a_pinned_not_reused``
+   * - Every merged write is acknowledged once, before its entry frees, and
+       the acknowledgement carries the entry's oldest merged write and its
+       own MSHR index
      - ``a_ack_owed``, ``a_acks_done_at_free``, ``a_alloc_owes_nothing``,
-       ``a_acked_before_free``
-     - ``mxl_mshr_file_props``, ``f_named_ack_once``,
-       ``f_named_not_lost``
-   * - No entry frees while a memory response for it is still to come
-     - ``a_rsp_owner`` (only a stray response to a free entry)
-     - ``f_memory_quiet_at_free``
+       ``a_acked_before_free``, ``a_ack_names_target``
+   * - No entry frees while a fetch beat or write-through B for it is still
+       to come
+     - ``a_memory_quiet_at_free``
    * - A fill event that may start waits at most one cycle, and a started
        event ends after one accepted cycle per step and per merged write
      - ``a_start_waits_once``, ``a_event_steps``
-     - ``f_start_waits_once``, ``f_event_steps``
+   * - An entry whose memory traffic is over and whose merged bytes are
+       written frees within a bound (24 cycles in the proof, 4,096 in
+       simulation)
+     - ``a_progress``
 
-The concurrent forms sit at the end of ``mxl_mshr_file`` and run in every
-slice test. The formal forms are immediate assertions in
-``mxl_mshr_file_props`` and in the model, because Yosys proves no
-implication. A merged write is followed by name: the model holds one
-arbitrary tag fixed and accepts a merge of that tag only while no other
-merge of it is waiting for its acknowledgement.
+The merged-write lists have a proof of their own, ``make
+formal-mxl_mshr_wlist`` (``dv/formal/mshr/mxl_mshr_wlist.sby``). The checker
+``mxl_mshr_wlist_checker`` keeps a reference queue per MSHR and asserts that
+every merged target leaves exactly once, from its own MSHR, in merge order,
+that ``pending_o`` shows a non-empty queue and that ``cur_last_o`` marks the
+last target. It is also bound into every ``mxl_mshr_wlist`` of the slice
+testbench. The harness runs the list alone at 2 MSHRs, a store of 3 entries
+and 2-bit targets, and assumes only what the MSHR file promises and the
+list's own assertions check in simulation: a pop names a pending list, an
+allocation an empty one, a merge never goes to the list being popped, and a
+merge into the store finds a free entry.
 
 .. list-table::
    :header-rows: 1
 
-   * - Task
+   * - Proof and task
      - MSHRs
      - Engine
      - Depth
      - Result
-   * - ``bmc4``
+     - CPU time
+   * - ``mxl_mshr_hazard`` ``bmc4``
      - 4
      - abc bmc3
      - 16 cycles
-     - Pass, 2 minutes
-   * - ``bmc2``
+     - @BMC4@
+   * - ``mxl_mshr_hazard`` ``bmc2``
      - 2
      - abc bmc3
      - 17 cycles
-     - Pass, 3 minutes
-   * - ``reach``
-     - 4
-     - smtbmc yices, cover
-     - 20 cycles
-     - Every cover point reached, 40 seconds
+     - @BMC2@
+   * - ``mxl_mshr_wlist`` ``prove``
+     - 2
+     - abc pdr
+     - unbounded
+     - @WLIST@
 
-The three tasks above are the default tasks of the file, and both proofs
-are bounded. Times are for a task run alone. sby runs the three side by
-side, and the whole target took about five minutes. The ``reach`` task shows what the depth reaches at four MSHRs. A
-fill event is held back behind S3 and a merged write is acknowledged at step
-10, an entry with merged writes frees at step 11, and a freed entry is
-allocated again at step 12. A failed fill with merged data that turns into a
-write-through at its tag pass first appears at step 18, beyond both bounded
-proofs, so that path is covered by the slice tests only. One run of ``bmc4``
-to depth 17 also passed, in about nine minutes, and is left out of the target
-for its time.
+The list proof is unbounded. The hazard proof is bounded, and a depth counts
+cycles from the reset cycle. Its cover task ``reach`` (smtbmc yices, depth
+20) shows what the bound reaches at four MSHRs. A fill event is held back
+behind S3 and a merged write is acknowledged at step 10, an entry with merged
+writes frees at step 11, and a freed entry is allocated again at step 12. A
+failed fill with merged data that turns into a write-through at its tag pass
+first appears at step 18, even with every request in one set. That path is
+beyond both bounds, so it is checked by the slice tests that run the same
+checker, not by the proof.
 
-We ran abc pdr (task ``pdr2``) for an unbounded proof at two MSHRs. In about
-ten minutes it proved three of the assertions and left the rest undecided, so
-it is not a default task. Progress of a whole MSHR is not proved either. The
-model's check that an entry with no memory traffic left frees within 40
-cycles, with the data pipeline always ready (task ``progress``), stayed
-undecided after five minutes of pdr. Of progress, the default tasks cover
-only the pace of the fill engine, within their depth.
+We tried to reach past step 18 and did not. At two MSHRs each step of abc
+bmc3 costs about three times the one before, and step 15 alone took 73 s.
+With the requests held to one set and the data pipeline always ready, step
+17 took 131 s, so step 19 would need about 20 minutes, twice the time of the
+whole formal run. An unbounded run (task ``pdr2``, abc pdr) proved three of
+the assertions in about ten minutes and left the rest undecided, and so did
+pdr with every request in one set after eight minutes. The inductive
+invariants that would close the proof are not written.
+
+Progress is asserted in every slice test with a bound of 4,096 cycles. In
+the proof it holds only under fairness assumptions (task ``progress``): the
+data pipeline takes every fill step, merged bytes are written as soon as
+they are owed, and S0 takes a waiting tag pass whenever its set is free. An
+event can take up to 12 steps at two MSHRs, so the bound of 24 cycles lies
+beyond any depth that BMC reaches, and pdr did not close it. The task is not
+a default task, and progress of a whole MSHR is not proved.
 
 Not written
 -----------
@@ -930,8 +950,8 @@ and ``pwr_down_o`` is ``top_maint_partition_stream`` with
      - a way to preset a counter
    * - ``formal_mshr_hazard`` progress
      - Every MSHR whose memory traffic is over frees within a bound, with the
-       data pipeline always ready
-     - an unbounded engine that closes, or a deeper bounded run
+       data pipeline always ready, proved rather than simulated
+     - inductive invariants of the MSHR file
 
 Cover points
 ------------
@@ -1095,24 +1115,68 @@ A survivor listed in ``dv/mutants/proofs.tsv`` is proved equivalent instead.
 It counts only when its proof target passes in the same run, and a proof that
 fails, is undecided or cannot run fails the row. The proof writes the row's
 mutant copy into the build folder and checks it against the product module in
-a miter, both copies sharing every input, reset included. The two must agree
-on every output in every cycle. The one exception is the walk's pass line,
-which is compared only while a pass is open (``hold_line`` or ``block_set``),
-because the slice reads it at no other time. The first cycle is held in reset,
-and the command step is assumed to be one of the three defined steps, as the
-engine sends them. The proof is by k-induction with yices (depth 4). Further
-assertions tie the registers of the two copies together so that the output
-checks are inductive.
+a miter (``dv/formal/mutants/<module>_equiv.sv``), both copies sharing every
+input, reset included. The two must agree on every output in every cycle. The
+first cycle is held in reset, and each proof is by k-induction with yices.
+Further assertions tie the registers of the two copies together, and state
+the invariants of the product copy that make the output checks inductive.
+
+- M09 sets the reset value of the ROB's ``half_valid_q``. Registers without
+  reset start with the same arbitrary values in both copies, and a slot is
+  reserved only while one is free, as the ingress does. R and B payloads are
+  compared while their valid is high. Every register is tied except
+  ``half_valid_q`` of a slot that is not reserved. The invariants use the
+  set of reserved slots not yet started and the order of reservation: a
+  list head is unstarted, an unstarted slot is reserved, an unstarted slot's
+  successor is unstarted, younger and no head, no two slots share a
+  successor, the tail of a busy list is unstarted and has no successor, and
+  neither the active slot nor a slot being released is unstarted.
+- M32 changes the recency compare of the prefetcher. The invariant is that
+  the ranks of the product copy are distinct, and every register is tied.
+- M37 sets the reset value of the walk's ``set_q``. Its pass line is compared
+  only while a pass is open (``hold_line`` or ``block_set``), because the
+  slice reads it at no other time. The command step is assumed to be one of
+  the three defined steps, as the engine sends them.
+
+We first tried eqy on M32. Its partitions cut at matched registers, so the
+partition of the recency ranks sees them as free inputs, and pdr left it
+undecided after seven minutes. The equivalence holds only on states where the
+ranks are a permutation, an invariant that eqy's partitions cannot state, so
+the proofs are miters in SymbiYosys instead.
 
 .. list-table::
    :header-rows: 1
 
    * - Row
      - Target
+     - Configuration
      - Result
+     - CPU time
+   * - M09
+     - ``make mutant-proof-M09``
+     - 2 IDs, 4 ROB lines, 2 write bursts, 4-byte line
+     - Proved, unbounded (induction depth 3)
+     - 8 s
+   * - M32
+     - ``make mutant-proof-M32``
+     - layout (4 streams)
+     - Proved, unbounded (induction depth 2)
+     - 15 s
    * - M37
      - ``make mutant-proof-M37``
-     - Proved, unbounded, at the layout configuration (64 sets)
+     - layout (64 sets)
+     - Proved, unbounded (induction depth 4)
+     - not remeasured
+
+M09 at 8 ROB lines and 4 IDs did not finish within 15 minutes, nor M32 at
+the full configuration (16 streams) within 10, so neither is proved at those
+sizes. No row is waived.
+
+``make mutants-check`` compares every row's old text with the line that its
+file and line number name, and fails with the place where the text now
+stands when they differ. A row whose text has moved, for example into a new
+module after a split, gets the new file and line in the table. It is not
+dropped or drawn again for that.
 
 Formal proofs
 ~~~~~~~~~~~~~

@@ -5,7 +5,7 @@ FORMAL_DIR := $(abspath $(BUILD))/formal
 # from the repository root, so the paths in its files section start there.
 # A proof passes only if each of its default tasks ends in PASS. A failure, an
 # undecided induction, a time-out or a missing tool fails the target.
-FORMAL_SBY    := $(sort $(wildcard dv/formal/*/*.sby))
+FORMAL_SBY    := $(sort $(filter-out dv/formal/mutants/%,$(wildcard dv/formal/*/*.sby)))
 FORMAL_PROOFS := $(notdir $(basename $(FORMAL_SBY)))
 FORMAL_LIMIT  ?= 3600
 
@@ -18,9 +18,16 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 
 # MUTANT PROOFS
 # Each proof reads the product RTL beside a copy that carries the row's
-# fault, written by the mutant script into the build folder.
-.PHONY: mutant-proof-M37
-mutant-proof-M37:
-	python3 scripts/mutants.py copy --ids M37 --out $(FORMAL_DIR)/M37/mxl_slice_walk_mutant.sv
-	sed 's|@MUTANT@|$(FORMAL_DIR)/M37/mxl_slice_walk_mutant.sv|' dv/formal/mxl_slice_walk_equiv.sby | \
-	  sby -f -d $(FORMAL_DIR)/M37/prove
+# fault, written by the mutant script into the build folder, and checks the
+# two in the miter dv/formal/mutants/<module>_equiv.sv.
+define mutant_proof
+.PHONY: mutant-proof-$(1)
+mutant-proof-$(1):
+	python3 scripts/mutants.py copy --ids $(1) --out $(FORMAL_DIR)/$(1)/$(2)_mutant.sv
+	sed 's|@MUTANT@|$(FORMAL_DIR)/$(1)/$(2)_mutant.sv|' dv/formal/mutants/$(2)_equiv.sby | \
+	  sby -f -d $(FORMAL_DIR)/$(1)/prove
+endef
+
+$(eval $(call mutant_proof,M09,mxl_rob))
+$(eval $(call mutant_proof,M32,mxl_prefetch))
+$(eval $(call mutant_proof,M37,mxl_slice_walk))

@@ -527,8 +527,6 @@ module mxl_mshr_file #(
   a_target_open :
   assert property (target_i && !alloc_i |-> valid_q[target_idx_i] && !closed_q[target_idx_i] &&
                    !(&tvalid_q[target_idx_i]));
-  a_pinned_not_freed :
-  assert property ((free_o & pin_i) == '0);
   a_done_line :
   assert property (done_valid_o |-> valid_q[done_idx_o] && done_line_o == line_q[done_idx_o]);
   a_view_current :
@@ -537,63 +535,8 @@ module mxl_mshr_file #(
                    view_kind_o == kind_q[view_idx_q] && view_has_way_o == has_way_q[view_idx_q] &&
                    view_targets_full_o == (&tvalid_q[view_idx_q]) &&
                    view_way_o == way_q[view_idx_q]);
-  // Every merged write is acknowledged before its entry frees.
-  a_acked_before_free :
-  assert property ((free_o & wpending) == '0);
-
-  // An entry held by a request in S1 to S3 stays valid and is not reallocated.
-  a_pinned_valid :
-  assert property ((pin_i & ~valid_q) == '0);
-  a_pinned_not_reused :
-  assert property (alloc_i |-> !pin_i[alloc_idx_i]);
-
-  // ACKNOWLEDGEMENT COUNT
-  // Each merged write owes exactly one acknowledgement, sent before its entry
-  // frees. An entry holds its own target and at most the whole store.
-  localparam int unsigned AckW = $clog2(NumStore + 2);
-
-  logic [AckW-1:0] acks_owed_q[NumMshrs];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned idx = 0; idx < NumMshrs; idx++) begin
-        acks_owed_q[idx] <= '0;
-      end
-    end else begin
-      for (int unsigned idx = 0; idx < NumMshrs; idx++) begin
-        logic merge_in;
-        logic ack_out;
-        merge_in = wmerge_i && 32'(wmerge_idx_i) == idx;
-        ack_out  = ack_pop && 32'(cur_idx) == idx;
-        if (alloc_i && 32'(alloc_idx_i) == idx) begin
-          acks_owed_q[idx] <= AckW'(merge_in);
-        end else begin
-          acks_owed_q[idx] <= acks_owed_q[idx] + AckW'(merge_in) - AckW'(ack_out);
-        end
-      end
-    end
-  end
-
-  a_ack_owed :
-  assert property (ack_pop |-> acks_owed_q[cur_idx] != '0);
-  a_alloc_owes_nothing :
-  assert property (alloc_i |-> acks_owed_q[alloc_idx_i] == '0);
-  for (genvar i = 0; i < NumMshrs; i++) begin : g_acks
-    a_acks_done_at_free :
-    assert property (free_o[i] |-> acks_owed_q[i] == '0);
-  end
-
-  // One owner per line and per reserved way.
-  for (genvar i = 0; i < NumMshrs; i++) begin : g_unique
-    for (genvar j = i + 1; j < NumMshrs; j++) begin : g_pair
-      a_line_once :
-      assert property (!(valid_q[i] && valid_q[j] && line_q[i] == line_q[j]));
-      a_way_once :
-      assert property (!(valid_q[i] && valid_q[j] && has_way_q[i] && has_way_q[j] &&
-                         line_q[i][NumSliceBits+:SetW] == line_q[j][NumSliceBits+:SetW] &&
-                         way_q[i] == way_q[j]));
-    end
-  end
+  // Ownership, acknowledgement and progress properties are in the MSHR
+  // checker that the slice testbench binds here and the hazard proof runs.
 `endif
 
 endmodule

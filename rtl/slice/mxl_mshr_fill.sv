@@ -261,37 +261,23 @@ module mxl_mshr_fill #(
   a_ack_has_target :
   assert property (fill_valid_o && step_onehot[AckStep] |-> cur_view_i.ack_pending);
 
-  // PROGRESS
-  // The same-set interlock keeps one MSHR out of S3 in two cycles running, so
-  // an event that may start waits at most one cycle. A started event takes
-  // one accepted cycle per step, and one per merged write in its last step.
-  localparam int unsigned MaxSteps = AckStep + 1 + NumStore;
-  localparam int unsigned TakenW = $clog2(MaxSteps + 2);
+  // An event acknowledges the entry's own target and at most the whole store.
+  localparam int unsigned AcksW = $clog2(NumStore + 3);
 
-  logic              may_start;
-  logic              held_back_q;
-  logic [TakenW-1:0] taken_q;
-
-  assign may_start = event_valid && (!cur_valid_q || cur_finish) && !head_view_i.merge_pending;
+  logic [AcksW-1:0] acks_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      held_back_q <= 1'b0;
-      taken_q     <= '0;
-    end else begin
-      held_back_q <= may_start && !start;
-      if (start) begin
-        taken_q <= '0;
-      end else if (fill_valid_o && fill_ready_i && taken_q <= TakenW'(MaxSteps)) begin
-        taken_q <= taken_q + 1'b1;
-      end
+      acks_q <= '0;
+    end else if (start) begin
+      acks_q <= '0;
+    end else if (ack_pop_o && acks_q != '1) begin
+      acks_q <= acks_q + 1'b1;
     end
   end
 
-  a_start_waits_once :
-  assert property (held_back_q && may_start |-> start);
-  a_event_steps :
-  assert property (taken_q <= TakenW'(MaxSteps));
+  a_acks_per_event :
+  assert property (acks_q <= AcksW'(NumStore + 1));
 `endif
 
 endmodule

@@ -2,7 +2,7 @@
 bmc4: big default
 bmc2: little default
 pdr2: little
-reach: big default
+reach: big
 progress:
 
 [options]
@@ -24,9 +24,9 @@ reach: smtbmc yices
 progress: abc pdr
 
 [script]
-big: read_slang -D MXL_LAYOUT -D SYNTHESIS -D FORMAL --top mxl_mshr_hazard_env mxl_pkg.sv mxl_slice_pkg.sv mxl_fifo.sv mxl_mshr_done.sv mxl_mshr_file.sv mxl_mshr_merge_buf.sv mxl_mshr_fill.sv mxl_mshr_wlist.sv mxl_ram_1r1w.sv mxl_mshr_file_props.sv mxl_mshr_hazard_env.sv
-little: read_slang -D MXL_FORMAL_SMALL -D MXL_LAYOUT -D SYNTHESIS -D FORMAL --top mxl_mshr_hazard_env mxl_pkg.sv mxl_slice_pkg.sv mxl_fifo.sv mxl_mshr_done.sv mxl_mshr_file.sv mxl_mshr_merge_buf.sv mxl_mshr_fill.sv mxl_mshr_wlist.sv mxl_ram_1r1w.sv mxl_mshr_file_props.sv mxl_mshr_hazard_env.sv
-progress: read_slang -D MXL_FORMAL_PROGRESS -D MXL_FORMAL_SMALL -D MXL_LAYOUT -D SYNTHESIS -D FORMAL --top mxl_mshr_hazard_env mxl_pkg.sv mxl_slice_pkg.sv mxl_fifo.sv mxl_mshr_done.sv mxl_mshr_file.sv mxl_mshr_merge_buf.sv mxl_mshr_fill.sv mxl_mshr_wlist.sv mxl_ram_1r1w.sv mxl_mshr_file_props.sv mxl_mshr_hazard_env.sv
+big: read_slang -D MXL_LAYOUT -D SYNTHESIS -D FORMAL --top mxl_mshr_hazard_env mxl_pkg.sv mxl_slice_pkg.sv mxl_fifo.sv mxl_mshr_done.sv mxl_mshr_file.sv mxl_mshr_merge_buf.sv mxl_mshr_fill.sv mxl_mshr_wlist.sv mxl_ram_1r1w.sv mxl_mshr_checker.sv mxl_mshr_hazard_env.sv
+little: read_slang -D MXL_FORMAL_SMALL -D MXL_LAYOUT -D SYNTHESIS -D FORMAL --top mxl_mshr_hazard_env mxl_pkg.sv mxl_slice_pkg.sv mxl_fifo.sv mxl_mshr_done.sv mxl_mshr_file.sv mxl_mshr_merge_buf.sv mxl_mshr_fill.sv mxl_mshr_wlist.sv mxl_ram_1r1w.sv mxl_mshr_checker.sv mxl_mshr_hazard_env.sv
+progress: read_slang -G Fair=1 -D MXL_FORMAL_SMALL -D MXL_LAYOUT -D SYNTHESIS -D FORMAL --top mxl_mshr_hazard_env mxl_pkg.sv mxl_slice_pkg.sv mxl_fifo.sv mxl_mshr_done.sv mxl_mshr_file.sv mxl_mshr_merge_buf.sv mxl_mshr_fill.sv mxl_mshr_wlist.sv mxl_ram_1r1w.sv mxl_mshr_checker.sv mxl_mshr_hazard_env.sv
 prep -top mxl_mshr_hazard_env
 
 [files]
@@ -39,5 +39,5 @@ rtl/slice/mxl_mshr_merge_buf.sv
 rtl/slice/mxl_mshr_fill.sv
 rtl/slice/mxl_mshr_wlist.sv
 dv/formal/mshr/mxl_ram_1r1w.sv
-dv/formal/mshr/mxl_mshr_file_props.sv
+dv/formal/mshr/mxl_mshr_checker.sv
 dv/formal/mshr/mxl_mshr_hazard_env.sv

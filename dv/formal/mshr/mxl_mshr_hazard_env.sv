@@ -7,7 +7,8 @@ module mxl_mshr_hazard_env #(
     parameter int unsigned NumMshrs = 4,
     parameter int unsigned NumStore = 4,
 `endif
-    parameter int unsigned ProgressBound = 40
+    parameter bit Fair = 1'b0,  // the progress task's fairness assumptions
+    parameter int unsigned ProgressBound = 24
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -40,9 +41,7 @@ module mxl_mshr_hazard_env #(
     input logic rsp_valid_i,
     input logic rsp_write_i,
     input logic [$clog2(NumMshrs)-1:0] rsp_idx_i,
-    input logic rsp_slverr_i,
-    // PROBE OF ONE PIPELINE STAGE
-    input logic [1:0] probe_stage_i
+    input logic rsp_slverr_i
 );
 
   import mxl_pkg::*;
@@ -331,20 +330,9 @@ module mxl_mshr_hazard_env #(
   end
 
   // The data pipeline takes fill work only when it is offered.
-  assign fill_ready = fill_ready_i && fill_valid;
+  assign fill_ready   = fill_ready_i && fill_valid;
 
-  // The memory view probes the MSHR of one stage.
-  stage_t probe;
-
-  always_comb begin
-    case (probe_stage_i)
-      2'd1: probe = s1_q;
-      2'd2: probe = s2_q;
-      default: probe = s3_q;
-    endcase
-  end
-
-  assign mem_view_idx = probe.idx;
+  assign mem_view_idx = issue_idx_i;
 
   // DESIGN
   mxl_mshr_file #(
@@ -435,143 +423,67 @@ module mxl_mshr_hazard_env #(
       .err_resp_o          (err_resp)
   );
 
-  // ONE MERGED WRITE FOLLOWED BY NAME
-  // Port and response tag name a write in flight, so a merge of the chosen
-  // name is accepted only while no other one is outstanding.
-  localparam int unsigned NameW = $bits(wmerge_target.port) + $bits(wmerge_target.rsp_tag);
-
-  // The name register has no reset and holds its arbitrary first value.
-  logic [NameW-1:0] name;
-  logic             named_live_q;
-  logic [ IdxW-1:0] named_idx_q;
-  logic             named_merge;
-  logic             named_ack;
-
-  assign named_merge = wmerge && {wmerge_target.port, wmerge_target.rsp_tag} == name;
-  assign named_ack = fill_valid && fill_ready && fill_micro.kind == MicroAck &&
-      NameW'({fill_micro.op.port, fill_micro.op.rsp_tag}) == name;
-
-  always_comb begin
-    if (rst_ni && wmerge && named_live_q) begin
-      assume ({wmerge_target.port, wmerge_target.rsp_tag} != name);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    name <= name;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      named_live_q <= 1'b0;
-      named_idx_q  <= '0;
-    end else if (named_merge) begin
-      named_live_q <= 1'b1;
-      named_idx_q  <= wmerge_idx;
-    end else if (named_ack) begin
-      named_live_q <= 1'b0;
-    end
-  end
-
-  // FILL ENGINE PACE
-  // An event that may start waits at most one cycle, and a started event
-  // ends after a bounded number of accepted steps.
-  localparam int unsigned MaxSteps = 2 + 2 * NumReadTargets + NumStore;
-  localparam int unsigned TakenW = $clog2(MaxSteps + 2);
-
-  logic              may_start;
-  logic              held_back_q;
-  logic [TakenW-1:0] taken_q;
-
-  assign may_start = u_file.u_fill.event_valid &&
-      (!u_file.u_fill.cur_valid_q || u_file.u_fill.cur_finish) &&
-      !u_file.u_fill.head_view_i.merge_pending;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      held_back_q <= 1'b0;
-      taken_q     <= '0;
-    end else begin
-      held_back_q <= may_start && !u_file.u_fill.start;
-      if (u_file.u_fill.start) begin
-        taken_q <= '0;
-      end else if (fill_valid && fill_ready && taken_q <= TakenW'(MaxSteps)) begin
-        taken_q <= taken_q + 1'b1;
-      end
-    end
-  end
-
-  // PROPERTIES
-  always @(posedge clk_i) begin
-    if (rst_ni) begin
-      // A matched entry keeps its line until its request leaves S3.
-      if (probe.valid && probe.hit) begin
-        f_probe_held : assert (busy[probe.idx] && !free[probe.idx] && mem_view_line == probe.line);
-      end
-
-      // No entry frees with a memory response outstanding.
-      f_memory_quiet_at_free : assert ((free & (rd_out_q | wr_out_q)) == '0);
-
-      // The named write is acknowledged once, for its own entry, before that entry frees.
-      if (named_ack) begin
-        f_named_ack_once : assert (named_live_q && fill_micro.op.mshr_idx == MshrW'(named_idx_q));
-      end
-      f_named_not_lost : assert (!(named_live_q && free[named_idx_q]));
-
-      f_start_waits_once : assert (!(held_back_q && may_start) || u_file.u_fill.start);
-      f_event_steps : assert (taken_q <= TakenW'(MaxSteps));
-    end
-  end
-
-`ifdef MXL_FORMAL_PROGRESS
-  // PROGRESS
-  // The data pipeline takes every fill step, writes merged bytes as soon as
-  // they are owed, and S0 takes a waiting tag pass whenever its set is free.
-  // An entry whose memory traffic is over must then free or change kind
-  // within the bound.
-  localparam int unsigned WaitW = $clog2(ProgressBound + 1);
-
+  // FAIRNESS
+  // For the progress task the data pipeline takes every fill step, merged
+  // bytes are written as soon as they are owed, and S0 takes a waiting tag
+  // pass whenever its set is free.
   logic [SetW-1:0] pass_set;
   logic pass_set_busy;
-  logic [WaitW-1:0] wait_q[NumMshrs];
 
   assign pass_set = set_of(done_line);
   assign pass_set_busy = (s1_q.valid && s1_set == pass_set) || (s2_q.valid && s2_set == pass_set) ||
       (s3_q.valid && s3_set == pass_set);
 
   always_comb begin
-    if (rst_ni) begin
+    if (Fair && rst_ni) begin
       assume (fill_ready_i);
       assume (!(|data_owed) || (mb_wr_i && mb_wr_last_i && data_owed[mb_wr_idx_i]));
       assume (!(done_valid && !pass_set_busy) || s0_pass_i);
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned idx = 0; idx < NumMshrs; idx++) begin
-        wait_q[idx] <= '0;
-      end
-    end else begin
-      for (int unsigned idx = 0; idx < NumMshrs; idx++) begin
-        if (busy[idx] && !free[idx] && !fetch_pending[idx] && !wthru_pending[idx] &&
-            !rd_out_q[idx] && !wr_out_q[idx] && !data_owed[idx]) begin
-          wait_q[idx] <= wait_q[idx] + WaitW'(wait_q[idx] != WaitW'(ProgressBound));
-        end else begin
-          wait_q[idx] <= '0;
-        end
-      end
-    end
-  end
-
-  always @(posedge clk_i) begin
-    if (rst_ni) begin
-      for (int unsigned idx = 0; idx < NumMshrs; idx++) begin
-        assert (wait_q[idx] < WaitW'(ProgressBound));
-      end
-    end
-  end
-`endif
+  // PROPERTIES
+  // The checker is the one bound into the MSHR file of the slice testbench.
+  mxl_mshr_checker #(
+      .Cfg          (Cfg),
+      .mem_rsp_t    (mem_rsp_t),
+      .target_t     (target_t),
+      .micro_t      (micro_t),
+      .NumStore     (NumStore),
+      .ProgressBound(Fair ? ProgressBound : 0)
+  ) u_checker (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .valid_q(u_file.valid_q),
+      .line_q(u_file.line_q),
+      .has_way_q(u_file.has_way_q),
+      .way_q(u_file.way_q),
+      .free_o(free),
+      .pin_i(pin),
+      .mb_pending(u_file.mb_pending),
+      .fetch_pending_o(fetch_pending),
+      .wthru_pending_o(wthru_pending),
+      .alloc_i(alloc),
+      .alloc_idx_i(alloc_idx),
+      .wmerge_i(wmerge),
+      .wmerge_idx_i(wmerge_idx),
+      .fetch_issued_i(fetch_issued),
+      .wthru_issued_i(wthru_issued),
+      .issued_idx_i(issue_idx_i),
+      .mem_rsp_valid_i(mem_rsp_valid),
+      .mem_rsp_i(mem_rsp),
+      .wpending(u_file.wpending),
+      .ack_pop(u_file.ack_pop),
+      .cur_idx(u_file.cur_idx),
+      .ack_target(u_file.ack_target),
+      .fill_valid_o(fill_valid),
+      .fill_micro_o(fill_micro),
+      .fill_ready_i(fill_ready),
+      .fill_may_start (u_file.u_fill.event_valid &&
+                       (!u_file.u_fill.cur_valid_q || u_file.u_fill.cur_finish) &&
+                       !u_file.u_fill.head_view_i.merge_pending),
+      .fill_start(u_file.u_fill.start)
+  );
 
   // REACH
   // Cover points show what the bounded depth reaches.
@@ -587,38 +499,12 @@ module mxl_mshr_hazard_env #(
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
-      c_named_ack : cover (named_ack);
+      c_ack : cover (u_checker.ack_taken);
       c_reuse : cover (alloc && freed_q[alloc_idx]);
       c_pass_to_write_through : cover (pass && u_file.pass_to_wthru);
       c_merged_entry_frees : cover ((free & u_file.wmerged_q) != '0);
-      c_start_held_back : cover (held_back_q);
+      c_start_held_back : cover (u_checker.held_back_q);
     end
   end
-
-  // BOUND CHECKER
-  mxl_mshr_file_props #(
-      .NumMshrs    (NumMshrs),
-      .LineW       (LineW),
-      .WayW        (WayW),
-      .SetW        (SetW),
-      .NumSliceBits(NumSliceBits),
-      .CountW      (OwedW)
-  ) u_props (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .valid_q     (u_file.valid_q),
-      .line_q      (u_file.line_q),
-      .has_way_q   (u_file.has_way_q),
-      .way_q       (u_file.way_q),
-      .free_o      (free),
-      .pin_i       (pin),
-      .wpending    (u_file.wpending),
-      .alloc_i     (alloc),
-      .alloc_idx_i (alloc_idx),
-      .wmerge_i    (wmerge),
-      .wmerge_idx_i(wmerge_idx),
-      .ack_pop     (u_file.ack_pop),
-      .cur_idx     (u_file.cur_idx)
-  );
 
 endmodule

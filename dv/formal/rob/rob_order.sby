@@ -1,6 +1,6 @@
 [tasks]
-reads bounded
-writes
+reads bounded default
+writes default
 mixed bounded both
 cover both
 

@@ -29,6 +29,8 @@ SLICE_LAYOUT_TESTS := random_mixed ecc_single_bit merged_write_store_full
 # Packages first, because Verilator reads the files in order
 SLICE_PKG := rtl/pkg/mxl_pkg.sv $(sort $(wildcard rtl/common/*_pkg.sv rtl/slice/*_pkg.sv))
 SLICE_RTL := $(SLICE_PKG) $(filter-out %_pkg.sv,$(sort $(wildcard rtl/common/*.sv rtl/slice/*.sv)))
+SLICE_CHECK := dv/formal/mshr/mxl_mshr_checker.sv dv/formal/mshr/mxl_mshr_wlist_checker.sv \
+               dv/formal/mshr/mxl_mshr_bind.sv
 SLICE_CPP := $(abspath $(SLICE_TB)/slice_bench.cpp $(SLICE_TB)/slice_tests.cpp \
                $(wildcard dv/common/mxl_ram_dpi.cpp))
 SLICE_INC := -CFLAGS "-I$(abspath $(SLICE_TB)) -I$(abspath dv/common)"
@@ -38,16 +40,16 @@ UNIT_TESTS += $(addprefix slice_,$(SLICE_TESTS)) $(addprefix slice_layout_,$(SLI
 .PHONY: $(addprefix test-slice_,$(SLICE_TESTS)) $(addprefix test-slice_layout_,$(SLICE_LAYOUT_TESTS)) \
         $(addprefix bench-slice_,$(SLICE_TESTS)) $(addprefix bench-slice_layout_,$(SLICE_LAYOUT_TESTS))
 
-$(SLICE_BIN): $(SLICE_RTL) $(SLICE_TB)/mxl_slice_tb.sv $(SLICE_CPP) $(SLICE_TB)/slice_bench.h
+$(SLICE_BIN): $(SLICE_RTL) $(SLICE_CHECK) $(SLICE_TB)/mxl_slice_tb.sv $(SLICE_CPP) $(SLICE_TB)/slice_bench.h
 	mkdir -p $(SLICE_DIR)
 	$(VERILATOR) $(VFLAGS_TB) $(SLICE_DIR) --top-module mxl_slice_tb $(SLICE_INC) \
-	  $(SLICE_RTL) $(SLICE_TB)/mxl_slice_tb.sv $(SLICE_CPP) -o Vmxl_slice_tb
+	  $(SLICE_RTL) $(SLICE_CHECK) $(SLICE_TB)/mxl_slice_tb.sv $(SLICE_CPP) -o Vmxl_slice_tb
 
-$(SLICE_LAYOUT_BIN): $(SLICE_RTL) $(SLICE_TB)/mxl_slice_tb.sv $(SLICE_CPP) $(SLICE_TB)/slice_bench.h
+$(SLICE_LAYOUT_BIN): $(SLICE_RTL) $(SLICE_CHECK) $(SLICE_TB)/mxl_slice_tb.sv $(SLICE_CPP) $(SLICE_TB)/slice_bench.h
 	mkdir -p $(SLICE_LAYOUT_DIR)
 	$(VERILATOR) $(VFLAGS_TB) $(SLICE_LAYOUT_DIR) --top-module mxl_slice_tb $(SLICE_INC) \
 	  +define+MXL_LAYOUT -CFLAGS -DMXL_LAYOUT \
-	  $(SLICE_RTL) $(SLICE_TB)/mxl_slice_tb.sv $(SLICE_CPP) -o Vmxl_slice_tb
+	  $(SLICE_RTL) $(SLICE_CHECK) $(SLICE_TB)/mxl_slice_tb.sv $(SLICE_CPP) -o Vmxl_slice_tb
 
 $(addprefix bench-slice_,$(SLICE_TESTS)): $(SLICE_BIN)
 $(addprefix bench-slice_layout_,$(SLICE_LAYOUT_TESTS)): $(SLICE_LAYOUT_BIN)

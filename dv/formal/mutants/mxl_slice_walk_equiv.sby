@@ -16,4 +16,4 @@ rtl/slice/mxl_slice_pkg.sv
 rtl/common/mxl_fifo.sv
 rtl/slice/mxl_slice_walk.sv
 @MUTANT@
-dv/formal/mxl_slice_walk_equiv.sv
+dv/formal/mutants/mxl_slice_walk_equiv.sv
