@@ -830,7 +830,8 @@ The model instantiates that checker, and ``dv/formal/mshr/mxl_mshr_bind.sv``
 binds the same module into every ``mxl_mshr_file`` of the slice testbench,
 so each property also runs as concurrent SVA in every slice test. Each is a
 clocked assertion of one expression over registered history, the form that
-Yosys proves and Verilator runs.
+Yosys proves and Verilator runs. The top-level testbench does not bind the
+checker yet, so these properties no longer run in the top-level tests.
 
 .. list-table::
    :header-rows: 1
