@@ -70,6 +70,7 @@ include $(wildcard syn/syn.mk)
 include $(wildcard scripts/mutants.mk)
 include $(wildcard dv/formal/formal.mk)
 include $(wildcard dv/coverage/coverage.mk)
+include $(wildcard dv/netlist/netlist.mk)
 
 # The CI command. Every check runs under the caller's job server, with the
 # top and slice benches first because the longest runs wait on them. The

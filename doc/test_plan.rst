@@ -545,6 +545,52 @@ fails when the target is missed.
      - None
      - not run
 
+Netlist simulation
+------------------
+
+``make netlist-sim`` runs one top-level test on the synthesized netlist of
+the layout build in Icarus, with the ASAP7 cell models and our own macro
+models. It takes the netlist of ``make synth-layout`` from the build folder
+and synthesizes it again first when it is missing or older than the RTL.
+``NETLIST=`` names another netlist of ``mxl_top``, such as a routed one.
+``make test-netlist_tb_rtl`` runs the same testbench on the layout RTL in
+Verilator, because Icarus cannot read the RTL package. Both run outside CI,
+and neither is in ``make test``, because the RTL bench alone takes minutes to
+build.
+
+The testbench lays out the ports from the specification and puts a memory
+model of its own behind the manager port. Every flop of the netlist starts
+unknown, and the macro models start with random contents. The run checks:
+
+- Every valid and ready of both AXI ports, ``pready``, ``irq_o`` and
+  ``pwr_down_o`` are known in every cycle from the first falling clock edge
+  in reset to the end, and are low while ``rst_ni`` is low.
+- ``irq_o`` and ``pwr_down_o`` stay low, because no cause is enabled and no
+  way is disabled. The manager ``r_ready`` and ``b_ready`` are high from 4
+  cycles after ``rst_ni`` rises.
+- An APB read of ``ID`` started in reset completes within 6 cycles after
+  ``rst_ni`` rises. ``STATUS`` reads 0 during tag initialisation and 1
+  after it, and ``CFG_PORTS`` and ``CFG_SLICE`` read the layout values.
+- An AW and an AR presented from the end of reset are accepted within 140
+  cycles after ``rst_ni`` rises.
+- Allocating full-line writes over 35 lines, in INCR and WRAP bursts, are
+  read back as INCR, WRAP, FIXED, narrow and single-byte bursts. Partial
+  writes hit resident lines and go through to absent ones. Forty allocating
+  writes to one set force dirty victims out, and reading them back fetches
+  them again. Lines never written are read with and without the allocate
+  hint.
+- Every R beat matches an expected-value array on the byte lanes it
+  addresses, R beats of one ID come in AR order with ``last`` on the final
+  beat, and every R and B is OKAY.
+- The memory model checks the memory-side rules of the specification: reads
+  are two-beat WRAP bursts and writes two-beat INCR bursts of size 5 with
+  the fixed attributes, each line has at most one transaction outstanding,
+  and IDs are unique among outstanding transactions.
+
+The agent holds back R and B, and the memory model AR, AW and W, in a fixed
+pattern of cycles. A run fails on the first 20 errors, on a cycle watchdog
+after 12,000 cycles, and when it does not print its PASS line.
+
 Slice
 -----
 
