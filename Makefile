@@ -32,6 +32,7 @@ VFLAGS_TB := --cc --exe --build $(VJOBS) --assert --timing -Wno-fatal \
              --x-assign unique --x-initial unique -O2 --output-groups 0 -CFLAGS -std=c++17 \
              -MAKEFLAGS "OPT_FAST=$(VOPT) 'OPT_SLOW=$(VOPT) -fno-var-tracking' OPT_GLOBAL=$(VOPT)" \
              --Mdir
+include $(wildcard dv/coverage/flags.mk)
 
 # CCACHE
 # Objects are cached inside the build tree, so a clean clone with an empty

@@ -25,6 +25,9 @@ def source_lines(text):
 
 def read_points(path, problems):
     points = []
+    if not os.path.isfile(path):
+        fail(problems, f"{path}: no merged data file")
+        return points
     with open(path, encoding="utf-8", errors="replace") as handle:
         header = handle.readline().rstrip("\n")
         if header != "# SystemC::Coverage-3":
@@ -236,10 +239,18 @@ def main():
     if branch_total < TARGET:
         fail(problems, f"branch coverage {branch_total:.1f}% is under {TARGET:.0f}%")
 
+    under = [name for name, counts in sorted(per_file.items())
+             if percent(counts[0], counts[1]) < TARGET or percent(counts[2], counts[3]) < TARGET]
+    out.append(f"FILES UNDER {TARGET:.0f}% IN LINES OR BRANCHES")
+    out.extend(f"  {name}" for name in under)
+    out.append("")
+
+    # A file of continuous assignments has no line or branch point, and
+    # toggle and expression points are not built, so it is not counted.
     with open(args.filelist, encoding="utf-8") as handle:
         listed = [line.strip() for line in handle if line.strip().endswith(".sv")]
     empty = [name for name in listed if name not in per_file and not name.endswith("_pkg.sv")]
-    out.append("FILES WITHOUT A LINE OR BRANCH POINT (continuous assignments only, or not elaborated)")
+    out.append("NOT COUNTED (no procedural statement in the runs, so no line or branch point)")
     out.extend(f"  {name}" for name in empty)
     out.append("")
 

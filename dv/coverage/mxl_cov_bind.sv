@@ -139,6 +139,19 @@ bind mxl_slice_pipe mxl_cov_events u_cov_events (
     })
 );
 
+// DATA QUEUE
+bind mxl_data_queue mxl_cov_victim #(
+    .op_t (op_t),
+    .Depth(QueueDepth)
+) u_cov_victim (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .book_i   (op_valid_i),
+    .booking_i(op_i),
+    .valid_i  (queue_valid_q),
+    .queue_i  (queue_q)
+);
+
 // DATA ECC
 // The row of a whole-half write over a dirty uncorrectable half has no event,
 // because the slice never reads that half.

@@ -8,15 +8,31 @@
 #include "verilated.h"
 #include "verilated_cov.h"
 
-// Names the file after the bench folder, the test and the seed, so that runs
-// side by side never share a file.
+// Names the file after the bench, the test and the seed, so that runs side by
+// side never share a file. The bench is the binary's folder under the
+// coverage build (top, slice, ctrl_full), one level above the data folder.
 extern "C" void mxl_cov_write() {
-  char path[PATH_MAX] = {};
+  const char* env = std::getenv("MXL_COVERAGE_DIR");
+  const std::string folder = env ? env : ".";
+
   std::string bench = "bench";
+  char path[PATH_MAX] = {};
   if (readlink("/proc/self/exe", path, sizeof(path) - 1) > 0) {
-    std::string exe(path);
-    std::string folder = exe.substr(0, exe.rfind('/'));
-    bench = folder.substr(folder.rfind('/') + 1);
+    const std::string exe(path);
+    std::string dir = exe.substr(0, exe.rfind('/'));
+    char real[PATH_MAX] = {};
+    const std::string data = realpath(folder.c_str(), real) ? real : folder;
+    const std::string root = data.substr(0, data.rfind('/') + 1);
+    if (!root.empty() && dir.compare(0, root.size(), root) == 0) {
+      dir = dir.substr(root.size());
+    } else {
+      dir = dir.substr(dir.rfind('/') + 1);
+    }
+    if (dir.compare(0, 5, "unit/") == 0) dir = dir.substr(5);
+    for (char& letter : dir) {
+      if (letter == '/') letter = '_';
+    }
+    bench = dir;
   }
 
   std::string test = "run";
@@ -26,7 +42,5 @@ extern "C" void mxl_cov_write() {
   const std::string seed_arg = Verilated::commandArgsPlusMatch("verilator+seed+");
   if (!seed_arg.empty()) seed = seed_arg.substr(16);
 
-  const char* folder = std::getenv("MXL_COVERAGE_DIR");
-  std::string name = std::string(folder ? folder : ".") + "/" + bench + "." + test + "." + seed + ".dat";
-  Verilated::threadContextp()->coveragep()->write(name);
+  Verilated::threadContextp()->coveragep()->write(folder + "/" + bench + "." + test + "." + seed + ".dat");
 }

@@ -8,6 +8,11 @@
 
 #include "verilated.h"
 
+// Coverage builds write their data file before the model is deleted
+#if VM_COVERAGE
+extern "C" void mxl_cov_write();
+#endif
+
 namespace tb {
 
 class Harness {
@@ -58,6 +63,9 @@ class Harness {
 
   // Assertion failures inside the model count as errors too.
   int finish() {
+#if VM_COVERAGE
+    mxl_cov_write();
+#endif
     if (context_->gotError()) {
       error("assertion or $error reported by the model");
     }

@@ -12,6 +12,11 @@
 #include "axi_split_model.h"
 #include "verilated.h"
 
+// Coverage builds write their data file before the model is deleted
+#if VM_COVERAGE
+extern "C" void mxl_cov_write();
+#endif
+
 namespace {
 
 constexpr unsigned kPort = 2;
@@ -888,5 +893,9 @@ int main(int argc, char** argv) {
   const char* prefetch = context->commandArgsPlusMatch("prefetch");
   IngressBench bench(context.get(), static_cast<uint32_t>(context->randSeed()),
                      plain != nullptr && *plain != '\0', prefetch != nullptr && *prefetch != '\0');
-  return bench.run();
+  const int status = bench.run();
+#if VM_COVERAGE
+  mxl_cov_write();
+#endif
+  return status;
 }

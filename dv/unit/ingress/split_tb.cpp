@@ -6,6 +6,11 @@
 #include "axi_split_model.h"
 #include "verilated.h"
 
+// Coverage builds write their data file before the model is deleted
+#if VM_COVERAGE
+extern "C" void mxl_cov_write();
+#endif
+
 namespace {
 
 constexpr unsigned kMaxPieces = 300;
@@ -107,6 +112,9 @@ int main(int argc, char** argv) {
   }
 
   std::printf("split: %llu bursts, %llu pieces, %u errors\n", g_bursts, g_pieces, g_errors);
+#if VM_COVERAGE
+  mxl_cov_write();
+#endif
   if (g_bursts == 0 || g_errors != 0) {
     std::printf("FAIL\n");
     return 1;

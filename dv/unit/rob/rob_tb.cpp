@@ -13,6 +13,11 @@
 #include "axi_split_model.h"
 #include "verilated.h"
 
+// Coverage builds write their data file before the model is deleted
+#if VM_COVERAGE
+extern "C" void mxl_cov_write();
+#endif
+
 namespace {
 
 constexpr unsigned kSlots = 32;
@@ -457,5 +462,9 @@ int main(int argc, char** argv) {
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
   RobBench bench(context.get(), static_cast<uint32_t>(context->randSeed()));
-  return bench.run();
+  const int status = bench.run();
+#if VM_COVERAGE
+  mxl_cov_write();
+#endif
+  return status;
 }
