@@ -68,6 +68,12 @@ def synthesis_off_lines(path):
     return lines
 
 
+def procedural(path):
+    with open(path, encoding="utf-8") as handle:
+        text = re.sub(r"//[^\n]*|/\*.*?\*/", "", handle.read(), flags=re.S)
+    return re.search(r"\b(always\w*|initial|function|task)\b", text) is not None
+
+
 def read_exclusions(path, problems):
     rows = []
     with open(path, encoding="utf-8") as handle:
@@ -246,12 +252,17 @@ def main():
     out.append("")
 
     # A file of continuous assignments has no line or branch point, and
-    # toggle and expression points are not built, so it is not counted.
+    # toggle and expression points are not built, so it is not counted. A
+    # file with procedural code and no point was left out of every run.
     with open(args.filelist, encoding="utf-8") as handle:
         listed = [line.strip() for line in handle if line.strip().endswith(".sv")]
     empty = [name for name in listed if name not in per_file and not name.endswith("_pkg.sv")]
-    out.append("NOT COUNTED (no procedural statement in the runs, so no line or branch point)")
-    out.extend(f"  {name}" for name in empty)
+    out.append("NOT COUNTED (continuous assignments and instances only, no line or branch point)")
+    for name in empty:
+        if procedural(name):
+            fail(problems, f"{name} has procedural code but no point, so no run elaborated it")
+        else:
+            out.append(f"  {name}")
     out.append("")
 
     out.append("EXCLUSIONS (row, file, lines or construct, points excluded, reason)")
