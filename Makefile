@@ -74,9 +74,9 @@ include $(wildcard dv/coverage/coverage.mk)
 
 # The CI command. Every check runs under the caller's job server, with the
 # top and slice benches first because the longest runs wait on them. The
-# coverage builds follow, then the mutant rows of those benches and the long
-# top-level runs.
-ci: $(TOP_BIN) lint-verilator-full elab-full $(SLICE_BIN) coverage mutants $(TOP_LONG) test lint elab
+# coverage of the slice and unit benches follows, then the mutant rows of
+# those benches and the long top-level runs.
+ci: $(TOP_BIN) lint-verilator-full elab-full $(SLICE_BIN) coverage-ci mutants $(TOP_LONG) test lint elab
 
 # LINT
 # Each build is its own target, so that the four checks run side by side.

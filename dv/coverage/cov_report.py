@@ -149,9 +149,12 @@ def main():
     parser.add_argument("--plan", required=True)
     parser.add_argument("--filelist", required=True)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--top-only", default="",
+                        help="files and cover points that only the top bench reaches, when it is not run")
     args = parser.parse_args()
     problems = []
     out = []
+    top_only = set(args.top_only.split())
 
     # RUNS
     expected = args.expect.split()
@@ -259,11 +262,18 @@ def main():
     empty = [name for name in listed if name not in per_file and not name.endswith("_pkg.sv")]
     out.append("NOT COUNTED (continuous assignments and instances only, no line or branch point)")
     for name in empty:
+        if name in top_only:
+            continue
         if procedural(name):
             fail(problems, f"{name} has procedural code but no point, so no run elaborated it")
         else:
             out.append(f"  {name}")
     out.append("")
+
+    if top_only:
+        out.append("NOT MEASURED IN THIS RUN (only the top bench reaches them, and it was not run)")
+        out.extend(f"  {name}" for name in sorted(top_only))
+        out.append("")
 
     out.append("EXCLUSIONS (row, file, lines or construct, points excluded, reason)")
     for row in rows:
@@ -281,6 +291,9 @@ def main():
     for name in wanted:
         events = {label: count for label, count in users.items()
                   if label == name or label.startswith(name + SEPARATOR)}
+        if name in top_only:
+            out.append(f"  {name:<28} not measured, top bench only")
+            continue
         if not events:
             out.append(f"  {name:<28} not written")
             fail(problems, f"cover point {name} is not written")

@@ -47,7 +47,19 @@ endif
 $(addprefix cov-ctrl_,$(CTRL_TESTS)): cov-ctrl_%: $(CTRL_DIR)/full/Vtb_ctrl
 	sh $(CTRL_TB)/run_test.sh $< full $* 1 $(CTRL_KNOWN) $(CTRL_DIR)/full/$*.seed1.log
 
-.PHONY: coverage coverage-report
+# CI PART
+# The top bench's coverage build and runs cost more than the CI budget leaves
+# for coverage, so make ci runs the slice and unit benches alone. The files
+# and cover points that only the top bench reaches are then listed as not
+# measured, and make coverage measures them. No unit bench reaches 64
+# outstanding bursts or an aged crossbar grant.
+COV_TOP_ONLY := rtl/top/mxl_top.sv rtl/maint/mxl_maint.sv cp_maint_each_scope cp_pwr_down \
+                cp_txn_limit cp_xbar_aged
+
+.PHONY: coverage coverage-ci coverage-report
+
+coverage-ci:
+	$(MAKE) --no-print-directory coverage COV_TOP=
 
 coverage:
 	rm -rf $(COV_DAT)
@@ -66,5 +78,6 @@ coverage-report:
 	$(COV_VERILATOR_COVERAGE) --write $(COV_DIR)/merged.dat $(wildcard $(COV_DAT)/*.dat) || status=1; \
 	python3 dv/coverage/cov_report.py --merged $(COV_DIR)/merged.dat --dat-dir $(COV_DAT) \
 	  --expect "$(strip $(COV_EXPECT))" --exclusions dv/coverage/exclusions.tsv \
-	  --plan doc/test_plan.rst --filelist $(FULL_F) --out $(COV_REPORT) || status=1; \
+	  --plan doc/test_plan.rst --filelist $(FULL_F) --out $(COV_REPORT) \
+	  $(if $(strip $(COV_TOP)),,--top-only "$(COV_TOP_ONLY)") || status=1; \
 	exit $$status

@@ -1,8 +1,7 @@
 `verilator_config
 
 // Units of the slice that do not depend on its index are kept as modules, so
-// that the eight slices of the top bench share their code and the coverage
-// build compiles in about a quarter of the code of a flattened one.
+// that the eight slices of the top bench share their code.
 no_inline -module "mxl_slice_data"
 no_inline -module "mxl_slice_intake"
 no_inline -module "mxl_slice_source"
