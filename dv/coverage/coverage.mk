@@ -52,9 +52,10 @@ $(addprefix cov-ctrl_,$(CTRL_TESTS)): cov-ctrl_%: $(CTRL_DIR)/full/Vtb_ctrl
 # for coverage, so make ci runs the slice and unit benches alone. The files
 # and cover points that only the top bench reaches are then listed as not
 # measured, and make coverage measures them. No unit bench reaches 64
-# outstanding bursts or an aged crossbar grant.
+# outstanding bursts or an aged crossbar grant, and the slice bench never
+# holds a request in S0 by the same-set interlock or for replay room.
 COV_TOP_ONLY := rtl/top/mxl_top.sv rtl/maint/mxl_maint.sv cp_maint_each_scope cp_pwr_down \
-                cp_txn_limit cp_xbar_aged
+                cp_txn_limit cp_xbar_aged cp_same_set_interlock cp_replay_full
 
 .PHONY: coverage coverage-ci coverage-report
 
