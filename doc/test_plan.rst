@@ -992,29 +992,50 @@ each is sampled.
 Coverage
 --------
 
-``make coverage`` builds the top and slice benches a second time, into
-``build/coverage``, with Verilator's line and branch counters
-(``--coverage-line``) and the cover properties of ``dv/coverage``
-(``--coverage-user``). It runs the test list of ``make test`` on those two
-benches on seed 1, the measurements included, and the slice tests also on the
-extra seeds that their list keeps. At most two tests run at once. The data
-files are merged with ``verilator_coverage``, and ``dv/coverage/cov_report.py``
-writes ``build/coverage/report.txt``: lines and branches per unit and per
-file, the count of every event of every cover point, and the longest runs of
-uncovered lines.
+``make coverage`` builds every bench a second time, into ``build/coverage``,
+with Verilator's line and branch counters (``--coverage-line``) and the cover
+properties of ``dv/coverage`` (``--coverage-user``). It runs on seed 1 the
+top-level list of ``make test`` with the measurements, the slice tests with
+the extra seeds that their list keeps, the control tests of the full build,
+and the unit benches ``secded``, ``fifo``, ``skid``, ``arb``, ``rst_sync``,
+``ram``, ``ram_tiled``, ``excl``, ``burst_split``, ``ingress``, ``mem_port``,
+``prefetch``, ``rob`` and ``xbar`` on their own seeds. The sub-make takes its
+jobs from the caller's job server, or two without one (``COV_JOBS``).
+``make ci`` runs the part without the top bench, as the figures below say.
 
-We count only files under ``rtl/``. Verilator gives a line point to the
-statements of a procedural block and a branch point to each arm of an ``if``
-or ``case``. A continuous assignment has no point, so a module written only
-with assignments has no figure, and the report lists it by name. The unit
-benches are not in the run, because most of their harnesses end without the
-model's ``final``, where the data file is written.
+Every run writes one data file, named after the bench, the test and the seed.
+The top and slice benches write it from the model's ``final``, and the unit
+benches when their harness finishes. The files are merged with
+``verilator_coverage``, and ``dv/coverage/cov_report.py`` writes
+``build/coverage/report.txt``: lines and branches per unit and per file, the
+files under 90%, the count of every event of every cover point, and the
+longest runs of uncovered lines.
+
+We count only files under ``rtl/`` of the full build. Verilator gives a line
+point to the statements of a procedural block and a branch point to each arm
+of an ``if`` or ``case``. A continuous assignment has no point, and toggle
+and expression points are not built, because they would multiply the size of
+the top model. A module written only with assignments is therefore not
+counted, and the report lists it by name under "not counted". The layout
+variants of the unit benches and ``slice_smoke`` are not run, because the
+first measure the layout build and the second has no checks that the slice
+tests lack.
+
+The coverage build differs from the test build in three ways, none of which
+changes a cycle of the model:
+
+- The slow path is compiled at ``-O0`` and split into functions of at most
+  4,000 statements. At ``-O1`` gcc did not finish the two functions that
+  register the top bench's points (about 10 MB of source each) in 45 minutes.
+- The slice units that do not depend on the slice index are kept as modules
+  (``dv/coverage/coverage.vlt``), so that the eight slices share their code.
+- The cover modules of ``dv/coverage`` are added.
 
 The target fails when any of these holds:
 
 - lines or branches are under 90%;
-- a test fails, or a run leaves no data file;
-- a line of the merged data file cannot be parsed;
+- a test fails or crashes, or a run leaves no data file;
+- the merge fails, or a line of the merged data file cannot be parsed;
 - an exclusion has no reason, or excludes nothing;
 - a cover point of the table above is not written, or one of its events is
   never seen.
@@ -1036,18 +1057,60 @@ a note:
   than four bits, which are those of the crossbar.
 - ``cp_wpt_b_in_flight`` is a B whose write-pending entry is pinned by a
   request in S1 to S3.
+- ``cp_victim_after_write`` is a booking with a victim read whose set and way
+  match a write still in the data op queue. The search of the queue sits in
+  the cover module, so the hardware has none.
 - ``cp_ecc_each_case`` has no event for the row of a whole-half write over an
   uncorrectable dirty half, because the slice never reads that half.
 - ``cp_maint_each_scope`` counts each operation of the line, partition,
   set-and-way and all scopes as the engine accepts it, way disable and trim
   once each, and a walk pass that finds its line in an MSHR or a way
   reserved by one.
-- ``cp_victim_after_write`` is not written. The data scheduler does not show
-  which queued op a victim read waits behind without a search of its queue.
 
-Only the slice bench has been run so far, with ``make coverage COV_TOP=``,
-which leaves the top-level tests out. All 51 of its runs left data, and the
-RTL files that it elaborates give these figures:
+CI runs ``make coverage-ci``, which is ``make coverage`` without the top
+bench (``COV_TOP=``). The top bench's coverage build alone takes about 31
+CPU-minutes, more than the 25 that the CI time budget leaves for coverage,
+so the whole-RTL figure is taken by ``make coverage`` outside CI. Without
+the top bench, the report lists as not measured the two files that only the
+top bench elaborates (``mxl_top.sv`` and ``mxl_maint.sv``) and these cover
+points, and checks everything else as above:
+
+- ``cp_maint_each_scope`` and ``cp_pwr_down``, because only the top bench
+  has a maintenance engine;
+- ``cp_txn_limit`` and ``cp_xbar_aged``, because no unit bench reaches 64
+  outstanding bursts or an aged crossbar grant;
+- ``cp_same_set_interlock`` and ``cp_replay_full``, because the slice bench
+  never holds a request in S0 for either reason, although
+  ``stress_replay_full`` is meant to.
+
+CPU time of each step, measured with ``/usr/bin/time`` on a machine shared
+with other jobs (load about 35 on eight cores):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Step
+     - CPU time
+     - In CI
+   * - Coverage build of the top bench
+     - 31.2 min
+     - no
+   * - Coverage build of the slice bench
+     - 3.8 min
+     - yes
+   * - Coverage builds of the unit benches and the control bench
+     - 13.1 min
+     - yes
+   * - Slice runs (54) and unit runs (40)
+     - 2.2 min
+     - yes
+   * - Top-level runs
+     - 38.0 min for 63 of the 105 runs and three cut short
+     - no
+
+The CI part therefore costs about 19 CPU-minutes. ``make coverage-ci`` gave
+these figures on the revision that added it:
 
 .. list-table::
    :header-rows: 1
@@ -1057,27 +1120,54 @@ RTL files that it elaborates give these figures:
      - Lines
      - Branches
    * - common
-     - 33 of 33 (100%)
-     - 43 of 44 (97.7%)
+     - 66 of 66 (100%)
+     - 70 of 70 (100%)
+   * - ctrl
+     - 276 of 276 (100%)
+     - 103 of 104 (99.0%)
+   * - excl
+     - 32 of 32 (100%)
+     - 20 of 20 (100%)
+   * - ingress
+     - 200 of 200 (100%)
+     - 153 of 154 (99.4%)
+   * - mem
+     - 63 of 63 (100%)
+     - 26 of 26 (100%)
+   * - prefetch
+     - 68 of 68 (100%)
+     - 48 of 48 (100%)
    * - slice
-     - 1,056 of 1,087 (97.1%)
-     - 593 of 630 (94.1%)
+     - 1,080 of 1,111 (97.2%)
+     - 624 of 660 (94.5%)
+   * - xbar
+     - 15 of 15 (100%)
+     - 32 of 32 (100%)
    * - Total
-     - 1,089 of 1,120 (97.2%)
-     - 636 of 674 (94.4%)
+     - 1,800 of 1,831 (98.3%)
+     - 1,076 of 1,114 (96.6%)
 
-The slice bench drives no maintenance walk, so ``mxl_slice_walk`` (19 of 48
-lines) and ``mxl_slice_walk_decide`` hold its largest uncovered blocks. Of
-the cover points it can reach, every event is seen. The ingress, crossbar,
-memory-port, exclusive-monitor, maintenance and power-down points lie outside
-the slice and read zero there.
+All 94 runs left data and every cover point that the CI part measures was
+hit, ``cp_victim_after_write`` 40 times. Three files are under 90%:
+``mxl_slice_walk.sv`` (39.6% of lines, 47.2% of branches),
+``mxl_slice_walk_decide.sv`` (57.1% of branches) and ``mxl_slice_pipe.sv``
+(84.2% of branches). The slice bench drives no maintenance walk, which the
+top bench's maintenance tests drive.
 
-The coverage build of the top bench has not finished. Two of its generated
-files, about 10 MB each, register the coverage points in one function each,
-and each took more than 45 minutes to compile on a loaded machine. The figure
-of the whole RTL against the 90% target is therefore not measured, and
-``make coverage`` fails until it is, and also while ``cp_victim_after_write``
-is not written.
+``make coverage`` has not been run to its end. Its top-level runs were
+stopped after 63 of the 105 had passed (32.5 minutes on a loaded machine),
+and the report was written from those runs with the 94 runs of the CI part
+(``make coverage-report COV_TOP=`` with the 63 names). That gave 1,904 of
+1,904 lines (100%) and 1,142 of 1,148 branches (99.5%), with no file under
+90%. The lowest files were ``mxl_maint.sv`` (93.3% of branches),
+``mxl_data_hazard.sv`` (91.7%), ``mxl_ecc_retry.sv`` (92.9%),
+``mxl_ctrl_regs.sv`` (94.4%) and ``mxl_slice_walk.sv`` (97.2%). Every cover
+point was hit except ``cp_maint_each_scope``, whose events
+``clean_invalidate_all``, ``clean_invalidate_partition``, ``clean_set_way``,
+``invalidate_all``, ``invalidate_line``, ``invalidate_partition`` and
+``invalidate_set_way`` were not seen in those 63 runs. The runs not made
+include ``maint_invalidate`` and most other maintenance tests, the long runs
+and the measurements, so the target stays unmet until a whole run is made.
 
 Other runs
 ----------
