@@ -1106,7 +1106,7 @@ with other jobs (load about 35 on eight cores):
      - 2.2 min
      - yes
    * - Top-level runs
-     - 38.0 min for 63 of the 105 runs and three cut short
+     - 38.0 min for 63 of the 105 runs and those under way when stopped
      - no
 
 The CI part therefore costs about 19 CPU-minutes. ``make coverage-ci`` gave
