@@ -32,6 +32,7 @@ VFLAGS_TB := --cc --exe --build $(VJOBS) --assert --timing -Wno-fatal \
              --x-assign unique --x-initial unique -O2 --output-groups 0 -CFLAGS -std=c++17 \
              -MAKEFLAGS "OPT_FAST=$(VOPT) 'OPT_SLOW=$(VOPT) -fno-var-tracking' OPT_GLOBAL=$(VOPT)" \
              --Mdir
+include $(wildcard dv/coverage/flags.mk)
 
 # CCACHE
 # Objects are cached inside the build tree, so a clean clone with an empty
@@ -74,8 +75,9 @@ include $(wildcard dv/netlist/netlist.mk)
 
 # The CI command. Every check runs under the caller's job server, with the
 # top and slice benches first because the longest runs wait on them. The
-# mutant rows of those benches and the long top-level runs follow.
-ci: $(TOP_BIN) lint-verilator-full elab-full $(SLICE_BIN) mutants formal $(TOP_LONG) test lint elab
+# coverage of the slice and unit benches and the proofs follow, then the
+# mutant rows of those benches and the long top-level runs.
+ci: $(TOP_BIN) lint-verilator-full elab-full $(SLICE_BIN) coverage-ci formal mutants-check mutants $(TOP_LONG) test lint elab
 
 # LINT
 # Each build is its own target, so that the four checks run side by side.

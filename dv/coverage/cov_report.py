@@ -25,6 +25,9 @@ def source_lines(text):
 
 def read_points(path, problems):
     points = []
+    if not os.path.isfile(path):
+        fail(problems, f"{path}: no merged data file")
+        return points
     with open(path, encoding="utf-8", errors="replace") as handle:
         header = handle.readline().rstrip("\n")
         if header != "# SystemC::Coverage-3":
@@ -63,6 +66,12 @@ def synthesis_off_lines(path):
                 lines.add(number)
                 depth = 1
     return lines
+
+
+def procedural(path):
+    with open(path, encoding="utf-8") as handle:
+        text = re.sub(r"//[^\n]*|/\*.*?\*/", "", handle.read(), flags=re.S)
+    return re.search(r"\b(always\w*|initial|function|task)\b", text) is not None
 
 
 def read_exclusions(path, problems):
@@ -140,9 +149,12 @@ def main():
     parser.add_argument("--plan", required=True)
     parser.add_argument("--filelist", required=True)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--top-only", default="",
+                        help="files and cover points that only the top bench reaches, when it is not run")
     args = parser.parse_args()
     problems = []
     out = []
+    top_only = set(args.top_only.split())
 
     # RUNS
     expected = args.expect.split()
@@ -236,12 +248,32 @@ def main():
     if branch_total < TARGET:
         fail(problems, f"branch coverage {branch_total:.1f}% is under {TARGET:.0f}%")
 
+    under = [name for name, counts in sorted(per_file.items())
+             if percent(counts[0], counts[1]) < TARGET or percent(counts[2], counts[3]) < TARGET]
+    out.append(f"FILES UNDER {TARGET:.0f}% IN LINES OR BRANCHES")
+    out.extend(f"  {name}" for name in under)
+    out.append("")
+
+    # A file of continuous assignments has no line or branch point, and
+    # toggle and expression points are not built, so it is not counted. A
+    # file with procedural code and no point was left out of every run.
     with open(args.filelist, encoding="utf-8") as handle:
         listed = [line.strip() for line in handle if line.strip().endswith(".sv")]
     empty = [name for name in listed if name not in per_file and not name.endswith("_pkg.sv")]
-    out.append("FILES WITHOUT A LINE OR BRANCH POINT (continuous assignments only, or not elaborated)")
-    out.extend(f"  {name}" for name in empty)
+    out.append("NOT COUNTED (continuous assignments and instances only, no line or branch point)")
+    for name in empty:
+        if name in top_only:
+            continue
+        if procedural(name):
+            fail(problems, f"{name} has procedural code but no point, so no run elaborated it")
+        else:
+            out.append(f"  {name}")
     out.append("")
+
+    if top_only:
+        out.append("NOT MEASURED IN THIS RUN (only the top bench reaches them, and it was not run)")
+        out.extend(f"  {name}" for name in sorted(top_only))
+        out.append("")
 
     out.append("EXCLUSIONS (row, file, lines or construct, points excluded, reason)")
     for row in rows:
@@ -259,6 +291,9 @@ def main():
     for name in wanted:
         events = {label: count for label, count in users.items()
                   if label == name or label.startswith(name + SEPARATOR)}
+        if name in top_only:
+            out.append(f"  {name:<28} not measured, top bench only")
+            continue
         if not events:
             out.append(f"  {name:<28} not written")
             fail(problems, f"cover point {name} is not written")
