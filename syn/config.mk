@@ -25,8 +25,8 @@ export ADDER_MAP_FILE     =
 export CORNER       = WC
 export CORNERS      = WC BC
 include $(MXL_ROOT)/syn/macros.mk
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(MXL_MACRO_LIBS) $(MXL_WC_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(MXL_MACRO_LIBS) $(MXL_BC_LIBS)
 
 # LAYOUT
 export MACRO_PLACE_HALO   = 2 2
@@ -38,9 +38,6 @@ export PLACE_DENSITY     ?= 0.60
 export PRE_FLOORPLAN_TCL    = $(MXL_ROOT)/syn/data_pins_only.tcl
 export PRE_GLOBAL_PLACE_TCL = $(MXL_ROOT)/syn/data_pins_only.tcl
 
-# SIGN-OFF
-export POST_FINAL_REPORT_TCL = $(MXL_ROOT)/syn/signoff.tcl
-
 # SLICE MODEL
 # The block run reads each slice as the timing model and abstract view made
 # from the full-size slice. The model is of the slow corner only.
@@ -51,9 +48,28 @@ ifneq ($(MXL_SLICE_MODEL),)
                           $(MXL_ROOT)/syn/mxl_slice_shell.sv
   export ADDITIONAL_LEFS += $(MXL_SLICE_MODEL)/mxl_slice_model.lef
   export ADDITIONAL_LIBS += $(MXL_SLICE_MODEL)/mxl_slice_model.lib
+  MXL_WC_LIBS            += $(MXL_SLICE_MODEL)/mxl_slice_model.lib
   export CORNERS = WC
   # Each unit is mapped on its own, so identical queues and arbiters are
   # mapped once and no single ABC run holds the whole block.
   export SYNTH_HIERARCHICAL = 1
   export MXL_PATH_COUNT     = 20000
+endif
+
+# HARD BLOCKS
+# The top run of make pnr takes each unit named in MXL_HARD_BLOCKS
+# (block:module[:parameter=value]) as its laid-out block. The unit's source is
+# replaced by its shell from syn/blocks, which holds the block cell. The flow
+# adds each block's abstract, GDS and slow model itself, and the corner models
+# are named here because the flow's top rule reads only the one model.
+ifneq ($(and $(MXL_HARD_BLOCKS),$(filter mxl_top,$(DESIGN_NAME))),)
+  MXL_HARD_UNITS := $(sort $(foreach block,$(MXL_HARD_BLOCKS),$(word 2,$(subst :, ,$(block)))))
+
+  export BLOCKS := $(foreach block,$(MXL_HARD_BLOCKS),mxl_block_$(firstword $(subst :, ,$(block))))
+  export VERILOG_FILES := $(filter-out $(addprefix %/,$(addsuffix .sv,$(MXL_HARD_UNITS))),$(VERILOG_FILES)) \
+                          $(addprefix $(MXL_ROOT)/syn/blocks/,$(addsuffix _shell.sv,$(MXL_HARD_UNITS)))
+
+  MXL_BLOCK_RESULTS := $(foreach block,$(BLOCKS),$(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)_$(block)/$(FLOW_VARIANT)/$(block))
+  MXL_WC_LIBS += $(addsuffix _WC.lib,$(MXL_BLOCK_RESULTS))
+  MXL_BC_LIBS += $(addsuffix _BC.lib,$(MXL_BLOCK_RESULTS))
 endif

@@ -7,5 +7,7 @@ MXL_SP_MACROS := fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 fakeram7_128x
 MXL_RF_MACROS := fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 MXL_MACROS    := $(MXL_SP_MACROS) $(MXL_RF_MACROS)
 
+MXL_MACRO_LIBS := $(foreach macro,$(MXL_MACROS),$(MXL_ASAP7_DIR)/lib/NLDM/$(macro).lib)
+
 export ADDITIONAL_LEFS += $(foreach macro,$(MXL_MACROS),$(MXL_ASAP7_DIR)/lef/$(macro).lef)
-export ADDITIONAL_LIBS += $(foreach macro,$(MXL_MACROS),$(MXL_ASAP7_DIR)/lib/NLDM/$(macro).lib)
+export ADDITIONAL_LIBS += $(MXL_MACRO_LIBS)

@@ -1,5 +1,43 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+set_propagated_clock [all_clocks]
+
+# The final report's extraction is read back, so the figures are those of the
+# flow's own report. Without it the slack would come from estimates.
+set spef $::env(RESULTS_DIR)/6_final.spef
+if { ![file exists $spef] } {
+  error "no parasitics at $spef"
+}
+read_spef $spef
+
 set out [open $::env(REPORTS_DIR)/mxl_signoff.rpt w]
 puts $out "SIGNOFF"
+
+# AREA
+# Fill, tap and decap cells are left out of the cell count.
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set physical [find_physical_only_masters]
+set cell_count 0
+set cell_area 0.0
+set macro_count 0
+set macro_area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set area [expr { double([$master getWidth]) * [$master getHeight] / $dbu / $dbu }]
+  if { [$master isBlock] } {
+    incr macro_count
+    set macro_area [expr { $macro_area + $area }]
+  } elseif { [$master getName] ni $physical } {
+    incr cell_count
+    set cell_area [expr { $cell_area + $area }]
+  }
+}
+set die [$block getDieArea]
+puts $out [format "cell %d %.1f" $cell_count $cell_area]
+puts $out [format "macro %d %.1f" $macro_count $macro_area]
+puts $out [format "die %.1f %.1f" [expr { double([$die dx]) / $dbu }] \
+             [expr { double([$die dy]) / $dbu }]]
 
 # SLACK AT BOTH CORNERS
 foreach corner {WC BC} {
@@ -9,7 +47,7 @@ foreach corner {WC BC} {
 
 # ROUTING
 set unrouted 0
-foreach net [[ord::get_db_block] getNets] {
+foreach net [$block getNets] {
   if { [$net getSigType] in {POWER GROUND} } {
     continue
   }
@@ -37,3 +75,9 @@ close $drc
 puts $out "drc $drc_count"
 puts $out "END"
 close $out
+
+# The worst paths in full go to the log.
+foreach corner {WC BC} {
+  report_checks -path_delay max -corner $corner -group_path_count 3 -format full_clock_expanded
+  report_checks -path_delay min -corner $corner -group_path_count 3 -format full_clock_expanded
+}

@@ -96,50 +96,84 @@ def parse(path):
 
 
 SIGNOFF_FORMS = [
+    ("cell", re.compile(r"cell (\d+) (\d+\.\d+)$")),
+    ("macro", re.compile(r"macro (\d+) (\d+\.\d+)$")),
+    ("die", re.compile(r"die (\d+\.\d+) (\d+\.\d+)$")),
     ("setup", re.compile(r"setup (WC|BC) (-?\d+\.\d+)$")),
     ("hold", re.compile(r"hold (WC|BC) (-?\d+\.\d+)$")),
     ("unrouted", re.compile(r"unrouted (\d+)$")),
     ("drc", re.compile(r"drc (\d+)$")),
 ]
+SIGNOFF_KEYS = ["cell", "macro", "die", "setup WC", "hold WC", "setup BC", "hold BC",
+                "unrouted", "drc"]
 
 
-def signoff(path):
-    """Check the routed layout: every net routed, no DRC, no negative slack."""
+def parse_signoff(path):
+    """Figures of one routed layout by key, such as "setup WC" or "drc"."""
     try:
         with open(path, encoding="utf-8") as report:
             lines = [line.rstrip("\n") for line in report]
     except OSError as error:
-        print(f"error: {path}: {error.strerror}", file=sys.stderr)
-        return 1
+        raise ReportError(f"{path}: {error.strerror}") from error
     if len(lines) < 2 or lines[0] != "SIGNOFF" or lines[-1] != "END":
-        print(f"error: {path}: no SIGNOFF ... END block", file=sys.stderr)
-        return 1
+        raise ReportError(f"{path}: no SIGNOFF ... END block")
 
     found = {}
     for number, line in enumerate(lines[1:-1], 2):
         for key, form in SIGNOFF_FORMS:
             match = form.match(line)
             if match:
-                found[(key,) + match.groups()[:-1]] = float(match.groups()[-1])
+                values = match.groups()
+                if key in ("setup", "hold"):
+                    found[f"{key} {values[0]}"] = float(values[1])
+                else:
+                    found[key] = tuple(float(value) for value in values)
                 break
         else:
-            print(f"error: {path}:{number}: line does not parse: {line!r}", file=sys.stderr)
-            return 1
-    expected = [(check, corner) for check in ("setup", "hold") for corner in ("WC", "BC")]
-    expected += [("unrouted",), ("drc",)]
-    missing = [" ".join(key) for key in expected if key not in found]
+            raise ReportError(f"{path}:{number}: line does not parse: {line!r}")
+    missing = [key for key in SIGNOFF_KEYS if key not in found]
     if missing:
-        print(f"error: {path}: missing {', '.join(missing)}", file=sys.stderr)
-        return 1
+        raise ReportError(f"{path}: missing {', '.join(missing)}")
+    return found
 
+
+def signoff(items):
+    """Check routed layouts: every net routed, no DRC, no negative slack."""
+    reports = {}
+    for item in items:
+        unit, _, path = item.partition("=")
+        if not path:
+            print(f"bad argument {item!r}, expected UNIT=REPORT", file=sys.stderr)
+            return 1
+        try:
+            reports[unit] = parse_signoff(path)
+        except ReportError as error:
+            print(f"error: {error}", file=sys.stderr)
+            return 1
+
+    print(f"{'block':<12} {'cells':>7} {'cell um2':>9} {'macros':>6} {'die um':>13} "
+          f"{'setup WC':>9} {'hold WC':>8} {'setup BC':>9} {'hold BC':>8} "
+          f"{'unrouted':>8} {'drc':>5}")
     failed = []
-    for key in expected:
-        value = found[key]
-        name = " ".join(key)
-        bad = value < 0 if key[0] in ("setup", "hold") else value > 0
-        print(f"{name:<10} {value:>10.1f}  {'FAIL' if bad else 'ok'}")
-        if bad:
-            failed.append(name)
+    for unit, found in reports.items():
+        cells, cell_area = found["cell"]
+        die = f"{found['die'][0]:.1f}x{found['die'][1]:.1f}"
+        slack = [found[key] for key in ("setup WC", "hold WC", "setup BC", "hold BC")]
+        unrouted, drc = int(found["unrouted"][0]), int(found["drc"][0])
+        print(f"{unit:<12} {int(cells):>7} {cell_area:>9.0f} {int(found['macro'][0]):>6} "
+              f"{die:>13} {slack[0]:>9.1f} {slack[1]:>8.1f} {slack[2]:>9.1f} {slack[3]:>8.1f} "
+              f"{unrouted:>8} {drc:>5}")
+        for key in ("setup WC", "hold WC", "setup BC", "hold BC"):
+            if found[key] < 0:
+                failed.append(f"{unit}: {key} slack {found[key]:.1f} ps")
+        if unrouted:
+            failed.append(f"{unit}: {unrouted} nets not routed")
+        if drc:
+            failed.append(f"{unit}: {drc} router DRC violations")
+
+    sys.stdout.flush()
+    for line in failed:
+        print(f"missed: {line}", file=sys.stderr)
     return 2 if failed else 0
 
 
@@ -148,14 +182,15 @@ def main():
     parser.add_argument("--area", help="unit held to the cell-to-macro area limit")
     parser.add_argument("--between", action="append",
                         help="unit whose worst paths between its own units are listed")
-    parser.add_argument("--signoff", help="sign-off report of a routed layout")
+    parser.add_argument("--signoff", action="store_true",
+                        help="the reports are sign-off reports of routed layouts")
     parser.add_argument("reports", nargs="*", metavar="UNIT=REPORT")
     args = parser.parse_args()
 
-    if args.signoff:
-        return signoff(args.signoff)
     if not args.reports:
         parser.error("no reports given")
+    if args.signoff:
+        return signoff(args.reports)
 
     missed = []
     print(f"{'unit':<10} {'cells':>8} {'cell um2':>10} {'macros':>6} "

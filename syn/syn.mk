@@ -83,7 +83,7 @@ $(addprefix synth-,$(syn_variants)): synth-%:
 # and each part of the slice, can be synthesized alone at the layout build's
 # sizes (make synth-layout-UNIT).
 SYN_LAYOUT_UNITS := $(SYN_UNITS) pipe:mxl_slice_pipe miss:mxl_slice_miss data:mxl_slice_data \
-                    err_log:mxl_slice_err_log
+                    err_log:mxl_slice_err_log maint:mxl_maint
 
 syn_layout_variants = $(foreach unit,$(SYN_LAYOUT_UNITS),$(firstword $(subst :, ,$(unit))))
 syn_layout_field    = $(word $(2),$(subst :, ,$(filter $(1):%,$(SYN_LAYOUT_UNITS))))
@@ -108,7 +108,73 @@ synth-layout:
 	$(if $(filter 1,$(SYNTH_HIERARCHICAL)),python3 syn/stat_units.py --depth 4 \
 	  $(SYN_WORK)/reports/asap7/mxl/layout/synth_stat.txt)
 
-pnr:
-	rm -f $(SYN_WORK)/reports/asap7/mxl/layout/mxl_signoff.rpt
-	$(SYN_FLOW) $(SYN_LAYOUT) finish
-	python3 syn/summary.py --signoff $(SYN_WORK)/reports/asap7/mxl/layout/mxl_signoff.rpt
+# HARD BLOCKS
+# The layout build is far past what the flow routes in one piece, so every unit
+# is laid out alone as a hard block, from the same design config and
+# constraints. The top then places the blocks as macros and routes between
+# them through the flow's BLOCKS. Blocks are listed as
+# name:module[:parameter=value], and a unit with two blocks tells them apart by
+# the parameter.
+PNR_BLOCKS := pipe0:mxl_slice_pipe:SliceIdx=0 pipe1:mxl_slice_pipe:SliceIdx=1 \
+              miss0:mxl_slice_miss:SliceIdx=0 miss1:mxl_slice_miss:SliceIdx=1 \
+              data:mxl_slice_data err_log:mxl_slice_err_log ingress:mxl_ingress \
+              prefetch:mxl_prefetch xbar:mxl_xbar mem_port:mxl_mem_port ctrl:mxl_ctrl \
+              excl:mxl_excl_monitor maint:mxl_maint
+PNR_CORES  ?= 3
+PNR_VIEWS  := syn/blocks
+
+pnr_names   = $(foreach block,$(PNR_BLOCKS),$(firstword $(subst :, ,$(block))))
+pnr_view    = mxl_block_$(firstword $(subst :, ,$(1)))=$(patsubst $(firstword $(subst :, ,$(1))):%,%,$(1))
+pnr_results = $(SYN_WORK)/results/asap7/$(1)/pnr
+pnr_signoff = $(SYN_WORK)/reports/asap7/$(1)/pnr/mxl_signoff.rpt
+
+PNR_FLOW = env TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) WORK_HOME=$(SYN_WORK) \
+           NUM_CORES=$(PNR_CORES) MXL_ROOT=$(CURDIR) MXL_FLIST=$(CURDIR)/$(LAYOUT_F) \
+           FLOW_VARIANT=pnr
+pnr_block = DESIGN_CONFIG=$(abspath syn/block.mk) DESIGN_NAME=mxl_block_$(1) \
+            DESIGN_NICKNAME=mxl_mxl_block_$(1)
+PNR_TOP   = DESIGN_CONFIG=$(SYN_CONFIG) DESIGN_NAME=mxl_top DESIGN_NICKNAME=mxl \
+            MXL_HARD_BLOCKS="$(PNR_BLOCKS)"
+PNR_CHECK = RUN_SCRIPT=$(CURDIR)/syn/signoff.tcl RUN_LOG_NAME_STEM=mxl_signoff run
+
+.PHONY: pnr-blocks pnr-top block-views lint-block-views $(addprefix pnr-,$(pnr_names))
+.NOTPARALLEL: pnr-blocks pnr-top
+
+# The flow's top rule reads one timing model per block, named _typ, so the
+# slow-corner model is copied to that name. The top reads both corner models
+# through syn/config.mk.
+$(addprefix pnr-,$(pnr_names)): pnr-%:
+	rm -f $(call pnr_signoff,mxl_mxl_block_$*)
+	$(PNR_FLOW) $(call pnr_block,$*) generate_abstract
+	cp $(call pnr_results,mxl_mxl_block_$*)/mxl_block_$*_WC.lib \
+	  $(call pnr_results,mxl_mxl_block_$*)/mxl_block_$*_typ.lib
+	$(PNR_FLOW) $(call pnr_block,$*) $(PNR_CHECK)
+	python3 syn/summary.py --signoff $*=$(call pnr_signoff,mxl_mxl_block_$*) || test $$? -eq 2
+
+pnr-blocks: $(addprefix pnr-,$(pnr_names))
+
+pnr: pnr-blocks
+	python3 syn/summary.py --signoff \
+	  $(foreach name,$(pnr_names),$(name)=$(call pnr_signoff,mxl_mxl_block_$(name)))
+
+pnr-top: pnr-blocks
+	rm -f $(call pnr_signoff,mxl)
+	$(PNR_FLOW) $(PNR_TOP) finish
+	$(PNR_FLOW) $(PNR_TOP) $(PNR_CHECK)
+	python3 syn/summary.py --signoff \
+	  $(foreach name,$(pnr_names),$(name)=$(call pnr_signoff,mxl_mxl_block_$(name))) \
+	  top=$(call pnr_signoff,mxl)
+
+# BLOCK VIEWS
+# Each block's own top and the shell that stands for its unit in the top run
+# are generated from the elaborated layout build and committed. Lint fails
+# when the units' ports or parameters have moved away from them.
+lint: lint-block-views
+
+block-views:
+	python3 syn/block_views.py --slang $(SLANG) --flist $(LAYOUT_F) $(PNR_VIEWS) \
+	  $(foreach block,$(PNR_BLOCKS),$(call pnr_view,$(block)))
+
+lint-block-views:
+	python3 syn/block_views.py --slang $(SLANG) --flist $(LAYOUT_F) --check $(PNR_VIEWS) \
+	  $(foreach block,$(PNR_BLOCKS),$(call pnr_view,$(block)))

@@ -1,0 +1,10 @@
+# Hard block of make pnr, named mxl_block_NAME by DESIGN_NAME. It is the unit
+# of the layout build in its wrapper from syn/blocks, under the design config
+# and constraints of every other run.
+MXL_FLIST ?= $(MXL_ROOT)/rtl/mxl_layout.f
+include $(dir $(DESIGN_CONFIG))config.mk
+
+export VERILOG_FILES += $(MXL_ROOT)/syn/blocks/$(DESIGN_NAME).sv
+
+# The block grid stops at M6, where the top's grid connects to it.
+export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
