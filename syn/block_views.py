@@ -191,11 +191,26 @@ def connection(port):
     return "{" + ", ".join(elements) + "}"
 
 
+def cast_name(port):
+    return re.sub(r"_o$", "", port["name"]) + "_bits"
+
+
+def needs_cast(port):
+    """An enum output cannot take the block cell's plain vector, so it is cast."""
+    if port["direction"] != "output" or "::" not in port["shell_type"]:
+        return False
+    if port["packed"] or port["unpacked"]:
+        raise ViewError(f"{port['name']}: an output of a named array type is not handled")
+    return True
+
+
 def connections(ports, indent, by_element):
     name_width = max(len(port["name"]) for port in ports)
     lines = []
     for index, port in enumerate(ports):
         signal = connection(port) if by_element else port["name"]
+        if by_element and needs_cast(port):
+            signal = cast_name(port)
         end = "," if index < len(ports) - 1 else ""
         lines.append(f"{indent}.{port['name']:<{name_width}}({signal}){end}")
     return lines
@@ -226,6 +241,11 @@ def render_shell(module, parameters, ports, blocks):
         end = "," if index < len(parameters) - 1 else ""
         text.append(f"{INDENT}{line}{end}")
     text += [") (", *declarations(ports, "shell_type"), ");", ""]
+    cast = [port for port in ports if needs_cast(port)]
+    for port in cast:
+        text.append(f"  logic [$bits({port['shell_type']})-1:0] {cast_name(port)};")
+    if cast:
+        text.append("")
     if len(blocks) == 1:
         name = blocks[0][0]
         text.append(f"  {name} u_block (")
@@ -240,6 +260,10 @@ def render_shell(module, parameters, ports, blocks):
             text += connections(ports, "        ", True)
             text.append("    );")
         text.append("  end")
+    if cast:
+        text.append("")
+    for port in cast:
+        text.append(f"  assign {port['name']} = {port['shell_type']}'({cast_name(port)});")
     text += ["", "endmodule"]
     return "\n".join(text) + "\n"
 

@@ -122,6 +122,8 @@ module mxl_slice_miss #(
     output err_t                              wb_err_o
 );
 
+  logic [$bits(mxl_slice_pkg::mshr_kind_e)-1:0] mshr_view_kind_bits;
+
   if (SliceIdx == 0) begin : g_block
     mxl_block_miss0 u_block (
         .clk_i                    (clk_i),
@@ -134,7 +136,7 @@ module mxl_slice_miss #(
         .mshr_busy_o              (mshr_busy_o),
         .mshr_busy_count_o        (mshr_busy_count_o),
         .mshr_view_idx_i          (mshr_view_idx_i),
-        .mshr_view_kind_o         (mshr_view_kind_o),
+        .mshr_view_kind_o         (mshr_view_kind_bits),
         .mshr_view_closed_o       (mshr_view_closed_o),
         .mshr_view_wmerged_o      (mshr_view_wmerged_o),
         .mshr_view_targets_full_o (mshr_view_targets_full_o),
@@ -246,7 +248,7 @@ module mxl_slice_miss #(
         .mshr_busy_o              (mshr_busy_o),
         .mshr_busy_count_o        (mshr_busy_count_o),
         .mshr_view_idx_i          (mshr_view_idx_i),
-        .mshr_view_kind_o         (mshr_view_kind_o),
+        .mshr_view_kind_o         (mshr_view_kind_bits),
         .mshr_view_closed_o       (mshr_view_closed_o),
         .mshr_view_wmerged_o      (mshr_view_wmerged_o),
         .mshr_view_targets_full_o (mshr_view_targets_full_o),
@@ -347,5 +349,7 @@ module mxl_slice_miss #(
         .wb_err_o                 (wb_err_o)
     );
   end
+
+  assign mshr_view_kind_o = mxl_slice_pkg::mshr_kind_e'(mshr_view_kind_bits);
 
 endmodule

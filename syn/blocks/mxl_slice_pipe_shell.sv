@@ -104,6 +104,8 @@ module mxl_slice_pipe #(
     output err_t                                  err_o
 );
 
+  logic [$bits(mxl_slice_pkg::mshr_kind_e)-1:0] mshr_alloc_kind_bits;
+
   if (SliceIdx == 0) begin : g_block
     mxl_block_pipe0 u_block (
         .clk_i                    (clk_i),
@@ -141,7 +143,7 @@ module mxl_slice_pipe #(
         .mshr_alloc_o             (mshr_alloc_o),
         .mshr_alloc_idx_o         (mshr_alloc_idx_o),
         .mshr_alloc_line_o        (mshr_alloc_line_o),
-        .mshr_alloc_kind_o        (mshr_alloc_kind_o),
+        .mshr_alloc_kind_o        (mshr_alloc_kind_bits),
         .mshr_alloc_has_way_o     (mshr_alloc_has_way_o),
         .mshr_alloc_way_o         (mshr_alloc_way_o),
         .mshr_alloc_crit_o        (mshr_alloc_crit_o),
@@ -235,7 +237,7 @@ module mxl_slice_pipe #(
         .mshr_alloc_o             (mshr_alloc_o),
         .mshr_alloc_idx_o         (mshr_alloc_idx_o),
         .mshr_alloc_line_o        (mshr_alloc_line_o),
-        .mshr_alloc_kind_o        (mshr_alloc_kind_o),
+        .mshr_alloc_kind_o        (mshr_alloc_kind_bits),
         .mshr_alloc_has_way_o     (mshr_alloc_has_way_o),
         .mshr_alloc_way_o         (mshr_alloc_way_o),
         .mshr_alloc_crit_o        (mshr_alloc_crit_o),
@@ -293,5 +295,7 @@ module mxl_slice_pipe #(
         .err_o                    (err_o)
     );
   end
+
+  assign mshr_alloc_kind_o = mxl_slice_pkg::mshr_kind_e'(mshr_alloc_kind_bits);
 
 endmodule
