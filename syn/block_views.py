@@ -85,7 +85,7 @@ def value_parameters(members):
             continue
         match = VALUE.fullmatch(member.get("value", ""))
         if match and "int" in member["type"]:
-            base = {"h": 16, "b": 2}.get(member["value"].split("'")[1][-1].lower(), 10)
+            base = {"h": 16, "b": 2}.get(member["value"].split("'")[1].lstrip("sS")[0].lower(), 10)
             values[member["name"]] = int(match.group(1), base)
     return values
 
