@@ -69,6 +69,10 @@ ifneq ($(and $(MXL_HARD_BLOCKS),$(filter mxl_top,$(DESIGN_NAME))),)
   export VERILOG_FILES := $(filter-out $(addprefix %/,$(addsuffix .sv,$(MXL_HARD_UNITS))),$(VERILOG_FILES)) \
                           $(addprefix $(MXL_ROOT)/syn/blocks/,$(addsuffix _shell.sv,$(MXL_HARD_UNITS)))
 
+  # The platform's grid for blocks reads these and has no default.
+  export MACRO_ROWS_HALO_X = 2
+  export MACRO_ROWS_HALO_Y = 2
+
   MXL_BLOCK_RESULTS := $(foreach block,$(BLOCKS),$(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)_$(block)/$(FLOW_VARIANT)/$(block))
   MXL_WC_LIBS += $(addsuffix _WC.lib,$(MXL_BLOCK_RESULTS))
   MXL_BC_LIBS += $(addsuffix _BC.lib,$(MXL_BLOCK_RESULTS))
