@@ -2010,9 +2010,18 @@ more sweeps. Under set dueling the fitting class must hit at least 15
 percentage points more often than under forced normal insertion (top-level
 test ``duel_fitting_stream``, which also prints its hit rate alone).
 
-A tag parity error on a line's valid or partition bit can leave the count of
-a partition wrong by one line until reset, because the line is removed under
-the partition its damaged entry names.
+A pass that finds a tag entry with bad parity clears it without taking a
+line off any count, because the entry's valid and partition bits cannot be
+trusted. The partition that held the line then counts one line more than it
+holds, so it can be refused allocation one line further below its quota, and
+it never holds more than its quota. Each scrub pass recounts the lines of
+every partition in its slice. It counts each set's valid entries at the
+set's first visit of the pass, follows every later change in the sets already
+counted, and replaces the counts with its own at the end of the pass. The
+counts are therefore exact from the end of the first pass that starts after
+an error is detected, that is within two passes of the detection. While
+``SCRUB_CTRL.ENABLE`` is clear no pass runs, and a count left high stays
+high.
 
 Per-partition counters
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -2125,6 +2134,15 @@ An invalidate, or a clean and invalidate, over an address range also clears
 the poison-table entry of every line in the range, cached or not (see Poison
 table). The other scopes leave the poison table as it is.
 
+A range of more lines than the cache holds, that is with ``LAST - FIRST + 1``
+above 131,072 (2,048 in the layout build), is run as a walk of every set of
+every slice instead of line by line. The walk acts on every valid line whose
+address lies in the range, and it is ordered with traffic as a walk. A range
+walk of an invalidate or a clean and invalidate clears the poison-table
+entries of the lines in the range in each slice once that slice has visited
+its last set, and before ``DONE`` is set. Its outcome is one that the range
+run line by line can also give.
+
 Refused writes
 ~~~~~~~~~~~~~~
 
@@ -2144,15 +2162,15 @@ leaves its trim walk pending, as described under `Trim`_.
 Ordering with traffic
 ~~~~~~~~~~~~~~~~~~~~~
 
-Operations run under traffic. An address-range operation acts on each line
-at its slice like a request, after every request to that line that reached
-the slice before it and before every one that reaches the slice after it. A
-walk (partition, set and way, all, way disable, trim) visits the sets of
-every slice in turn and acts on each set after every request already in the
-pipeline for that set. A line with a miss pending is acted on after its fill.
-While a range line waits for older requests of its line, later requests to
-that line wait at the slice input. While a set pass waits for a miss pending
-in its set, misses in that set do not allocate.
+Operations run under traffic. An address-range operation run line by line acts
+on each line at its slice like a request, after every request to that line
+that reached the slice before it and before every one that reaches the slice
+after it. A walk (partition, set and way, all, way disable, trim, a range run
+as a walk) visits the sets of every slice in turn and acts on each set after
+every request already in the pipeline for that set. A line with a miss pending
+is acted on after its fill. While a range line waits for older requests of its
+line, later requests to that line wait at the slice input. While a set pass
+waits for a miss pending in its set, misses in that set do not allocate.
 
 An invalidate completes once every line of the scope has been visited.
 
@@ -2310,14 +2328,29 @@ half, and the data of that half becomes the older memory data.
 Scrubber
 ~~~~~~~~
 
-While ``SCRUB_CTRL.ENABLE`` is set, each slice makes one scrub visit every
-``SCRUB_INTERVAL`` cycles. A visit is the slice's lowest-priority work and
-goes only in a cycle in which no new request waits at its input, so under
-unbroken traffic visits are delayed. A visit reads the tags of one set and
-takes the next valid way from where the last visit stopped, skipping ways
-held by a pending miss. When no such way is left, the walk moves to the next
-set. A pass over a slice therefore takes at most 1,024 visits plus one per
-valid line (64 plus one per line in the layout build).
+While ``SCRUB_CTRL.ENABLE`` is set, each slice falls due for one scrub visit
+every ``SCRUB_INTERVAL`` cycles (0 acts as 1). A visit is the slice's
+lowest-priority work and normally goes in a cycle in which no new request
+waits at its input. A visit that has been due for ``SCRUB_INTERVAL`` cycles
+without going goes ahead of the next new request, except in the cycle right
+after a visit that went ahead of one. Fill completions, ECC retries, replayed
+requests and maintenance passes still go first. Under unbroken new requests a
+slice therefore still makes one visit every ``SCRUB_INTERVAL`` cycles, each
+made at most ``SCRUB_INTERVAL`` cycles after it fell due, and at an interval
+of 1 one visit every two cycles. A slice owes at most two visits, and a visit
+that falls due while two are owed is not made. Like every other source, a
+visit also waits while an older request of its set is in the pipeline or the
+data-store queue is full.
+
+The scrubber takes the sets of its slice in increasing order, going on from
+the last set to set 0, and works on up to four of them at a time, visiting
+them in turn. A visit reads the tags of one set and takes the next valid way
+from where the last visit of that set stopped, skipping ways held by a pending
+miss. When no such way is left, the set is finished. A pass, in which every
+set is finished once, therefore takes at most 1,024 visits plus one per valid
+line (64 plus one per line in the layout build). Each line a visit takes is
+read in two data-store cycles, so at an interval of 1 a slice holding many
+valid lines is held below one visit per cycle by its data store.
 
 Both halves of the chosen way are read and checked as one operation, ordered
 with the requests to its line as a write is. The outcome per half is:
