@@ -245,7 +245,7 @@ new requests from the crossbar (demand, then prefetch), scrubber.
 
 S0 picks its stage and lookup line from the older sources first, then from the
 new request whenever one is offered, then from the scrubber, which only goes
-while no new request waits. The new request's own checks (same-set
+while no new request waits unless its visit has waited an interval. The new request's own checks (same-set
 interlock, data-store queries, write data, replay room, line hold) therefore
 decide only whether S0 issues, and they stay off the tag RAM address. The tag
 and NRU rows are read in every cycle in which some source waits. A row read
@@ -580,9 +580,28 @@ entry cleared.
 The scrubber (``mxl_scrub``) visits the valid ways of every set at the
 programmed interval as the lowest-priority source and skips ways reserved by
 MSHRs. A visit is a tag pass whose S3 books the first such way from where the
-last visit stopped and reports it back, so an empty set costs one pass. It
-shares the new request's data-store query, so it goes only when no new
-request waits. A scrub rewrite is one read-correct-write of both halves
+last visit of its set stopped and reports it back, so an empty set costs one
+pass. The result of a visit is known four cycles after S0, and the same-set
+interlock keeps a set to one visit in flight, so the scrubber works on eight
+sets at a time in slots. Sets are handed to the slots in order, and a slot
+whose set is finished takes the next set in the cycle of its S3 result. The
+next visit is chosen a cycle ahead, so S0 reads its set and first way from
+registers.
+
+Visits fall due through a credit count of at most two. The second credit
+means a visit has waited a whole interval, and such a visit takes the new
+request's place in S0, but not in two cycles running. It shares the new
+request's data-store query, which then carries the scrubber's set.
+
+Each scrub pass also recounts the quota counts. The first visit of a set in
+a pass adds the set's valid entries per partition to a shadow count, and
+every later tag write in a set already counted updates the shadow as it
+updates the count. A set is counted once it has been handed out in the pass
+and its first visit has left S3, which the scrubber answers for the S3 set
+from its slots. When the last set's first visit is done, and before set 0 is
+handed out again, the shadow replaces the counts. Entries with bad parity
+are never removed from a count, so a count stays high, never low, until
+then. A scrub rewrite is one read-correct-write of both halves
 booked as a single operation, ordered as a write to its line. The data store
 writes a half back only when it was corrected, and a fill of the way waits
 behind the booked scrub, so the rewrite never lands on a line that replaced

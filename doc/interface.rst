@@ -2343,7 +2343,7 @@ visit also waits while an older request of its set is in the pipeline or the
 data-store queue is full.
 
 The scrubber takes the sets of its slice in increasing order, going on from
-the last set to set 0, and works on up to four of them at a time, visiting
+the last set to set 0, and works on up to eight of them at a time, visiting
 them in turn. A visit reads the tags of one set and takes the next valid way
 from where the last visit of that set stopped, skipping ways held by a pending
 miss. When no such way is left, the set is finished. A pass, in which every

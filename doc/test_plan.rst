@@ -679,6 +679,11 @@ bench.
        line (logged, poisoned, repaired by a write). The scrubber at its
        shortest interval over a few hot lines under random reads and writes.
      - written
+   * - ``slice_scrub_rate``
+     - Flips in idle lines rewritten within a pass of one visit per cycle at
+       interval 1 with the slice idle, and of one visit per interval at
+       interval 3 while reads of other lines arrive without a gap
+     - written
    * - ``slice_prefetch_drops``
      - A prefetch dropped without a memory read for a line in a way, an
        MSHR, the write-back buffer and the write-pending table, and at the
@@ -715,6 +720,12 @@ bench.
      - Allocation at quota from the partition's own lines only, none
        without them, prefetch dropped, quota raised and zero. Misses, stashes
        and failed fills of one partition back to back never pass the quota.
+     - written
+   * - ``slice_quota_after_tag_parity``
+     - Parity errors on a partition bit, on the valid bit of a free way and
+       on the valid bit of a held line: no count below the lines held, the
+       partition filled to its quota and no further, every count exact after
+       two scrub passes
      - written
 
 Units

@@ -23,7 +23,13 @@ module mxl_quota #(
     input logic add_i,
     input logic [PartW-1:0] add_part_i,
     input logic [Cfg.NumWays-1:0] remove_i,  // valid entries cleared or replaced
-    input logic [Cfg.NumWays-1:0][PartW-1:0] remove_part_i,
+    input logic [Cfg.NumWays-1:0][PartW-1:0] remove_part_i,  // the row's partitions
+    input logic [Cfg.NumWays-1:0] row_valid_i,
+    input logic [Cfg.NumWays-1:0] bad_i,  // entries with bad parity
+    // RECOUNT BY THE SCRUB PASS
+    input logic count_row_i,
+    input logic counted_i,
+    input logic pass_end_i,
     // TRIM
     output logic [NumParts-1:0] over_o  // more lines than the quota
 );
@@ -33,41 +39,78 @@ module mxl_quota #(
   logic [      PartW-1:0]             add_part_q;
   logic [Cfg.NumWays-1:0]             remove_q;
   logic [Cfg.NumWays-1:0][ PartW-1:0] remove_part_q;
+  logic [Cfg.NumWays-1:0]             row_valid_q;
+  logic                               count_row_q;
+  logic                               counted_q;
+  logic                               pass_end_q;
   logic [   NumParts-1:0][CountW-1:0] count_q;
+  logic [   NumParts-1:0][CountW-1:0] shadow_q;
   logic                               at_quota_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      add_q    <= 1'b0;
-      remove_q <= '0;
+      add_q       <= 1'b0;
+      remove_q    <= '0;
+      count_row_q <= 1'b0;
+      counted_q   <= 1'b0;
+      pass_end_q  <= 1'b0;
     end else begin
-      add_q    <= add_i;
-      remove_q <= remove_i;
+      add_q       <= add_i;
+      remove_q    <= remove_i & ~bad_i;
+      count_row_q <= count_row_i;
+      counted_q   <= counted_i;
+      pass_end_q  <= pass_end_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
     add_part_q    <= add_part_i;
     remove_part_q <= remove_part_i;
+    row_valid_q   <= row_valid_i & ~bad_i;
   end
 
   // COUNT UPDATE
-  // More than one removal in a write comes only from tag parity errors, so
-  // each partition counts its own removals in one step.
+  // More than one removal in a write comes only from a walk, so each
+  // partition counts its own removals in one step. An entry with bad parity
+  // is never removed from a count, because its valid and partition bits
+  // cannot be trusted. The count may then stay high until the scrub pass
+  // recount replaces it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_q <= '0;
+      count_q  <= '0;
+      shadow_q <= '0;
     end else begin
       for (int unsigned part = 0; part < NumParts; part++) begin
-        logic [CountW:0] next;
         logic [CountW:0] removed;
+        logic [CountW:0] row;
+        logic [CountW:0] added;
+        logic [CountW:0] next;
+        logic [CountW:0] recount;
         removed = '0;
+        row     = '0;
         for (int unsigned way = 0; way < Cfg.NumWays; way++) begin
           removed = removed + (CountW + 1)'(remove_q[way] && remove_part_q[way] == PartW'(part));
+          row = row + (CountW + 1)'(row_valid_q[way] && remove_part_q[way] == PartW'(part));
         end
-        next = (CountW + 1)'(count_q[part]) + (CountW + 1)'(add_q && add_part_q == PartW'(part));
-        // An entry whose valid bit was flipped can remove a line never counted.
-        count_q[part] <= (next > removed) ? CountW'(next - removed) : '0;
+        added = (CountW + 1)'(add_q && add_part_q == PartW'(part));
+
+        next = (CountW + 1)'(count_q[part]) + added;
+        next = (next > removed) ? next - removed : '0;
+
+        // The recount follows only the sets it has already counted.
+        recount = (CountW + 1)'(shadow_q[part]) + (count_row_q ? row : '0) +
+            (counted_q ? added : '0);
+        if (counted_q) begin
+          recount = (recount > removed) ? recount - removed : '0;
+        end
+
+        if (pass_end_q) begin
+          count_q[part]  <= CountW'(recount);
+          shadow_q[part] <= '0;
+        end else begin
+          count_q[part]  <= CountW'(next);
+          shadow_q[part] <= CountW'(recount);
+        end
       end
     end
   end

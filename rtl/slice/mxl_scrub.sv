@@ -1,4 +1,4 @@
-// Scrubber walk: one visit of the tag pipeline per interval, set by set and way by way.
+// Scrubber walk: visits at the programmed interval over a few sets at a time, and the pass that recounts quotas.
 module mxl_scrub #(
     parameter mxl_pkg::mxl_cfg_t Cfg = mxl_pkg::MxlCfg,
     parameter type cfg_bcast_t = mxl_pkg::cfg_bcast_t,
@@ -13,70 +13,235 @@ module mxl_scrub #(
     /* verilator lint_on UNUSEDSIGNAL */
     // VISIT OFFERED TO S0
     output logic                  visit_valid_o,
+    output logic                  visit_urgent_o,  // goes ahead of a new request
     output logic       [SetW-1:0] visit_set_o,
-    output logic       [WayW-1:0] visit_way_o,    // first way to look at
+    output logic       [WayW-1:0] visit_way_o,     // first way to look at
     input  logic                  take_i,
-    // RESULT OF THE VISIT IN S3
-    input  logic                  done_i,
-    input  logic                  found_i,        // a way was booked for a scrub
-    input  logic       [WayW-1:0] found_way_i
+    // PASS IN S3
+    input  logic                  s3_valid_i,
+    input  logic                  s3_visit_i,      // the pass is a scrub visit
+    input  logic       [SetW-1:0] s3_set_i,
+    input  logic                  found_i,         // a way was booked for a scrub
+    input  logic       [WayW-1:0] found_way_i,
+    // QUOTA RECOUNT
+    output logic                  count_row_o,     // first visit of its set in this pass
+    output logic                  counted_o,       // the set of S3 is already counted
+    output logic                  pass_end_o
 );
 
+  localparam int unsigned Slots = 8;
+  localparam int unsigned SlotW = $clog2(Slots);
   localparam logic [WayW-1:0] LastWay = WayW'(Cfg.NumWays - 1);
+  localparam logic [SetW-1:0] LastSet = SetW'(Cfg.NumSets - 1);
 
-  logic [SetW-1:0] set_q;
-  logic [WayW-1:0] way_q;
-  logic [    19:0] timer_q;
-  logic            due_q;
-  logic            flight_q;
-  logic [    19:0] interval;
+  if (Cfg.NumSets < 2 * Slots) begin : g_sets_check
+    $error("mxl_scrub: too few sets for the scrub slots");
+  end
 
-  // An interval of 0 acts as 1.
+  // INTERVAL
+  // Credits count owed visits. The second one marks a visit that has waited
+  // a whole interval, which then goes ahead of a new request.
+  logic [19:0] timer_q;
+  logic [ 1:0] credit_q;
+  logic        won_q;
+  logic        tick;
+  logic [19:0] interval;
+
   assign interval = (cfg_i.scrub_interval == '0) ? 20'd1 : cfg_i.scrub_interval;
+  assign tick     = cfg_i.scrub_enable && (timer_q + 1'b1 >= interval);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      set_q    <= '0;
-      way_q    <= '0;
       timer_q  <= '0;
-      due_q    <= 1'b0;
-      flight_q <= 1'b0;
+      credit_q <= '0;
+      won_q    <= 1'b0;
     end else begin
-      // INTERVAL
+      won_q <= take_i && visit_urgent_o;
       if (!cfg_i.scrub_enable) begin
-        timer_q <= '0;
-        due_q   <= 1'b0;
-      end else if (take_i) begin
-        timer_q <= '0;
-        due_q   <= 1'b0;
-      end else if (!due_q) begin
-        if (timer_q + 1'b1 >= interval) begin
-          timer_q <= '0;
-          due_q   <= 1'b1;
-        end else begin
-          timer_q <= timer_q + 1'b1;
-        end
-      end
-
-      // POSITION
-      if (take_i) begin
-        flight_q <= 1'b1;
-      end
-      if (done_i) begin
-        flight_q <= 1'b0;
-        if (found_i && found_way_i != LastWay) begin
-          way_q <= found_way_i + 1'b1;
-        end else begin
-          way_q <= '0;
-          set_q <= set_q + 1'b1;
+        timer_q  <= '0;
+        credit_q <= '0;
+      end else begin
+        timer_q <= tick ? '0 : timer_q + 1'b1;
+        if (tick && !take_i && credit_q != 2'd2) begin
+          credit_q <= credit_q + 1'b1;
+        end else if (!tick && take_i) begin
+          credit_q <= credit_q - 1'b1;
         end
       end
     end
   end
 
-  assign visit_valid_o = due_q && !flight_q;
-  assign visit_set_o   = set_q;
-  assign visit_way_o   = way_q;
+  // SLOTS
+  // Each slot works through the ways of one set. Sets are handed out in
+  // order, and a slot that finishes its set takes the next one at once.
+  logic [Slots-1:0]           live_q;
+  logic [Slots-1:0]           flight_q;
+  logic [Slots-1:0]           first_q;  // the set has not been counted in this pass
+  logic [Slots-1:0][SetW-1:0] set_q;
+  logic [Slots-1:0][WayW-1:0] way_q;
+  logic [ SetW-1:0]           next_set_q;
+  logic                       closing_q;  // every set handed out, counts not yet replaced
+
+  logic                       offer_valid_q;
+  logic [SlotW-1:0]           offer_slot_q;
+  logic [ SetW-1:0]           offer_set_q;
+  logic [ WayW-1:0]           offer_way_q;
+
+  logic [Slots-1:0]           done_hit;
+  logic                       done;
+  logic [SlotW-1:0]           done_slot;
+  logic                       finish;
+  logic [Slots-1:0]           holds_next;
+  logic                       hand_ok;
+  logic                       refill;
+  logic [SlotW-1:0]           refill_slot;
+  logic                       hand;
+
+  always_comb begin
+    done_slot = '0;
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      done_hit[slot]   = live_q[slot] && flight_q[slot] && set_q[slot] == s3_set_i;
+      holds_next[slot] = live_q[slot] && set_q[slot] == next_set_q;
+      if (done_hit[slot]) done_slot = done_slot | SlotW'(slot);
+    end
+  end
+
+  assign done = s3_valid_i && s3_visit_i;
+  assign finish = !found_i || found_way_i == LastWay;
+
+  // One slot takes a set per cycle, the finishing one first.
+  assign hand_ok = !closing_q && holds_next == '0;
+
+  always_comb begin
+    refill      = 1'b0;
+    refill_slot = '0;
+    for (int slot = Slots - 1; slot >= 0; slot--) begin
+      if (!live_q[slot]) begin
+        refill      = 1'b1;
+        refill_slot = SlotW'(unsigned'(slot));
+      end
+    end
+  end
+
+  assign hand = hand_ok && ((done && finish) || refill);
+
+  // NEXT STATE
+  logic [Slots-1:0]           live_d;
+  logic [Slots-1:0]           flight_d;
+  logic [Slots-1:0]           first_d;
+  logic [Slots-1:0][SetW-1:0] set_d;
+  logic [Slots-1:0][WayW-1:0] way_d;
+  logic [SlotW-1:0]           hand_slot;
+
+  assign hand_slot = (done && finish) ? done_slot : refill_slot;
+
+  always_comb begin
+    live_d   = live_q;
+    flight_d = flight_q;
+    first_d  = first_q;
+    set_d    = set_q;
+    way_d    = way_q;
+    if (take_i) begin
+      flight_d[offer_slot_q] = 1'b1;
+    end
+    if (done) begin
+      flight_d[done_slot] = 1'b0;
+      first_d[done_slot]  = 1'b0;
+      if (finish) begin
+        live_d[done_slot] = 1'b0;
+      end else begin
+        way_d[done_slot] = found_way_i + 1'b1;
+      end
+    end
+    if (hand) begin
+      live_d[hand_slot]  = 1'b1;
+      first_d[hand_slot] = 1'b1;
+      set_d[hand_slot]   = next_set_q;
+      way_d[hand_slot]   = '0;
+    end
+  end
+
+  // OFFER
+  // The next visit is chosen a cycle ahead, so that S0 sees it from
+  // registers. Slots go in turn from the one after the last taken.
+  logic [Slots-1:0] ready;
+  logic             pick_valid;
+  logic [SlotW-1:0] pick;
+  logic [SlotW-1:0] turn;
+
+  assign turn = take_i ? offer_slot_q : offer_slot_q - 1'b1;
+
+  always_comb begin
+    ready      = live_d & ~flight_d;
+    pick_valid = 1'b0;
+    pick       = '0;
+    for (int unsigned step = Slots; step >= 1; step--) begin
+      logic [SlotW-1:0] slot;
+      slot = turn + SlotW'(step);
+      if (ready[slot]) begin
+        pick_valid = 1'b1;
+        pick       = slot;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q        <= '1;
+      flight_q      <= '0;
+      first_q       <= '1;
+      next_set_q    <= SetW'(Slots);
+      closing_q     <= 1'b0;
+      offer_valid_q <= 1'b0;
+      offer_slot_q  <= '0;
+      way_q         <= '0;
+      for (int unsigned slot = 0; slot < Slots; slot++) begin
+        set_q[slot] <= SetW'(slot);
+      end
+    end else begin
+      live_q        <= live_d;
+      flight_q      <= flight_d;
+      first_q       <= first_d;
+      set_q         <= set_d;
+      way_q         <= way_d;
+      offer_valid_q <= pick_valid;
+      offer_slot_q  <= pick_valid ? pick : turn + 1'b1;
+      if (hand) begin
+        next_set_q <= next_set_q + 1'b1;
+        if (next_set_q == LastSet) begin
+          closing_q <= 1'b1;
+        end
+      end
+      if (pass_end_o) begin
+        closing_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    offer_set_q <= set_d[pick];
+    offer_way_q <= way_d[pick];
+  end
+
+  assign visit_valid_o  = credit_q != '0 && offer_valid_q;
+  assign visit_urgent_o = visit_valid_o && credit_q == 2'd2 && !won_q;
+  assign visit_set_o    = offer_set_q;
+  assign visit_way_o    = offer_way_q;
+
+  // RECOUNT
+  // A pass counts each set at its first visit. A set is counted once it has
+  // been handed out in this pass and its first visit has left S3.
+  logic [Slots-1:0] uncounted;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      uncounted[slot] = live_q[slot] && first_q[slot] && set_q[slot] == s3_set_i;
+    end
+  end
+
+  assign count_row_o = done && first_q[done_slot];
+  assign counted_o   = (closing_q || s3_set_i < next_set_q) && uncounted == '0;
+  assign pass_end_o  = closing_q && (live_q & first_q) == '0;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -89,9 +254,18 @@ module mxl_scrub #(
   a_take_offered :
   assert property (take_i |-> visit_valid_o);
   a_done_in_flight :
-  assert property (done_i |-> flight_q);
+  assert property (done |-> $onehot(done_hit));
   a_found_from_start :
-  assert property (done_i && found_i |-> found_way_i >= way_q);
+  assert property (done && found_i |-> found_way_i >= way_q[done_slot]);
+  a_offer_ready :
+  assert property (offer_valid_q |-> live_q[offer_slot_q] && !flight_q[offer_slot_q] &&
+                   set_q[offer_slot_q] == offer_set_q && way_q[offer_slot_q] == offer_way_q);
+  for (genvar a = 0; a < Slots; a++) begin : g_distinct
+    for (genvar b = a + 1; b < Slots; b++) begin : g_pair
+      a_sets_distinct :
+      assert property (live_q[a] && live_q[b] |-> set_q[a] != set_q[b]);
+    end
+  end
 `endif
 
 endmodule

@@ -237,6 +237,9 @@ module mxl_slice_pipe #(
   logic       [1:0] poison_clr_halves;
   logic             scrub_found;
   way_t             scrub_found_way;
+  logic             recount_row;
+  logic             recount_counted;
+  logic             recount_end;
   line_addr_t       s0_line;
   src_e             s0_src;
   logic             s0_older;
@@ -285,6 +288,9 @@ module mxl_slice_pipe #(
       .poison_clr_halves_i(poison_clr_halves),
       .scrub_found_i      (scrub_found),
       .scrub_found_way_i  (scrub_found_way),
+      .recount_row_o      (recount_row),
+      .recount_counted_o  (recount_counted),
+      .recount_end_o      (recount_end),
       .mshr_done_valid_i  (mshr_done_valid_i),
       .mshr_done_idx_i    (mshr_done_idx_i),
       .mshr_done_line_i   (mshr_done_line_i),
@@ -365,6 +371,14 @@ module mxl_slice_pipe #(
     return parts;
   endfunction
 
+  function automatic logic [Cfg.NumWays-1:0] row_valid(tag_row_t row);
+    logic [Cfg.NumWays-1:0] valid;
+    for (int unsigned way = 0; way < Cfg.NumWays; way++) begin
+      valid[way] = row[way].valid;
+    end
+    return valid;
+  endfunction
+
   mxl_quota #(
       .Cfg        (Cfg),
       .cfg_bcast_t(cfg_bcast_t)
@@ -382,6 +396,11 @@ module mxl_slice_pipe #(
       .add_part_i   (s3_q.sreq.req.part),
       .remove_i     (quota_remove | walk_remove),
       .remove_part_i(row_parts(s3_look_q.row)),
+      .row_valid_i  (row_valid(s3_look_q.row)),
+      .bad_i        (s3_valid_q ? s3_look_q.parity_err : '0),
+      .count_row_i  (recount_row),
+      .counted_i    (recount_counted),
+      .pass_end_i   (recount_end),
       .over_o       (quota_over)
   );
 

@@ -71,6 +71,9 @@ module mxl_slice_source #(
     // SCRUB RESULT IN S3
     input  logic                                              scrub_found_i,
     input  logic                [        WayW-1:0]            scrub_found_way_i,
+    output logic                                              recount_row_o,
+    output logic                                              recount_counted_o,
+    output logic                                              recount_end_o,
     // DATA-STORE QUERIES
     output logic                [             1:0][ SetW-1:0] query_set_o,
     input  logic                [             1:0]            query_hit_i,
@@ -126,6 +129,7 @@ module mxl_slice_source #(
 
   // SCRUBBER
   logic scrub_valid;
+  logic scrub_urgent;
   set_t scrub_set;
   way_t scrub_way;
   logic scrub_take;
@@ -134,16 +138,22 @@ module mxl_slice_source #(
       .Cfg        (Cfg),
       .cfg_bcast_t(cfg_bcast_t)
   ) u_scrub (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .cfg_i        (cfg_i),
-      .visit_valid_o(scrub_valid),
-      .visit_set_o  (scrub_set),
-      .visit_way_o  (scrub_way),
-      .take_i       (scrub_take),
-      .done_i       (s3_valid_i && s3_i.src == SrcScrub),
-      .found_i      (scrub_found_i),
-      .found_way_i  (scrub_found_way_i)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cfg_i         (cfg_i),
+      .visit_valid_o (scrub_valid),
+      .visit_urgent_o(scrub_urgent),
+      .visit_set_o   (scrub_set),
+      .visit_way_o   (scrub_way),
+      .take_i        (scrub_take),
+      .s3_valid_i    (s3_valid_i),
+      .s3_visit_i    (s3_i.src == SrcScrub),
+      .s3_set_i      (set_of(s3_i.sreq.req.line)),
+      .found_i       (scrub_found_i),
+      .found_way_i   (scrub_found_way_i),
+      .count_row_o   (recount_row_o),
+      .counted_o     (recount_counted_o),
+      .pass_end_o    (recount_end_o)
   );
 
   // CANDIDATES
@@ -156,6 +166,7 @@ module mxl_slice_source #(
   logic       older_ok;
   logic       rq_write;
   logic       new_write;
+  logic       head_first;  // a new request waits and no visit goes ahead of it
   logic       go;
   line_addr_t scrub_line;
 
@@ -167,8 +178,9 @@ module mxl_slice_source #(
 
   assign query_set_o[0] = set_of(rq_sreq_i.req.line);
   // The scrubber shares the new request's query, so it goes only while no
-  // new request waits.
-  assign query_set_o[1] = head_valid_i ? set_of(head_i.line) : scrub_set;
+  // new request waits, unless its visit has waited an interval.
+  assign head_first = head_valid_i && !scrub_urgent;
+  assign query_set_o[1] = head_first ? set_of(head_i.line) : scrub_set;
 
   assign done_ok = done_valid_i && !set_busy(set_of(done_line_i));
   // A retry that cannot finish stays at the head of the retry queue and goes
@@ -180,13 +192,13 @@ module mxl_slice_source #(
   ) && !query_all_i[0] && !(rq_write && query_hit_i[0]) && !ecc_busy_i[0];
   assign maint_ok = walk_valid_i && !set_busy(set_of(walk_pass_i.line)) && !ecc_busy_i[2];
   // A range line that is waiting holds back new requests to its line.
-  assign new_ok = head_valid_i && fresh_room &&
+  assign new_ok = head_first && fresh_room &&
       !(walk_pass_i.hold_line && head_i.line == walk_pass_i.line) && !set_busy(
       query_set_o[1]
   ) && !query_all_i[1] && !(new_write && (query_hit_i[1] || !wdata_line_ready_i[head_i.port])) &&
       !ecc_busy_i[1];
 
-  assign scrub_ok = scrub_valid && !head_valid_i && !set_busy(
+  assign scrub_ok = scrub_valid && !head_first && !set_busy(
       scrub_set
   ) && !query_all_i[1] && !query_hit_i[1] && !ecc_busy_i[1];
 
@@ -195,8 +207,8 @@ module mxl_slice_source #(
 
   // STAGE AND LOOKUP LINE
   // The stage leaves out the new request's own checks. When no older source
-  // goes, a waiting new request either goes or nothing goes, and the scrubber
-  // goes only while none waits, so those checks only decide go.
+  // goes, the one young source that may go either goes or nothing goes, so
+  // the new request's checks only decide go.
   stage_t older;
   stage_t young;
 
@@ -234,7 +246,7 @@ module mxl_slice_source #(
     scrub_stage.sreq.req.line = scrub_line;
     scrub_stage.ecc_way       = scrub_way;
 
-    young                     = head_valid_i ? fresh_stage : scrub_stage;
+    young                     = head_first ? fresh_stage : scrub_stage;
   end
 
   // Only the line and the source of the choice are used in S0. The older and
@@ -280,10 +292,10 @@ module mxl_slice_source #(
   end
 
   // RETRY QUERIES
-  // The scrubber uses query 1 only while no new request waits. It and the
+  // The scrubber uses query 1 unless a new request goes first. It and the
   // maintenance pass are ordered as writes.
   assign ecc_query_set_o   = {set_of(walk_pass_i.line), query_set_o[1], query_set_o[0]};
-  assign ecc_query_write_o = {1'b1, head_valid_i ? new_write : 1'b1, rq_write};
+  assign ecc_query_write_o = {1'b1, head_first ? new_write : 1'b1, rq_write};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

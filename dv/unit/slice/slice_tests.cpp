@@ -2026,6 +2026,138 @@ void scrub_races_writes(Bench& bench) {
   bench.drain();
 }
 
+// Single-bit flips in idle lines are rewritten within a pass of one visit a
+// cycle at interval 1 when the slice is idle, and within a pass of one visit
+// per interval at interval 3 while reads of other lines arrive without a gap.
+void scrub_rate(Bench& bench) {
+  fixed_memory(bench, 20, 20);
+  std::vector<uint64_t> hot = set_lines(bench, 2, 4, 0x30);
+  fill_clean(bench, hot);
+  std::vector<uint64_t> idle;
+  for (int index = 0; index < 16; index++) idle.push_back(bench.make_line(61 * index + 9, 0x72));
+  fill_clean(bench, idle);
+  bench.settle();
+  int held = 0;
+  for (int part = 0; part < kParts; part++) held += lines_of(bench, part);
+
+  std::vector<Flip> flips;
+  auto flip_all = [&](int round) {
+    flips.clear();
+    for (size_t index = 0; index < idle.size(); index++) {
+      uint64_t line = idle[index];
+      int half = static_cast<int>(index + round) % 2;
+      int way = bench.locate(line);
+      flips.push_back({line, half, way, bench.data_word(half, set_of(line), way)});
+      bench.flip_data(line, half, {static_cast<int>(index * 17 + round) % 266});
+    }
+  };
+  auto repaired = [&] {
+    for (const Flip& flip : flips) {
+      if (bench.data_word(flip.half, set_of(flip.line), flip.way) != flip.word) return false;
+    }
+    return true;
+  };
+
+  // IDLE
+  flip_all(0);
+  bench.scrub_interval = 1;
+  bench.scrub_enable = true;
+  uint64_t start = bench.cycle;
+  uint64_t pass = static_cast<uint64_t>(kSets + held);
+  bench.run_until(repaired, pass + 64, "the idle flips to be rewritten at interval 1");
+  std::printf("scrub_rate: idle flips rewritten in %llu cycles, a pass is %llu visits\n",
+              static_cast<unsigned long long>(bench.cycle - start), static_cast<unsigned long long>(pass));
+  bench.scrub_enable = false;
+  bench.run(200);
+  bench.take_errors();
+
+  // UNDER TRAFFIC
+  flip_all(1);
+  bench.scrub_interval = 3;
+  bench.scrub_enable = true;
+  start = bench.cycle;
+  uint64_t limit = 3 * pass + 200;
+  int sent = 0;
+  while (!repaired() && bench.cycle < start + limit) {
+    for (int port = 0; port < kPorts; port++) {
+      if (bench.tag_free(port, OpRead)) {
+        bench.issue(bench.read(hot[static_cast<size_t>(sent) % hot.size()], port));
+        sent++;
+      }
+    }
+    bench.tick();
+  }
+  std::printf("scrub_rate: flips under %d reads rewritten in %llu cycles, limit %llu\n", sent,
+              static_cast<unsigned long long>(bench.cycle - start), static_cast<unsigned long long>(limit));
+  if (!repaired()) bench.fail("flips not rewritten within a pass of one visit per interval under traffic");
+  bench.scrub_enable = false;
+  bench.drain();
+  bench.run(200);
+  bench.take_errors();
+}
+
+// Tag parity errors on a partition bit, on the valid bit of a free way and on
+// the valid bit of a held line never leave a count below the lines held, so no
+// partition passes its quota. A line of partition 9 whose entry reads as
+// partition 1 must not be taken off partition 1's count. A scrub pass then
+// makes every count exact.
+void quota_after_tag_parity(Bench& bench) {
+  fixed_memory(bench, 20, 20);
+  const int valid_bit = kEntryBits - 1;
+  const int part_bit = kEntryBits - 3;
+  bench.parts[1].quota = 8;
+  bench.run(8);
+  std::vector<uint64_t> first = set_lines(bench, 0x50, 3, 0x40);
+  std::vector<uint64_t> second = set_lines(bench, 0x51, 2, 0x40);
+  std::vector<uint64_t> third = set_lines(bench, 0x52, 2, 0x40);
+  fill_clean(bench, first, 1);
+  fill_clean(bench, second, 1);
+  fill_clean(bench, third, 2);
+  uint64_t ninth = bench.make_line(0x50, 0x48);
+  fill_clean(bench, {ninth}, 9);
+  expect_count(bench, 1, 5, "five lines of partition 1 before the flips");
+
+  bench.flip_tag(0x50, bench.locate(ninth), part_bit);
+  int free_way = 0;
+  while (bench.tag_entry(0x51, free_way).valid) free_way++;
+  bench.flip_tag(0x51, free_way, valid_bit);
+  bench.flip_tag(0x52, bench.locate(third[1]), valid_bit);
+
+  // A read of each set drops its bad entry
+  fill_clean(bench, {bench.make_line(0x50, 0x60), bench.make_line(0x51, 0x60), bench.make_line(0x52, 0x60)}, 3);
+  bench.run(8);
+  for (int part = 0; part < kParts; part++) {
+    if (bench.quota_count(part) < lines_of(bench, part)) {
+      bench.fail("partition " + std::to_string(part) + " counts " + std::to_string(bench.quota_count(part)) +
+                 " lines and holds " + std::to_string(lines_of(bench, part)) + " after the tag parity errors");
+    }
+  }
+
+  // Partition 1 fills up to its quota and no further
+  fill_clean(bench, set_lines(bench, 0x53, 6, 0x40), 1);
+  if (lines_of(bench, 1) > 8) bench.fail("partition 1 holds " + std::to_string(lines_of(bench, 1)) + " lines, quota 8");
+
+  // Two scrub passes, so that one starts after the last error
+  int held = 0;
+  for (int part = 0; part < kParts; part++) held += lines_of(bench, part);
+  bench.scrub_interval = 1;
+  bench.scrub_enable = true;
+  bench.run(2 * scrub_period(bench, held));
+  bench.scrub_enable = false;
+  bench.run(200);
+  for (int part = 0; part < kParts; part++) {
+    if (bench.quota_count(part) != lines_of(bench, part)) {
+      bench.fail("partition " + std::to_string(part) + " counts " + std::to_string(bench.quota_count(part)) +
+                 " lines and holds " + std::to_string(lines_of(bench, part)) + " after two scrub passes");
+    }
+  }
+  int before = lines_of(bench, 1);
+  fill_clean(bench, set_lines(bench, 0x54, 8 - before + 1, 0x40), 1);
+  expect_count(bench, 1, 8, "partition 1 filled to its quota after the recount");
+  bench.take_errors();
+  bench.tag_parity_logged = false;
+}
+
 // PREFETCH DROPS
 // A prefetch is dropped, with no memory read and no wait, when its line is in
 // a way, an MSHR, the write-back buffer or the write-pending table, or when
@@ -2390,6 +2522,8 @@ const TestCase kTests[] = {
     {"scrub_single_bit", scrub_single_bit, false},
     {"scrub_double_bit", scrub_double_bit, false},
     {"scrub_races_writes", scrub_races_writes, false},
+    {"scrub_rate", scrub_rate, false},
+    {"quota_after_tag_parity", quota_after_tag_parity, false},
     {"prefetch_drops", prefetch_drops, false},
     {"error_log_two_uncorrectable", error_log_two_uncorrectable, false},
     {"error_log_two_bad_tags", error_log_two_bad_tags, false},

@@ -17,7 +17,7 @@ SLICE_TESTS := basic_read_write random_mixed random_hash_plain random_backpressu
                poison_table_full insertion_policies rsp_queue_slow_port \
                writes_merged_into_pending_line writes_merged_many_into_pending_line merged_write_store_full \
                scrub_single_bit scrub_double_bit \
-               scrub_races_writes prefetch_drops error_log_two_uncorrectable error_log_two_bad_tags \
+               scrub_races_writes scrub_rate quota_after_tag_parity prefetch_drops error_log_two_uncorrectable error_log_two_bad_tags \
                read_beside_write_mixed write_after_read_same_half partial_write_beside_read_mixed \
                write_whole_beside_victim exclusive_verdicts_table_full
 
