@@ -694,7 +694,9 @@ Maintenance engine
 Address-range operations are sent line by line to the owning slices and pass
 through the pipeline like requests, so they order with requests to the same
 line. Partition, set-and-way and all operations, way-disable walks and trims
-are set walks run by every slice in parallel. A set pass waits for every
+are set walks run by every slice in parallel. A range of more lines than the
+cache holds is also run as a set walk, because stepping its lines one per
+cycle would take far longer than visiting every set. A set pass waits for every
 MSHR holding a way of its set and blocks new allocation in the set until it
 has passed. Dirty lines are cleaned through the write-back buffer.
 
@@ -717,6 +719,14 @@ older requests of its line sit in the replay queue or its miss is pending,
 and new requests to that line wait in S0 meanwhile. Recorded buffer entries
 are followed by index into the write-pending entry reserved when they are
 sent, and are released by their B.
+
+The engine turns a range into a walk in the first cycle after it starts, when
+``LAST - FIRST`` reaches the cache's line count, and sends the range with the
+Begin step. The walk's S3 rebuilds the line address of every way from its tag
+and compares it with both bounds from the walk's registers, so only lines of
+the range enter the pass's scope. An invalidating range walk clears the
+poison-table entries of the range with one compare per entry in the pass of
+the last set, after which no line of the range is left cached.
 
 Way disable first removes the way from allocation, then walks it with clean
 and invalidate, then marks it off. ``pwr_down_o`` of a pair of ways rises

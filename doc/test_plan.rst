@@ -351,6 +351,13 @@ fail in that case.
        by partition leave the entry. A ninth victim in one slice logs kind 4
        and reads as memory, and a freed entry takes the next one.
      - written
+   * - ``top_poison_range_walk``
+     - A clean and a clean and invalidate over a range twice the cache's
+       size run as walks, each in far fewer cycles than the range has lines.
+       Lines inside the range are cleaned or invalidated, lines just outside
+       stay dirty, and only the clean and invalidate clears the poison entry
+       of a line in the range.
+     - written
    * - ``top_poison_merge_excl``
      - A whole-half write merged into the pending allocating fill of a
        poisoned line clears the entry. A failed exclusive write of the half

@@ -358,3 +358,79 @@ TOP_TEST(ecc_dirty_clean) {
     read_checked(env, addr, 1, kOkay, "read after the half was written");
   }
 }
+
+namespace {
+
+constexpr int kOpClean = 1;
+constexpr uint64_t kWalkSpan = 0x1000000;  // 16 MB, twice the cache
+
+// Dirty lines of partition 0 spread over the slices, at distance steps of
+// 4 KB from base
+std::vector<uint64_t> dirty_lines(Env &env, uint64_t base, int count, int64_t step) {
+  std::vector<uint64_t> lines;
+  for (int n = 0; n < count; n++) {
+    uint64_t addr = uint64_t(int64_t(base) + step * n);
+    push(env, n % env.num_ports, make_full_line_write(env.rng, line_of(addr), uint32_t(n & 15)));
+    lines.push_back(addr);
+  }
+  env.drain();
+  return lines;
+}
+
+void expect_cached(Env &env, const std::vector<uint64_t> &lines, bool valid, bool dirty, const char *what) {
+  int bad = 0;
+  for (uint64_t addr : lines) {
+    Placement place = find_line(env, addr);
+    if ((place.way >= 0) == valid && (!valid || place.dirty == dirty)) continue;
+    if (bad++ < 4)
+      Log::error("%s: line 0x%llx is %s, expected %s", what, (unsigned long long)line_of(addr),
+                 place.way < 0 ? "not cached" : place.dirty ? "dirty" : "clean",
+                 !valid ? "not cached" : dirty ? "dirty" : "clean");
+  }
+}
+
+}  // namespace
+
+// A range of more lines than the cache holds runs as a walk of every set. A
+// clean leaves the poison entry of a line in the range, and a clean and
+// invalidate clears it as a range run line by line does. Lines just outside
+// the range are left dirty, and each walk takes far fewer cycles than the
+// range has lines.
+TOP_TEST(poison_range_walk) {
+  env.apb_write(kRegPartWays + 8 * kPoisonPart, 0x0001);
+  if (!env.wait_not_busy(env.maint_limit)) Log::error("poison_range_walk: trim walk of the narrowed way mask did not end");
+
+  uint32_t reads = err_count(env, 3);
+  uint64_t poisoned = poison_victim(env, 1, 0x310, 0xA00, 1);
+  uint64_t first = line_of(poisoned - kWalkSpan / 2) * kLineBytes, last = first + kWalkSpan - kLineBytes;
+  auto inside = dirty_lines(env, first, 24, 0x1000);
+  auto near_end = dirty_lines(env, last, 24, -0x1000);
+  inside.insert(inside.end(), near_end.begin(), near_end.end());
+  auto below = dirty_lines(env, first - kLineBytes, 24, -0x1000);
+  auto above = dirty_lines(env, last + kLineBytes, 24, 0x1000);
+  below.insert(below.end(), above.begin(), above.end());
+  set_range(env, first, last);
+
+  // CLEAN
+  uint64_t begin = env.now();
+  run_maint(env, kOpClean, kScopeRange, "clean of a range larger than the cache");
+  Log::info("poison_range_walk: clean of %llu lines took %llu cycles", (unsigned long long)(kWalkSpan / kLineBytes),
+            (unsigned long long)(env.now() - begin));
+  if (env.now() - begin > kWalkSpan / kLineBytes / 8)
+    Log::error("poison_range_walk: the clean took %llu cycles, not a walk", (unsigned long long)(env.now() - begin));
+  expect_cached(env, inside, true, false, "clean by a large range, line inside");
+  expect_cached(env, below, true, true, "clean by a large range, line outside");
+  read_checked(env, poisoned, 1, kSlverr, "read of a poisoned half after a clean by a large range");
+
+  // CLEAN AND INVALIDATE
+  for (uint64_t addr : inside) push(env, 0, make_full_line_write(env.rng, line_of(addr), 3));
+  env.drain();
+  begin = env.now();
+  run_maint(env, kOpCleanInvalidate, kScopeRange, "clean and invalidate of a range larger than the cache");
+  Log::info("poison_range_walk: clean and invalidate took %llu cycles", (unsigned long long)(env.now() - begin));
+  expect_cached(env, inside, false, false, "clean and invalidate by a large range, line inside");
+  expect_cached(env, below, true, true, "clean and invalidate by a large range, line outside");
+  expect_memory_half(env, poisoned, 1);
+  read_checked(env, poisoned, 1, kOkay, "read after a clean and invalidate by a large range");
+  expect_delta(env, 3, reads, 1, "poisoned reads around a large range");
+}

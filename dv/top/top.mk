@@ -32,7 +32,7 @@ TOP_CHECKS  += clean_with_wbb_pending maint_invalidate quota_edge scrub_under_mi
                counters_silent_maint maint_wake_restart trim_pending_order way_disable_writes \
                registers_maint poison_merge_excl ecc_dirty_clean scrub_double_bit scrub_error_record \
                way_disable_pending_fill maint_pending_fill errlog_flood prefetch_address_ends \
-               reset_mid_trim
+               reset_mid_trim poison_range_walk
 TOP_MEASURES := perf_latency perf_hit_bw perf_hit_bw_one perf_miss_bw perf_mixed_rw
 
 TOP_SV      := $(TOP_TB)/mxl_tb.sv

@@ -36,6 +36,8 @@ module mxl_maint #(
   // A partition-table write reaches the broadcast a few cycles after the
   // request for its trim, so Begin waits that long and then reads the mask.
   localparam logic [2:0] Settle = 3'd4;
+  // A range of more lines than the cache holds is walked set by set instead.
+  localparam line_addr_t CacheLines = line_addr_t'(Cfg.NumSlices * Cfg.NumSets * Cfg.NumWays);
 
   if (Cfg.NumSlices != MxlCfg.NumSlices || Cfg.NumWays != MxlCfg.NumWays) begin : g_cfg_check
     $error("mxl_maint: Cfg must match the package build");
@@ -89,7 +91,7 @@ module mxl_maint #(
       ScopeTrim: req_ways = ~cfg_i.part[req_i.part].way_mask;
       ScopeWayDisable: req_ways = req_i.ways;
       ScopeLine: req_ways = '0;
-      ScopePartition, ScopeAll: ;
+      ScopePartition, ScopeAll, ScopeRange: ;
     endcase
   end
 
@@ -112,6 +114,7 @@ module mxl_maint #(
     slice_cmd_o.way   = way_q;
     slice_cmd_o.ways  = ways_q;
     slice_cmd_o.slice = slice_q;
+    slice_cmd_o.last  = last_q;
     slice_cmd_o.step  = MaintBegin;
     slice_valid_o     = '0;
     unique case (state_q)
@@ -182,6 +185,10 @@ module mxl_maint #(
           end
           if (settle_q == Settle - 1'b1 && scope_q == ScopeTrim) begin
             ways_q <= ~cfg_i.part[part_q].way_mask;
+          end
+          if (settle_q == '0 && scope_q == ScopeLine && last_q - line_q >= CacheLines) begin
+            scope_q <= ScopeRange;
+            ways_q  <= '1;
           end
           if (all_sent) begin
             sent_q  <= '0;

@@ -418,7 +418,8 @@ package mxl_pkg;
     ScopeSetWay     = 3'd2,
     ScopeAll        = 3'd3,
     ScopeWayDisable = 3'd4,
-    ScopeTrim       = 3'd5
+    ScopeTrim       = 3'd5,
+    ScopeRange      = 3'd6   // a range larger than the cache, run as a walk
   } maint_scope_e;
 
   // Steps of one operation as a slice sees them. Begin and End go to every
@@ -439,6 +440,7 @@ package mxl_pkg;
     logic [MxlCfg.NumWays-1:0] ways;
     maint_step_e               step;
     slice_t                    slice;  // the one slice of a set-and-way operation
+    line_addr_t                last;   // last line of a range walk, which starts at line
   } maint_cmd_t;
 
   // Operation started from the registers, control to engine

@@ -17,7 +17,11 @@ module mxl_poison #(
     // CLEAR FROM S3
     input  logic             clr_valid_i,
     input  logic [LineW-1:0] clr_line_i,
-    input  logic [      1:0] clr_halves_i
+    input  logic [      1:0] clr_halves_i,
+    // CLEAR OF A RANGE
+    input  logic             clr_range_i,
+    input  logic [LineW-1:0] clr_first_i,
+    input  logic [LineW-1:0] clr_last_i
 );
 
   logic [Depth-1:0]            valid_q;
@@ -67,6 +71,9 @@ module mxl_poison #(
         halves = halves_q[entry];
         if (clr_valid_i && valid_q[entry] && line_q[entry] == clr_line_i) begin
           halves = halves & ~clr_halves_i;
+        end
+        if (clr_range_i && line_q[entry] >= clr_first_i && line_q[entry] <= clr_last_i) begin
+          halves = '0;
         end
         if (ins_valid_i && (ins_match[entry] || (!ins_found && ins_free[entry]))) begin
           halves[ins_half_i] = 1'b1;

@@ -234,6 +234,13 @@ module mxl_slice_intake #(
   assign maint_unpoison = s3_valid_i && s3_i.src == SrcMaint && walk_pass_i.line_op &&
       walk_pass_i.op inside {MaintInvalidate, MaintCleanInvalidate};
 
+  // A range walk clears its lines' entries at the pass of its last set.
+  logic range_unpoison;
+
+  assign range_unpoison = s3_valid_i && s3_i.src == SrcMaint && walk_pass_i.range &&
+      walk_pass_i.op inside {MaintInvalidate, MaintCleanInvalidate} &&
+      set_of(s3_i.sreq.req.line) == SetW'(Cfg.NumSets - 1);
+
   mxl_poison #(
       .Cfg(Cfg)
   ) u_poison (
@@ -247,7 +254,10 @@ module mxl_slice_intake #(
       .ins_full_o  (poison_full),
       .clr_valid_i (poison_clr_i || maint_unpoison),
       .clr_line_i  (s3_i.sreq.req.line),
-      .clr_halves_i(maint_unpoison ? 2'b11 : poison_clr_halves_i)
+      .clr_halves_i(maint_unpoison ? 2'b11 : poison_clr_halves_i),
+      .clr_range_i (range_unpoison),
+      .clr_first_i (walk_pass_i.first),
+      .clr_last_i  (walk_pass_i.last)
   );
 
   always_comb begin

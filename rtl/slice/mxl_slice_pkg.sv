@@ -61,6 +61,9 @@ package mxl_slice_pkg;
     part_t                     part;
     logic                      hold_line;   // new requests to the line wait
     logic                      block_set;   // the set allocates nothing
+    logic                      range;       // only lines from first to last
+    line_addr_t                first;
+    line_addr_t                last;
   } walk_pass_t;
 
   typedef struct packed {

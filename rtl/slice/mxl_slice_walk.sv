@@ -86,6 +86,9 @@ module mxl_slice_walk #(
   logic       [Cfg.NumWays-1:0] ways_q;
   logic                         match_part_q;
   logic                         trim_q;
+  logic                         range_q;
+  line_addr_t                   first_q;
+  line_addr_t                   last_q;
   part_t                        part_q;
   set_t                         set_q;
   set_t                         last_set_q;
@@ -105,7 +108,7 @@ module mxl_slice_walk #(
   assign head_begin = head_take && head.step == MaintBegin;
   assign head_end = head_take && head.step == MaintEnd;
   assign head_clean = head.op != MaintInvalidate;
-  assign head_walks = head.scope inside {ScopePartition, ScopeAll, ScopeWayDisable, ScopeTrim} ||
+  assign head_walks = head.scope inside {ScopePartition, ScopeAll, ScopeWayDisable, ScopeTrim, ScopeRange} ||
       (head.scope == ScopeSetWay && head.slice == slice_t'(SliceIdx));
   assign record = (head_begin || head_end) && head_clean;
   assign drained = watch_wbb_q == '0 && watch_wpt_q == '0;
@@ -119,6 +122,9 @@ module mxl_slice_walk #(
       ways_q       <= '0;
       match_part_q <= 1'b0;
       trim_q       <= 1'b0;
+      range_q      <= 1'b0;
+      first_q      <= '0;
+      last_q       <= '0;
       part_q       <= '0;
       set_q        <= '0;
       last_set_q   <= '0;
@@ -137,6 +143,9 @@ module mxl_slice_walk #(
                 ways_q       <= head.ways;
                 match_part_q <= head.scope inside {ScopePartition, ScopeTrim};
                 trim_q       <= head.scope == ScopeTrim;
+                range_q      <= head.scope == ScopeRange;
+                first_q      <= head.line;
+                last_q       <= head.last;
                 part_q       <= head.part;
                 set_q        <= (head.scope == ScopeSetWay) ? head.set : '0;
                 last_set_q   <= (head.scope == ScopeSetWay) ? head.set : set_t'(Cfg.NumSets - 1);
@@ -192,6 +201,9 @@ module mxl_slice_walk #(
     pass_o.match_part = match_part_q;
     pass_o.trim       = trim_q;
     pass_o.part       = part_q;
+    pass_o.range      = range_q && !line_op_q;
+    pass_o.first      = first_q;
+    pass_o.last       = last_q;
     if (line_op_q) begin
       pass_o.line = line_q;
     end else begin

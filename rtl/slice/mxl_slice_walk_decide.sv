@@ -35,6 +35,7 @@ module mxl_slice_walk_decide #(
   logic                     clean;
   logic                     invalidate;
   logic                     line_wait;
+  logic       [NumWays-1:0] in_range;
   logic       [NumWays-1:0] scope;
   logic       [NumWays-1:0] quota_scope;
   logic       [NumWays-1:0] quota_pick;
@@ -67,6 +68,17 @@ module mxl_slice_walk_decide #(
   // its pending miss, so it is acted on after them.
   assign line_wait  = pass_i.line_op && ((|stage_i.rq_match) || stage_i.mshr_hit);
 
+  // RANGE OF A RANGE WALK
+  // The line of each way is rebuilt from its tag. The bounds come from the
+  // walk's registers.
+  always_comb begin
+    for (int unsigned way = 0; way < NumWays; way++) begin
+      line_addr_t line;
+      line = mxl_line_of(look_i.row[way].tag, set, slice_t'(SliceIdx), hash_plain_i);
+      in_range[way] = !pass_i.range || (line >= pass_i.first && line <= pass_i.last);
+    end
+  end
+
   // WAYS IN SCOPE
   always_comb begin
     for (int unsigned way = 0; way < NumWays; way++) begin
@@ -74,7 +86,7 @@ module mxl_slice_walk_decide #(
         scope[way] = look_i.hit && look_i.hit_way == way_t'(way);
       end else begin
         scope[way] = look_i.row[way].valid && !look_i.parity_err[way] && pass_i.ways[way] &&
-            (!pass_i.match_part || look_i.row[way].part == pass_i.part);
+            (!pass_i.match_part || look_i.row[way].part == pass_i.part) && in_range[way];
       end
       dirty[way] = look_i.row[way].dirty;
     end
