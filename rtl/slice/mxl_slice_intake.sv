@@ -236,10 +236,11 @@ module mxl_slice_intake #(
 
   // A range walk clears its lines' entries at the pass of its last set.
   logic range_unpoison;
+  logic last_set;
 
+  assign last_set = set_of(s3_i.sreq.req.line) == SetW'(Cfg.NumSets - 1);
   assign range_unpoison = s3_valid_i && s3_i.src == SrcMaint && walk_pass_i.range &&
-      walk_pass_i.op inside {MaintInvalidate, MaintCleanInvalidate} &&
-      set_of(s3_i.sreq.req.line) == SetW'(Cfg.NumSets - 1);
+      walk_pass_i.op inside {MaintInvalidate, MaintCleanInvalidate} && last_set;
 
   mxl_poison #(
       .Cfg(Cfg)

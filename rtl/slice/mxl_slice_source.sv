@@ -178,9 +178,13 @@ module mxl_slice_source #(
 
   assign query_set_o[0] = set_of(rq_sreq_i.req.line);
   // The scrubber shares the new request's query, so it goes only while no
-  // new request waits, unless its visit has waited an interval.
+  // new request waits, unless its visit has waited an interval. The
+  // request's valid stays the last select, because it arrives late.
+  set_t ahead_set;  // the set that goes first while a request waits
+
   assign head_first = head_valid_i && !scrub_urgent;
-  assign query_set_o[1] = head_first ? set_of(head_i.line) : scrub_set;
+  assign ahead_set = scrub_urgent ? scrub_set : set_of(head_i.line);
+  assign query_set_o[1] = head_valid_i ? ahead_set : scrub_set;
 
   assign done_ok = done_valid_i && !set_busy(set_of(done_line_i));
   // A retry that cannot finish stays at the head of the retry queue and goes
@@ -215,6 +219,7 @@ module mxl_slice_source #(
   always_comb begin
     stage_t fresh_stage;
     stage_t scrub_stage;
+    stage_t ahead_stage;
     older = '0;
     if (done_ok) begin
       older.src           = SrcDone;
@@ -246,7 +251,9 @@ module mxl_slice_source #(
     scrub_stage.sreq.req.line = scrub_line;
     scrub_stage.ecc_way       = scrub_way;
 
-    young                     = head_first ? fresh_stage : scrub_stage;
+    ahead_stage               = scrub_urgent ? scrub_stage : fresh_stage;
+
+    young                     = head_valid_i ? ahead_stage : scrub_stage;
   end
 
   // Only the line and the source of the choice are used in S0. The older and
