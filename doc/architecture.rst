@@ -363,7 +363,14 @@ Set dueling runs per partition and per slice (``mxl_duel``). A few leader
 sets always insert normally (reference bit set on fill) and a few always
 insert at low priority (bit clear), and a saturating counter per partition,
 moved by demand misses in the leader sets, picks the policy of the other
-sets. The policy is read in S2 and registered with the lookup.
+sets. The policy is read in S2 and registered with the lookup. The counter
+starts 64 above its midpoint, so the other sets insert at low priority until
+the low leaders show a clear excess of misses. Without the prefetcher a
+stream's misses fall evenly on both kinds of leader, and the fitting class's
+few extra misses in the normal leaders moved a counter that started at the
+midpoint too little to outweigh that noise. ``top_duel_fitting_stream`` with
+``+pf_ctrl=0`` measured 90.4% against 80.9% for normal insertion in that
+state.
 
 Under dueling a prefetch fill is low priority in every set but the normal
 leaders. A stream covered by the prefetcher makes few demand misses, and

@@ -1981,13 +1981,18 @@ set leads for normal insertion when bits 9:5 of its index equal bits 4:0, and
 for low-priority insertion when they are their complement (bits 5:3 and 2:0
 in the layout build). That makes 32 leader sets of each kind per slice (8 in
 the layout build). Each slice keeps a 10-bit saturating selector per
-partition, 511 after reset. Every demand piece of the partition counted as a
+partition, 575 after reset. Every demand piece of the partition counted as a
 miss adds one when its set leads for normal insertion and subtracts one when
 it leads for low priority. Prefetches never move the selector. In the other
 sets a demand fill is low priority while the selector is 512 or more, and
 normal otherwise. A prefetch fill under set dueling is normal in the leaders
 for normal insertion and low priority in every other set, whatever the
 selector holds. ``INSERT`` 1 and 2 apply to demand and prefetch fills alike.
+
+The selector starts 64 above the point where the followers change, so they
+insert at low priority until the low leaders have missed 64 more times than
+the normal ones. A stream that no prefetch covers misses evenly in both kinds
+of leader, and from the midpoint it would set the followers' policy by chance.
 
 Prefetch fills are held at low priority because a stream that the
 prefetcher covers makes almost no demand misses. Its fills would otherwise

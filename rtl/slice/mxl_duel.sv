@@ -27,7 +27,11 @@ module mxl_duel #(
 
   localparam int unsigned LeadW = SetW / 2;
   localparam int unsigned SelW = 10;
-  localparam logic [SelW-1:0] SelMid = {1'b0, {(SelW - 1) {1'b1}}};
+  // Followers start on low-priority insertion and turn to normal only after
+  // the low leaders have missed 64 more times than the normal ones. A stream
+  // with no prefetch misses evenly in both kinds of leader and, starting from
+  // the midpoint, set the followers' policy by chance.
+  localparam logic [SelW-1:0] SelReset = {1'b1, 3'b000, {(SelW - 4) {1'b1}}};
 
   // LEADER SETS
   // A set whose two low fields of LeadW bits are equal leads for normal
@@ -48,7 +52,7 @@ module mxl_duel #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned part = 0; part < NumParts; part++) begin
-        sel_q[part] <= SelMid;
+        sel_q[part] <= SelReset;
       end
     end else if (miss_i) begin
       if (normal_leader(miss_set_i) && sel_q[miss_part_i] != '1) begin

@@ -1842,7 +1842,7 @@ void insertion_policies(Bench& bench) {
   // a miss in a normal leader moves towards low priority and a miss in a low
   // leader moves back. Policy value 3 duels like 0.
   for (int part : {3, 4}) {
-    int selector = 511;
+    int selector = 575;
     int index = 0;
     auto miss = [&](int set, bool expect_low, const std::string& what) {
       uint64_t line = fresh(set);
@@ -1859,11 +1859,13 @@ void insertion_policies(Bench& bench) {
     miss(follower_set(index++), selector >= 512, name + ", follower after normal leaders missed");
     for (int count = 0; count < 4; count++) miss(leader_set(true, index++), true, name + ", low leader");
     miss(follower_set(index++), selector >= 512, name + ", follower after low leaders missed");
+    for (int count = 0; count < 64; count++) miss(leader_set(true, count % 8), true, name + ", low leader");
+    miss(follower_set(index++), selector >= 512, name + ", follower after many low leader misses");
   }
 
   // Under dueling a prefetch fill is low priority outside the normal leaders,
-  // and prefetches leave the selector of partition 5 at 511, so a demand fill
-  // in a follower is still normal.
+  // and prefetches leave the selector of partition 5 at 575, so a demand fill
+  // in a follower is low priority.
   auto prefetch_fill = [&](int set, bool expect_low, const std::string& what) {
     uint64_t line = fresh(set);
     bench.issue(bench.prefetch(line, 0, 5));
@@ -1877,7 +1879,7 @@ void insertion_policies(Bench& bench) {
   prefetch_fill(leader_set(true, 10), true, "prefetch fill in a low leader");
   uint64_t line = fresh(follower_set(21));
   fill_clean(bench, {line}, 5);
-  expect_nru(bench, line, true, false, "partition 5 dueling, demand fill in a follower after prefetch fills");
+  expect_nru(bench, line, false, false, "partition 5 dueling, demand fill in a follower after prefetch fills");
 }
 
 // SCRUBBER
