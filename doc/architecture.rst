@@ -270,7 +270,7 @@ new requests from the crossbar (demand, then prefetch), scrubber.
 
 S0 picks its stage and lookup line from the older sources first, then from the
 new request whenever one is offered, then from the scrubber, which only goes
-while no new request waits. The new request's own checks (same-set
+while no new request waits unless its visit has waited an interval. The new request's own checks (same-set
 interlock, data-store queries, write data, replay room, line hold) therefore
 decide only whether S0 issues, and they stay off the tag RAM address. The tag
 and NRU rows are read in every cycle in which some source waits. A row read
@@ -388,7 +388,14 @@ Set dueling runs per partition and per slice (``mxl_duel``). A few leader
 sets always insert normally (reference bit set on fill) and a few always
 insert at low priority (bit clear), and a saturating counter per partition,
 moved by demand misses in the leader sets, picks the policy of the other
-sets. The policy is read in S2 and registered with the lookup.
+sets. The policy is read in S2 and registered with the lookup. The counter
+starts 64 above its midpoint, so the other sets insert at low priority until
+the low leaders show a clear excess of misses. Without the prefetcher a
+stream's misses fall evenly on both kinds of leader, and the fitting class's
+few extra misses in the normal leaders moved a counter that started at the
+midpoint too little to outweigh that noise. ``top_duel_fitting_stream`` with
+``+pf_ctrl=0`` measured 90.4% against 80.9% for normal insertion in that
+state.
 
 Under dueling a prefetch fill is low priority in every set but the normal
 leaders. A stream covered by the prefetcher makes few demand misses, and
@@ -605,9 +612,28 @@ entry cleared.
 The scrubber (``mxl_scrub``) visits the valid ways of every set at the
 programmed interval as the lowest-priority source and skips ways reserved by
 MSHRs. A visit is a tag pass whose S3 books the first such way from where the
-last visit stopped and reports it back, so an empty set costs one pass. It
-shares the new request's data-store query, so it goes only when no new
-request waits. A scrub rewrite is one read-correct-write of both halves
+last visit of its set stopped and reports it back, so an empty set costs one
+pass. The result of a visit is known four cycles after S0, and the same-set
+interlock keeps a set to one visit in flight, so the scrubber works on eight
+sets at a time in slots. Sets are handed to the slots in order, and a slot
+whose set is finished takes the next set in the cycle of its S3 result. The
+next visit is chosen a cycle ahead, so S0 reads its set and first way from
+registers.
+
+Visits fall due through a credit count of at most two. The second credit
+means a visit has waited a whole interval, and such a visit takes the new
+request's place in S0, but not in two cycles running. It shares the new
+request's data-store query, which then carries the scrubber's set.
+
+Each scrub pass also recounts the quota counts. The first visit of a set in
+a pass adds the set's valid entries per partition to a shadow count, and
+every later tag write in a set already counted updates the shadow as it
+updates the count. A set is counted once it has been handed out in the pass
+and its first visit has left S3, which the scrubber answers for the S3 set
+from its slots. When the last set's first visit is done, and before set 0 is
+handed out again, the shadow replaces the counts. Entries with bad parity
+are never removed from a count, so a count stays high, never low, until
+then. A scrub rewrite is one read-correct-write of both halves
 booked as a single operation, ordered as a write to its line. The data store
 writes a half back only when it was corrected, and a fill of the way waits
 behind the booked scrub, so the rewrite never lands on a line that replaced
@@ -700,7 +726,9 @@ Maintenance engine
 Address-range operations are sent line by line to the owning slices and pass
 through the pipeline like requests, so they order with requests to the same
 line. Partition, set-and-way and all operations, way-disable walks and trims
-are set walks run by every slice in parallel. A set pass waits for every
+are set walks run by every slice in parallel. A range of more lines than the
+cache holds is also run as a set walk, because stepping its lines one per
+cycle would take far longer than visiting every set. A set pass waits for every
 MSHR holding a way of its set and blocks new allocation in the set until it
 has passed. Dirty lines are cleaned through the write-back buffer.
 
@@ -723,6 +751,14 @@ older requests of its line sit in the replay queue or its miss is pending,
 and new requests to that line wait in S0 meanwhile. Recorded buffer entries
 are followed by index into the write-pending entry reserved when they are
 sent, and are released by their B.
+
+The engine turns a range into a walk in the first cycle after it starts, when
+``LAST - FIRST`` reaches the cache's line count, and sends the range with the
+Begin step. The walk's S3 rebuilds the line address of every way from its tag
+and compares it with both bounds from the walk's registers, so only lines of
+the range enter the pass's scope. An invalidating range walk clears the
+poison-table entries of the range with one compare per entry in the pass of
+the last set, after which no line of the range is left cached.
 
 Way disable first removes the way from allocation, then walks it with clean
 and invalidate, then marks it off. ``pwr_down_o`` of a pair of ways rises

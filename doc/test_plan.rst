@@ -391,6 +391,13 @@ been run on every seed yet.
        by partition leave the entry. A ninth victim in one slice logs kind 4
        and reads as memory, and a freed entry takes the next one.
      - written
+   * - ``top_poison_range_walk``
+     - A clean and a clean and invalidate over a range twice the cache's
+       size run as walks, each in far fewer cycles than the range has lines.
+       Lines inside the range are cleaned or invalidated, lines just outside
+       stay dirty, and only the clean and invalidate clears the poison entry
+       of a line in the range.
+     - written
    * - ``top_poison_merge_excl``
      - A whole-half write merged into the pending allocating fill of a
        poisoned line clears the entry. A failed exclusive write of the half
@@ -783,6 +790,11 @@ bench.
        line (logged, poisoned, repaired by a write). The scrubber at its
        shortest interval over a few hot lines under random reads and writes.
      - written
+   * - ``slice_scrub_rate``
+     - Flips in idle lines rewritten within a pass of one visit per cycle at
+       interval 1 with the slice idle, and of one visit per interval at
+       interval 3 while reads of other lines arrive without a gap
+     - written
    * - ``slice_prefetch_drops``
      - A prefetch dropped without a memory read for a line in a way, an
        MSHR, the write-back buffer and the write-pending table, and at the
@@ -819,6 +831,12 @@ bench.
      - Allocation at quota from the partition's own lines only, none
        without them, prefetch dropped, quota raised and zero. Misses, stashes
        and failed fills of one partition back to back never pass the quota.
+     - written
+   * - ``slice_quota_after_tag_parity``
+     - Parity errors on a partition bit, on the valid bit of a free way and
+       on the valid bit of a held line: no count below the lines held, the
+       partition filled to its quota and no further, every count exact after
+       two scrub passes
      - written
 
 Units

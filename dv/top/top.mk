@@ -32,7 +32,7 @@ TOP_CHECKS  += clean_with_wbb_pending maint_invalidate quota_edge scrub_under_mi
                counters_silent_maint maint_wake_restart trim_pending_order way_disable_writes \
                registers_maint poison_merge_excl ecc_dirty_clean scrub_double_bit scrub_error_record \
                way_disable_pending_fill maint_pending_fill errlog_flood prefetch_address_ends \
-               reset_mid_trim
+               reset_mid_trim poison_range_walk
 TOP_CHECKS  += outstanding_reads outstanding_writes outstanding_mixed outstanding_exclusive quota_tag_parity \
                duel_fitting_stream_pf_off
 TOP_MEASURES := perf_latency perf_hit_bw perf_hit_bw_one perf_miss_bw perf_mixed_rw
@@ -42,17 +42,20 @@ TOP_SV      := $(TOP_TB)/mxl_tb.sv
 TOP_CPP     := $(abspath $(sort $(wildcard $(TOP_TB)/tb_*.cpp)) dv/common/mxl_ram_dpi.cpp)
 TOP_HDR     := $(wildcard $(TOP_TB)/*.h)
 TOP_MODELS  := $(sort $(wildcard dv/models/*.sv))
+# The MSHR checkers of the formal proofs, bound into every slice
+TOP_BINDS   := dv/formal/mshr/mxl_mshr_checker.sv dv/formal/mshr/mxl_mshr_wlist_checker.sv \
+               dv/formal/mshr/mxl_mshr_bind.sv
 TOP_CFLAGS  := -CFLAGS "-I$(abspath $(TOP_TB)) -I$(abspath dv/common)"
 
 TOP_TESTS += $(addprefix top_,$(TOP_CHECKS) $(TOP_MEASURES))
 
 .PHONY: $(addprefix test-top_,$(TOP_CHECKS) $(TOP_MEASURES)) top-harness
 
-$(TOP_BIN): $(shell sed -n 's/^\([^+].*\.sv\)$$/\1/p' $(FULL_F) 2>/dev/null) $(TOP_MODELS) $(TOP_SV) \
+$(TOP_BIN): $(shell sed -n 's/^\([^+].*\.sv\)$$/\1/p' $(FULL_F) 2>/dev/null) $(TOP_MODELS) $(TOP_BINDS) $(TOP_SV) \
             $(TOP_CPP) $(TOP_HDR)
 	mkdir -p $(TOP_DIR)
 	$(VERILATOR) $(VFLAGS_TB) $(TOP_DIR) --top-module mxl_tb $(TOP_CFLAGS) \
-	  -f $(FULL_F) $(TOP_MODELS) $(TOP_SV) $(TOP_CPP) -o Vmxl_tb
+	  -f $(FULL_F) $(TOP_MODELS) $(TOP_BINDS) $(TOP_SV) $(TOP_CPP) -o Vmxl_tb
 
 # Every top-level test, and any group of them, runs on the one bench. These
 # targets have no recipe, so that a mutant row of the bench can start as soon

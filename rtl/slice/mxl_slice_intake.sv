@@ -57,6 +57,9 @@ module mxl_slice_intake #(
     input logic [1:0] poison_clr_halves_i,
     input logic scrub_found_i,
     input logic [WayW-1:0] scrub_found_way_i,
+    output logic recount_row_o,
+    output logic recount_counted_o,
+    output logic recount_end_o,
     // MSHR FILE, WRITE-BACK BUFFER AND WRITE-PENDING TABLE
     input logic mshr_done_valid_i,
     input logic [MshrIdxW-1:0] mshr_done_idx_i,
@@ -231,6 +234,14 @@ module mxl_slice_intake #(
   assign maint_unpoison = s3_valid_i && s3_i.src == SrcMaint && walk_pass_i.line_op &&
       walk_pass_i.op inside {MaintInvalidate, MaintCleanInvalidate};
 
+  // A range walk clears its lines' entries at the pass of its last set.
+  logic range_unpoison;
+  logic last_set;
+
+  assign last_set = set_of(s3_i.sreq.req.line) == SetW'(Cfg.NumSets - 1);
+  assign range_unpoison = s3_valid_i && s3_i.src == SrcMaint && walk_pass_i.range &&
+      walk_pass_i.op inside {MaintInvalidate, MaintCleanInvalidate} && last_set;
+
   mxl_poison #(
       .Cfg(Cfg)
   ) u_poison (
@@ -244,7 +255,10 @@ module mxl_slice_intake #(
       .ins_full_o  (poison_full),
       .clr_valid_i (poison_clr_i || maint_unpoison),
       .clr_line_i  (s3_i.sreq.req.line),
-      .clr_halves_i(maint_unpoison ? 2'b11 : poison_clr_halves_i)
+      .clr_halves_i(maint_unpoison ? 2'b11 : poison_clr_halves_i),
+      .clr_range_i (range_unpoison),
+      .clr_first_i (walk_pass_i.first),
+      .clr_last_i  (walk_pass_i.last)
   );
 
   always_comb begin
@@ -311,6 +325,9 @@ module mxl_slice_intake #(
       .walk_take_o       (walk_take_o),
       .scrub_found_i     (scrub_found_i),
       .scrub_found_way_i (scrub_found_way_i),
+      .recount_row_o     (recount_row_o),
+      .recount_counted_o (recount_counted_o),
+      .recount_end_o     (recount_end_o),
       .query_set_o       (query_set_o),
       .query_hit_i       (query_hit_i),
       .query_all_i       (query_all_i),
