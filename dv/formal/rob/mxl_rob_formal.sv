@@ -256,6 +256,7 @@ module mxl_rob_formal #(
         assert ((u_rob.u_write.track_head_q & ~u_rob.u_write.track_busy_q) == '0);
         for (int unsigned track = 0; track < MaxTxns; track++) begin
           assert (u_rob.u_write.track_busy_q[track] == claimed[track]);
+          assert (u_rob.u_write.track_idle_q[track] == (u_rob.u_write.track_pend_q[track] == '0));
         end
         for (int unsigned burst = 0; burst < NumBursts; burst++) begin
           automatic logic [TrackWidth-1:0] track = u_checker.bursts_q[burst].track;
