@@ -393,9 +393,10 @@ starts 64 above its midpoint, so the other sets insert at low priority until
 the low leaders show a clear excess of misses. Without the prefetcher a
 stream's misses fall evenly on both kinds of leader, and the fitting class's
 few extra misses in the normal leaders moved a counter that started at the
-midpoint too little to outweigh that noise. ``top_duel_fitting_stream`` with
-``+pf_ctrl=0`` measured 90.4% against 80.9% for normal insertion in that
-state.
+midpoint too little to outweigh that noise. A run of
+``top_duel_fitting_stream`` with ``+pf_ctrl=0`` measured 90.4% against 80.9%
+for normal insertion with the counter starting at the midpoint, and 99.5%
+against 83.3% with the present start (seed 1).
 
 Under dueling a prefetch fill is low priority in every set but the normal
 leaders. A stream covered by the prefetcher makes few demand misses, and
