@@ -315,3 +315,99 @@ shown.
        slot logic.
      - ``test-top_perf_latency``, ``test-xbar`` (idle request and
        response latency through the crossbar), ``test-rob``
+
+Registered macro inputs
+-----------------------
+
+The slice's source choice became a stage of its own, so that the tag and NRU
+macros take their address and enable from a register, and the port's AR
+queue and port-end response queue gained bypasses to pay for the cycle. The
+changed plan was reviewed from the requirements and the plan alone. The
+cases worked were same-set and same-line requests across the new stage, the
+tag write slot against the new command register, fills, write-pending
+releases and verdicts arriving while a request is in S1 to S4, full queues,
+and the bypasses against queues that are not empty. Four of the five faults
+shown were already closed by rules of the built slice, which the new stage
+keeps by extending every S3 rule to S4.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 12 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - Y1
+     - A partial write to line L matches MSHR m in S0 before any fill beat.
+       Both beats arrive and the fill is written while the write is in S1
+       to S3, and the write then merges in S4 into a buffer that will never
+       be installed again. A read in S4 in the cycle of the first beat
+       joins the target list after that beat was forwarded.
+     - Data corruption, hang
+     - None needed. An MSHR closes to merging at its first beat, and the
+       decision reads the matched MSHR's state registered at the end of S3
+       together with a beat of that cycle, so a closed MSHR sends the
+       request to replay. The fill engine holds its head event while S4
+       holds a request that matched the same MSHR.
+     - ``test-slice_write_merge_after_install``,
+       ``test-slice_read_races_prefetch_fill``,
+       ``test-slice_read_races_failed_fill``,
+       ``test-slice_writes_merged_into_pending_line``, ``make model``
+       (pipeline model with fill halves as a free event every cycle)
+   * - Y2
+     - S4 books a read-modify-write of half 1 and the fill path takes the
+       same write slot of half 1 from one registered table, so two writes
+       reach a single-port array in one cycle.
+     - Data corruption
+     - None needed. There is no shared slot table. S4 pushes each op into
+       the in-order op queue and one scheduler picks every cycle's accesses,
+       fills first. Assertions check one write per array per cycle, never a
+       read and a write of one array, at most one response booking a cycle,
+       and room for every booking.
+     - Assertions ``a_ds_port``, ``a_one_writer``, ``a_one_book``
+       (data scheduler) and ``a_booked`` (response queue) in every slice
+       and top test; ``test-slice_read_beside_write_mixed``,
+       ``test-top_random``
+   * - Y3
+     - Data-store ops take the first free slot, so a victim read booked
+       after an older partial write of the same way, or a read served from
+       a write-back entry whose victim data is not yet there, overtakes it.
+     - Data corruption
+     - None needed. Every access to one half of one way of one set is
+       booked after all older accesses to it, and a read matching a
+       write-back entry is served only once the victim data is complete.
+       The entry gives up its W only after every such read.
+     - ``test-slice_victim_read_after_partial_write``,
+       ``test-slice_victim_read_after_fill``,
+       ``test-slice_victim_just_moved_to_wbb``,
+       ``test-slice_wbb_freed_at_w_accept``, ``test-top_victim_read``
+   * - Y4
+     - A write matches write-pending entry p in S0, p's B returns while the
+       write is in S2, p is released, and the write replays in S4 to wait
+       for a B that has already come. Likewise for a verdict that returns
+       while its exclusive write is in S1 to S4.
+     - Hang
+     - None needed. Write-pending entries are pinned over S1 to S4 like
+       MSHR and write-back entries, a release wakes a replay entry written
+       in the same cycle, and a verdict stays in the verdict table until its
+       write has used it in S4.
+     - ``test-slice_write_pending_b_during_lookup``,
+       ``test-slice_exclusive_verdicts``,
+       ``test-slice_exclusive_verdicts_table_full``, ``make model``
+       (B return as a free event)
+   * - Y5
+     - A 64-beat AR leaves the AR queue for the splitter and a second
+       same-ID AR finds the queue empty the next cycle and bypasses into
+       the busy splitter. A response that bypasses the empty port-end queue
+       and loses arbitration is dropped.
+     - Data corruption, hang
+     - A burst stays at the AR queue's head until its last piece issues, so
+       the bypass is taken only while the queue holds no burst at all, and
+       a bypassing burst is also written into the queue. A response that
+       loses arbitration is written into the port-end queue, and a queued
+       response always goes ahead of a new one from the same slice.
+     - ``test-ingress`` (two back-to-back 64-beat bursts of one ID, and
+       random bursts of up to 256 beats), ``test-xbar``,
+       ``test-top_perf_latency``, ``test-top_perf_hit_bw``
