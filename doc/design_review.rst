@@ -319,16 +319,19 @@ shown.
 Registered macro inputs
 -----------------------
 
-The slice's source choice became a stage of its own, so that the tag and NRU
-macros take their address and enable from a register, and the port's AR
-queue and port-end response queue gained bypasses to pay for the cycle. The
-changed plan was reviewed from the requirements and the plan alone. The
+The plan makes the slice's source choice a stage of its own, so that the tag
+and NRU macros take their address and enable from a register, and gives the
+port's AR queue and port-end response queue bypasses to pay for the cycle.
+The changed plan was reviewed from the requirements and the plan alone. The
+bypasses are built. The new slice stage is not yet in the RTL, because with
+it the miss-bandwidth run falls below its target (see the README's known
+issues), so Y1 to Y4 are covered today by the rules of the built slice. The
 cases worked were same-set and same-line requests across the new stage, the
 tag write slot against the new command register, fills, write-pending
 releases and verdicts arriving while a request is in S1 to S4, full queues,
 and the bypasses against queues that are not empty. Four of the five faults
-shown were already closed by rules of the built slice, which the new stage
-keeps by extending every S3 rule to S4.
+shown were already closed by rules of the built slice, and the new stage
+must keep them by extending every S3 rule to S4.
 
 .. list-table::
    :header-rows: 1
