@@ -350,10 +350,10 @@ must keep them by extending every S3 rule to S4.
        joins the target list after that beat was forwarded.
      - Data corruption, hang
      - None needed. An MSHR closes to merging at its first beat, and the
-       decision reads the matched MSHR's state registered at the end of S3
-       together with a beat of that cycle, so a closed MSHR sends the
-       request to replay. The fill engine holds its head event while S4
-       holds a request that matched the same MSHR.
+       decision reads the matched MSHR's state registered in the stage
+       before it together with a beat of that cycle, so a closed MSHR sends the
+       request to replay. The fill engine holds its head event while the
+       decision stage holds a request that matched the same MSHR.
      - ``test-slice_write_merge_after_install``,
        ``test-slice_read_races_prefetch_fill``,
        ``test-slice_read_races_failed_fill``,
@@ -392,10 +392,10 @@ must keep them by extending every S3 rule to S4.
        for a B that has already come. Likewise for a verdict that returns
        while its exclusive write is in S1 to S4.
      - Hang
-     - None needed. Write-pending entries are pinned over S1 to S4 like
-       MSHR and write-back entries, a release wakes a replay entry written
+     - None needed. Write-pending entries are pinned from S1 to the
+       decision like MSHR and write-back entries, a release wakes a replay entry written
        in the same cycle, and a verdict stays in the verdict table until its
-       write has used it in S4.
+       write has used it in the decision.
      - ``test-slice_write_pending_b_during_lookup``,
        ``test-slice_exclusive_verdicts``,
        ``test-slice_exclusive_verdicts_table_full``, ``make model``
