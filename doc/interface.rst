@@ -155,7 +155,7 @@ output is driven on the rising edge of ``clk_i``.
    * - ``pwr_down_o``
      - out
      - ``logic``
-     - 8 (layout 1)
+     - 8 (layout 4)
      - Bit g is asserted when every way of power group g is disabled and
        walked
 
