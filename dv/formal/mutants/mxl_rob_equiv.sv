@@ -360,6 +360,7 @@ module mxl_rob_equiv #(
       for (int unsigned track = 0; track < MaxTxns; track++) begin
         assert (u_ref.u_write.track_next_q[track] == u_mut.u_write.track_next_q[track]);
         assert (u_ref.u_write.track_pend_q[track] == u_mut.u_write.track_pend_q[track]);
+        assert (u_ref.u_write.track_idle_q[track] == u_mut.u_write.track_idle_q[track]);
         assert (u_ref.u_write.track_id_q[track] == u_mut.u_write.track_id_q[track]);
         assert (u_ref.u_write.track_resp_q[track] == u_mut.u_write.track_resp_q[track]);
       end

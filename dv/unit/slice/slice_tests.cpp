@@ -434,6 +434,10 @@ void wbb_freed_at_w_accept(Bench& bench) {
   std::vector<int> sets = {800, 801};
   std::vector<uint64_t> victims;
   fixed_memory(bench, 30, 20);
+  // Normal insertion, so that every miss evicts one of the dirty lines
+  // rather than a line it has just filled.
+  bench.parts[0].insert = 1;
+  bench.apply_cfg();
   for (int set : sets) {
     auto lines = set_lines(bench, set, kWays, 0x60);
     fill_dirty(bench, lines);
