@@ -949,11 +949,10 @@ The model drives the file as the slice does:
 
 Every property is written once, in ``dv/formal/mshr/mxl_mshr_checker.sv``.
 The model instantiates that checker, and ``dv/formal/mshr/mxl_mshr_bind.sv``
-binds the same module into every ``mxl_mshr_file`` of the slice testbench,
-so each property also runs as concurrent SVA in every slice test. Each is a
-clocked assertion of one expression over registered history, the form that
-Yosys proves and Verilator runs. The top-level testbench does not bind the
-checker yet, so these properties no longer run in the top-level tests.
+binds the same module into every ``mxl_mshr_file`` of the slice and
+top-level testbenches, so each property also runs as concurrent SVA in every
+slice and top-level test. Each is a clocked assertion of one expression over
+registered history, the form that Yosys proves and Verilator runs.
 
 .. list-table::
    :header-rows: 1
