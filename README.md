@@ -94,26 +94,32 @@ target is also in the known-issues list.
 
 | target | requirement | measured | make target |
 |---|---|---|---|
-| Idle read hit, AR handshake to first R beat | at most 16 cycles | 15 cycles | `make test-top_perf_latency` |
-| Hit bandwidth, four ports, 64-beat reads over 4 MB | at least 115 B/cycle | 127.1 B/cycle | `make test-top_perf_hit_bw` |
+| Idle read hit, AR handshake to first R beat | at most 16 cycles | 13 cycles, best and worst | `make test-top_perf_latency` |
+| Hit bandwidth, four ports, 64-beat reads over 4 MB | at least 115 B/cycle | 127.3 B/cycle | `make test-top_perf_hit_bw` |
 | Hit bandwidth, one port | at least 30 B/cycle | 31.8 B/cycle | `make test-top_perf_hit_bw_one` |
-| Miss bandwidth, each memory port busy | at least 85% | 95.0% or more on every port | `make test-top_perf_miss_bw` |
-| Demand reads turned into hits by the prefetcher | at least 75% | 97.7% from the counters, 97.8% from the harness | `make test-top_perf_miss_bw` |
-| Fitting-class hit rate beside a stream in one partition | at least 15 points above normal insertion (the specification's limit) | 98.4% to 98.9% under dueling against 66.7% with normal insertion (seeds 1 to 3) | `make test-top_duel_fitting_stream` |
-| Two ports reading a resident set while two stream allocating writes | no target | read 63.6, write 61.6, total 125.2 B/cycle | `make test-top_perf_mixed_rw` |
-| Slice non-macro cell area against its macro area | at most 20% | 6.2% (25,424 of 411,287 um2, before placement) | `make synth-slice` |
-| Slice setup slack at 600 MHz, slow corner | 0 ps or more | -378.3 ps from `req_valid_i` under the 500 ps input budget to the tag macro address (missed); register to register -341.7 ps; `req_ready_o` now comes from registers (input to output +255.4 ps) | `make synth-slice` |
-| Whole 8 MB block with the slices as their timing model, setup slack | 0 ps or more | -45.3 ps from the crossbar's output register into the slice's `req_valid_i` (the slice's own path to its tag macros, missed); inside the ROB +14.2 ps | `make synth` |
-| Crossbar at full size | fits the slice's cell budget | 247,688 cells, 48,976 flops, +322.8 ps (was 996,096 cells, 186,256 flops) | `make synth-xbar` |
-| Control with counters, setup slack | 0 ps or more | +281.5 ps, 22,119 cells | `make synth-ctrl` |
-| Prefetcher, setup slack | 0 ps or more | +80.4 ps | `make synth-prefetch` |
-| Ingress with reorder buffer, setup slack | 0 ps or more | +137.9 ps, 45,871 cells | `make synth-ingress` |
-| Reorder buffer alone, setup slack | 0 ps or more | +89.8 ps, 32,525 cells | `make synth-rob` |
-| Memory port, exclusive monitor, setup slack | 0 ps or more | +430.9 ps, +370.1 ps (the monitor on an earlier revision) | `make synth-mem_port`, `synth-excl` |
-| Layout build within the flow's limit | about 40,000 cells | 286,993 cells, 41,423 flops (missed) | `make synth-layout SYNTH_HIERARCHICAL=1 SYNTH_MEMORY_MAX_BITS=8192` |
-| Layout routed clean at both corners | no DRC, no negative slack | not run | `make pnr` |
-| CI run on a clean clone, eight cores | within 15 minutes, aim 10 | 10 min 49 s on an idle machine with an empty ccache (revision 37a4a7d) | `bash .ci/run` |
-| CI run on a clean clone, two cores | within 60 minutes | 42 min 5 s, beside the five-core run | `taskset -c 0,1 bash .ci/run` |
+| Miss bandwidth, each memory port busy | at least 85% | 97.5% or more on every port | `make test-top_perf_miss_bw` |
+| Demand reads turned into hits by the prefetcher | at least 75% | 97.8% from the counters, 98.1% from the harness | `make test-top_perf_miss_bw` |
+| Fitting-class hit rate beside a stream in one partition | at least 15 points above normal insertion (the specification's limit) | 98.9% under dueling against 66.7% with normal insertion (seeds 1 to 3) | `make test-top_duel_fitting_stream` |
+| The same with the prefetcher off | as above | 99.3% under dueling against 80.9% with normal insertion (seeds 1 to 3) | `make test-top_duel_fitting_stream_pf_off` |
+| Bursts held by one port, reads against slow memory, writes with B held, mixed, with exclusives | 64 | 64 in each case, seeds 1 to 3 | `make test-top_outstanding_reads`, `_writes`, `_mixed`, `_exclusive` |
+| Two ports reading a resident set while two stream allocating writes | no target | read 63.8, write 61.6, total 125.4 B/cycle | `make test-top_perf_mixed_rw` |
+| Slice non-macro cell area against its macro area | at most 20% | 6.2% (25,424 of 411,287 um2, before placement) on revision 4299fee; not run again | `make synth-slice` |
+| Slice setup slack at 600 MHz, slow corner | 0 ps or more | -378.3 ps on revision 4299fee, from `req_valid_i` under the 500 ps input budget to the tag macro address (missed); register to register -341.7 ps; not run again on this revision | `make synth-slice` |
+| Whole 8 MB block with the slices as their timing model, setup slack | 0 ps or more | -45.3 ps on revision 4299fee, from the crossbar's output register into the slice's `req_valid_i` (missed); not run again | `make synth` |
+| Crossbar at full size | fits the slice's cell budget | 263,416 cells, +226.1 ps | `make synth-xbar` |
+| Control with counters, setup slack | 0 ps or more | +281.5 ps, 22,119 cells (an earlier revision) | `make synth-ctrl` |
+| Prefetcher, setup slack | 0 ps or more | +80.4 ps (an earlier revision) | `make synth-prefetch` |
+| Ingress with reorder buffer and 64-burst queues, setup slack | 0 ps or more | +23.2 ps, 49,209 cells; register to register +165.1 ps | `make synth-ingress` |
+| Reorder buffer alone, setup slack | 0 ps or more | +240.7 ps, 32,801 cells | `make synth-rob` |
+| Memory port, exclusive monitor, setup slack | 0 ps or more | +430.9 ps, +370.1 ps (an earlier revision) | `make synth-mem_port`, `synth-excl` |
+| Layout build synthesized flat | no limit (layout goes by blocks) | 256,375 cells and 247 macros | `make synth-layout` |
+| Memory port hard block at layout sizes, routed | no DRC, no unrouted net, no negative setup or hold slack at WC and BC | 13,934 cells, 1,961 um2 of cells on a 69.4 um square die; setup +392.4 ps (WC), +590.9 ps (BC); hold +56.7 ps (WC), +45.4 ps (BC); 0 unrouted nets, 0 DRC | `make pnr-mem_port` |
+| The other twelve hard blocks and the top | as above | not run | `make pnr`, `make pnr-top` |
+| Layout netlist, one top-level test from unknown state in Icarus | passes, every control output known after reset | passes: 1,182 cycles, 174 bursts, 199 R beats and 79 B checked, control outputs known in every cycle | `make netlist-sim` |
+| Line and branch coverage of the slice and unit benches | 90% each, every cover point hit | 98.2% of lines (1,856 of 1,890) and 96.8% of branches (1,142 of 1,180), every cover point it reaches hit; `mxl_slice_walk.sv`, `mxl_slice_walk_decide.sv` and `mxl_slice_pipe.sv` are under 90% alone | `make coverage-ci` |
+| Line and branch coverage of the whole RTL with the top bench | 90% each, every cover point hit | not run to its end on this revision; on an earlier revision of this round, 63 of the 105 top runs with the slice and unit benches gave 100% of lines and 99.5% of branches, with `cp_maint_each_scope` incomplete | `make coverage` |
+| CI run on a clean clone, eight cores | aim at 30 minutes | not timed cleanly on this revision: a clean-clone run had passed lint, elab, formal, coverage-ci and all 38 mutant rows after 41 minutes, sharing the machine for its first 34 minutes with the leftover processes of a stopped run (10 min 49 s on revision 37a4a7d, before coverage and formal joined) | `bash .ci/run` |
+| CI run on a clean clone, two cores | under 80 minutes | not timed on this revision (42 min 5 s on revision 4299fee, before coverage and formal joined) | `taskset -c 0,1 bash .ci/run` |
 
 The synthesis figures are from OpenROAD-flow-scripts on ASAP7 before
 placement, with 500 ps input and output budgets on every port of a unit
@@ -121,37 +127,44 @@ synthesized alone (`doc/synthesis.rst`). `make synth` synthesizes the slice
 once, extracts its timing model with OpenSTA, and then synthesizes and times
 the top with every other unit in place and the eight slice instances as that
 model, keeping the hierarchy through synthesis so that each unit is mapped on
-its own. The layout build's figure was taken before the change that lets any
-number of writes merge into a pending line.
+its own. The hard blocks are laid out from the one configuration and SDC,
+with separate minimum and maximum delays on every port and the clock at
+600 MHz (`doc/synthesis.rst`).
 
 ## Known issues
 
-- The slice misses 600 MHz by 378.3 ps (`make synth-slice` on this revision), from `req_valid_i` under the 500 ps input budget to the tag macro address (23 levels); register to register is -341.7 ps, from the walk's `line_op_q` through the same source choice to the tag macro address. Most of each path is a serial chain of ten buffers that synthesis builds for the S0 source select's fan-out, ending in one gate that drives eight tag macros with 561 ps of slew. The figure is not stable before placement: nearly the same RTL gave -24.8 ps and -205.1 ps on two branches of this round, and -50.1 ps on the previous revision. Fixing it needs the select duplicated per macro group or gate sizing and buffering in the synthesis step. Three attempts were made. `req_ready_o` now comes from registers only (input to output +255.4 ps).
-- The layout build is 286,993 cells after synthesis, seven times the flow's limit of about 40,000, and one slice is about 103,000 cells, so `make pnr` has not been run. Every array over the RAM threshold is already a macro; the remaining flops are control state and queues. The fallback is layout unit by unit, with the slice taken as its pipeline, miss side, data side and error-record merger (each under 36,000 cells, `make synth-layout-UNIT`). Their input-to-output paths (for example `walk_pass_i` to `op_o` in the pipeline, 28 levels) must first be registered or budgeted from the block. Two attempts were made.
-- The whole block misses 600 MHz by 45.3 ps in `make synth` on this revision, on one path family: from the crossbar's request output register into the slice's `req_valid_i`, whose timing model carries the slice's own path to its tag macros (see the slice line above). Inside the ROB the write trackers' pending counts through the 64-way B arbiter have +38.7 ps and piece state into the R queue's beat count +14.2 ps; a block step on revision 794a99e gave -18.2 ps on those paths, so they have no margin before placement. The slice model hides the slice's own register-to-register failures from the block run. Crossbar write data reaches `wdata_i` with +11.0 ps.
+- The slice misses 600 MHz: `make synth-slice` gave -378.3 ps on revision 4299fee, from `req_valid_i` under the 500 ps input budget to the tag macro address, and was not run again on this revision, whose scrubber, quota recount and range walk add logic to the slice. A registered source stage that gives every tag and NRU macro input its own register, with the decision split from its checks, meets 600 MHz in `make synth-slice` (+18.4 ps, register to register +158.8 ps, on a branch) but is not in this revision. With it, `make test-top_perf_miss_bw` falls from 97.6% to 70% busy, because the test's four ports stream buffers 256 MB apart, so each slice receives the four ports' lines of one set together, and the same-set interlock then spaces them five cycles apart instead of four (with the bases offset by 128 KB a port the same RTL gives 96.4%). Before that stage can land, a request held by the interlock must wait off the slice input so that other sets go by, or the set index must be hashed.
+- `make pnr` has laid out one of the layout build's 13 hard blocks, the memory port (`make pnr-mem_port`, signed off clean at both corners). The other blocks and the top assembly (`make pnr-top`) have not been run. The pipeline block has input-to-output paths that fail the two port budgets (`walk_pass_i` to `op_o`, -354.1 ps in `make synth-layout-pipe`), and the data side (+49.9 ps), miss side (+165.1 ps) and ingress (+195.0 ps) have thin margins before wires. The slice's error-record merger queues, the memory-side beat queue, the quota counts and the MSHR fields read by index are still flops.
+- The minimum input delay at hard-block ports is 200 ps. At 40 ps, clock-tree synthesis of the memory port block stopped at the resizer's buffer limit while fixing hold. The value is optimistic at the fast corner, so hold between blocks must be checked in `make pnr-top`.
+- The whole block misses 600 MHz by 45.3 ps in `make synth` on revision 4299fee, from the crossbar's request output register into the slice's `req_valid_i`, whose timing model carries the slice's own path to its tag macros. It was not run again on this revision. The reorder buffer alone now has +240.7 ps (`make synth-rob`). The slice model hides the slice's own register-to-register failures from the block run.
 - `make synth` times the block with the slice as a slow-corner timing model, so hold between units is not checked before layout. Every `make synth` synthesizes the slice again.
+- The ingress meets 600 MHz with +23.2 ps, on the AR input into the splitter's address register under the 500 ps input budget (`make synth-ingress`), so it has little margin before placement.
 - A read-modify-write half never issues beside another access, and a write behind a head write is not paired, because the data store takes one write per cycle. `make test-top_perf_mixed_rw` did not move with the wider pairing, because that test has no partial writes and uses the data store at about half its rate.
 - A slice whose per-port response queue is fully booked holds its data-store queue until that port's credits return, because write acknowledgements share the queue (review case X2). Nothing bounds how many acknowledgements one port can have waiting, so a separate store would only move the stall.
 - A write that finds the slice's merged-write store nearly full (under two of its 96 entries free) waits in the replay queue for its fill, then hits. The store keeps each write's whole response target, about 14 bits where 9 would do. The merged writes of one MSHR are acknowledged one per cycle, so the MSHR is freed that many cycles after its fill.
-- Under set dueling a prefetch fill is low priority outside the normal leader sets. Streams that no prefetch covers still take the selector's policy, so without the prefetcher `top_duel_fitting_stream` measures 90.4% against 80.9%, under the 15-point margin (a run with `+pf_ctrl=0`, not in the test list). Its simulated time grows with `PF_CTRL.DISTANCE` (about 190,000 cycles at the reset value of 112, 570,000 at 128) for a reason not found. Prefetch coverage falls from 97% to 49% between distances 112 and 96, so the reset value has about 16 lines of margin.
+- Under set dueling a prefetch fill is low priority outside the normal leader sets. The selector now starts 64 above its switch point, so follower sets begin with low-priority insertion until the low leaders show an excess of misses. The dueling run's simulated time grows with `PF_CTRL.DISTANCE` (about 190,000 cycles at the reset value of 112, 570,000 at 128) for a reason not found. Prefetch coverage falls from 97% to 49% between distances 112 and 96, so the reset value has about 16 lines of margin.
 - The tag and NRU rows are read whenever a request waits at S0, also for requests that do not issue, which costs read power.
-- With slow memory a port holds about 34 single-line read misses (its reorder-buffer lines plus two), not 64, before AR ready stays low until data returns, as the specification states (`make test-top_outstanding_limit`).
 - A full-line allocating write miss is stashed in its own pipeline pass rather than through an MSHR.
-- A tag parity error on a line's valid or partition bit can leave that partition's quota count one line off until reset.
-- The scrubber runs only in cycles with no new request at the slice input, so unbroken traffic delays it. It keeps one visit in flight, so at `SCRUB_INTERVAL` 0 to 4 it visits every 2 to 5 cycles, not every interval, and a pass takes up to about twice the specification's bound (`top_scrub_under_miss`, a known failure).
-- Partition, set-and-way and way-disable walks leave poison-table entries; only address-range invalidates clear them, as the specification states.
-- A range operation steps through every line address at one per cycle, so a range much larger than the cache is slow, and a range line waiting for a fill holds later requests at that slice's input.
+- A tag parity error leaves its partition's quota count one line high, never low, until the end of the next complete scrub pass, or until reset with the scrubber off.
+- At `SCRUB_INTERVAL` 1 a slice holding many lines visits below one per cycle, because each line visited takes two data-store reads. At most two visits are owed, and one that falls due while two are owed is not made.
+- Partition, set-and-way and way-disable walks leave poison-table entries. Address-range invalidates clear them, whether they step line by line or run as a walk.
+- A range of up to 131,072 lines (2,048 in the layout build) still steps one line address per cycle, and a range line waiting for a fill holds later requests at that slice's input. Larger ranges run as a walk of every set.
 - The prefetch throttle is global, so a port streaming resident data prefetches at full rate while another port's prefetches allocate. Only adjacent lines confirm a stream.
 - The per-partition counters keep a low part per counter in flops that is folded into a register file at least every 120 cycles; the bound is checked by an assertion in simulation only.
 - Reads issue in AR order and W is not taken before its AW.
-- `make formal` runs outside CI. The reorder buffer's write side is proved for every depth, its read side and mixed traffic only to 11 cycles at 2 IDs and 4 lines (`make formal-rob_order`). The MSHR hazard proof is bounded, depth 16 at four MSHRs and 17 at two (`make formal-mxl_mshr_hazard`); an unbounded run (abc pdr) does not close, progress of a whole MSHR is not proved, and a failed fill that becomes a write-through first occurs at step 18, beyond both depths. The merged-write lists have no proof of their own. The proofs use the bitwuzla engine, which the CI tool check does not yet require. Mutant M37 is shown equivalent (`make mutant-proof-M37`, k-induction) on the condition, checked by reading the slice and not proved, that the slice reads the walk's pass line only while a pass is open.
+- The reorder buffer's write side is proved for every depth (k-induction). Its read side is bounded at 11 cycles at 2 IDs and 4 lines, short of its longest path of about 28 cycles at that size, because each step past 11 costs minutes and abc pdr did not close in 25 minutes (`make formal-rob_order`).
+- The MSHR hazard proof is bounded, depth 16 at four MSHRs and 17 at two (`make formal-mxl_mshr_hazard`). A failed fill that becomes a write-through first occurs at step 18, beyond both depths (each step costs about three times the one before), and the progress of an MSHR that has its fill is checked only in simulation (a 4,096-cycle bound in the slice and top tests), not proved. The merged-write lists are proved unbounded (`make formal-mxl_mshr_wlist`).
+- The proofs need bitwuzla, which no Debian or PyPI package provides, so `.ci/run` fails on a machine without it.
+- Mutants M09, M32 and M37 survive their tests and are proved equivalent at small configurations (`make mutant-proof-M09`, `-M32`, `-M37`) with SymbiYosys miters, because eqy left the recency-rank partition undecided. No mutant is waived.
 - The exclusive monitor's unit model was written with its RTL; the top-level exclusive tests come from the specification alone.
-- Mutants M09 and M32 survive and are waived without a proof: by reading the RTL, the reset value M09 changes is never read, and the recency ranks M32 compares stay a permutation.
 - No top-level test reads a 48-bit counter across a carry of bit 31 (the control testbench does), because no counter can be preset. The error-log bound of 32 cycles is checked for every kind except 4, poison table full (`make test-top_errlog_latency`).
 - At layout sizes, the slice tests `replay_full_behind_ecc_retry` and `wbb_freed_at_w_accept` fail since the counts were cut (the first needs more read tags than a layout port has), and `victim_read_after_partial_write`, `write_pending_b_during_lookup`, `error_flood` and `error_log_two_bad_tags` fail with any layout counts, the last because it uses sets past 64. None of them is in the layout test list; all pass at full size.
 - The harness checks the exact strobes of a write-through only in directed tests, and its random memory errors fail whole bursts, never one beat.
 - The hardware does not check that the block is empty when the hash mode changes; the specification leaves that to software.
-- `make coverage` has been run on the slice bench only (`make coverage COV_TOP=`: 97.2% of lines and 94.4% of branches of the files it elaborates). The coverage build of the top bench did not finish compiling (two generated files of about 10 MB each), so the whole-RTL figure against 90% is not measured. Line coverage counts procedural statements only, so modules of continuous assignments have no line figure. Cover point `cp_victim_after_write` is not written.
-- A port that holds `b_ready` low accepts 33 to 36 write bursts, not 64 (`make test-top_write_ack_flood`). The specification bounds acceptance only while B is taken.
+- `make coverage` (the whole RTL with the top bench) has not been run to its end. It is outside CI because the top bench's coverage build alone is about 31 CPU-minutes. CI runs `make coverage-ci`, which measures neither `mxl_top.sv` and `mxl_maint.sv` nor six cover points (`cp_maint_each_scope`, `cp_pwr_down`, `cp_txn_limit`, `cp_xbar_aged`, `cp_same_set_interlock`, `cp_replay_full`), and in which `mxl_slice_walk.sv` (40.7% of lines) and `mxl_slice_walk_decide.sv` are under 90%, because the slice bench drives no walk.
+- Continuous-assignment-only files (`mxl_ram_1r1w_macro`, `mxl_ram_sp_macro`, `mxl_rst_sync`, `mxl_secded_enc`, `mxl_slice`, `mxl_slice_data`) are not counted by the coverage report, because toggle and expression coverage are not built.
+- The maintenance, trim and way-disable top tests (apart from `top_maint_range_large` and `top_trim_shrink`), the two write-acknowledgement floods and `top_write_starvation` run the same traffic on every seed. The other directed top tests draw ports, IDs, slices, sets, offsets and flipped bits from the seed, and the `perf_*` measurements keep fixed traffic.
+- The layout netlist runs in Icarus from unknown flop state, but the macro models start with random contents. The same testbench runs on the RTL in Verilator (`make test-netlist_tb_rtl`), because Icarus cannot read the package's named assignment patterns.
+- The specification's port-to-slice response rate (two responses per five cycles for one pair) was measured before the port-end queue bypass and not again.
 - The write-data slot check in the slice (`WdataPortLines` against the request buffers between the ingress and S0) is met exactly at the layout build's 8 lines, so one more request buffer on that path needs 16.
-- A clean clone holds about 9 GB of builds and mutant copies after the CI run, and a full disk shows up as mutant rows that do not build. The two-core run (42 min 5 s) was timed beside a five-core run, not alone.
+- A clean clone holds about 9 GB of builds and mutant copies after the CI run, and a full disk shows up as mutant rows that do not build.
