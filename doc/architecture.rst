@@ -232,7 +232,7 @@ exclusive write with a verdict three cycles after its tap. An exclusive
 write waits in the replay queue for its verdict, and later requests to its
 line follow it there. The slice keeps each verdict until the exclusive write
 it belongs to has taken it from the replay queue, because a verdict can
-return before its request has left S3. The exclusive-monitor note describes
+return before its request has left S4. The exclusive-monitor note describes
 the unit and its rules.
 
 Slice
@@ -248,17 +248,26 @@ Pipeline
    * - Stage
      - Work
    * - S0
-     - Source arbitration, same-set interlock, tag and NRU address, CAM of
-       the MSHRs, write-back buffer, write-pending table, poison table and
-       replay queue.
+     - Source arbitration, same-set interlock, CAM of the MSHRs, write-back
+       buffer, write-pending table, poison table and replay queue. The chosen
+       set is registered as the tag and NRU command.
    * - S1
-     - Second cycle of the tag RAM. The stage is merged from the registered
-       older-source and younger-source candidates.
+     - Tag and NRU macro access from the registered command. The stage is
+       merged from the registered older-source and younger-source candidates.
    * - S2
-     - Parity check, tag compare, hit way, hazard result, victim choice.
+     - Second cycle of the tag and NRU RAMs.
    * - S3
-     - Decision (hit, merge, allocate, replay or drop), tag and NRU write,
-       data-store operations booked.
+     - Parity check, tag compare, hit way, hazard result, victim choice, and
+       the checks that need only the row and registered configuration: way
+       mask less disabled and reserved ways, quota headroom, MSHR threshold
+       and free entries.
+   * - S4
+     - Decision (hit, merge, allocate, replay or drop) from the registered
+       S3 results, tag and NRU write commands registered, data-store
+       operations booked.
+   * - S5
+     - Maintenance passes only: the registered pass decision writes the row,
+       moves a victim to the write-back buffer and books its reads.
    * - D0, D1
      - Data macro access, with the command registered per row of macros.
    * - D2
@@ -272,9 +281,20 @@ S0 picks its stage and lookup line from the older sources first, then from the
 new request whenever one is offered, then from the scrubber, which only goes
 while no new request waits unless its visit has waited an interval. The new request's own checks (same-set
 interlock, data-store queries, write data, replay room, line hold) therefore
-decide only whether S0 issues, and they stay off the tag RAM address. The tag
-and NRU rows are read in every cycle in which some source waits. A row read
-for a request that does not issue has no stage in S2 and is not used.
+decide only whether S0 issues. Every macro input of the pipeline leaves a
+flop: the tag RAM wrapper registers the command once per pair of tag macros,
+the NRU array has a command register per group of 256 sets (two macros), and
+the tag and NRU write rows are registered with their commands. Only a
+request that issues reads the rows.
+
+The S4 decision combines registered bits. S3 reduces the row to the hit way,
+the victim and its state, the allowed ways, and whether a prefetch miss can
+allocate or a dirty victim must wait for a write-back entry. A maintenance
+pass is decided from the same registers in S4, and its decision is registered
+and acts in S5, because its way choices (scope, quota trim, one dirty victim)
+are too deep to reach the row write and the data-store booking in one cycle.
+S0 leaves the cycle behind a pass empty, so S4 is empty while the pass is in
+S5.
 
 New requests enter through a one-entry skid at the slice input. Its ready is
 asserted while it is empty, the arrays are initialized and the verdict table
@@ -306,31 +326,35 @@ cannot deadlock through the buffer.
 Hazards
 ~~~~~~~
 
-The decision in S3 must agree with the tables read in S0, and nothing may
-loop from S3 back into S2 in the same cycle. We keep that with these rules:
+The decision in S4 must agree with the tables read in S0, and nothing may
+loop from S4 back into S3 in the same cycle. We keep that with these rules:
 
 - A request stays in S0 while an older request to the same set is in S1 to
-  S3. Every tag, NRU, MSHR and write-back change made in S3 is then visible
-  to it, including a victim just moved to the write-back buffer and a way
-  just reserved.
-- The tag RAM has one port. S2 registers whether S3 may write the tag row,
+  S4, or a maintenance pass of the set is in S5. Every tag, NRU, MSHR and
+  write-back change made in S4 or S5 is then visible to it, including a
+  victim just moved to the write-back buffer and a way just reserved.
+- The tag RAM has one port, and its read and write commands are registered
+  for the same cycle. S3 registers whether S4 may write the tag row,
   conservatively for any request that might, and S0 issues nothing in the
-  cycle that request is in S3.
-- A request takes its CAM result in the cycle it leaves S0. S3 acts on that
-  result and on the state the matched entry has in S3.
+  cycle that request is in S4 or a maintenance pass is in S5. The write
+  reaches the macros a cycle after S4, and the next lookup of the set reads
+  them a cycle after that.
+- A request takes its CAM result in the cycle it leaves S0. S4 acts on that
+  result and on the state the matched entry has in S4.
 - An MSHR, write-back or write-pending entry matched by a request in S0 to
-  S3 is not freed or reused until that request leaves S3. A write-pending
+  S4 is not freed or reused until that request leaves S4. A write-pending
   entry whose B has come back is released at the end of the cycle in which
-  the last request that matched it leaves S3. That request, if it replays to
+  the last request that matched it leaves S4. That request, if it replays to
   wait for the B, is woken by the release instead of waiting for a B that
   has already come.
 - An MSHR closes to merging when the first fill beat arrives, which is
   when its merge buffer is first read for the install. A read or write
-  reaching S3 after that replays, then hits, or fetches again if the fill
+  reaching S4 after that replays, then hits, or fetches again if the fill
   did not install. Merged bytes that miss the install would otherwise be
   lost.
-- Quota, MSHR-threshold and free-entry checks count an older allocation
-  still in S3 as taken, whether or not it allocates.
+- Quota, MSHR-threshold and free-entry checks in S3 count an older
+  allocation still in S4 as taken, whether or not it allocates, and a
+  write-back entry taken by a maintenance pass in S5.
 - A younger write to a line waits in S0 while an older read of that line has
   not finished its SECDED check, because that check may invalidate the line.
 - A younger request to a line waits while an older write to it has not
@@ -356,7 +380,7 @@ blocks again keeps its place ahead of younger requests to its line. An entry
 is woken by the release of the entry it waits for, not by the arrival of a B
 or fill, and an entry that joins the queue in the cycle of that release is
 woken too. S0 admits a new request only while the queue has room for every
-request in S0 to S3, so the pipeline never stalls on a full queue.
+new request in S0 to S4, so the pipeline never stalls on a full queue.
 
 An ECC retry never takes a replay slot. It stays at the head of the retry
 queue until one of its passes completes, and goes again if it must wait.
@@ -371,14 +395,14 @@ Tags and replacement
 A tag entry is valid, dirty, partition (4 bits), tag (21 bits) and one parity
 bit, 28 bits. The 16 entries of a set form one 448-bit row, written whole
 because the macros have no write mask, so every tag write is a
-read-modify-write of the row in S3. The NRU state sits in a separate 1R1W
+read-modify-write of the row in S4. The NRU state sits in a separate 1R1W
 array with two bits per way: the reference bit, and a prefetched bit set when
 a prefetch fills the way. The same-set interlock makes both arrays' writes
 visible to the next lookup of the set without a bypass.
 
 Victim candidates are the ways of the partition's mask, less disabled ways
 and ways reserved by MSHRs of the set. The mask and whether the quota is zero
-are read for the request in S1, like the quota check, and registered. At
+are read for the request in S2, like the quota check, and registered. At
 quota only the partition's own lines are candidates, and with none the
 request does not allocate. An invalid candidate goes first, then the
 lowest-numbered candidate with its reference bit clear. If every candidate
@@ -388,7 +412,7 @@ Set dueling runs per partition and per slice (``mxl_duel``). A few leader
 sets always insert normally (reference bit set on fill) and a few always
 insert at low priority (bit clear), and a saturating counter per partition,
 moved by demand misses in the leader sets, picks the policy of the other
-sets. The policy is read in S2 and registered with the lookup. The counter
+sets. The policy is read in S3 and registered with the lookup. The counter
 starts 64 above its midpoint, so the other sets insert at low priority until
 the low leaders show a clear excess of misses. Without the prefetcher a
 stream's misses fall evenly on both kinds of leader, and the fitting class's
@@ -409,13 +433,13 @@ hits where low insertion keeps nearly all of them. The normal leaders still
 insert prefetches normally, so that they measure what normal insertion
 costs.
 
-Quota counts (``mxl_quota``) follow the S3 tag writes: one addition for a new
-line in a victim way, and one removal for every valid entry that the write
-clears or replaces. Removals are counted by partition a cycle later, which
-only delays them. The at-quota answer for a request is computed in S1 and
-counts the requests in S2 and S3 of the same partition as allocations. The
-trim check of a maintenance pass compares the counts with a registered copy
-of the quotas, because it feeds the row written in S3.
+Quota counts (``mxl_quota``) follow the S4 and S5 tag writes: one addition
+for a new line in a victim way, and one removal for every valid entry that
+the write clears or replaces. Removals are counted by partition a cycle
+later, which only delays them. The at-quota answer for a request is
+computed in S2 and counts the requests in S3 and S4 of the same partition as
+allocations. The trim check of a maintenance pass compares the counts with a
+registered copy of the quotas, because it feeds the pass decision in S4.
 
 A demand hit on a line whose prefetched bit is set clears that bit and
 leaves the reference bit as it is. Later hits set the reference bit. Without
@@ -426,7 +450,7 @@ Allocation
 ~~~~~~~~~~
 
 A miss that allocates writes its new tag into the victim way as valid in its
-S3 tag write. The MSHR match takes precedence over the tag hit while the MSHR
+S4 tag write. The MSHR match takes precedence over the tag hit while the MSHR
 lives, so no lookup reads the line's data before the fill is written.
 Set-and-way sources (scrubber, walks) skip ways reserved by a live MSHR. A
 valid dirty victim moves to the write-back buffer in the same pass, with two
@@ -452,7 +476,7 @@ from the access being issued, and a write command from the check in D2 that
 loads the data-store write register, whose data reaches the macros a cycle
 after its command.
 
-S3 books data-store cycles in a reservation table under the ordering rule
+S4 books data-store cycles in a reservation table under the ordering rule
 above. A read hit reads the critical half, then the other. A full-line write
 writes both halves, and a partial write is a read-modify-write of each half
 it touches, and its merge write is booked at least three cycles after its
@@ -547,7 +571,7 @@ before writing the merged line into the array.
   acknowledgement refills the entry's target from the list head, which keeps
   the store's read out of the path to the data pipeline. A write that
   would need a store entry while fewer than two are free replays. Two are
-  kept back because S3 sees the count of the cycle before, when a merge into
+  kept back because S4 sees the count of the cycle before, when a merge into
   another MSHR may be taking one.
 - When the fill fails, the tag pass turns the MSHR into a write-through of
   the merge buffer, and its B is passed on to every listed write in order.
@@ -612,12 +636,12 @@ entry cleared.
 
 The scrubber (``mxl_scrub``) visits the valid ways of every set at the
 programmed interval as the lowest-priority source and skips ways reserved by
-MSHRs. A visit is a tag pass whose S3 books the first such way from where the
+MSHRs. A visit is a tag pass whose S4 books the first such way from where the
 last visit of its set stopped and reports it back, so an empty set costs one
 pass. The result of a visit is known four cycles after S0, and the same-set
 interlock keeps a set to one visit in flight, so the scrubber works on eight
 sets at a time in slots. Sets are handed to the slots in order, and a slot
-whose set is finished takes the next set in the cycle of its S3 result. The
+whose set is finished takes the next set in the cycle of its S4 result. The
 next visit is chosen a cycle ahead, so S0 reads its set and first way from
 registers.
 
@@ -630,11 +654,12 @@ Each scrub pass also recounts the quota counts. The first visit of a set in
 a pass adds the set's valid entries per partition to a shadow count, and
 every later tag write in a set already counted updates the shadow as it
 updates the count. A set is counted once it has been handed out in the pass
-and its first visit has left S3, which the scrubber answers for the S3 set
-from its slots. When the last set's first visit is done, and before set 0 is
-handed out again, the shadow replaces the counts. Entries with bad parity
-are never removed from a count, so a count stays high, never low, until
-then. A scrub rewrite is one read-correct-write of both halves
+and its first visit has been decided, which the scrubber answers from its
+slots for the set of each tag write (S4, or S5 for a maintenance pass). When
+the last set's first visit is done, and before set 0 is handed out again,
+the shadow replaces the counts. Entries with bad parity are never removed
+from a count, so a count stays high, never low, until then. A scrub rewrite
+is one read-correct-write of both halves
 booked as a single operation, ordered as a write to its line. The data store
 writes a half back only when it was corrected, and a fill of the way waits
 behind the booked scrub, so the rewrite never lands on a line that replaced
@@ -729,9 +754,9 @@ through the pipeline like requests, so they order with requests to the same
 line. Partition, set-and-way and all operations, way-disable walks and trims
 are set walks run by every slice in parallel. A range of more lines than the
 cache holds is also run as a set walk, because stepping its lines one per
-cycle would take far longer than visiting every set. A set pass waits for every
-MSHR holding a way of its set and blocks new allocation in the set until it
-has passed. Dirty lines are cleaned through the write-back buffer.
+cycle would take far longer than visiting every set. A set pass waits for
+every MSHR holding a way of its set and blocks new allocation in the set until
+it has passed. Dirty lines are cleaned through the write-back buffer.
 
 Each slice records its occupied write-back and write-pending entries when an
 operation starts, and again after its last set pass. The operation completes
@@ -755,11 +780,11 @@ sent, and are released by their B.
 
 The engine turns a range into a walk in the first cycle after it starts, when
 ``LAST - FIRST`` reaches the cache's line count, and sends the range with the
-Begin step. The walk's S3 rebuilds the line address of every way from its tag
-and compares it with both bounds from the walk's registers, so only lines of
-the range enter the pass's scope. An invalidating range walk clears the
-poison-table entries of the range with one compare per entry in the pass of
-the last set, after which no line of the range is left cached.
+Begin step. The walk's S4 decision rebuilds the line address of every way from
+its tag and compares it with both bounds from the walk's registers, so only
+lines of the range enter the pass's scope. An invalidating range walk clears
+the poison-table entries of the range with one compare per entry in the pass
+of the last set, after which no line of the range is left cached.
 
 Way disable first removes the way from allocation, then walks it with clean
 and invalidate, then marks it off. ``pwr_down_o`` of a pair of ways rises

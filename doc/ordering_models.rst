@@ -5,7 +5,7 @@ The slice orders same-line requests, owns each line in exactly one place and
 replays what it cannot finish. We checked these rules in two Murphi models
 before the slice RTL was written. The message model follows requests, fills and
 write-backs as messages between the slice, two requesters and memory. The
-pipeline model follows one set through S0 to S3 and the data stages cycle by
+pipeline model follows one set through S0 to S4 and the data stages cycle by
 cycle. Both run under rumur with ``make model``, which is not part of CI.
 
 Running the models
@@ -35,25 +35,29 @@ The pipeline model has four constants that select the plan as first written
        the install.
    * - ``HOLD_MATCHED_WPT``
      - A write-pending entry whose B has returned is released only after every
-       request that matched it has left S3.
+       request that matched it has left S4.
 
 ``make model`` runs the message model and the pipeline model with all rules
-adopted, which must pass. It then runs four plan variants, each with one or two
-constants set to ``false``, and passes only if each reports its expected
-violation.
+adopted, which must pass. It then runs three plan variants, each with one or
+two constants set to ``false``, and passes only if each reports its expected
+violation. A run can also set a size constant of the model
+(``OTHER_REQUESTS=1`` in ``model/model.mk``).
 
 Results
 -------
 
-These are the runs of one ``make model`` on a shared two-core allocation. The
-whole target took 9 minutes. State counts repeat exactly from run to run, and
-times varied by about 10% over the runs we made.
+The message row is from one ``make model`` on a shared two-core allocation,
+before S4 was added, when the whole target took 9 minutes. The pipeline rows
+are from the five-stage model, each run alone with the options and constants
+of its ``make model`` rule on a machine loaded to about 40 jobs on eight
+cores. Their time is the CPU time, because the wall-clock time was five to ten
+times longer. State counts repeat exactly from run to run.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
-     - Constants false
+     - Constants changed
      - Threads
      - States
      - Rules fired
@@ -67,42 +71,35 @@ times varied by about 10% over the runs we made.
      - 223 s
      - pass
    * - pipeline
-     - none
+     - ``OTHER_REQUESTS=1``
      - 2
-     - 404,286
-     - 983,050
-     - 84 s
+     - 159,904
+     - 340,672
+     - 56 s
      - pass
    * - pipeline_plan_fill
      - ``BOOK_AFTER_SAME_WAY``, ``BOOK_FILL_AFTER_SAME_WAY``
      - 1
-     - 210,477
-     - 431,993
-     - 20 s
-     - victim read returns stale data
-   * - pipeline_plan_partial_write
-     - ``BOOK_AFTER_SAME_WAY``
-     - 1
-     - 289,496
-     - 672,897
-     - 30 s
+     - 294,762
+     - 582,830
+     - 33 s
      - victim read returns stale data
    * - pipeline_plan_merge
-     - ``CLOSE_MERGE_AT_INSTALL``
+     - ``CLOSE_MERGE_AT_INSTALL``, ``OTHER_REQUESTS=1``
      - 1
-     - 140,278
-     - 253,748
-     - 10 s
+     - 82,478
+     - 152,946
+     - 9 s
      - install lost a merged write
    * - pipeline_plan_wpt
-     - ``HOLD_MATCHED_WPT``
+     - ``HOLD_MATCHED_WPT``, ``OTHER_REQUESTS=1``
      - 1
-     - 420,426
-     - 1,006,990
-     - 131 s
+     - 166,060
+     - 348,580
+     - 77 s
      - every request completes (liveness) violated
 
-A state is 256 bits in the message model and 525 bits in the pipeline model.
+A state is 256 bits in the message model and 536 bits in the pipeline model.
 About half of the message model's time is the liveness pass after the search.
 The message model has less than a factor of 1.4 of margin on the five-minute
 limit, so any addition to it needs a cut elsewhere. A plan variant stops at its
@@ -162,10 +159,10 @@ Pipeline model
 
 The model (``model/pipeline.m``) advances the slice by one clock per rule. Each
 rule chooses the new request offered to S0, at most one memory event (fill half,
-W accepted, write-back B, write-through B) and, when S3 holds a read, the victim
+W accepted, write-back B, write-through B) and, when S4 holds a read, the victim
 way. It contains:
 
-* S0 to S3 with the source priority of the architecture (MSHR completion work,
+* S0 to S4 with the source priority of the architecture (MSHR completion work,
   replay queue, new requests), and D0 to D2 as a 12-cycle reservation table with
   one read and one write per cycle, never to the same half
 * one set with two ways, line A in one way and line C in the other, and line B
@@ -179,14 +176,14 @@ way. It contains:
   waiting for its B or not.
 
 Only the stalls the architecture states are modelled: the same-set interlock,
-the idle S0 slot when S3 writes the tag row, pinning of matched MSHR and WBB
-entries until the request leaves S3, the replay of a read that reaches S3 after
+the idle S0 slot when S4 writes the tag row, pinning of matched MSHR and WBB
+entries until the request leaves S4, the replay of a read that reaches S4 after
 its fill began forwarding, a younger write held in S0 while an older read of its
 line has not passed SECDED, and a younger request held in S0 while an older
 write to its line has not updated the data store.
 
 Each data-store read is checked against the version the line had when its
-request was decided in S3. The model also checks that an installed line holds
+request was decided in S4. The model also checks that an installed line holds
 every merged write when its MSHR is released, ownership as in the message model,
 that every line equals the model once the pipeline is empty, and liveness.
 
@@ -196,11 +193,16 @@ Counterexamples
 ---------------
 
 Each counterexample below is a directed test of the slice testbench, run as
-``make test-slice_NAME``. Cycle numbers are those of the model's trace. A request that enters S0 in cycle n is
-in S3 in cycle n+3 when it issues at once.
+``make test-slice_NAME``. Cycle numbers are those of the five-stage model's
+trace. A request that enters S0 in cycle n is in S4 in cycle n+4 when it issues
+at once.
 
 ``victim_read_after_partial_write``
-   Line A is clean in way 0. In cycles 2 and 3 two read hits to other sets enter
+   This trace is from the four-stage model, in which S3 decided. With S4
+   added, the miss leaves S0 a cycle later behind the write, and the same
+   fault needs a third other-set read hit ahead in the read port, which is
+   past the size the model searches in five minutes (see below). Line A is
+   clean in way 0. In cycles 2 and 3 two read hits to other sets enter
    S0, and from S3 they take the read port for cycles 6 to 9. In cycle 4 a
    partial write to half 0 of A enters S0. In S3 in cycle 7 it marks A dirty and
    books its merge read for cycle 10 and its write for cycle 13. In cycle 8 a
@@ -217,38 +219,39 @@ in S3 in cycle n+3 when it issues at once.
 
 ``victim_read_after_fill``
    Line A is dirty in way 0. Two other-set read hits enter S0 in cycles 2 and 3
-   and take the read port for cycles 6 to 9. A read of B enters S0 in cycle 4.
-   In S3 in cycle 7 it reserves way 0, moves A to the WBB and books the victim
-   reads for cycles 10 and 11. The first fill half of B arrives in cycle 8 and
-   is written in the first free write slot, cycle 9. In cycle 10 the victim read
-   returns B's data, which is written back to A's address.
+   and take the read port for cycles 7 to 10. A read of B enters S0 in cycle 4.
+   In S4 in cycle 8 it reserves way 0, moves A to the WBB and books the victim
+   reads for cycles 11 and 12. The first fill half of B arrives in cycle 9 and
+   is written in the first free write slot, cycle 10. In cycle 11 the victim
+   read returns B's data, which is written back to A's address.
 
    Stimulus: set the memory model to its shortest read latency, fill the read
    port with other-set read hits, and miss on a line whose victim is dirty.
    Check A in memory after the write-back.
 
 ``write_merge_after_install``
-   Line A is clean in way 0. A read of B enters S0 in cycle 2. In S3 in cycle 5
+   Line A is clean in way 0. A read of B enters S0 in cycle 2. In S4 in cycle 6
    it reserves way 0 and opens an MSHR. A partial write to half 0 of B enters S0
-   in cycle 6 and matches the MSHR. Fill half 0 arrives in cycle 7 and half 1 in
-   cycle 8, and each is copied from the merge buffer to an install write. The
-   write reaches S3 in cycle 9, finds the MSHR still held by its own match and
+   in cycle 7 and matches the MSHR. Fill half 0 arrives in cycle 9 and half 1 in
+   cycle 10, and each is copied from the merge buffer to an install write. The
+   write reaches S4 in cycle 11, finds the MSHR still held by its own match and
    merges into the buffer, which is no longer read. The MSHR is released with
    the write acknowledged, and the array holds the old half.
 
    Stimulus: a read miss, then a partial write to the same line timed so that it
-   is in S1 or S2 when the fill returns, with the memory model's shortest read
+   is in S1 to S3 when the fill returns, with the memory model's shortest read
    latency. Read the line back.
 
 ``write_pending_b_during_lookup``
    Line B's write-back waits for its B in the write-pending table. A partial
-   write to B enters S0 in cycle 2 and matches the entry. The B arrives in cycle
-   4 and the entry is freed, with nothing waiting on it. In S3 in cycle 5 the
-   write enters the replay queue to wait for that B, which never comes again.
-   The write, and every later request to B, waits forever.
+   write to B enters S0 in cycle 8 and matches the entry as it leaves S0. The B
+   arrives in the same cycle and the entry is freed, with nothing waiting on it.
+   In S4 in cycle 12 the write enters the replay queue to wait for that B,
+   which never comes again. The write, and every later request to B, waits
+   forever.
 
    Stimulus: a dirty eviction of a line, then a read or write of that line timed
-   so that the write-back's B returns while the request is in S1 to S3. Check
+   so that the write-back's B returns while the request is in S1 to S4. Check
    that the request completes within a bound.
 
 The exclusive write that waits for its monitor verdict has the same exposure if
@@ -275,7 +278,7 @@ and the specification takes them over.
 * A replay entry is woken by the release of the entry it waits for, not by the
   arrival of the B or the fill. An entry that joins the queue in the cycle of
   the release is woken.
-* The CAM result of a request is taken in the cycle it leaves S0. S3 acts on
+* The CAM result of a request is taken in the cycle it leaves S0. S4 acts on
   that result and on the current state of the matched entry.
 * Every access to a half of a way, including merge writes, victim reads and
   fill writes, is booked after the last access already booked for that half of
@@ -283,11 +286,11 @@ and the specification takes them over.
 * A merge write is booked at least three cycles after its merge read, after
   SECDED in D2.
 * An MSHR closes to write merging when its merge buffer is first read for the
-  install, which is when the first fill half arrives. A write that reaches S3
+  install, which is when the first fill half arrives. A write that reaches S4
   later replays and then hits. The slice closes it to read merging at the same
   point.
 * A write-pending entry whose B has returned is held until every request that
-  matched it has left S3, and is released at the end of that cycle.
+  matched it has left S4, and is released at the end of that cycle.
 * A read that matches a WBB entry whose victim data is not complete is served
   when the data is complete, and the entry does not give up its W until every
   such read has been served.
@@ -296,8 +299,8 @@ and the specification takes them over.
 * A read miss that finds every candidate way reserved fetches without
   allocating. A full-line write with the allocate hint that finds no victim
   goes to memory like a partial write miss.
-* S2 marks every same-set request as a possible tag writer, so S0 idles in the
-  cycle each one is in S3.
+* S3 marks every same-set request as a possible tag writer, so S0 idles in the
+  cycle each one is in S4.
 
 What the models leave out
 -------------------------
@@ -310,6 +313,19 @@ line.
 
 The pipeline model leaves out the following:
 
+* A second other-set read hit in the passing run. With S4 added, the run with
+  two reached about 600,000 states and its liveness pass did not finish in 15
+  minutes, so the passing run (``make model``, run ``pipeline``) has one. The
+  plan variant whose counterexample needs the read port backed up for four
+  cycles (``pipeline_plan_fill``) keeps two, and the other variants run with
+  one. The adopted rules are therefore proved with at most two other-set
+  half reads ahead in the read port.
+* The variant without ``BOOK_AFTER_SAME_WAY`` alone. With two other-set read
+  hits it passed its search without a violation, because the extra stage
+  delays the miss behind the partial write by one more cycle, and with
+  three the search passed 450,000 states in seven minutes without reaching
+  it. It is no longer run, and ``victim_read_after_partial_write`` in the
+  slice testbench covers the rule.
 * A third same-set request. With three, the search passed 1.6 million states in
   90 seconds without finishing, so we cut it to two. Ordering among three
   same-set requests in the replay queue is covered only by the message model.
@@ -320,8 +336,8 @@ The pipeline model leaves out the following:
 * NRU state. The victim is any unreserved way, invalid ways first, which covers
   every NRU outcome.
 * Quota, threshold and free-entry counts of other sets. Other-set traffic is
-  read hits only, so the rule that counts an older allocation in S3 as taken
+  read hits only, so the rule that counts an older allocation in S4 as taken
   has nothing to act on.
 * The critical half. Fills return half 0 first.
 * A lower bound on memory latency. A fill can return in the cycle after its
-  miss leaves S3, which is how ``victim_read_after_fill`` is reached.
+  miss leaves S4, which is how ``victim_read_after_fill`` is reached.

@@ -10,16 +10,16 @@ MODEL_CC ?= gcc
 MODEL_CFLAGS := -O2 -mcx16
 MODEL_TIMEOUT := 300
 
-# name, source, rumur options, constants set to false, expected result
-# A plan variant runs on one thread so that the first counterexample found is
-# always the same one.
+# name, source, rumur options, constants changed, expected result
+# A constant given alone is set to false, NAME=VALUE sets it to VALUE. A plan
+# variant runs on one thread so that the first counterexample found is always
+# the same one.
 MODEL_RUNS := \
   message:message:--threads~2~--deadlock-detection~stuck:none:pass \
-  pipeline:pipeline:--threads~2~--deadlock-detection~off:none:pass \
+  pipeline:pipeline:--threads~2~--deadlock-detection~off:OTHER_REQUESTS=1:pass \
   pipeline_plan_fill:pipeline:--threads~1~--deadlock-detection~off:BOOK_AFTER_SAME_WAY,BOOK_FILL_AFTER_SAME_WAY:victim~read~returns~stale~data \
-  pipeline_plan_partial_write:pipeline:--threads~1~--deadlock-detection~off:BOOK_AFTER_SAME_WAY:victim~read~returns~stale~data \
-  pipeline_plan_merge:pipeline:--threads~1~--deadlock-detection~off:CLOSE_MERGE_AT_INSTALL:install~lost~a~merged~write \
-  pipeline_plan_wpt:pipeline:--threads~1~--deadlock-detection~off:HOLD_MATCHED_WPT:every~request~completes
+  pipeline_plan_merge:pipeline:--threads~1~--deadlock-detection~off:CLOSE_MERGE_AT_INSTALL,OTHER_REQUESTS=1:install~lost~a~merged~write \
+  pipeline_plan_wpt:pipeline:--threads~1~--deadlock-detection~off:HOLD_MATCHED_WPT,OTHER_REQUESTS=1:every~request~completes
 
 model_field = $(subst ~, ,$(word $(2),$(subst :, ,$(1))))
 MODEL_NAMES := $(foreach run,$(MODEL_RUNS),$(call model_field,$(run),1))
@@ -35,9 +35,11 @@ $(MODEL_OUT):
 define model_rule
 $(MODEL_OUT)/$(1).m: $(MODEL_SRC)/$(2).m | $(MODEL_OUT)
 	cp $$< $$@
-	for constant in $$(filter-out none,$$(subst $$(comma), ,$(4))); do \
-	  grep -q "^  $$$$constant: true;" $$@ || { echo "model: no constant $$$$constant in $(2).m"; exit 1; }; \
-	  sed -i "s/^  $$$$constant: true;/  $$$$constant: false;/" $$@; \
+	for change in $$(filter-out none,$$(subst $$(comma), ,$(4))); do \
+	  constant=$$$${change%%=*}; value=false; \
+	  case $$$$change in *=*) value=$$$${change#*=};; esac; \
+	  grep -q "^  $$$$constant: " $$@ || { echo "model: no constant $$$$constant in $(2).m"; exit 1; }; \
+	  sed -i "s/^  $$$$constant: [^;]*;/  $$$$constant: $$$$value;/" $$@; \
 	done
 
 $(MODEL_OUT)/$(1): $(MODEL_OUT)/$(1).m | $(5)

@@ -5,7 +5,7 @@ const
   BOOK_AFTER_SAME_WAY: true;                -- data-store access after older accesses to its way and half
   BOOK_FILL_AFTER_SAME_WAY: true;           -- the same for fill writes
   CLOSE_MERGE_AT_INSTALL: true;             -- no write merge once the merge buffer is read for install
-  HOLD_MATCHED_WPT: true;                   -- write-pending entry held while a matching request is in S0..S3
+  HOLD_MATCHED_WPT: true;                   -- write-pending entry held while a matching request is in S0..S4
 
   WAYS: 2;
   REQUESTS: 2;                              -- same-set requests
@@ -25,7 +25,7 @@ type
   other_count_t: 0..OTHER_REQUESTS;
   slot_t: 0..HORIZON-1;
   slot_bound_t: -1..HORIZON+4;
-  stage_t: 0..3;
+  stage_t: 0..4;
 
   input_t: enum { IN_NONE, IN_OTHER, IN_READ_A, IN_READ_B,
                   IN_WRITE_A0, IN_WRITE_A1, IN_WRITE_B0, IN_WRITE_B1 };
@@ -123,8 +123,8 @@ var
   request: array [request_id_t] of request_rec;
   sent: request_count_t;
   others_sent: other_count_t;
-  stage: array [stage_t] of stage_rec;      -- S0 to S3
-  may_write_tag: boolean;                   -- registered in S2 for the request now in S3
+  stage: array [stage_t] of stage_rec;      -- S0 to S4
+  may_write_tag: boolean;                   -- registered in S3 for the request now in S4
   read_slot: array [slot_t] of read_slot_rec;
   write_slot: array [slot_t] of write_slot_rec;
   secded_line: array [1..2] of record valid: boolean; line: line_t; end;  -- read hits in D1, D2
@@ -557,7 +557,7 @@ begin
   end;
 end;
 
--- S3 DECISION
+-- S4 DECISION
 
 function victim_way(choice: way_t): way_t;
 begin
@@ -597,7 +597,7 @@ begin
 
   -- MSHR
   if mshr_match then
-    assert mshr.busy & mshr.line = l "matched MSHR was freed before its request left S3";
+    assert mshr.busy & mshr.line = l "matched MSHR was freed before its request left S4";
     if request[id].op = READ then
       if mshr.kind = FETCH & mshr.state = M_FETCH
          & !(exists j: request_id_t do mshr.writers[j] end) then
@@ -623,7 +623,7 @@ begin
 
   -- write-back buffer
   if wbb_match then
-    assert wbb.busy & wbb.line = l "matched WBB entry was freed before its request left S3";
+    assert wbb.busy & wbb.line = l "matched WBB entry was freed before its request left S4";
     if request[id].op = READ then
       request[id].expect := logical[l];
       request[id].state := WAIT_WBB;
@@ -837,7 +837,7 @@ end;
 ruleset i: input_t; e: event_t; choice: way_t do
   rule "cycle"
     input_allowed(i) & event_possible(e)
-    & (choice = 0 | (stage[3].kind = REQUEST & request[stage[3].id].op = READ))
+    & (choice = 0 | (stage[4].kind = REQUEST & request[stage[4].id].op = READ))
   ==>
   var
     issue: boolean;
@@ -862,8 +862,8 @@ ruleset i: input_t; e: event_t; choice: way_t do
     data_store_cycle();
     memory_event(e);
 
-    -- S3
-    leaving := stage[3];
+    -- S4
+    leaving := stage[4];
     switch leaving.kind
     case REQUEST:
       decide_request(leaving.id, leaving.mshr_match, leaving.wbb_match, leaving.wpt_match, choice);
@@ -875,8 +875,9 @@ ruleset i: input_t; e: event_t; choice: way_t do
     end;
 
     -- advance, with the CAM result of the request leaving S0
+    stage[4] := stage[3];
+    may_write_tag := same_set(3);
     stage[3] := stage[2];
-    may_write_tag := same_set(2);
     stage[2] := stage[1];
     if issue then
       stage[1] := stage[0];

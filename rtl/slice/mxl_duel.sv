@@ -12,12 +12,12 @@ module mxl_duel #(
     /* verilator lint_off UNUSEDSIGNAL */
     input  cfg_bcast_t             cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    // POLICY OF A LOOKUP IN S2
+    // POLICY OF A LOOKUP
     input  logic       [PartW-1:0] query_part_i,
     input  logic       [ SetW-1:0] query_set_i,
     input  logic                   query_pf_i,    // the lookup is a prefetch
     output logic                   low_o,         // fill with the reference bit clear
-    // DEMAND MISSES DECIDED IN S3
+    // DEMAND MISSES AT THEIR DECISION
     input  logic                   miss_i,
     input  logic       [PartW-1:0] miss_part_i,
     input  logic       [ SetW-1:0] miss_set_i

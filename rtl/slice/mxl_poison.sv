@@ -14,7 +14,7 @@ module mxl_poison #(
     input  logic [LineW-1:0] ins_line_i,
     input  logic             ins_half_i,
     output logic             ins_full_o,    // the half could not be recorded
-    // CLEAR FROM S3
+    // CLEAR AT THE DECISION
     input  logic             clr_valid_i,
     input  logic [LineW-1:0] clr_line_i,
     input  logic [      1:0] clr_halves_i,

@@ -1,4 +1,4 @@
-// Lines held by each partition in one slice, kept from the tag writes of S3.
+// Lines held by each partition in one slice, kept from the pipeline's tag writes.
 module mxl_quota #(
     parameter mxl_pkg::mxl_cfg_t Cfg = mxl_pkg::MxlCfg,
     parameter type cfg_bcast_t = mxl_pkg::cfg_bcast_t,
@@ -12,14 +12,14 @@ module mxl_quota #(
     /* verilator lint_off UNUSEDSIGNAL */
     input cfg_bcast_t cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    // QUERY IN S1, ANSWER IN S2
+    // QUERY, ANSWERED A CYCLE LATER
     input logic [PartW-1:0] query_part_i,
     input logic s2_valid_i,
     input logic [PartW-1:0] s2_part_i,
     input logic s3_valid_i,
     input logic [PartW-1:0] s3_part_i,
     output logic at_quota_o,
-    // TAG WRITE IN S3
+    // TAG WRITE
     input logic add_i,
     input logic [PartW-1:0] add_part_i,
     input logic [Cfg.NumWays-1:0] remove_i,  // valid entries cleared or replaced
@@ -34,7 +34,7 @@ module mxl_quota #(
     output logic [NumParts-1:0] over_o  // more lines than the quota
 );
 
-  // S4 REGISTERS
+  // DECISION REGISTERS
   logic                               add_q;
   logic [      PartW-1:0]             add_part_q;
   logic [Cfg.NumWays-1:0]             remove_q;
@@ -116,8 +116,9 @@ module mxl_quota #(
   end
 
   // QUOTA CHECK
-  // Requests in S2 and S3 of the same partition count as allocations, and the
-  // S4 register holds the last decision not yet in the count.
+  // Requests in the two stages behind the query of the same partition count
+  // as allocations, and the decision registers hold the last decision not
+  // yet in the count.
   logic [CountW+1:0] taken;
 
   always_comb begin
@@ -137,9 +138,9 @@ module mxl_quota #(
   assign at_quota_o = at_quota_q;
 
   // TRIM CHECK
-  // The quotas are registered for this check, which reaches the row written
-  // by a trim pass in S3. A trim starts well after the partition-table write
-  // that lowers a quota.
+  // The quotas are registered for this check, which reaches the decision of
+  // a trim pass. A trim starts well after the partition-table write that
+  // lowers a quota.
   logic [NumParts-1:0][mxl_pkg::QuotaW-1:0] quota_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

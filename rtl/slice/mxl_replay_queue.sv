@@ -14,7 +14,7 @@ module mxl_replay_queue #(
     input  logic  [                     LineW-1:0] cam_line_i,
     output logic  [                     Depth-1:0] cam_match_o,
     output logic  [                    CountW-1:0] free_count_o,
-    // INSERT FROM S3
+    // INSERT FROM S4
     input  logic                                   ins_valid_i,
     input  logic                                   ins_requeue_i,    // same slot, new wait
     input  logic  [                     SlotW-1:0] ins_slot_i,
@@ -41,7 +41,7 @@ module mxl_replay_queue #(
   import mxl_slice_pkg::*;
 
   logic  [Depth-1:0]            valid_q;
-  logic  [Depth-1:0]            flight_q;  // issued and not yet back from S3
+  logic  [Depth-1:0]            flight_q;  // issued and not yet back from S4
   logic  [Depth-1:0]            fired_q;
   wait_t                        wait_q                                       [Depth];
   sreq_t                        sreq_q                                       [Depth];

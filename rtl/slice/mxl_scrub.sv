@@ -17,15 +17,16 @@ module mxl_scrub #(
     output logic       [SetW-1:0] visit_set_o,
     output logic       [WayW-1:0] visit_way_o,     // first way to look at
     input  logic                  take_i,
-    // PASS IN S3
-    input  logic                  s3_valid_i,
-    input  logic                  s3_visit_i,      // the pass is a scrub visit
-    input  logic       [SetW-1:0] s3_set_i,
+    // PASS AT ITS DECISION
+    input  logic                  decide_valid_i,
+    input  logic                  decide_visit_i,  // the pass is a scrub visit
+    input  logic       [SetW-1:0] decide_set_i,
     input  logic                  found_i,         // a way was booked for a scrub
     input  logic       [WayW-1:0] found_way_i,
+    input  logic       [SetW-1:0] count_set_i,     // set of the tag write that moves the counts
     // QUOTA RECOUNT
     output logic                  count_row_o,     // first visit of its set in this pass
-    output logic                  counted_o,       // the set of S3 is already counted
+    output logic                  counted_o,       // the set of the tag write is already counted
     output logic                  pass_end_o
 );
 
@@ -100,13 +101,13 @@ module mxl_scrub #(
   always_comb begin
     done_slot = '0;
     for (int unsigned slot = 0; slot < Slots; slot++) begin
-      done_hit[slot]   = live_q[slot] && flight_q[slot] && set_q[slot] == s3_set_i;
+      done_hit[slot]   = live_q[slot] && flight_q[slot] && set_q[slot] == decide_set_i;
       holds_next[slot] = live_q[slot] && set_q[slot] == next_set_q;
       if (done_hit[slot]) done_slot = done_slot | SlotW'(slot);
     end
   end
 
-  assign done = s3_valid_i && s3_visit_i;
+  assign done = decide_valid_i && decide_visit_i;
   assign finish = !found_i || found_way_i == LastWay;
 
   // One slot takes a set per cycle, the finishing one first.
@@ -230,17 +231,17 @@ module mxl_scrub #(
 
   // RECOUNT
   // A pass counts each set at its first visit. A set is counted once it has
-  // been handed out in this pass and its first visit has left S3.
+  // been handed out in this pass and its first visit has been decided.
   logic [Slots-1:0] uncounted;
 
   always_comb begin
     for (int unsigned slot = 0; slot < Slots; slot++) begin
-      uncounted[slot] = live_q[slot] && first_q[slot] && set_q[slot] == s3_set_i;
+      uncounted[slot] = live_q[slot] && first_q[slot] && set_q[slot] == count_set_i;
     end
   end
 
   assign count_row_o = done && first_q[done_slot];
-  assign counted_o   = (closing_q || s3_set_i < next_set_q) && uncounted == '0;
+  assign counted_o   = (closing_q || count_set_i < next_set_q) && uncounted == '0;
   assign pass_end_o  = closing_q && (live_q & first_q) == '0;
 
   // ASSERTIONS

@@ -1,4 +1,4 @@
-// S3 decision of the slice pipeline: hit, merge, allocate, replay or drop.
+// S4 decision of the slice pipeline: hit, merge, allocate, replay or drop.
 module mxl_slice_decide #(
     parameter mxl_pkg::mxl_cfg_t Cfg = mxl_pkg::MxlCfg,
     parameter int unsigned SliceIdx = 0,
@@ -90,7 +90,7 @@ module mxl_slice_decide #(
   set_t             set;
   tag_t             tag;
   logic             hit;
-  // The parity bit of the victim entry is checked in S2.
+  // The parity bit of the victim entry is checked in S3.
   /* verilator lint_off UNUSEDSIGNAL */
   tag_entry_t       victim;
   tag_entry_t       entry;
@@ -211,14 +211,12 @@ module mxl_slice_decide #(
         action = is_pf ? ActDrop : ActWbbRead;
       end else if (hit) begin
         action = is_pf ? ActDrop : ActReadHit;
-      end else if (is_pf && (look_i.over_threshold || look_i.at_quota || !look_i.victim_found ||
-                             !look_i.mshr_free || (victim_dirty && !look_i.wbb_free))) begin
+      end else if (is_pf && look_i.pf_no_alloc) begin
         action = ActDrop;
       end else if (!look_i.mshr_free) begin
         action   = ActReplay;
         wait_for = '{kind: WaitFreeMshr, idx: '0};
-      end else if ((is_pf || req.alloc) && look_i.victim_found && victim_dirty &&
-                   !look_i.wbb_free) begin
+      end else if ((is_pf || req.alloc) && look_i.victim_waits) begin
         action   = ActReplay;
         wait_for = '{kind: WaitFreeWbb, idx: '0};
       end else begin
@@ -249,7 +247,7 @@ module mxl_slice_decide #(
       end else if (hit) begin
         action = ActWriteHit;
       end else if ((&full) && req.alloc && look_i.victim_found) begin
-        if (victim_dirty && !look_i.wbb_free) begin
+        if (look_i.victim_waits) begin
           action   = ActReplay;
           wait_for = '{kind: WaitFreeWbb, idx: '0};
         end else begin

@@ -37,16 +37,20 @@ module mxl_slice_intake #(
     input logic verdict_full_i,
     output logic verdict_admit_o,
     input logic [NumVerdicts-1:0] verdict_valid_i,
-    // STAGES S1 TO S3
+    // STAGES S1 TO S4
     input logic s1_valid_i,
     input logic s2_valid_i,
     input logic s3_valid_i,
+    input logic s4_valid_i,
     input stage_t s1_i,
     input stage_t s2_i,
     input stage_t s3_i,
-    input logic s3_tag_write_i,
+    input stage_t s4_i,
+    input logic s4_tag_write_i,  // S4 or S5 keeps the next tag cycle for a write
+    input logic walk_s5_i,
+    input logic [SetW-1:0] walk_s5_set_i,
     input logic [RoomW-1:0] op_room_i,
-    // S3 DECISION
+    // S4 DECISION
     input logic rq_insert_i,
     input logic rq_requeue_i,
     input wait_t rq_wait_i,
@@ -98,7 +102,6 @@ module mxl_slice_intake #(
     output logic walk_take_o,
     // LOOKUP
     output logic go_o,
-    output logic tag_rd_o,
     output logic [LineW-1:0] line_o,
     output mxl_slice_pkg::src_e src_o,
     output logic pick_older_o,  // older_o goes, else young_o
@@ -177,7 +180,7 @@ module mxl_slice_intake #(
       .head_way_o   (ecc_head_way),
       .head_wslot_o (ecc_head_wslot),
       .take_i       (ecc_take),
-      .done_i       (s3_valid_i && s3_i.src == SrcEccRetry),
+      .done_i       (s4_valid_i && s4_i.src == SrcEccRetry),
       .keep_i       (ecc_keep_i),
       .query_set_i  (ecc_query_set),
       .query_write_i(ecc_query_write),
@@ -205,13 +208,13 @@ module mxl_slice_intake #(
       .free_count_o   (rq_free),
       .ins_valid_i    (rq_insert_i),
       .ins_requeue_i  (rq_requeue_i),
-      .ins_slot_i     (s3_i.rq_slot),
-      .ins_sreq_i     (s3_i.sreq),
+      .ins_slot_i     (s4_i.rq_slot),
+      .ins_sreq_i     (s4_i.sreq),
       .ins_wait_i     (rq_wait_i),
       .ins_ready_now_i(rq_ready_now_i),
-      .ins_older_i    (s3_i.rq_match),
+      .ins_older_i    (s4_i.rq_match),
       .retire_valid_i (rq_retire_i),
-      .retire_slot_i  (s3_i.rq_slot),
+      .retire_slot_i  (s4_i.rq_slot),
       .out_valid_o    (rq_out_valid),
       .out_slot_o     (rq_out_slot),
       .out_sreq_o     (rq_out_sreq),
@@ -231,15 +234,15 @@ module mxl_slice_intake #(
 
   // An invalidate of one line by maintenance discards the line, so it also
   // discards the record of its lost halves.
-  assign maint_unpoison = s3_valid_i && s3_i.src == SrcMaint && walk_pass_i.line_op &&
+  assign maint_unpoison = s4_valid_i && s4_i.src == SrcMaint && walk_pass_i.line_op &&
       walk_pass_i.op inside {MaintInvalidate, MaintCleanInvalidate};
 
   // A range walk clears its lines' entries at the pass of its last set.
   logic range_unpoison;
   logic last_set;
 
-  assign last_set = set_of(s3_i.sreq.req.line) == SetW'(Cfg.NumSets - 1);
-  assign range_unpoison = s3_valid_i && s3_i.src == SrcMaint && walk_pass_i.range &&
+  assign last_set = set_of(s4_i.sreq.req.line) == SetW'(Cfg.NumSets - 1);
+  assign range_unpoison = s4_valid_i && s4_i.src == SrcMaint && walk_pass_i.range &&
       walk_pass_i.op inside {MaintInvalidate, MaintCleanInvalidate} && last_set;
 
   mxl_poison #(
@@ -254,7 +257,7 @@ module mxl_slice_intake #(
       .ins_half_i  (poison_ins_half_i),
       .ins_full_o  (poison_full),
       .clr_valid_i (poison_clr_i || maint_unpoison),
-      .clr_line_i  (s3_i.sreq.req.line),
+      .clr_line_i  (s4_i.sreq.req.line),
       .clr_halves_i(maint_unpoison ? 2'b11 : poison_clr_halves_i),
       .clr_range_i (range_unpoison),
       .clr_first_i (walk_pass_i.first),
@@ -290,10 +293,14 @@ module mxl_slice_intake #(
       .s1_valid_i        (s1_valid_i),
       .s2_valid_i        (s2_valid_i),
       .s3_valid_i        (s3_valid_i),
+      .s4_valid_i        (s4_valid_i),
       .s1_i              (s1_i),
       .s2_i              (s2_i),
       .s3_i              (s3_i),
-      .s3_tag_write_i    (s3_tag_write_i),
+      .s4_i              (s4_i),
+      .s4_tag_write_i    (s4_tag_write_i),
+      .walk_s5_i         (walk_s5_i),
+      .walk_s5_set_i     (walk_s5_set_i),
       .op_room_i         (op_room_i),
       .rq_free_i         (rq_free),
       .head_valid_i      (head_valid),
@@ -332,7 +339,6 @@ module mxl_slice_intake #(
       .query_hit_i       (query_hit_i),
       .query_all_i       (query_all_i),
       .go_o              (go_o),
-      .tag_rd_o          (tag_rd_o),
       .line_o            (s0_line),
       .src_o             (src_o),
       .pick_older_o      (pick_older_o),

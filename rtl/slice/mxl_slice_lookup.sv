@@ -1,4 +1,4 @@
-// S2 of the slice pipeline: tag compare, allowed ways, victim and free entries.
+// S3 of the slice pipeline: tag compare, allowed ways, victim and free entries.
 module mxl_slice_lookup #(
     parameter mxl_pkg::mxl_cfg_t Cfg = mxl_pkg::MxlCfg,
     parameter type cfg_bcast_t = mxl_pkg::cfg_bcast_t,
@@ -14,35 +14,37 @@ module mxl_slice_lookup #(
     localparam int unsigned PartW = $clog2(Cfg.NumPartitions),
     localparam int unsigned MshrCountW = $clog2(Cfg.NumMshrs + 1)
 ) (
-    input  logic                                      clk_i,
-    input  logic                                      rst_ni,
-    input  cfg_bcast_t                                cfg_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input cfg_bcast_t cfg_i,
     // STAGES
-    input  logic                                      s2_valid_i,
-    input  logic                                      s3_valid_i,
+    input logic s3_valid_i,
+    input logic s4_valid_i,
     // Each stage is read only for the fields its step needs.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  stage_t                                    s1_i,
-    input  stage_t                                    s2_i,
-    input  stage_t                                    s3_i,
-    input  lookup_t                                   s3_look_i,
-    input  walk_pass_t                                walk_pass_i,
+    input stage_t s2_i,
+    input stage_t s3_i,
+    input stage_t s4_i,
+    input lookup_t s4_look_i,
+    input logic walk_wbb_alloc_i,  // a pass in S5 takes an entry
+    input logic [WbbIdxW-1:0] walk_wbb_idx_i,
+    input walk_pass_t walk_pass_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    // ROWS READ IN S0
-    input  mxl_slice_pkg::tag_row_t                   tag_row_i,
-    input  logic                    [Cfg.NumWays-1:0] parity_err_i,
-    input  mxl_slice_pkg::nru_row_t                   nru_row_i,
+    // ROWS READ FROM S1
+    input mxl_slice_pkg::tag_row_t tag_row_i,
+    input logic [Cfg.NumWays-1:0] parity_err_i,
+    input mxl_slice_pkg::nru_row_t nru_row_i,
     // ENTRIES IN USE
-    input  logic                    [   NumMshrs-1:0] mshr_busy_i,
-    input  logic                    [ MshrCountW-1:0] mshr_busy_count_i,
-    input  logic                    [     NumWbb-1:0] wbb_busy_i,
-    input  logic                                      verdict_valid_i,
-    input  logic                                      verdict_pass_i,
-    input  logic                                      at_quota_i,
-    // DEMAND MISSES DECIDED IN S3
-    input  logic                                      miss_i,
-    input  logic                    [      PartW-1:0] miss_part_i,
-    output lookup_t                                   look_o
+    input logic [NumMshrs-1:0] mshr_busy_i,
+    input logic [MshrCountW-1:0] mshr_busy_count_i,
+    input logic [NumWbb-1:0] wbb_busy_i,
+    input logic verdict_valid_i,
+    input logic verdict_pass_i,
+    input logic at_quota_i,
+    // DEMAND MISSES DECIDED IN S4
+    input logic miss_i,
+    input logic [PartW-1:0] miss_part_i,
+    output lookup_t look_o
 );
 
   import mxl_pkg::*;
@@ -82,25 +84,25 @@ module mxl_slice_lookup #(
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .cfg_i       (cfg_i),
-      .query_part_i(s2_i.sreq.req.part),
-      .query_set_i (set_of(s2_i.sreq.req.line)),
-      .query_pf_i  (s2_i.sreq.req.op == ReqPrefetch),
+      .query_part_i(s3_i.sreq.req.part),
+      .query_set_i (set_of(s3_i.sreq.req.line)),
+      .query_pf_i  (s3_i.sreq.req.op == ReqPrefetch),
       .low_o       (insert_low),
       .miss_i      (miss_i),
       .miss_part_i (miss_part_i),
-      .miss_set_i  (set_of(s3_i.sreq.req.line))
+      .miss_set_i  (set_of(s4_i.sreq.req.line))
   );
 
   // PARTITION SETTINGS
-  // Read for the request in S1 and registered, so the partition table stays
-  // off the S2 compare. Allocation then follows the table from the same
-  // cycle as the quota check in S1 does.
+  // Read for the request in S2 and registered, so the partition table stays
+  // off the S3 compare. Allocation then follows the table from the same
+  // cycle as the quota check in S2 does.
   logic [Cfg.NumWays-1:0] part_ways_q;
   logic                   part_closed_q;  // quota of 0
 
   always_ff @(posedge clk_i) begin
-    part_ways_q   <= cfg_i.part[s1_i.sreq.req.part].way_mask;
-    part_closed_q <= cfg_i.part[s1_i.sreq.req.part].quota == '0;
+    part_ways_q   <= cfg_i.part[s2_i.sreq.req.part].way_mask;
+    part_closed_q <= cfg_i.part[s2_i.sreq.req.part].quota == '0;
   end
 
   // COMPARE
@@ -120,8 +122,8 @@ module mxl_slice_lookup #(
     logic                    is_write;
     logic                    plain;
     logic  [Cfg.NumWays-1:0] own;
-    tag             = s2_i.sreq.req.line[NumSliceBits+SetW+:TagW];
-    part            = s2_i.sreq.req.part;
+    tag             = s3_i.sreq.req.line[NumSliceBits+SetW+:TagW];
+    part            = s3_i.sreq.req.part;
     look            = '0;
     look.row        = tag_row_i;
     look.nru        = nru_row_i;
@@ -143,21 +145,24 @@ module mxl_slice_lookup #(
     end
     look.at_quota = at_quota_i;
     look.insert_low = insert_low;
-    look.allowed = part_ways_q & ~cfg_i.way_disable & ~s2_i.reserved & (at_quota_i ? own : '1);
+    look.allowed = part_ways_q & ~cfg_i.way_disable & ~s3_i.reserved & (at_quota_i ? own : '1);
     if (part_closed_q || (walk_pass_i.block_set && set_of(
             walk_pass_i.line
         ) == set_of(
-            s2_i.sreq.req.line
+            s3_i.sreq.req.line
         ))) begin
       look.allowed = '0;
     end
 
-    // Conservative counts: an older request in S3 is taken to allocate.
+    // Conservative counts: an older request in S4 is taken to allocate.
     mshr_avail = ~mshr_busy_i;
     wbb_avail  = ~wbb_busy_i;
-    if (s3_valid_i) begin
-      mshr_avail[s3_look_i.mshr_free_idx] = 1'b0;
-      wbb_avail[s3_look_i.wbb_free_idx]   = 1'b0;
+    if (s4_valid_i) begin
+      mshr_avail[s4_look_i.mshr_free_idx] = 1'b0;
+      wbb_avail[s4_look_i.wbb_free_idx]   = 1'b0;
+    end
+    if (walk_wbb_alloc_i) begin
+      wbb_avail[walk_wbb_idx_i] = 1'b0;
     end
     look.mshr_free = |mshr_avail;
     look.wbb_free  = |wbb_avail;
@@ -171,16 +176,16 @@ module mxl_slice_lookup #(
         look.wbb_free_idx = WbbIdxW'(unsigned'(idx));
       end
     end
-    look.over_threshold = (MshrCountW + 1)'(mshr_busy_count_i) + (MshrCountW + 1)'(s3_valid_i) >=
+    look.over_threshold = (MshrCountW + 1)'(mshr_busy_count_i) + (MshrCountW + 1)'(s4_valid_i) >=
         (MshrCountW + 1)'(cfg_i.mshr_threshold);
 
-    is_write = s2_i.sreq.req.op == ReqWrite;
-    plain = s2_i.src == SrcNew || s2_i.src == SrcReplay || s2_i.src == SrcEccRetry;
-    look.tag_write = s2_valid_i && (
-        s2_i.src == SrcDone || s2_i.src == SrcEccInval || s2_i.src == SrcMaint ||
+    is_write = s3_i.sreq.req.op == ReqWrite;
+    plain = s3_i.src == SrcNew || s3_i.src == SrcReplay || s3_i.src == SrcEccRetry;
+    look.tag_write = s3_valid_i && (
+        s3_i.src == SrcDone || s3_i.src == SrcEccInval ||
         (|parity_err_i) ||
         (plain && is_write && look.hit && !hit_dirty) ||
-        (plain && !look.hit && !s2_i.mshr_hit && !s2_i.wbb_hit && !s2_i.wpt_hit));
+        (plain && !look.hit && !s3_i.mshr_hit && !s3_i.wbb_hit && !s3_i.wpt_hit));
   end
 
   // VICTIM
@@ -214,6 +219,10 @@ module mxl_slice_lookup #(
     look_o.victim_dirty =
         |(victim_pick & valid_bits(tag_row_i) & dirty_bits(tag_row_i) & ~parity_err_i);
     look_o.hit_dirty = hit_dirty;
+    // Precombined here so that the decision in S4 reads single bits
+    look_o.pf_no_alloc = look.over_threshold || look.at_quota || !victim_found || !look.mshr_free ||
+        (look_o.victim_dirty && !look.wbb_free);
+    look_o.victim_waits = victim_found && look_o.victim_dirty && !look.wbb_free;
     look_o.verdict_valid = verdict_valid_i;
     look_o.verdict_pass = verdict_pass_i;
   end

@@ -1,4 +1,4 @@
-// Tag pipeline of a slice: source choice and hazards in S0, lookup in S1 and S2, decision in S3.
+// Tag pipeline of a slice: source choice and hazards in S0, tag read in S1 and S2, lookup in S3, decision in S4.
 module mxl_slice_pipe #(
     parameter mxl_pkg::mxl_cfg_t Cfg = mxl_pkg::MxlCfg,
     parameter int unsigned SliceIdx = 0,
@@ -136,31 +136,48 @@ module mxl_slice_pipe #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // STAGE REGISTERS
-  logic                         s1_valid_q;
-  logic                         s2_valid_q;
-  logic                         s3_valid_q;
-  logic                         s1_older_q;
-  stage_t                       s1_older_stage_q;
-  stage_t                       s1_young_stage_q;
-  line_addr_t                   s1_line_q;
-  src_e                         s1_src_q;
-  stage_t                       s1;
-  stage_t                       s2_q;
-  stage_t                       s3_q;
-  lookup_t                      s3_look_q;
+  logic                                    s1_valid_q;
+  logic                                    s2_valid_q;
+  logic                                    s3_valid_q;
+  logic                                    s4_valid_q;
+  logic                                    s1_older_q;
+  stage_t                                  s1_older_stage_q;
+  stage_t                                  s1_young_stage_q;
+  line_addr_t                              s1_line_q;
+  src_e                                    s1_src_q;
+  stage_t                                  s1;
+  stage_t                                  s2_q;
+  stage_t                                  s3_q;
+  stage_t                                  s4_q;
+  lookup_t                                 s4_look_q;
+
+  // MAINTENANCE PASS IN S5
+  logic                                    walk_s5_q;
+  set_t                                    walk_set_q;
+  tag_row_t                                walk_tag_row_q;
+  logic                                    walk_wbb_alloc_q;
+  line_addr_t                              walk_wbb_line_q;
+  logic       [    WbbIdxW-1:0]            walk_wbb_idx_q;
+  logic                                    walk_op_valid_q;
+  op_t                                     walk_op_q;
+  logic       [Cfg.NumWays-1:0]            walk_remove_q;
+  logic       [Cfg.NumWays-1:0][PartW-1:0] walk_remove_part_q;
+  logic                                    walk_again_q;
 
   // TAG AND NRU ARRAYS
-  logic                         tag_init_done;
-  logic                         nru_init_done;
-  logic                         tag_rd;
-  set_t                         tag_rd_set;
-  tag_row_t                     tag_row;
-  logic       [Cfg.NumWays-1:0] tag_parity_err;
-  logic                         tag_wr;
-  tag_row_t                     tag_wr_row;
-  nru_row_t                     nru_row;
-  logic                         nru_wr;
-  nru_row_t                     nru_wr_row;
+  logic                                    tag_init_done;
+  logic                                    nru_init_done;
+  logic                                    tag_rd;
+  set_t                                    tag_rd_set;
+  tag_row_t                                tag_row;
+  logic       [Cfg.NumWays-1:0]            tag_parity_err;
+  logic                                    tag_wr;
+  logic                                    tag_wr_slot;
+  set_t                                    tag_wr_set;
+  tag_row_t                                tag_wr_row;
+  nru_row_t                                nru_row;
+  logic                                    nru_wr;
+  nru_row_t                                nru_wr_row;
 
   assign init_done_o = tag_init_done && nru_init_done;
 
@@ -175,9 +192,9 @@ module mxl_slice_pipe #(
       .rd_set_i       (tag_rd_set),
       .rd_row_o       (tag_row),
       .rd_parity_err_o(tag_parity_err),
-      .wr_slot_i      (s3_valid_q && s3_look_q.tag_write),
+      .wr_slot_i      (tag_wr_slot),
       .wr_req_i       (tag_wr),
-      .wr_set_i       (set_of(s3_q.sreq.req.line)),
+      .wr_set_i       (tag_wr_set),
       .wr_row_i       (tag_wr_row)
   );
 
@@ -192,7 +209,7 @@ module mxl_slice_pipe #(
       .rd_set_i   (tag_rd_set),
       .rd_row_o   (nru_row),
       .wr_req_i   (nru_wr),
-      .wr_set_i   (set_of(s3_q.sreq.req.line)),
+      .wr_set_i   (set_of(s4_q.sreq.req.line)),
       .wr_row_i   (nru_wr_row)
   );
 
@@ -203,8 +220,8 @@ module mxl_slice_pipe #(
   logic [NumVerdicts-1:0] verdict_pass;
   logic [   VerdictW-1:0] verdict_next;
   logic                   verdict_full;
-  logic                   s2_verdict_valid;
-  logic                   s2_verdict_pass;
+  logic                   s3_verdict_valid;
+  logic                   s3_verdict_pass;
 
   mxl_verdicts #(
       .excl_verdict_t(excl_verdict_t)
@@ -217,10 +234,10 @@ module mxl_slice_pipe #(
       .admit_idx_o  (verdict_next),
       .full_o       (verdict_full),
       .consume_i    (verdict_consume),
-      .consume_idx_i(s3_q.sreq.verdict),
-      .query_idx_i  (s2_q.sreq.verdict),
-      .query_valid_o(s2_verdict_valid),
-      .query_pass_o (s2_verdict_pass),
+      .consume_idx_i(s4_q.sreq.verdict),
+      .query_idx_i  (s3_q.sreq.verdict),
+      .query_valid_o(s3_verdict_valid),
+      .query_pass_o (s3_verdict_pass),
       .valid_o      (verdict_valid),
       .pass_o       (verdict_pass)
   );
@@ -273,10 +290,14 @@ module mxl_slice_pipe #(
       .s1_valid_i         (s1_valid_q),
       .s2_valid_i         (s2_valid_q),
       .s3_valid_i         (s3_valid_q),
+      .s4_valid_i         (s4_valid_q),
       .s1_i               (s1),
       .s2_i               (s2_q),
       .s3_i               (s3_q),
-      .s3_tag_write_i     (s3_valid_q && s3_look_q.tag_write),
+      .s4_i               (s4_q),
+      .s4_tag_write_i     (tag_wr_slot),
+      .walk_s5_i          (walk_s5_q),
+      .walk_s5_set_i      (walk_set_q),
       .op_room_i          (op_room_i),
       .rq_insert_i        (rq_insert),
       .rq_requeue_i       (rq_requeue),
@@ -324,7 +345,6 @@ module mxl_slice_pipe #(
       .walk_pass_i        (walk_pass_i),
       .walk_take_o        (walk_take_o),
       .go_o               (go),
-      .tag_rd_o           (tag_rd),
       .line_o             (s0_line),
       .src_o              (s0_src),
       .pick_older_o       (s0_older),
@@ -337,8 +357,12 @@ module mxl_slice_pipe #(
   assign cam_line_o      = s0_line;
   assign tag_rd_set      = set_of(s0_line);
 
+  // Only a request that issues reads the rows, because the read command is
+  // registered.
+  assign tag_rd          = go;
+
   // PINS
-  // Entries matched in S1 to S3 stay until their request leaves S3. An entry
+  // Entries matched in S1 to S4 stay until their request leaves S4. An entry
   // that frees in this cycle is hidden from the S0 lookup rather than pinned,
   // which keeps the lookup out of the free path.
   always_comb begin
@@ -348,19 +372,23 @@ module mxl_slice_pipe #(
     if (s1_valid_q && s1.mshr_hit) mshr_pin_o[s1.mshr_idx] = 1'b1;
     if (s2_valid_q && s2_q.mshr_hit) mshr_pin_o[s2_q.mshr_idx] = 1'b1;
     if (s3_valid_q && s3_q.mshr_hit) mshr_pin_o[s3_q.mshr_idx] = 1'b1;
+    if (s4_valid_q && s4_q.mshr_hit) mshr_pin_o[s4_q.mshr_idx] = 1'b1;
     if (s1_valid_q && s1.wbb_hit) wbb_pin_o[s1.wbb_idx] = 1'b1;
     if (s2_valid_q && s2_q.wbb_hit) wbb_pin_o[s2_q.wbb_idx] = 1'b1;
     if (s3_valid_q && s3_q.wbb_hit) wbb_pin_o[s3_q.wbb_idx] = 1'b1;
+    if (s4_valid_q && s4_q.wbb_hit) wbb_pin_o[s4_q.wbb_idx] = 1'b1;
     if (s1_valid_q && s1.wpt_hit) wpt_pin_o[s1.wpt_idx] = 1'b1;
     if (s2_valid_q && s2_q.wpt_hit) wpt_pin_o[s2_q.wpt_idx] = 1'b1;
     if (s3_valid_q && s3_q.wpt_hit) wpt_pin_o[s3_q.wpt_idx] = 1'b1;
+    if (s4_valid_q && s4_q.wpt_hit) wpt_pin_o[s4_q.wpt_idx] = 1'b1;
   end
 
   // QUOTAS
+  // The quota unit answers a query a cycle later. It is asked for the request
+  // in S2, and counts the requests in S3 and S4 as allocations.
   logic                         at_quota;
   logic                         quota_add;
   logic [      Cfg.NumWays-1:0] quota_remove;
-  logic [      Cfg.NumWays-1:0] walk_remove;
   logic [Cfg.NumPartitions-1:0] quota_over;
 
   function automatic logic [Cfg.NumWays-1:0][PartW-1:0] row_parts(tag_row_t row);
@@ -386,26 +414,26 @@ module mxl_slice_pipe #(
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .cfg_i        (cfg_i),
-      .query_part_i (s1.sreq.req.part),
-      .s2_valid_i   (s2_valid_q),
-      .s2_part_i    (s2_q.sreq.req.part),
-      .s3_valid_i   (s3_valid_q),
-      .s3_part_i    (s3_q.sreq.req.part),
+      .query_part_i (s2_q.sreq.req.part),
+      .s2_valid_i   (s3_valid_q),
+      .s2_part_i    (s3_q.sreq.req.part),
+      .s3_valid_i   (s4_valid_q),
+      .s3_part_i    (s4_q.sreq.req.part),
       .at_quota_o   (at_quota),
       .add_i        (quota_add),
-      .add_part_i   (s3_q.sreq.req.part),
-      .remove_i     (quota_remove | walk_remove),
-      .remove_part_i(row_parts(s3_look_q.row)),
-      .row_valid_i  (row_valid(s3_look_q.row)),
-      .bad_i        (s3_valid_q ? s3_look_q.parity_err : '0),
+      .add_part_i   (s4_q.sreq.req.part),
+      .remove_i     (walk_s5_q ? walk_remove_q : quota_remove),
+      .remove_part_i(walk_s5_q ? walk_remove_part_q : row_parts(s4_look_q.row)),
+      .row_valid_i  (row_valid(s4_look_q.row)),
+      .bad_i        (s4_valid_q ? s4_look_q.parity_err : '0),
       .count_row_i  (recount_row),
       .counted_i    (recount_counted),
       .pass_end_i   (recount_end),
       .over_o       (quota_over)
   );
 
-  // S2 LOOKUP
-  lookup_t s2_look;
+  // S3 LOOKUP
+  lookup_t s3_look;
 
   mxl_slice_lookup #(
       .Cfg        (Cfg),
@@ -417,12 +445,14 @@ module mxl_slice_pipe #(
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .cfg_i            (cfg_i),
-      .s2_valid_i       (s2_valid_q),
       .s3_valid_i       (s3_valid_q),
-      .s1_i             (s1),
+      .s4_valid_i       (s4_valid_q),
       .s2_i             (s2_q),
       .s3_i             (s3_q),
-      .s3_look_i        (s3_look_q),
+      .s4_i             (s4_q),
+      .s4_look_i        (s4_look_q),
+      .walk_wbb_alloc_i (walk_wbb_alloc_q),
+      .walk_wbb_idx_i   (walk_wbb_idx_q),
       .walk_pass_i      (walk_pass_i),
       .tag_row_i        (tag_row),
       .parity_err_i     (tag_parity_err),
@@ -430,12 +460,12 @@ module mxl_slice_pipe #(
       .mshr_busy_i      (mshr_busy_i),
       .mshr_busy_count_i(mshr_busy_count_i),
       .wbb_busy_i       (wbb_busy_i),
-      .verdict_valid_i  (s2_verdict_valid),
-      .verdict_pass_i   (s2_verdict_pass),
+      .verdict_valid_i  (s3_verdict_valid),
+      .verdict_pass_i   (s3_verdict_pass),
       .at_quota_i       (at_quota),
       .miss_i           (event_o.miss),
       .miss_part_i      (event_o.part),
-      .look_o           (s2_look)
+      .look_o           (s3_look)
   );
 
   // PIPELINE
@@ -444,12 +474,14 @@ module mxl_slice_pipe #(
       s1_valid_q <= 1'b0;
       s2_valid_q <= 1'b0;
       s3_valid_q <= 1'b0;
-      s3_look_q  <= '0;
+      s4_valid_q <= 1'b0;
+      s4_look_q  <= '0;
     end else begin
       s1_valid_q <= go;
       s2_valid_q <= s1_valid_q;
       s3_valid_q <= s2_valid_q;
-      s3_look_q  <= s2_look;
+      s4_valid_q <= s3_valid_q;
+      s4_look_q  <= s3_look;
     end
   end
 
@@ -461,6 +493,7 @@ module mxl_slice_pipe #(
     s1_src_q         <= s0_src;
     s2_q             <= s1;
     s3_q             <= s2_q;
+    s4_q             <= s3_q;
   end
 
   // S1 MERGE
@@ -472,7 +505,7 @@ module mxl_slice_pipe #(
     s1.src           = s1_src_q;
   end
 
-  // S3 DECISION
+  // S4 DECISION
   logic       mshr_alloc;
   logic       mshr_target;
   logic       mshr_wmerge;
@@ -485,7 +518,7 @@ module mxl_slice_pipe #(
   logic       decide_op_valid;
   op_t        decide_op;
 
-  assign mshr_view_idx_o = s2_q.mshr_idx;
+  assign mshr_view_idx_o = s3_q.mshr_idx;
 
   mxl_slice_decide #(
       .Cfg        (Cfg),
@@ -500,9 +533,9 @@ module mxl_slice_pipe #(
       .wait_t     (wait_t)
   ) u_decide (
       .cfg_i               (cfg_i),
-      .valid_i             (s3_valid_q),
-      .stage_i             (s3_q),
-      .look_i              (s3_look_q),
+      .valid_i             (s4_valid_q),
+      .stage_i             (s4_q),
+      .look_i              (s4_look_q),
       .mshr_kind_i         (mshr_view_kind_i),
       .mshr_closed_i       (mshr_view_closed_i),
       .mshr_wmerged_i      (mshr_view_wmerged_i),
@@ -551,16 +584,21 @@ module mxl_slice_pipe #(
 
   // MAINTENANCE PASS
   // The pass is no request, so the ordinary decision gives it no work beyond
-  // the parity log, and its own decision replaces the row and data-store op.
-  logic       walk_s3;
-  logic       walk_tag_wr;
-  tag_row_t   walk_tag_row;
-  logic       walk_wbb_alloc;
-  line_addr_t walk_wbb_line;
-  logic       walk_op_valid;
-  op_t        walk_op;
+  // the parity log. Its own decision is registered and acts a cycle after S4,
+  // in S5, so the way choices of a pass stay off the row write and the
+  // data-store booking. S0 leaves a gap behind every pass, so S4 is empty
+  // while the pass is in S5.
+  logic                         walk_s4;
+  logic                         walk_tag_wr;
+  tag_row_t                     walk_tag_row;
+  logic                         walk_wbb_alloc;
+  line_addr_t                   walk_wbb_line;
+  logic                         walk_op_valid;
+  op_t                          walk_op;
+  logic       [Cfg.NumWays-1:0] walk_remove;
+  logic                         walk_again;
 
-  assign walk_s3 = s3_valid_q && s3_q.src == SrcMaint;
+  assign walk_s4 = s4_valid_q && s4_q.src == SrcMaint;
 
   mxl_slice_walk_decide #(
       .Cfg        (Cfg),
@@ -570,12 +608,12 @@ module mxl_slice_pipe #(
       .lookup_t   (lookup_t),
       .op_t       (op_t)
   ) u_walk_decide (
-      .valid_i     (walk_s3),
+      .valid_i     (walk_s4),
       .hash_plain_i(cfg_i.hash_plain),
       .over_quota_i(quota_over[walk_pass_i.part]),
       .pass_i      (walk_pass_i),
-      .stage_i     (s3_q),
-      .look_i      (s3_look_q),
+      .stage_i     (s4_q),
+      .look_i      (s4_look_q),
       .tag_wr_o    (walk_tag_wr),
       .tag_row_o   (walk_tag_row),
       .wbb_alloc_o (walk_wbb_alloc),
@@ -583,33 +621,62 @@ module mxl_slice_pipe #(
       .op_valid_o  (walk_op_valid),
       .op_o        (walk_op),
       .remove_o    (walk_remove),
-      .again_o     (walk_again_o)
+      .again_o     (walk_again)
   );
 
-  assign walk_result_o       = walk_s3;
-  assign tag_wr              = walk_s3 ? walk_tag_wr : decide_tag_wr;
-  assign tag_wr_row          = walk_s3 ? walk_tag_row : decide_tag_row;
-  assign wbb_alloc_o         = walk_s3 ? walk_wbb_alloc : decide_wbb_alloc;
-  assign wbb_alloc_line_o    = walk_s3 ? walk_wbb_line : decide_wbb_line;
-  assign op_valid            = walk_s3 ? walk_op_valid : decide_op_valid;
-  assign op_o                = walk_s3 ? walk_op : decide_op;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_s5_q        <= 1'b0;
+      walk_wbb_alloc_q <= 1'b0;
+      walk_op_valid_q  <= 1'b0;
+      walk_remove_q    <= '0;
+    end else begin
+      walk_s5_q        <= walk_s4 && walk_tag_wr;
+      walk_wbb_alloc_q <= walk_s4 && walk_wbb_alloc;
+      walk_op_valid_q  <= walk_s4 && walk_op_valid;
+      walk_remove_q    <= walk_s4 ? walk_remove : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (walk_s4) begin
+      walk_set_q         <= set_of(s4_q.sreq.req.line);
+      walk_tag_row_q     <= walk_tag_row;
+      walk_wbb_line_q    <= walk_wbb_line;
+      walk_wbb_idx_q     <= s4_look_q.wbb_free_idx;
+      walk_op_q          <= walk_op;
+      walk_remove_part_q <= row_parts(s4_look_q.row);
+      walk_again_q       <= walk_again;
+    end
+  end
+
+  assign walk_result_o       = walk_s5_q;
+  assign walk_again_o        = walk_again_q;
+  assign tag_wr              = walk_s5_q || (decide_tag_wr && !walk_s4);
+  assign tag_wr_row          = walk_s5_q ? walk_tag_row_q : decide_tag_row;
+  assign tag_wr_set          = walk_s5_q ? walk_set_q : set_of(s4_q.sreq.req.line);
+  assign tag_wr_slot         = walk_s5_q || (s4_valid_q && s4_look_q.tag_write);
+  assign wbb_alloc_o         = walk_s5_q ? walk_wbb_alloc_q : decide_wbb_alloc;
+  assign wbb_alloc_line_o    = walk_s5_q ? walk_wbb_line_q : decide_wbb_line;
+  assign wbb_alloc_idx_o     = walk_s5_q ? walk_wbb_idx_q : s4_look_q.wbb_free_idx;
+  assign op_valid            = walk_s5_q ? walk_op_valid_q : decide_op_valid;
+  assign op_o                = walk_s5_q ? walk_op_q : decide_op;
   assign op_valid_o          = op_valid;
 
-  // An allocating request names the free entry S2 picked for it.
+  // An allocating request names the free entry S3 picked for it.
   assign mshr_alloc_o        = mshr_alloc;
-  assign mshr_alloc_idx_o    = s3_look_q.mshr_free_idx;
-  assign mshr_alloc_line_o   = s3_q.sreq.req.line;
-  assign mshr_alloc_crit_o   = s3_q.sreq.req.crit_half;
+  assign mshr_alloc_idx_o    = s4_look_q.mshr_free_idx;
+  assign mshr_alloc_line_o   = s4_q.sreq.req.line;
+  assign mshr_alloc_crit_o   = s4_q.sreq.req.crit_half;
   assign mshr_target_o       = mshr_target;
-  assign mshr_target_idx_o   = mshr_alloc ? s3_look_q.mshr_free_idx : s3_q.mshr_idx;
+  assign mshr_target_idx_o   = mshr_alloc ? s4_look_q.mshr_free_idx : s4_q.mshr_idx;
   assign mshr_target_read_o  = target;
   assign mshr_wmerge_o       = mshr_wmerge;
-  assign mshr_wmerge_idx_o   = mshr_alloc ? s3_look_q.mshr_free_idx : s3_q.mshr_idx;
-  assign mshr_pass_idx_o     = s3_q.mshr_idx;
-  assign mshr_s3_match_o     = s3_valid_q && s3_q.mshr_hit;
-  assign mshr_s3_match_idx_o = s3_q.mshr_idx;
-  assign wbb_alloc_idx_o     = s3_look_q.wbb_free_idx;
-  assign wbb_book_idx_o      = s3_q.wbb_idx;
+  assign mshr_wmerge_idx_o   = mshr_alloc ? s4_look_q.mshr_free_idx : s4_q.mshr_idx;
+  assign mshr_pass_idx_o     = s4_q.mshr_idx;
+  assign mshr_s3_match_o     = s4_valid_q && s4_q.mshr_hit;
+  assign mshr_s3_match_idx_o = s4_q.mshr_idx;
+  assign wbb_book_idx_o      = s4_q.wbb_idx;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -620,22 +687,24 @@ module mxl_slice_pipe #(
   // verilog_format: on
 
   a_tag_write_slot :
-  assert property (tag_wr |-> s3_valid_q && s3_look_q.tag_write);
+  assert property (tag_wr |-> tag_wr_slot);
+  a_walk_alone :
+  assert property (walk_s5_q |-> !s4_valid_q);
   a_op_room :
   assert property (op_valid_o |-> op_room_i != '0);
 
   a_verdict_registered :
-  assert property (s3_valid_q && s3_q.src != SrcEccRetry && s3_q.sreq.req.op == ReqWrite &&
-                   s3_q.sreq.req.excl |->
-                   s3_look_q.verdict_valid == verdict_valid[s3_q.sreq.verdict] &&
-                   (!s3_look_q.verdict_valid ||
-                    s3_look_q.verdict_pass == verdict_pass[s3_q.sreq.verdict]));
+  assert property (s4_valid_q && s4_q.src != SrcEccRetry && s4_q.sreq.req.op == ReqWrite &&
+                   s4_q.sreq.req.excl |->
+                   s4_look_q.verdict_valid == verdict_valid[s4_q.sreq.verdict] &&
+                   (!s4_look_q.verdict_valid ||
+                    s4_look_q.verdict_pass == verdict_pass[s4_q.sreq.verdict]));
 
   // No line is valid in two ways of a set.
   for (genvar i = 0; i < Cfg.NumWays; i++) begin : g_way
     for (genvar j = i + 1; j < Cfg.NumWays; j++) begin : g_pair
       a_line_in_one_way :
-      assert property (s2_valid_q && tag_row[i].valid && tag_row[j].valid &&
+      assert property (s3_valid_q && tag_row[i].valid && tag_row[j].valid &&
                        !tag_parity_err[i] && !tag_parity_err[j] |-> tag_row[i].tag != tag_row[j].tag);
     end
   end

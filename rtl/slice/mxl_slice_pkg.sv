@@ -50,7 +50,7 @@ package mxl_slice_pkg;
     SrcMaint    = 3'd6   // maintenance pass of a line or a set
   } src_e;
 
-  // Maintenance pass offered to S0. It stays stable until its S3 result.
+  // Maintenance pass offered to S0. It stays stable until its S4 result.
   typedef struct packed {
     maint_op_e                 op;
     logic                      line_op;     // one line of a range, else a whole set
@@ -104,7 +104,7 @@ package mxl_slice_pkg;
     logic [1:0]                    poison;    // halves in the poison table
   } stage_t;
 
-  // Lookup results registered at the end of S2.
+  // Lookup results registered at the end of S3.
   typedef struct packed {
     tag_row_t                  row;
     nru_row_t                  nru;
@@ -125,7 +125,9 @@ package mxl_slice_pkg;
     logic                      over_threshold;
     logic                      at_quota;        // the partition takes only its own lines
     logic                      insert_low;      // a fill leaves its reference bit clear
-    logic                      tag_write;       // S3 may write the tag row
+    logic                      pf_no_alloc;     // a prefetch miss would be dropped
+    logic                      victim_waits;    // a dirty victim finds no free WBB entry
+    logic                      tag_write;       // S4 may write the tag row
     logic                      verdict_valid;
     logic                      verdict_pass;
   } lookup_t;
@@ -269,7 +271,7 @@ package mxl_slice_pkg;
 
   // The entry with its dirty bit inverted. Inverting the parity bit with it
   // keeps a good entry's parity even, and keeps the parity tree off the late
-  // way choice of S3.
+  // way choice of S4.
   function automatic tag_entry_t tag_entry_flip_dirty(tag_entry_t entry);
     tag_entry_t flipped;
     flipped        = entry;

@@ -20,17 +20,21 @@ module mxl_slice_source #(
     input  logic                                              rst_ni,
     input  cfg_bcast_t                                        cfg_i,
     input  logic                                              init_done_i,
-    // STAGES S1 TO S3
+    // STAGES S1 TO S4
     input  logic                                              s1_valid_i,
     input  logic                                              s2_valid_i,
     input  logic                                              s3_valid_i,
+    input  logic                                              s4_valid_i,
     // Only the source and the line of each stage are read.
     /* verilator lint_off UNUSEDSIGNAL */
     input  stage_t                                            s1_i,
     input  stage_t                                            s2_i,
     input  stage_t                                            s3_i,
+    input  stage_t                                            s4_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                              s3_tag_write_i,
+    input  logic                                              s4_tag_write_i,
+    input  logic                                              walk_s5_i,
+    input  logic                [        SetW-1:0]            walk_s5_set_i,
     input  logic                [       RoomW-1:0]            op_room_i,
     input  logic                [    RqCountW-1:0]            rq_free_i,
     // NEW REQUESTS
@@ -68,7 +72,7 @@ module mxl_slice_source #(
     input  walk_pass_t                                        walk_pass_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                                              walk_take_o,
-    // SCRUB RESULT IN S3
+    // SCRUB RESULT IN S4
     input  logic                                              scrub_found_i,
     input  logic                [        WayW-1:0]            scrub_found_way_i,
     output logic                                              recount_row_o,
@@ -80,7 +84,6 @@ module mxl_slice_source #(
     input  logic                [             1:0]            query_all_i,
     // LOOKUP
     output logic                                              go_o,
-    output logic                                              tag_rd_o,
     output logic                [       LineW-1:0]            line_o,
     output mxl_slice_pkg::src_e                               src_o,
     output logic                                              pick_older_o,
@@ -101,8 +104,8 @@ module mxl_slice_source #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // HAZARDS
-  logic [1:0] pipe_count;
-  logic [1:0] fresh_count;  // requests in S1 to S3 that may take a new replay slot
+  logic [2:0] pipe_count;
+  logic [2:0] fresh_count;  // requests in S1 to S4 that may take a new replay slot
   logic       s0_open;
   logic       fresh_room;
 
@@ -113,19 +116,24 @@ module mxl_slice_source #(
   function automatic logic set_busy(set_t set);
     return (s1_valid_i && set_of(s1_i.sreq.req.line) == set) ||
         (s2_valid_i && set_of(s2_i.sreq.req.line) == set) ||
-        (s3_valid_i && set_of(s3_i.sreq.req.line) == set);
+        (s3_valid_i && set_of(s3_i.sreq.req.line) == set) ||
+        (s4_valid_i && set_of(s4_i.sreq.req.line) == set) || (walk_s5_i && walk_s5_set_i == set);
   endfunction
 
   always_comb begin
-    pipe_count = 2'(s1_valid_i) + 2'(s2_valid_i) + 2'(s3_valid_i);
-    fresh_count = 2'(s1_valid_i && fresh(s1_i.src)) + 2'(s2_valid_i && fresh(s2_i.src)) +
-        2'(s3_valid_i && fresh(s3_i.src));
+    pipe_count = 3'(s1_valid_i) + 3'(s2_valid_i) + 3'(s3_valid_i) + 3'(s4_valid_i) + 3'(walk_s5_i);
+    fresh_count = 3'(s1_valid_i && fresh(s1_i.src)) + 3'(s2_valid_i && fresh(s2_i.src)) +
+        3'(s3_valid_i && fresh(s3_i.src)) + 3'(s4_valid_i && fresh(s4_i.src));
   end
 
-  // S0 issues nothing while S3 writes the tag row or while the data-store
-  // queue could not take one op from every request in flight.
-  assign s0_open = init_done_i && !s3_tag_write_i && (op_room_i > RoomW'(pipe_count));
-  assign fresh_room = rq_free_i > RqCountW'(fresh_count);
+  // S0 issues nothing while S4 or a maintenance pass in S5 writes the tag
+  // row, because both commands are registered for the same cycle, or while
+  // the data-store queue could not take one op from every request in flight.
+  // It also leaves the cycle behind a maintenance pass empty, so that S4 is
+  // empty while the pass acts in S5.
+  assign s0_open = init_done_i && !s4_tag_write_i && !(s1_valid_i && s1_i.src == SrcMaint) &&
+      (op_room_i > RoomW'(pipe_count));
+  assign fresh_room = int'(rq_free_i) > int'(fresh_count);
 
   // SCRUBBER
   logic scrub_valid;
@@ -146,9 +154,10 @@ module mxl_slice_source #(
       .visit_set_o   (scrub_set),
       .visit_way_o   (scrub_way),
       .take_i        (scrub_take),
-      .s3_valid_i    (s3_valid_i),
-      .s3_visit_i    (s3_i.src == SrcScrub),
-      .s3_set_i      (set_of(s3_i.sreq.req.line)),
+      .decide_valid_i(s4_valid_i),
+      .decide_visit_i(s4_i.src == SrcScrub),
+      .decide_set_i  (set_of(s4_i.sreq.req.line)),
+      .count_set_i   (walk_s5_i ? walk_s5_set_i : set_of(s4_i.sreq.req.line)),
       .found_i       (scrub_found_i),
       .found_way_i   (scrub_found_way_i),
       .count_row_o   (recount_row_o),
@@ -257,9 +266,9 @@ module mxl_slice_source #(
   end
 
   // Only the line and the source of the choice are used in S0. The older and
-  // the younger stage are registered apart and merged in S1, because the last
-  // select here would otherwise fan out to every stage bit ahead of the tag
-  // RAM address.
+  // the younger stage are registered apart and merged in S1, so the last
+  // select here reaches only the line, the CAMs and the tag and NRU command
+  // registers.
   /* verilator lint_off UNUSEDSIGNAL */
   stage_t s0;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -271,11 +280,6 @@ module mxl_slice_source #(
   assign pick_older_o = older_ok;
   assign older_o      = older;
   assign young_o      = young;
-
-  // The rows are read whenever a source waits, which keeps the checks of the
-  // new request off the RAM enables. A read that does not go has no stage
-  // behind it in S2, so its row is never used.
-  assign tag_rd_o     = s0_open && (older_ok || head_valid_i || scrub_valid);
 
   // TAKES
   logic rq_take;
@@ -318,8 +322,6 @@ module mxl_slice_source #(
   assert property (go && s0.src == SrcNew |-> new_ok);
   a_scrub_ok :
   assert property (go && s0.src == SrcScrub |-> scrub_ok);
-  a_read_when_go :
-  assert property (go |-> tag_rd_o);
   a_set_interlock :
   assert property (go |-> !set_busy(set_of(line_o)));
 `endif

@@ -1,4 +1,4 @@
-// S3 decision of a maintenance pass: which ways of the row are cleaned or invalidated.
+// Decision of a maintenance pass: which ways of the row are cleaned or invalidated.
 module mxl_slice_walk_decide #(
     parameter mxl_pkg::mxl_cfg_t Cfg = mxl_pkg::MxlCfg,
     parameter int unsigned SliceIdx = 0,

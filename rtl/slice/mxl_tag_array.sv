@@ -44,25 +44,37 @@ module mxl_tag_array #(
   assign init_done_o = !init_q;
 
   // PORT
-  // An all-zero entry is invalid and has even parity. The address follows the
-  // registered write slot rather than the write itself, so the S3 decision
-  // reaches only the write enable.
+  // The RAM wrapper registers the command once per pair of macros, so the
+  // macros see flops. The write row follows its command by a cycle, from a
+  // register of its own. The address follows the registered write slot rather
+  // than the write itself, so the S4 decision reaches only the write enable.
+  logic [RowW-1:0] wdata_q;
+
   always_comb begin
-    ram_req   = rd_req_i || wr_req_i;
-    ram_we    = wr_req_i;
-    ram_addr  = wr_slot_i ? wr_set_i : rd_set_i;
-    ram_wdata = RowW'(wr_row_i);
+    ram_req  = rd_req_i || wr_req_i;
+    ram_we   = wr_req_i;
+    ram_addr = wr_slot_i ? wr_set_i : rd_set_i;
     if (init_q) begin
-      ram_req   = 1'b1;
-      ram_we    = 1'b1;
-      ram_addr  = init_set_q;
-      ram_wdata = '0;
+      ram_req  = 1'b1;
+      ram_we   = 1'b1;
+      ram_addr = init_set_q;
     end
   end
 
+  // An all-zero entry is invalid and has even parity. The row is loaded in
+  // every write slot, so the late write decision reaches only the enable.
+  always_ff @(posedge clk_i) begin
+    if (init_q || wr_slot_i) begin
+      wdata_q <= init_q ? '0 : RowW'(wr_row_i);
+    end
+  end
+
+  assign ram_wdata = wdata_q;
+
   mxl_ram_sp #(
-      .Depth(Cfg.NumSets),
-      .Width(RowW)
+      .Depth (Cfg.NumSets),
+      .Width (RowW),
+      .CmdReg(1'b1)
   ) u_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

@@ -15,7 +15,7 @@ module mxl_verdicts #(
     output logic                      full_o,         // the next number is still in use
     input  logic                      consume_i,
     input  logic          [ IdxW-1:0] consume_idx_i,
-    // LOOKUP IN S2
+    // LOOKUP IN S3
     input  logic          [ IdxW-1:0] query_idx_i,
     output logic                      query_valid_o,
     output logic                      query_pass_o,
@@ -39,7 +39,7 @@ module mxl_verdicts #(
   assign pass_o        = pass_q;
 
   // A verdict arriving in this cycle is counted. No other open exclusive write
-  // holds the same number, so S3 cannot consume it meanwhile.
+  // holds the same number, so S4 cannot consume it meanwhile.
   assign arrives       = in_valid_i && in_q == query_idx_i;
   assign query_valid_o = valid_q[query_idx_i] || arrives;
   assign query_pass_o  = arrives ? in_i.pass : pass_q[query_idx_i];

@@ -26,7 +26,7 @@ module mxl_victim_sel #(
   assign clear_refs_o     = found_o && !any_invalid && !any_unreferenced;
 
   // LOWEST INDEX OF THE CHOSEN CLASS
-  // The way is given one-hot as well, so that S2 can read the victim's entry
+  // The way is given one-hot as well, so that S3 can read the victim's entry
   // through an AND-OR rather than a mux on the encoded index.
   always_comb begin
     logic [Cfg.NumWays-1:0] pool;

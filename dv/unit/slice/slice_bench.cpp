@@ -742,9 +742,8 @@ void Bench::find_arrays() {
     if (tags && ram.depth == unsigned(kSets) && ram.width == unsigned(kWays * kEntryBits)) {
       tag_ram = &ram;
     }
-    if (ram.name.find("nru") != std::string::npos && ram.depth == unsigned(kSets) &&
-        ram.width == unsigned(2 * kWays)) {
-      nru_ram = &ram;
+    if (ram.name.find("nru") != std::string::npos && ram.width == unsigned(2 * kWays)) {
+      nru_rams.push_back(&ram);
     }
     for (int half = 0; half < 2; half++) {
       bool named = ram.name.find("data") != std::string::npos &&
@@ -754,7 +753,12 @@ void Bench::find_arrays() {
       }
     }
   }
-  if (!tag_ram || !nru_ram || !data_ram[0] || !data_ram[1]) {
+  // The NRU array is split into equal groups of sets, named in set order.
+  std::sort(nru_rams.begin(), nru_rams.end(),
+            [](const mxl::RamInstance* a, const mxl::RamInstance* b) { return a->name < b->name; });
+  unsigned nru_sets = 0;
+  for (const mxl::RamInstance* ram : nru_rams) nru_sets += ram->depth;
+  if (!tag_ram || nru_sets != unsigned(kSets) || !data_ram[0] || !data_ram[1]) {
     std::string names;
     for (const mxl::RamInstance& ram : mxl::ram_list()) {
       names += " " + ram.name + " (" + std::to_string(ram.depth) + "x" + std::to_string(ram.width) + ")";
@@ -766,7 +770,9 @@ void Bench::find_arrays() {
 
 std::pair<uint32_t, uint32_t> Bench::nru_bits(int set) {
   find_arrays();
-  std::vector<uint32_t> row = mxl::ram_read(*nru_ram, static_cast<unsigned>(set));
+  unsigned group_sets = nru_rams.front()->depth;
+  std::vector<uint32_t> row =
+      mxl::ram_read(*nru_rams[unsigned(set) / group_sets], static_cast<unsigned>(set) % group_sets);
   return {row[0] >> kWays, row[0] & ((1u << kWays) - 1)};
 }
 

@@ -396,7 +396,7 @@ class Bench {
   void on_event();
   void find_arrays();
   const mxl::RamInstance* tag_ram = nullptr;
-  const mxl::RamInstance* nru_ram = nullptr;
+  std::vector<const mxl::RamInstance*> nru_rams;  // groups of sets, in set order
   const mxl::RamInstance* data_ram[2] = {nullptr, nullptr};
   void check_mem_write(MemTxn& txn);
   void release_tag(const ReqPtr& req);

@@ -739,7 +739,7 @@ int main(int argc, char** argv) {
   tb.run_until_idle(2000);
   std::printf("idle read hit: first beat %llu cycles after the request cycle, counted inclusive\n",
               (unsigned long long)tb.first_beat_latency);
-  if (tb.first_beat_latency != 8) tb.fail("idle read hit latency is not 8 cycles");
+  if (tb.first_beat_latency != 9) tb.fail("idle read hit latency is not 9 cycles");
 
   // DIRECTED CASES
   // Read miss then hit; partial write hit; partial and full write misses;
