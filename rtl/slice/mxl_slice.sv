@@ -80,8 +80,8 @@ module mxl_slice #(
   // A port's data can reach the slice ahead of every write request still
   // between the ingress and S0: the ingress's two-entry request queue and
   // output skid, the crossbar's request credits and output register, and the
-  // slice's input skid.
-  if (Cfg.WdataPortLines < Cfg.XbarReqDepth + 5 + mxl_slice_pkg::InputSkidDepth) begin : g_wdata_check
+  // slice's input queue.
+  if (Cfg.WdataPortLines < Cfg.XbarReqDepth + 5 + mxl_slice_pkg::InputDepth) begin : g_wdata_check
     $error("mxl_slice: too few write-data lines per port for the request credits");
   end
   if (WptW > MemIdxW) begin : g_idx_check

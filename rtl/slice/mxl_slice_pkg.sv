@@ -13,7 +13,13 @@ package mxl_slice_pkg;
   localparam int unsigned NumReadTargets = 4;  // per MSHR
   localparam int unsigned NumMergeTargets = 2 * MxlCfg.NumMshrs;  // merged writes past each MSHR's first
   localparam int unsigned OpQueueDepth = 8;
-  localparam int unsigned InputSkidDepth = 1;  // requests taken from the crossbar before S0
+  // Requests taken from the crossbar before S0. With more than one source
+  // port the input queue lets requests of a free set pass a request held by
+  // the same-set interlock. Its depth is bounded by the write-data lines per
+  // port (see mxl_slice) and is one with a single port, where order per port
+  // leaves nothing to pass.
+  localparam int unsigned InputRoom = MxlCfg.WdataPortLines - MxlCfg.XbarReqDepth - 5;
+  localparam int unsigned InputDepth = (MxlCfg.NumPorts < 2) ? 1 : (InputRoom > 8) ? 8 : InputRoom;
   localparam int unsigned OpIdW = 4;
   localparam int unsigned DsAddrW = WayW + SetW;
   localparam int unsigned CreditW = $clog2(MxlCfg.XbarRspDepth + 1);

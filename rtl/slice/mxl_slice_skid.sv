@@ -19,10 +19,8 @@ module mxl_slice_skid #(
 );
 
   // One entry keeps S0 busy, because the bypass stands in for a second entry
-  // in the cycle after the held request leaves.
-  if (mxl_slice_pkg::InputSkidDepth != 1) begin : g_depth_check
-    $error("mxl_slice_skid: the skid has exactly one entry");
-  end
+  // in the cycle after the held request leaves. The slice uses the skid with
+  // a single source port (mxl_slice_pkg::InputDepth).
 
   logic                     valid_q;
   line_req_t                req_q;
