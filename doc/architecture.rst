@@ -296,19 +296,33 @@ are too deep to reach the row write and the data-store booking in one cycle.
 S0 leaves the cycle behind a pass empty, so S4 is empty while the pass is in
 S5.
 
-New requests enter through a one-entry skid at the slice input. Its ready is
-asserted while it is empty, the arrays are initialized and the verdict table
-has a free number, which are all registered state, so the crossbar never
-waits on the S0 choice. While the skid is empty S0 takes the request
-straight from the crossbar, and an idle request loses no cycle. A request
-that S0 does not take is held in the skid and goes before any later one. The
-cycle after it leaves, the next request is again taken straight from the
-crossbar, so S0 never idles while requests wait. An exclusive write takes
-its verdict number at the handshake, because its verdict returns three
-cycles after the crossbar's tap and can arrive while the write still waits
-in the skid. Numbers are handed out in order, like the verdicts, but are
-used out of order, so the skid takes no request while the next number is
-still held by its exclusive write, even if other numbers are free.
+New requests enter through an input queue at the slice input. Its ready is
+asserted while it has a free entry, the arrays are initialized and the
+verdict table has a free number, which are all registered state, so the
+crossbar never waits on the S0 choice. While the queue is empty S0 takes the
+request straight from the crossbar, and an idle request loses no cycle.
+
+The queue offers S0 one request from a head register. Requests of one port
+keep their order, because a port's write data is consumed in order, and
+requests of one set keep their order, which keeps the order of every line.
+Requests of different ports and sets carry no order in the slice, as in the
+replay queue. The head is chosen a cycle ahead: when the head leaves, the
+oldest entry that no older entry of its set or port holds back, and whose set
+is not in S1 to S3 or the head's own, takes its place. A head whose set will
+still be held by the same-set interlock gives way to such an entry and stays
+queued. Without this, the requests of several ports to one set (streams whose
+addresses differ only above the set bits) would wait one behind the other at
+five cycles each while the sets behind them stood free.
+
+The full build has eight entries. The write-data lines of a port bound the
+depth, because a port's data can reach the slice ahead of every write request
+still between the ingress and S0. With one source port (the layout build)
+there is nothing to pass, and the queue is a one-entry skid. An exclusive
+write takes its verdict number at the handshake, because its verdict returns
+three cycles after the crossbar's tap and can arrive while the write still
+waits in the queue. Numbers are handed out in order, like the verdicts, but
+are used out of order, so the queue takes no request while the next number
+is still held by its exclusive write, even if other numbers are free.
 
 Write data
 ~~~~~~~~~~
