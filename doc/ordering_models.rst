@@ -311,6 +311,12 @@ address, write responses with errors, NRU, and more than one way. Data is one
 version per line, so a partial write is modelled as a new version of the whole
 line.
 
+The pipeline model offers S0 one new request per cycle, chosen freely among
+those not yet sent. The slice's input queue, which lets a request of another
+set and port pass one held by the same-set interlock, therefore needs no
+state of its own in the model: a passed request is one sent later. The two
+same-set requests keep their order, as in the queue.
+
 The pipeline model leaves out the following:
 
 * A second other-set read hit in the passing run. With S4 added, the run with
