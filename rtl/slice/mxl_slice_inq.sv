@@ -10,8 +10,9 @@
 // The head offered to S0 is a register. Which entry it holds is chosen a cycle
 // ahead from registered state: the interlock of the next cycle is predicted
 // from the sets in S1 to S3 (and a maintenance pass in S4, which goes on to S5).
-// S0 still checks the interlock itself, so the prediction only costs or saves
-// cycles. While the queue is empty a request reaches S0 in its own cycle, as
+// A head held by a range line of its line or an ECC retry of its set gives way
+// too. S0 still checks every hold itself, so the prediction only costs or
+// saves cycles. While the queue is empty a request reaches S0 in its own cycle, as
 // through the one-entry skid.
 module mxl_slice_inq #(
     parameter mxl_pkg::mxl_cfg_t Cfg = mxl_pkg::MxlCfg,
@@ -27,6 +28,7 @@ module mxl_slice_inq #(
     // SETS THAT HOLD THE INTERLOCK IN THE NEXT CYCLE
     input  logic      [         3:0] busy_valid_i,      // S1, S2, S3, maintenance pass in S4
     input  logic      [3:0][SetW-1:0] busy_set_i,
+    input  logic                     head_hold_i,       // a range line or ECC retry holds the head
     // FROM THE CROSSBAR
     input  logic                     in_valid_i,
     input  line_req_t                in_i,
@@ -162,7 +164,7 @@ module mxl_slice_inq #(
         head_valid_d = 1'b1;
       end
     end else if (head_valid_q) begin
-      if (head_busy && |cand_keep) begin
+      if ((head_busy || head_hold_i) && |cand_keep) begin
         load = 1'b1;
       end
     end else if (empty) begin

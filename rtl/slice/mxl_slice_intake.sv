@@ -133,6 +133,9 @@ module mxl_slice_intake #(
   line_req_t                head;
   logic      [VerdictW-1:0] head_verdict;
   logic                     head_take;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                     head_hold;  // read by the queue, not by the skid
+  /* verilator lint_on UNUSEDSIGNAL */
 
   if (InputDepth == 1) begin : g_skid
     mxl_slice_skid #(
@@ -174,6 +177,7 @@ module mxl_slice_intake #(
         .open_i       (init_done_i && !verdict_full_i),
         .busy_valid_i (busy_valid),
         .busy_set_i   (busy_set),
+        .head_hold_i  (head_hold),
         .in_valid_i   (req_valid_i),
         .in_i         (req_i),
         .in_verdict_i (verdict_next_i),
@@ -343,6 +347,7 @@ module mxl_slice_intake #(
       .head_i            (head),
       .head_verdict_i    (head_verdict),
       .head_take_o       (head_take),
+      .head_hold_o       (head_hold),
       .wdata_line_ready_i(wdata_line_ready_i),
       .wdata_line_slot_i (wdata_line_slot_i),
       .wdata_line_take_o (wdata_line_take_o),

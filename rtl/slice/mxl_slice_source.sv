@@ -42,6 +42,7 @@ module mxl_slice_source #(
     input  line_req_t                                         head_i,
     input  logic                [    VerdictW-1:0]            head_verdict_i,
     output logic                                              head_take_o,
+    output logic                                              head_hold_o,
     input  logic                [Cfg.NumPorts-1:0]            wdata_line_ready_i,
     input  logic                [Cfg.NumPorts-1:0][SlotW-1:0] wdata_line_slot_i,
     output logic                [Cfg.NumPorts-1:0]            wdata_line_take_o,
@@ -210,6 +211,10 @@ module mxl_slice_source #(
       query_set_o[1]
   ) && !query_all_i[1] && !(new_write && (query_hit_i[1] || !wdata_line_ready_i[head_i.port])) &&
       !ecc_busy_i[1];
+
+  // Holds that outlast the interlock, for the input queue's choice of head
+  assign head_hold_o = (walk_pass_i.hold_line && head_i.line == walk_pass_i.line) ||
+      (!scrub_urgent && ecc_busy_i[1]);
 
   assign scrub_ok = scrub_valid && !head_first && !set_busy(
       scrub_set
