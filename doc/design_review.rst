@@ -414,3 +414,94 @@ must keep them by extending every S3 rule to S4.
      - ``test-ingress`` (two back-to-back 64-beat bursts of one ID, and
        random bursts of up to 256 beats), ``test-xbar``,
        ``test-top_perf_latency``, ``test-top_perf_hit_bw``
+
+Source stage and input queue
+----------------------------
+
+Two later changes were reviewed together from the requirements and the
+changed plan: the slice's source choice became a registered stage of its
+own (S0 to S5 in the architecture note), and the one-entry input skid became
+an eight-entry input queue that lets a request of a free set and another
+port pass one held by the same-set interlock. The cases worked were requests
+of several ports to one set and to one line, the head choice against the
+interlock and the tag write slot, maintenance passes in S5 and range lines,
+exclusive writes and their verdict numbers in a full queue, write data per
+port against the requests a queue of eight can hold, replays, and the idle
+read hit. We found no fault in the stage rules themselves. Every S3 rule
+moved to S4, the interlock now covers S1 to S4 and a pass in S5, and the
+tag write slot and the booking of data-store cycles keep one user per cycle.
+Requests of one set keep their order, so every line keeps its order and the
+exclusive outcomes still follow arrival at the slice. A port can have at most
+14 write requests between its ingress and S0 with the new queue (three in
+the ingress, two on credit, the slice input's output register and eight
+queue entries), which is inside its 16 write-data lines. The write-data section of the
+architecture note still counts the one-entry skid there. These faults were
+shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 12 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - Q1
+     - A read of line M of set s leaves S0 in cycle c. Port 0's write W to
+       line L of set s reaches the input queue in c + 1 and is held by the
+       interlock. A clean and invalidate by range reaches the slice's
+       maintenance queue with L in c + 2. When the set is free in c + 5, S0
+       takes the maintenance source ahead of new requests, and the range
+       line finds no older request of L in the replay queue. It acts on L
+       before W, although W reached the slice first. The same happens when
+       W waits behind an older request of its own port. The one-entry skid
+       had this too, for one request.
+     - Specification not met, not visible at the ports
+     - Either the specification counts a request as arrived when it leaves
+       the input queue, or a range line waits in S0 while the input queue
+       holds an older request of its set. The first is enough, because the
+       guarantee software sees (writes acknowledged before ``START``) does
+       not change and the reference model accepts both orders.
+     - None. Arrival at the slice is not seen at the ports. A slice test
+       that offers a range line while a request of its set waits in the
+       input queue would show it.
+   * - Q2
+     - The queue is empty. Port 0's read of set s goes straight to S0 in
+       cycle c. Port 1's read of set s arrives in c + 1, is held by the
+       interlock and enters the queue, with its set still in S1. The plan
+       chooses a head only when the head leaves or gives way, and neither
+       happens again, so the read is never offered though its set is free
+       from c + 5.
+     - Hang, in the plan as written
+     - The head register is loaded in every cycle in which it is empty,
+       its head leaves or its head gives way, from the entries eligible in
+       that cycle.
+     - ``test-top_set_pair_idle``, ``test-top_set_streams``
+   * - Q3
+     - The idle read hit table in the architecture note still decides in S3
+       in cycle 6. With the registered source stage S3 only compares, so the
+       booking and the data-store issue move to cycle 7 and the R register
+       is loaded at the end of cycle 13. The first beat is valid in cycle
+       14, leaving two cycles of the 16, not three. The README and the test
+       plan still give 13 and 15 cycles.
+     - Budget misstated, target met
+     - Recount the table with the S4 row and the input queue bypass, and
+       give the measured figure.
+     - ``test-top_perf_latency``
+   * - Q4
+     - Memory holds ``ar_ready`` low on the port of slice k, and a read miss
+       of line L in slice k is pending. A clean by range over L starts, its
+       range line waits for the miss, and a new read of L waits in S0 at the
+       head of the input queue. That hold is not the same-set interlock, so
+       the head does not give way, and read hits of the other ports to
+       other sets of slice k wait behind it until memory takes the AR. The
+       same holds for every request of a set with an ECC write retry
+       pending. The specification says that hits go on while memory holds a
+       ready low.
+     - Stall of other ports
+     - A head held by a line or set hold of its own (range line, ECC retry,
+       partial write to a clean line before its data check) gives way like
+       one held by the interlock. The holds are registered state of the set
+       or line, so the choice a cycle ahead can read them.
+     - ``test-top_range_hold_hits``
