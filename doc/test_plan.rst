@@ -556,6 +556,55 @@ been run on every seed yet.
      - A quota lowered to 100 lines after the partition filled 500 lines per
        slice. Reading every line back hits on at most 100 per slice.
      - written
+   * - ``top_set_streams``
+     - Every port streams reads, full-line and partial writes to 12 lines of
+       its own in one set of one slice (48 lines whose addresses differ only
+       in the tag bits), with a quarter of its requests to other sets of
+       that slice, so that the slice's input queue lets free sets pass held
+       ones. Each line is read back by another port. The array invariants
+       are required.
+     - written
+   * - ``top_set_pair_idle``
+     - Two to four ports each send one read or write to one set of an idle
+       slice in the same cycle, 48 times. Each completes within 2,000
+       cycles, including a request left alone in the input queue.
+     - written
+   * - ``top_set_line_two_ports``
+     - Two ports interleave narrow writes and line reads of three lines of
+       one set, on one ID or random IDs, while the other two ports keep the
+       set busy. The reference model accepts only values the ordering rules
+       allow.
+     - written
+   * - ``top_set_exclusive_pairs``
+     - Sixteen port and ID pairs run exclusive read and write pairs, each on
+       its own line of one set, under plain traffic to other lines of the
+       set. Every exclusive write gets EXOKAY. Then plain writes of other
+       ports race the exclusive writes on their lines, and the outcome seen
+       is checked.
+     - written
+   * - ``top_set_queue_full_late_data``
+     - Every port sends writes to one set, a third to other sets of the
+       slice, with late and gapped W beats and two-line bursts, so that the
+       input queue fills with writes whose data is still on its way. The
+       array invariants are required.
+     - written
+   * - ``top_set_backpressure``
+     - The same kind of traffic with R and B stalled on every port, then one
+       port holds R and B low with requests of the set outstanding while the
+       other ports' requests to the set complete.
+     - written
+   * - ``top_set_reset_full_queue``
+     - Reset three times while every port has requests to one set waiting
+       in its slice, then the same traffic from the first cycle the ports
+       are open.
+     - written
+   * - ``top_range_hold_hits``
+     - Memory holds AR on the port of one slice while a read miss of line L
+       waits there. A clean by range over L waits for the miss and a read of
+       L waits at the slice input. Six read hits of two other ports to other
+       sets of the slice must complete within 1,500 cycles, and the clean
+       completes once the miss returns.
+     - written
 
 The hangs listed above all stop with memory idle and W held on every port
 after its AW was accepted.
