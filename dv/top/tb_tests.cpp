@@ -606,6 +606,8 @@ TOP_TEST(perf_latency) {
       push(env, port, read);
       env.drain();
       uint64_t latency = read->t_first_r - read->t_addr;
+      Log::info("perf_latency: slice %d port %d half %d, %llu cycles", slice_of(addr, false), port, port & 1,
+                (unsigned long long)latency);
       worst = std::max(worst, latency);
       best = std::min(best, latency);
     }
