@@ -477,7 +477,8 @@ shown.
      - The head register is loaded in every cycle in which it is empty,
        its head leaves or its head gives way, from the entries eligible in
        that cycle.
-     - ``test-top_set_pair_idle``, ``test-top_set_streams``
+     - ``test-top_set_pair_idle``, ``test-top_set_streams`` (both pass, so
+       the built queue refills an empty head)
    * - Q3
      - The idle read hit table in the architecture note still decides in S3
        in cycle 6. With the registered source stage S3 only compares, so the
@@ -486,9 +487,12 @@ shown.
        14, leaving two cycles of the 16, not three. The README and the test
        plan still give 13 and 15 cycles.
      - Budget misstated, target met
-     - Recount the table with the S4 row and the input queue bypass, and
-       give the measured figure.
-     - ``test-top_perf_latency``
+     - Recount the table with the S4 row and the input queue bypass. The
+       run on this revision measures 14 cycles at best and 15 at worst, so
+       some idle read takes a cycle the count does not show, and one cycle
+       of margin is left. The step that adds it must be found before
+       another register goes on the path.
+     - ``test-top_perf_latency`` (14 and 15 cycles, seed 1)
    * - Q4
      - Memory holds ``ar_ready`` low on the port of slice k, and a read miss
        of line L in slice k is pending. A clean by range over L starts, its
@@ -499,9 +503,11 @@ shown.
        same holds for every request of a set with an ECC write retry
        pending. The specification says that hits go on while memory holds a
        ready low.
-     - Stall of other ports
+     - Stall of other ports, in the plan as written
      - A head held by a line or set hold of its own (range line, ECC retry,
        partial write to a clean line before its data check) gives way like
        one held by the interlock. The holds are registered state of the set
-       or line, so the choice a cycle ahead can read them.
-     - ``test-top_range_hold_hits``
+       or line, so the choice a cycle ahead can read them. The built queue
+       already lets the hits of this case go on, so the plan must say which
+       holds it gives way to.
+     - ``test-top_range_hold_hits`` (passes)

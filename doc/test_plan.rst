@@ -628,7 +628,7 @@ figures stay comparable from one revision to the next.
      - Status
    * - ``top_perf_latency``
      - Idle read hit, at most 16 cycles
-     - 15 cycles at best and at worst
+     - 14 cycles at best, 15 at worst (one read of 32)
      - written
    * - ``top_perf_hit_bw``
      - Four ports, at least 115 bytes per cycle
