@@ -578,9 +578,12 @@ been run on every seed yet.
    * - ``top_set_exclusive_pairs``
      - Sixteen port and ID pairs run exclusive read and write pairs, each on
        its own line of one set, under plain traffic to other lines of the
-       set. Every exclusive write gets EXOKAY. Then plain writes of other
-       ports race the exclusive writes on their lines, and the outcome seen
-       is checked.
+       set. Every exclusive write gets EXOKAY, also with half the pairs
+       moved to free sets of the slice. Then plain writes of other ports
+       race the exclusive writes on their lines, and the outcome seen is
+       checked. Last, half the reservations are cleared by plain writes that
+       complete first, and each exclusive write of the batch gets OKAY or
+       EXOKAY by its own reservation.
      - written
    * - ``top_set_queue_full_late_data``
      - Every port sends writes to one set, a third to other sets of the
@@ -597,6 +600,16 @@ been run on every seed yet.
      - Reset three times while every port has requests to one set waiting
        in its slice, then the same traffic from the first cycle the ports
        are open.
+     - written
+   * - ``top_set_one_port_writes``
+     - One port alone sends full-line writes and two-line bursts to one set
+       of one slice as fast as it can, then alternating with other sets, so
+       that its write data runs ahead of requests waiting for the set.
+     - written
+   * - ``top_set_writes_slow_memory``
+     - Writes and reads of every port to one set while memory holds AW and W
+       back and answers late, so that writes to victims waiting for their B
+       replay with their data held.
      - written
    * - ``top_range_hold_hits``
      - Memory holds AR on the port of one slice while a read miss of line L

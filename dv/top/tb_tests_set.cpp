@@ -217,7 +217,9 @@ TOP_TEST(set_line_two_ports) {
 // of free sets pass held ones and use their verdict numbers out of order.
 // In the third, plain writes of other ports race the exclusive writes on
 // their lines, where either outcome is legal and the agents and the model
-// check the one seen.
+// check the one seen. In the last, half the reservations are cleared before
+// the exclusive writes start, and each write must get the outcome of its own
+// reservation.
 TOP_TEST(set_exclusive_pairs) {
   const int slice = int(env.rng.below(8));
   const uint32_t set = uint32_t(env.rng.below(1024));
@@ -265,6 +267,42 @@ TOP_TEST(set_exclusive_pairs) {
       }
     }
     Log::info("set_exclusive_pairs pass %d: %d exclusive writes passed, %d failed", pass, passed, failed);
+  }
+
+  // Half the reservations cleared by a plain write that completes before
+  // the exclusive writes start, so that passing and failing writes of free
+  // and held sets use their verdicts in one batch
+  for (int round = 0; round < 6; round++) {
+    for (int port = 0; port < env.num_ports; port++)
+      for (int k = 0; k < 4; k++) push(env, port, exclusive(env, false, pair_line(port, k), pair_id(k)));
+    if (!env.drain()) return;
+    std::vector<bool> cleared;
+    for (int port = 0; port < env.num_ports; port++) {
+      for (int k = 0; k < 4; k++) {
+        cleared.push_back(env.rng.pct(50));
+        if (cleared.back()) push(env, (port + 1) % env.num_ports, make_write(env.rng, pair_line(port, k), 0, 3, kIncr, 13));
+      }
+    }
+    if (!env.drain()) return;
+    std::vector<TxnPtr> writes;
+    for (int port = 0; port < env.num_ports; port++) {
+      for (int k = 0; k < 4; k++) {
+        auto write = exclusive(env, true, pair_line(port, k), pair_id(k));
+        write->delay = int(env.rng.below(4));
+        push(env, port, write);
+        writes.push_back(write);
+      }
+    }
+    for (int n = 0; n < 24; n++)
+      push(env, int(env.rng.below(uint64_t(env.num_ports))),
+           line_access(env, lines[16 + env.rng.below(lines.size() - 16)], 14));
+    if (!env.drain()) return;
+    for (size_t n = 0; n < writes.size(); n++) {
+      int expected = cleared[n] ? kOkay : kExokay;
+      if (writes[n]->bresp != expected)
+        Log::error("set_exclusive_pairs: %s got B %s, expected %s (reservation %s)", writes[n]->str().c_str(),
+                   resp_name(writes[n]->bresp), resp_name(expected), cleared[n] ? "cleared" : "kept");
+    }
   }
   for (int port = 0; port < env.num_ports; port++)
     for (int k = 0; k < 4; k++) push(env, (port + 2) % env.num_ports, make_read(pair_line(port, k) & ~63ULL, 1, 5, kIncr, 3));
@@ -411,4 +449,67 @@ TOP_TEST(range_hold_hits) {
       Log::error("range_hold_hits: clean by range not done after the miss returned (MAINT_STATUS 0x%x)", status);
     env.apb_write(kRegMaintStatus, kMaintDone | kMaintWbErr);
   }
+}
+
+// WRITE DATA OF ONE PORT
+// One port alone sends full-line writes and two-line bursts to one set of one
+// slice as fast as it can, first all to the set and then alternating with
+// other sets of the slice. Its data runs ahead of requests that wait for the
+// set, so the slice holds as many of its write lines as it ever can.
+TOP_TEST(set_one_port_writes) {
+  env.require_invariants = true;
+  const int slice = int(env.rng.below(8));
+  const uint32_t set = uint32_t(env.rng.below(1024));
+  const int port = int(env.rng.below(uint64_t(env.num_ports)));
+  auto lines = set_lines(env, slice, set, 32);
+  auto others = other_set_lines(env, slice, set, 32);
+
+  for (int phase = 0; phase < 2; phase++) {
+    for (int n = 0; n < 160; n++) {
+      uint64_t line = phase && (n & 1) ? others[env.rng.below(others.size())] : lines[env.rng.below(lines.size())];
+      TxnPtr txn;
+      if (env.rng.pct(80)) {
+        txn = make_full_line_write(env.rng, line_of(line), uint32_t(n & 15));
+      } else {
+        uint64_t start = (line & 0xFFF) == 0xFC0 ? line - kLineBytes : line;
+        txn = make_write(env.rng, start, 3, 5, kIncr, uint32_t(n & 15));
+      }
+      txn->cache = env.rng.pct(80) ? 0xF : 0x2;
+      push(env, port, txn);
+    }
+    if (!env.drain()) return;
+  }
+  for (size_t n = 0; n < lines.size(); n++)
+    push(env, (port + 1) % env.num_ports, make_read(lines[n], 1, 5, kIncr, uint32_t(n & 15)));
+}
+
+// SLOW MEMORY WRITES
+// Every port writes and reads lines of one set while memory holds AW and W
+// back and answers late, so that victims wait in the write-back buffer and
+// for their B, and writes to those lines replay with their data held.
+TOP_TEST(set_writes_slow_memory) {
+  env.require_invariants = true;
+  const int slice = int(env.rng.below(8));
+  const uint32_t set = uint32_t(env.rng.below(1024));
+  auto lines = set_lines(env, slice, set, 40);
+  auto others = other_set_lines(env, slice, set, 16);
+  env.mem->cfg.aw_stall = env.mem->cfg.w_stall = 60;
+  env.mem->cfg.latency_jitter = 200;
+  env.mem->cfg.b_gap = 40;
+
+  for (int round = 0; round < 3; round++) {
+    for (int n = 0; n < 70; n++) {
+      for (int port = 0; port < env.num_ports; port++) {
+        uint64_t line = env.rng.pct(20) ? others[env.rng.below(others.size())] : lines[env.rng.below(lines.size())];
+        auto txn = line_access(env, line, uint32_t(n & 15));
+        if (txn->write) txn->w_delay = env.rng.pct(30) ? int(env.rng.below(20)) : 0;
+        push(env, port, txn);
+      }
+    }
+    if (!env.drain()) return;
+  }
+  env.mem->cfg.aw_stall = env.mem->cfg.w_stall = 0;
+  env.mem->cfg.latency_jitter = 0;
+  env.mem->cfg.b_gap = 0;
+  for (size_t n = 0; n < lines.size(); n++) push(env, int(n % size_t(env.num_ports)), make_read(lines[n], 1, 5, kIncr, 6));
 }
