@@ -488,10 +488,10 @@ shown.
        plan still give 13 and 15 cycles.
      - Budget misstated, target met
      - Recount the table with the S4 row and the input queue bypass. The
-       run on this revision measures 14 cycles at best and 15 at worst, so
-       some idle read takes a cycle the count does not show, and one cycle
-       of margin is left. The step that adds it must be found before
-       another register goes on the path.
+       run on this revision measures 14 cycles at best and 15 at worst. The
+       15 is one read of 32 that met a prefetch, because the test reads
+       adjacent lines and so trains the prefetcher, and with
+       ``+pf_ctrl=28672`` (prefetcher off) every read takes 14, as counted.
      - ``test-top_perf_latency`` (14 and 15 cycles, seed 1)
    * - Q4
      - Memory holds ``ar_ready`` low on the port of slice k, and a read miss

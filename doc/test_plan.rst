@@ -641,7 +641,8 @@ figures stay comparable from one revision to the next.
      - Status
    * - ``top_perf_latency``
      - Idle read hit, at most 16 cycles
-     - 14 cycles at best, 15 at worst (one read of 32)
+     - 14 cycles at best, 15 at worst (one read of 32, which met a
+       prefetch of its port's stream, 14 with the prefetcher off)
      - written
    * - ``top_perf_hit_bw``
      - Four ports, at least 115 bytes per cycle
