@@ -598,8 +598,8 @@ been run on every seed yet.
      - written
    * - ``top_set_reset_full_queue``
      - Reset three times while every port has requests to one set waiting
-       in its slice, then the same traffic from the first cycle the ports
-       are open.
+       in its slice, exclusive pairs among them, then the same traffic from
+       the first cycle the ports are open.
      - written
    * - ``top_set_one_port_writes``
      - One port alone sends full-line writes and two-line bursts to one set
@@ -610,6 +610,13 @@ been run on every seed yet.
      - Writes and reads of every port to one set while memory holds AW and W
        back and answers late, so that writes to victims waiting for their B
        replay with their data held.
+     - written
+   * - ``top_set_replay_flood``
+     - Memory holds AR on the port of one slice for 1,500 to 2,500 cycles
+       while every port sends read misses, partial writes and hits of other
+       sets to one set, so that writes merge into pending fills, reads
+       replay behind them and the replay and input queues fill. Three
+       rounds, and every line is read back.
      - written
    * - ``top_range_hold_hits``
      - Memory holds AR on the port of one slice while a read miss of line L

@@ -111,8 +111,9 @@ TOP_TEST(set_streams) {
     push(env, int((n / 12 + 1) % size_t(env.num_ports)), make_read(lines[n], 1, 5, kIncr, uint32_t(n & 15)));
 }
 
-// Reset while every port has requests to one set waiting in the slice, then
-// the same traffic again from the first cycle the ports are open
+// Reset while every port has requests to one set waiting in the slice, some
+// of them exclusive writes, then the same traffic again from the first cycle
+// the ports are open
 TOP_TEST(set_reset_full_queue) {
   const int slice = int(env.rng.below(8));
   const uint32_t set = uint32_t(env.rng.below(1024));
@@ -125,6 +126,13 @@ TOP_TEST(set_reset_full_queue) {
         auto txn = line_access(env, line, uint32_t(n & 15));
         if (txn->write) txn->w_delay = env.rng.pct(40) ? int(env.rng.below(20)) : 0;
         push(env, port, txn);
+        if (n % 16 == port) {
+          auto read = exclusive(env, false, lines[env.rng.below(lines.size())] + 8, uint32_t(n & 15));
+          auto write = exclusive(env, true, read->addr, read->id);
+          write->after = read->seq = env.next_seq();
+          push(env, port, read);
+          push(env, port, write);
+        }
       }
   };
   for (int round = 0; round < 3; round++) {
@@ -512,4 +520,45 @@ TOP_TEST(set_writes_slow_memory) {
   env.mem->cfg.latency_jitter = 0;
   env.mem->cfg.b_gap = 0;
   for (size_t n = 0; n < lines.size(); n++) push(env, int(n % size_t(env.num_ports)), make_read(lines[n], 1, 5, kIncr, 6));
+}
+
+// REPLAY FLOOD
+// Memory holds AR on the port of one slice while every port sends read
+// misses and partial writes to 24 lines of one set, so that writes merge into
+// pending fills, later reads replay behind them and the replay and input
+// queues fill. Hits to other sets of the slice are mixed in. Memory then
+// lets the reads go and everything must complete with the right data.
+TOP_TEST(set_replay_flood) {
+  env.require_invariants = true;
+  env.apb_write(kRegPfCtrl, kPfDistanceOnly);
+  const int slice = int(env.rng.below(8));
+  const uint32_t set = uint32_t(env.rng.below(1024));
+  auto lines = set_lines(env, slice, set, 24);
+  auto resident = other_set_lines(env, slice, set, 16);
+  for (auto line : resident) push(env, 0, make_full_line_write(env.rng, line_of(line), 1));
+  if (!env.drain()) return;
+
+  for (int round = 0; round < 3; round++) {
+    env.mem->cfg.ar_hold = 1u << (slice / 2);
+    for (int n = 0; n < 40; n++) {
+      for (int port = 0; port < env.num_ports; port++) {
+        uint64_t line = lines[env.rng.below(lines.size())];
+        TxnPtr txn;
+        int kind = int(env.rng.below(10));
+        if (kind < 4) {
+          txn = make_read(line, 1, 5, kIncr, uint32_t(n & 15));
+        } else if (kind < 8) {
+          txn = make_write(env.rng, line + 4 * env.rng.below(16), 0, 2, kIncr, uint32_t(n & 15));
+        } else {
+          txn = make_read(resident[env.rng.below(resident.size())], 1, 5, kIncr, uint32_t(n & 15));
+        }
+        txn->cache = 0xF;
+        push(env, port, txn);
+      }
+    }
+    env.run(1500 + env.rng.below(1000));
+    env.mem->cfg.ar_hold = 0;
+    if (!env.drain()) return;
+  }
+  for (size_t n = 0; n < lines.size(); n++) push(env, int(n % size_t(env.num_ports)), make_read(lines[n], 1, 5, kIncr, 7));
 }

@@ -37,7 +37,7 @@ TOP_CHECKS  += outstanding_reads outstanding_writes outstanding_mixed outstandin
                duel_fitting_stream_pf_off
 TOP_CHECKS  += set_streams set_pair_idle set_line_two_ports set_exclusive_pairs set_queue_full_late_data \
                set_backpressure range_hold_hits set_reset_full_queue \
-               set_one_port_writes set_writes_slow_memory
+               set_one_port_writes set_writes_slow_memory set_replay_flood
 TOP_MEASURES := perf_latency perf_hit_bw perf_hit_bw_one perf_miss_bw perf_mixed_rw
 
 TOP_SV      := $(TOP_TB)/mxl_tb.sv
