@@ -419,7 +419,7 @@ Source stage and input queue
 ----------------------------
 
 Two later changes were reviewed together from the requirements and the
-changed plan: the slice's source choice became a registered stage of its
+changed plan. The slice's source choice became a registered stage of its
 own (S0 to S5 in the architecture note), and the one-entry input skid became
 an eight-entry input queue that lets a request of a free set and another
 port pass one held by the same-set interlock. The cases worked were requests
@@ -427,22 +427,25 @@ of several ports to one set and to one line, the head choice against the
 interlock and the tag write slot, maintenance passes in S5 and range lines,
 exclusive writes and their verdict numbers in a full queue, write data per
 port against the requests a queue of eight can hold, replays, and the idle
-read hit. We found no fault in the stage rules themselves. Every S3 rule
-moved to S4, the interlock now covers S1 to S4 and a pass in S5, and the
-tag write slot and the booking of data-store cycles keep one user per cycle.
-Requests of one set keep their order, so every line keeps its order and the
-exclusive outcomes still follow arrival at the slice. A port can have at most
-14 write requests between its ingress and S0 with the new queue (three in
-the ingress, two on credit, the slice input's output register and eight
-queue entries), which is inside its 16 write-data lines. The write-data section of the
-architecture note still counts the one-entry skid there. The budgets were
-measured again on the revision with both changes (seed 1). Hit bandwidth is
-127.3 bytes per cycle from four ports (``test-top_perf_hit_bw``) and 31.8 from
-one (``test-top_perf_hit_bw_one``). The miss-bandwidth run, which fell to 70%
-busy with the source stage behind the one-entry skid, keeps every memory port
-96.4% busy with 97.9% of demand reads covered (``test-top_perf_miss_bw``),
-because its four ports' lines of one set no longer wait in line. These faults
-were shown.
+read hit.
+
+We found no fault in the stage rules themselves. Every S3 rule moved to S4,
+the interlock now covers S1 to S4 and a pass in S5, and the tag write slot
+and the booking of data-store cycles keep one user per cycle. Requests of
+one set keep their order, so every line keeps its order and the exclusive
+outcomes still follow arrival at the slice. A port can have at most 14 write
+requests between its ingress and S0 with the new queue (three in the
+ingress, two on credit, the slice input's output register and eight queue
+entries), which is inside its 16 write-data lines. The write-data section of
+the architecture note still counts the one-entry skid there.
+
+The budgets were measured again on the revision with both changes (seed 1).
+Hit bandwidth is 127.3 bytes per cycle from four ports
+(``test-top_perf_hit_bw``) and 31.8 from one (``test-top_perf_hit_bw_one``).
+The miss-bandwidth run, which fell to 70% busy with the source stage behind
+the one-entry skid, keeps every memory port 96.4% busy with 97.9% of demand
+reads covered (``test-top_perf_miss_bw``), because its four ports' lines of
+one set no longer wait in line. These faults were shown.
 
 .. list-table::
    :header-rows: 1
@@ -490,8 +493,8 @@ were shown.
        in cycle 6. With the registered source stage S3 only compares, so the
        booking and the data-store issue move to cycle 7 and the R register
        is loaded at the end of cycle 13. The first beat is valid in cycle
-       14, leaving two cycles of the 16, not three. The README and the test
-       plan still give 13 and 15 cycles.
+       14, leaving two cycles of the 16, not three. The README still gives
+       13 cycles.
      - Budget misstated, target met
      - Recount the table with the S4 row and the input queue bypass. The
        run on this revision measures 14 cycles at best and 15 at worst. The
