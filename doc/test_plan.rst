@@ -556,6 +556,75 @@ been run on every seed yet.
      - A quota lowered to 100 lines after the partition filled 500 lines per
        slice. Reading every line back hits on at most 100 per slice.
      - written
+   * - ``top_set_streams``
+     - Every port streams reads, full-line and partial writes to 12 lines of
+       its own in one set of one slice (48 lines whose addresses differ only
+       in the tag bits), with a quarter of its requests to other sets of
+       that slice, so that the slice's input queue lets free sets pass held
+       ones. Each line is read back by another port. The array invariants
+       are required.
+     - written
+   * - ``top_set_pair_idle``
+     - Two to four ports each send one read or write to one set of an idle
+       slice in the same cycle, 48 times. Each completes within 2,000
+       cycles, including a request left alone in the input queue.
+     - written
+   * - ``top_set_line_two_ports``
+     - Two ports interleave narrow writes and line reads of three lines of
+       one set, on one ID or random IDs, while the other two ports keep the
+       set busy. The reference model accepts only values the ordering rules
+       allow.
+     - written
+   * - ``top_set_exclusive_pairs``
+     - Sixteen port and ID pairs run exclusive read and write pairs, each on
+       its own line of one set, under plain traffic to other lines of the
+       set. Every exclusive write gets EXOKAY, also with half the pairs
+       moved to free sets of the slice. Then plain writes of other ports
+       race the exclusive writes on their lines, and the outcome seen is
+       checked. Last, half the reservations are cleared by plain writes that
+       complete first, and each exclusive write of the batch gets OKAY or
+       EXOKAY by its own reservation.
+     - written
+   * - ``top_set_queue_full_late_data``
+     - Every port sends writes to one set, a third to other sets of the
+       slice, with late and gapped W beats and two-line bursts, so that the
+       input queue fills with writes whose data is still on its way. The
+       array invariants are required.
+     - written
+   * - ``top_set_backpressure``
+     - The same kind of traffic with R and B stalled on every port, then one
+       port holds R and B low with requests of the set outstanding while the
+       other ports' requests to the set complete.
+     - written
+   * - ``top_set_reset_full_queue``
+     - Reset three times while every port has requests to one set waiting
+       in its slice, exclusive pairs among them, then the same traffic from
+       the first cycle the ports are open.
+     - written
+   * - ``top_set_one_port_writes``
+     - One port alone sends full-line writes and two-line bursts to one set
+       of one slice as fast as it can, then alternating with other sets, so
+       that its write data runs ahead of requests waiting for the set.
+     - written
+   * - ``top_set_writes_slow_memory``
+     - Writes and reads of every port to one set while memory holds AW and W
+       back and answers late, so that writes to victims waiting for their B
+       replay with their data held.
+     - written
+   * - ``top_set_replay_flood``
+     - Memory holds AR on the port of one slice for 1,500 to 2,500 cycles
+       while every port sends read misses, partial writes and hits of other
+       sets to one set, so that writes merge into pending fills, reads
+       replay behind them and the replay and input queues fill. Three
+       rounds, and every line is read back.
+     - written
+   * - ``top_range_hold_hits``
+     - Memory holds AR on the port of one slice while a read miss of line L
+       waits there. A clean by range over L waits for the miss and a read of
+       L waits at the slice input. Six read hits of two other ports to other
+       sets of the slice must complete within 1,500 cycles, and the clean
+       completes once the miss returns.
+     - written
 
 The hangs listed above all stop with memory idle and W held on every port
 after its AW was accepted.
@@ -579,7 +648,8 @@ figures stay comparable from one revision to the next.
      - Status
    * - ``top_perf_latency``
      - Idle read hit, at most 16 cycles
-     - 15 cycles at best and at worst
+     - 14 cycles at best, 15 at worst (one read of 32, which met a
+       prefetch of its port's stream, 14 with the prefetcher off)
      - written
    * - ``top_perf_hit_bw``
      - Four ports, at least 115 bytes per cycle
