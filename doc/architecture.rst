@@ -306,11 +306,15 @@ The queue offers S0 one request from a head register. Requests of one port
 keep their order, because a port's write data is consumed in order, and
 requests of one set keep their order, which keeps the order of every line.
 Requests of different ports and sets carry no order in the slice, as in the
-replay queue. The head is chosen a cycle ahead: when the head leaves, the
-oldest entry that no older entry of its set or port holds back, and whose set
-is not in S1 to S3 or the head's own, takes its place. A head whose set will
-still be held by the same-set interlock gives way to such an entry and stays
-queued. Without this, the requests of several ports to one set (streams whose
+replay queue. The head register is loaded in every cycle in which it is
+empty, its request leaves or its request gives way. It takes the oldest
+entry that no older entry of its set or port holds back and whose set is not
+in S1 to S3 (nor, when the head leaves, the leaving request's own set). A
+head gives way to such an entry when its set will still be held by the
+same-set interlock, when a waiting range line holds its line, or when an ECC
+retry holds its set. It stays queued and keeps its age. Other holds (a
+data-store query, missing write data) last a few cycles and keep the head.
+Without this, the requests of several ports to one set (streams whose
 addresses differ only above the set bits) would wait one behind the other at
 five cycles each while the sets behind them stood free.
 
@@ -330,11 +334,12 @@ Write data
 Write flits wait in the write-data buffer until their request is decided.
 The buffer gives every source port its own ``WdataPortLines`` line slots
 (16). That covers every write request of the port that can still be between
-the ingress and S0 (the ingress's two-entry request queue and output skid,
-the crossbar's request credits and output register, and the slice's
-one-entry input skid), and an elaboration check holds it there. A flit that finds no free slot of its port is refused, and it
-can only be waiting for slots held by requests the slice has already taken
-from that port. One port's data therefore never waits behind another's, and the ports
+the ingress and S0: the ingress's two-entry request queue and output skid,
+the crossbar's request credits and output register, and the slice's input
+queue of eight, 14 in all. An elaboration check holds the count within the
+slots. A flit that finds no free slot of its port is refused, and it can only
+be waiting for slots held by requests the slice has already taken from that
+port. One port's data therefore never waits behind another's, and the ports
 cannot deadlock through the buffer.
 
 Hazards
@@ -933,41 +938,46 @@ The target is 16 cycles from AR handshake to first R beat.
      - Slice-input queue bypass, port choice
      - Slice input's output register (``req_out_valid_q``)
    * - 3
-     - Input skid bypass, S0
-     - S1 registers (``s1_valid_q``)
+     - Input queue bypass, S0 source choice
+     - S1 registers (``s1_valid_q``) and the tag and NRU commands
    * - 4
-     - S1
+     - S1, tag and NRU macro access
      - S2 register (``s2_valid_q``)
    * - 5
-     - S2
+     - S2, second cycle of the macros
      - S3 register (``s3_valid_q``)
    * - 6
-     - S3 decision, booking into the empty op queue, access issued
-     - D0 register (``stage_valid_q[0]``) and the RAM command register
+     - S3 compare, hit way and row checks
+     - S4 register (``s4_valid_q``)
    * - 7
+     - S4 decision, booking into the empty op queue, access issued
+     - D0 register (``stage_valid_q[0]``) and the RAM command register
+   * - 8
      - D0, macro read of the critical half
      - D1 register (``stage_valid_q[1]``)
-   * - 8
+   * - 9
      - D1
      - D2 register (``stage_valid_q[2]``) and the RAM read-data register
-   * - 9
+   * - 10
      - D2, SECDED correction, response queue RAM bypassed
      - Response queue output register (``bypass_valid_q``)
-   * - 10
+   * - 11
      - Response network to the midpoint
      - Response midpoint register (``rsp_mid_valid_q``)
-   * - 11
+   * - 12
      - Response network to the port end, port-end queue bypassed, port
        arbitration
      - ROB arrival register (``rsp_valid_q``)
-   * - 12
+   * - 13
      - ROB slot logic, data RAM bypassed
      - R register (``queue_filled_q``)
 
-The first beat is valid in cycle 13 and is taken there, so the 13 rows are
-the 13 cycles that ``make test-top_perf_latency`` measures, best and worst.
-The rows were recounted from the 15-cycle table after the two queue bypasses
-below, which each remove one register from the path.
+The first beat is valid in cycle 14 and is taken there, so the 14 rows are
+the 14 cycles that ``make test-top_perf_latency`` measures at best. A read
+that meets a prefetch of the next line in its slice can take one cycle more
+(15 at worst in that test). The S0 source stage added one row to the
+13-cycle table, which had been recounted after the two queue bypasses below,
+each of which removes one register from the path.
 
 Every queue on the path is bypassed when it is empty. A read burst that finds
 the port's AR queue (``u_ar_fifo``) empty is split in its handshake cycle

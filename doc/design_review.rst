@@ -467,14 +467,12 @@ one set no longer wait in line. These faults were shown.
        W waits behind an older request of its own port. The one-entry skid
        had this too, for one request.
      - Specification not met, not visible at the ports
-     - Either the specification counts a request as arrived when it leaves
-       the input queue, or a range line waits in S0 while the input queue
-       holds an older request of its set. The first is enough, because the
-       guarantee software sees (writes acknowledged before ``START``) does
-       not change and the reference model accepts both orders.
-     - None. Arrival at the slice is not seen at the ports. A slice test
-       that offers a range line while a request of its set waits in the
-       input queue would show it.
+     - The specification now counts a request as arrived when the
+       pipeline takes it from the input queue. The guarantee software sees
+       (writes acknowledged before ``START``) does not change, because a
+       write is acknowledged only after that, and the reference model
+       accepts both orders.
+     - None. Arrival at the slice is not seen at the ports.
    * - Q2
      - The queue is empty. Port 0's read of set s goes straight to S0 in
        cycle c. Port 1's read of set s arrives in c + 1, is held by the
@@ -513,10 +511,9 @@ one set no longer wait in line. These faults were shown.
        pending. The specification says that hits go on while memory holds a
        ready low.
      - Stall of other ports, in the plan as written
-     - A head held by a line or set hold of its own (range line, ECC retry,
-       partial write to a clean line before its data check) gives way like
-       one held by the interlock. The holds are registered state of the set
-       or line, so the choice a cycle ahead can read them. The built queue
-       already lets the hits of this case go on, so the plan must say which
-       holds it gives way to.
+     - A head held by a waiting range line of its line or by an ECC retry
+       of its set gives way like one held by the interlock. Both holds come
+       from registered state, so the choice a cycle ahead can read them.
+       Holds of a few cycles (a data-store query, write data not yet in)
+       keep the head.
      - ``test-top_range_hold_hits`` (passes)
