@@ -2220,8 +2220,8 @@ Operations run under traffic. An address-range operation run line by line acts
 on each line at its slice like a request, after every request to that line
 that reached the slice before it and before every one that reaches the slice
 after it. A request reaches its slice when the slice's pipeline takes it from
-the slice's input queue, and a write is acknowledged only after that. A walk (partition, set and way, all, way disable, trim, a range run
-as a walk) visits the sets of every slice in turn and acts on each set after
+the slice's input queue, and a write is acknowledged only after that. A walk
+(partition, set and way, all, way disable, trim, a range run as a walk) visits the sets of every slice in turn and acts on each set after
 every request already in the pipeline for that set. A line with a miss pending
 is acted on after its fill. While a range line waits for older requests of its
 line, later requests to that line wait at the slice input. While a set pass
