@@ -68,7 +68,6 @@ module mxl_slice #(
   localparam int unsigned SlotW = WslotW;
   localparam int unsigned RoomW = $clog2(OpQueueDepth + 1);
   localparam int unsigned NumErrSources = 5;
-  localparam int unsigned ErrDepth = 4;
 
   // The slice's internal structs are sized by the package build.
   if (Cfg.NumSets != MxlCfg.NumSets || Cfg.NumWays != MxlCfg.NumWays ||
@@ -530,8 +529,7 @@ module mxl_slice #(
 
   mxl_slice_err_log #(
       .err_t     (err_t),
-      .NumSources(NumErrSources),
-      .Depth     (ErrDepth)
+      .NumSources(NumErrSources)
   ) u_err_log (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

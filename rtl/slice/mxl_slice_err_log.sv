@@ -1,8 +1,7 @@
-// Slice error records merged into one stream, counting those that find no room.
+// Slice error records merged into one registered stream, with records that collide owed by kind.
 module mxl_slice_err_log #(
     parameter type err_t = mxl_pkg::err_t,
-    parameter int unsigned NumSources = 4,
-    parameter int unsigned Depth = 4
+    parameter int unsigned NumSources = 5
 ) (
     input  logic                  clk_i,
     input  logic                  rst_ni,
@@ -17,48 +16,59 @@ module mxl_slice_err_log #(
   localparam int unsigned NumKinds = 32'(ErrWriteBackResp) + 1;
   localparam int unsigned OwedW = 16;  // as wide as the log's saturating counts
 
-  // Each source has a short queue, and the lowest-numbered source with a
-  // record goes first. A record that finds its queue full is counted by kind
-  // and sent once every queue is empty, carrying the fields of the latest
-  // record of its kind, so the log counts every error.
-  logic [     NumSources-1:0]                 have;
-  logic [     NumSources-1:0]                 pop;
-  err_t                                       head         [NumSources];
-  logic [     NumSources-1:0]                 room;
-  logic [     NumSources-1:0]                 source_spill;
-  logic [       NumKinds-1:0][NumSources-1:0] spill_source;
-  logic [       NumKinds-1:0]                 spill;
-  logic [       NumKinds-1:0]                 owed_send;
-  logic [       NumKinds-1:0][     OwedW-1:0] owed_q;
-  err_t [       NumKinds-1:0]                 owed_err_q;
-  err_t                                       spill_err    [  NumKinds];
-  // Queue occupancy is not needed beyond its ready.
+  // RECORD FIELDS
+  // Only the fields that the log records for a kind are kept. An owed slot
+  // holds no set, response or kind where these follow from its line or kind,
+  // so the flops of those fields are constant and left out by synthesis.
+  // The kind is given apart from the record, so that it is a constant for an owed slot.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(Depth+1)-1:0]                 count        [NumSources];
+  function automatic err_t kept(err_kind_e kind, err_t err);
+    logic ecc;
+    logic poison;
+    logic tag;
+    logic resp;
+    ecc           = kind inside {ErrEccCorrected, ErrEccCleanUncorr, ErrEccDirtyUncorr};
+    poison        = kind inside {ErrPoisonRead, ErrPoisonFull};
+    tag           = kind == ErrTagParity;
+    resp          = kind inside {ErrFillResp, ErrWriteThruResp, ErrWriteBackResp};
+    kept          = '0;
+    kept.kind     = kind;
+    kept.line     = (ecc || poison || resp) ? err.line : '0;
+    kept.set      = tag ? err.set : '0;
+    kept.way      = (ecc || tag) ? err.way : '0;
+    kept.half     = (ecc || poison) ? err.half : 1'b0;
+    kept.resp     = resp ? err.resp : RespOkay;
+    kept.syndrome = ecc ? err.syndrome : '0;
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // SOURCE QUEUES
-  for (genvar source = 0; source < NumSources; source++) begin : g_source
-    mxl_fifo #(
-        .T    (err_t),
-        .Depth(Depth)
-    ) u_queue (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .flush_i    (1'b0),
-        .in_valid_i (push_i[source]),
-        .in_ready_o (room[source]),
-        .in_data_i  (err_i[source]),
-        .out_valid_o(have[source]),
-        .out_ready_i(pop[source]),
-        .out_data_o (head[source]),
-        .count_o    (count[source])
-    );
+  function automatic err_t rebuilt(err_t err);
+    rebuilt = err;
+    if (err.kind != ErrTagParity) begin
+      rebuilt.set = mxl_set_of(err.line);
+    end
+    if (err.kind inside {ErrEccDirtyUncorr, ErrPoisonRead, ErrPoisonFull}) begin
+      rebuilt.resp = RespSlverr;
+    end
+  endfunction
+
+  // COLLISIONS
+  // The lowest source that pushes goes out next. Every other record of the
+  // cycle is owed by its kind.
+  logic [NumSources-1:0]                 source_spill;
+  logic [  NumKinds-1:0][NumSources-1:0] spill_source;
+  logic [  NumKinds-1:0]                 spill;
+  err_t                                  spill_err    [NumKinds];
+
+  always_comb begin
+    logic lower;
+    lower = 1'b0;
+    for (int unsigned source = 0; source < NumSources; source++) begin
+      source_spill[source] = push_i[source] && lower;
+      lower                = lower || push_i[source];
+    end
   end
 
-  assign source_spill = push_i & ~room;
-
-  // SPILLS BY KIND
   // Sources log disjoint kinds, so at most one record of a kind spills per cycle.
   always_comb begin
     for (int unsigned kind = 0; kind < NumKinds; kind++) begin
@@ -73,33 +83,11 @@ module mxl_slice_err_log #(
     end
   end
 
-  // OUTPUT
-  // Queued records first, then one owed record of the lowest kind.
-  always_comb begin
-    pop         = '0;
-    owed_send   = '0;
-    err_valid_o = 1'b0;
-    err_o       = '0;
-    for (int kind = NumKinds - 1; kind >= 0; kind--) begin
-      if (owed_q[kind] != '0) begin
-        owed_send       = '0;
-        owed_send[kind] = 1'b1;
-        err_valid_o     = 1'b1;
-        err_o           = owed_err_q[kind];
-      end
-    end
-    for (int source = NumSources - 1; source >= 0; source--) begin
-      if (have[source]) begin
-        pop         = '0;
-        pop[source] = 1'b1;
-        owed_send   = '0;
-        err_valid_o = 1'b1;
-        err_o       = head[source];
-      end
-    end
-  end
+  // OWED RECORDS
+  logic [NumKinds-1:0][OwedW-1:0] owed_q;
+  err_t [NumKinds-1:0]            owed_err_q;
+  logic [NumKinds-1:0]            owed_send;
 
-  // OWED COUNTS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       owed_q <= '0;
@@ -114,13 +102,62 @@ module mxl_slice_err_log #(
     end
   end
 
+  // The latest record of a kind gives the fields of all its owed records.
   always_ff @(posedge clk_i) begin
     for (int unsigned kind = 0; kind < NumKinds; kind++) begin
       if (spill[kind]) begin
-        owed_err_q[kind] <= spill_err[kind];
+        owed_err_q[kind] <= kept(err_kind_e'(kind), spill_err[kind]);
       end
     end
   end
+
+  // NEXT RECORD
+  // A pushed record goes first. Owed records are sent, lowest kind first, in
+  // cycles with no push.
+  logic next_valid;
+  err_t next_err;
+
+  always_comb begin
+    owed_send  = '0;
+    next_valid = 1'b0;
+    next_err   = owed_err_q[0];
+    for (int kind = NumKinds - 1; kind >= 0; kind--) begin
+      if (owed_q[kind] != '0) begin
+        owed_send       = '0;
+        owed_send[kind] = 1'b1;
+        next_valid      = 1'b1;
+        next_err        = owed_err_q[kind];
+      end
+    end
+    for (int source = NumSources - 1; source >= 0; source--) begin
+      if (push_i[source]) begin
+        owed_send  = '0;
+        next_valid = 1'b1;
+        next_err   = err_i[source];
+      end
+    end
+  end
+
+  // OUTPUT REGISTER
+  // The record register is not enabled, because the log reads it only with
+  // its valid.
+  logic err_valid_q;
+  err_t err_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_q <= 1'b0;
+    end else begin
+      err_valid_q <= next_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    err_q <= rebuilt(kept(next_err.kind, next_err));
+  end
+
+  assign err_valid_o = err_valid_q;
+  assign err_o       = err_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -130,8 +167,24 @@ module mxl_slice_err_log #(
   default disable iff (!rst_ni);
   // verilog_format: on
 
-  // An owed record is sent only while every queue is empty, so a kind never
-  // spills and sends in one cycle.
+  // Fields rebuilt on the way out match those the sources give
+  for (genvar source = 0; source < NumSources; source++) begin : g_source
+    set_t      rebuilt_set;
+    axi_resp_e rebuilt_resp;
+
+    assign rebuilt_set  = rebuilt(kept(err_i[source].kind, err_i[source])).set;
+    assign rebuilt_resp = rebuilt(kept(err_i[source].kind, err_i[source])).resp;
+
+    a_kind_known :
+    assert property (push_i[source] |-> 32'(err_i[source].kind) < NumKinds);
+    a_set_rebuilt :
+    assert property (push_i[source] |-> rebuilt_set == err_i[source].set);
+    a_resp_rebuilt :
+    assert property (push_i[source] |-> rebuilt_resp == err_i[source].resp);
+  end
+
+  // A kind spills only in a cycle with a push, and owed records go out only
+  // in a cycle without one.
   for (genvar kind = 0; kind < NumKinds; kind++) begin : g_owed
     a_spill_one_source :
     assert property ($onehot0(spill_source[kind]));
@@ -139,6 +192,41 @@ module mxl_slice_err_log #(
     assert property (spill[kind] |=> owed_q[kind] != '0);
     a_spill_not_sent :
     assert property (!(spill[kind] && owed_send[kind]));
+  end
+
+  // Nothing lost
+  // Every record pushed has been sent, is in the output register or is owed,
+  // counted by kind, until an owed count saturates.
+  logic [NumKinds-1:0][31:0] pushed_q;
+  logic [NumKinds-1:0][31:0] sent_q;
+  logic                      saturated_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pushed_q    <= '0;
+      sent_q      <= '0;
+      saturated_q <= 1'b0;
+    end else begin
+      for (int unsigned kind = 0; kind < NumKinds; kind++) begin
+        for (int unsigned source = 0; source < NumSources; source++) begin
+          if (push_i[source] && 32'(err_i[source].kind) == kind) begin
+            pushed_q[kind] <= pushed_q[kind] + 1;
+          end
+        end
+        if (err_valid_o && 32'(err_o.kind) == kind) begin
+          sent_q[kind] <= sent_q[kind] + 1;
+        end
+        if (spill[kind] && owed_q[kind] == '1) begin
+          saturated_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar kind = 0; kind < NumKinds; kind++) begin : g_lost
+    a_nothing_lost :
+    assert property (!saturated_q |-> pushed_q[kind] == sent_q[kind] + 32'(owed_q[kind]) +
+        32'(err_valid_o && 32'(err_o.kind) == kind));
   end
 `endif
 
