@@ -9,8 +9,7 @@ module mxl_block_err_log (
 );
 
   mxl_slice_err_log #(
-      .NumSources(5),
-      .Depth     (4)
+      .NumSources(5)
   ) u_unit (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
