@@ -67,7 +67,6 @@ module mxl_slice #(
   localparam int unsigned NumWpt = Cfg.NumWpt;
   localparam int unsigned SlotW = WslotW;
   localparam int unsigned RoomW = $clog2(OpQueueDepth + 1);
-  localparam int unsigned NumErrSources = 5;
 
   // The slice's internal structs are sized by the package build.
   if (Cfg.NumSets != MxlCfg.NumSets || Cfg.NumWays != MxlCfg.NumWays ||
@@ -528,8 +527,9 @@ module mxl_slice #(
   assign err_in = {poison_err, wb_err, mshr_err, sched_err, pipe_err};
 
   mxl_slice_err_log #(
-      .err_t     (err_t),
-      .NumSources(NumErrSources)
+      .err_t      (err_t),
+      .NumSources (NumErrSources),
+      .SourceKinds(ErrSourceKinds)
   ) u_err_log (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

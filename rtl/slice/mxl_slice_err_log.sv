@@ -1,7 +1,8 @@
 // Slice error records merged into one registered stream, with records that collide owed by kind.
 module mxl_slice_err_log #(
     parameter type err_t = mxl_pkg::err_t,
-    parameter int unsigned NumSources = 5
+    parameter int unsigned NumSources = mxl_slice_pkg::NumErrSources,
+    parameter mxl_slice_pkg::err_kinds_t [NumSources-1:0] SourceKinds = mxl_slice_pkg::ErrSourceKinds
 ) (
     input  logic                  clk_i,
     input  logic                  rst_ni,
@@ -15,6 +16,16 @@ module mxl_slice_err_log #(
 
   localparam int unsigned NumKinds = 32'(ErrWriteBackResp) + 1;
   localparam int unsigned OwedW = 16;  // as wide as the log's saturating counts
+
+  // Kinds that a source other than the first can log
+  function automatic logic [NumKinds-1:0] owed_kinds();
+    owed_kinds = '0;
+    for (int unsigned source = 1; source < NumSources; source++) begin
+      owed_kinds |= SourceKinds[source][NumKinds-1:0];
+    end
+  endfunction
+
+  localparam logic [NumKinds-1:0] OwedKinds = owed_kinds();
 
   // RECORD FIELDS
   // Only the fields that the log records for a kind are kept. An owed slot
@@ -69,12 +80,15 @@ module mxl_slice_err_log #(
     end
   end
 
-  // Sources log disjoint kinds, so at most one record of a kind spills per cycle.
+  // Sources log disjoint kinds, so at most one record of a kind spills per
+  // cycle. A source is looked at only for its own kinds, to avoid a
+  // multiplexer from every source into every owed slot.
   always_comb begin
     for (int unsigned kind = 0; kind < NumKinds; kind++) begin
       spill_err[kind] = '0;
       for (int unsigned source = 0; source < NumSources; source++) begin
-        spill_source[kind][source] = source_spill[source] && 32'(err_i[source].kind) == kind;
+        spill_source[kind][source] = SourceKinds[source][kind] && source_spill[source] &&
+            32'(err_i[source].kind) == kind;
         if (spill_source[kind][source]) begin
           spill_err[kind] = err_i[source];
         end
@@ -84,30 +98,31 @@ module mxl_slice_err_log #(
   end
 
   // OWED RECORDS
+  // The latest record of a kind gives the fields of all its owed records.
   logic [NumKinds-1:0][OwedW-1:0] owed_q;
   err_t [NumKinds-1:0]            owed_err_q;
   logic [NumKinds-1:0]            owed_send;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      owed_q <= '0;
-    end else begin
-      for (int unsigned kind = 0; kind < NumKinds; kind++) begin
-        if (spill[kind] && owed_q[kind] != '1) begin
+  for (genvar kind = 0; kind < NumKinds; kind++) begin : g_owed
+    if (OwedKinds[kind]) begin : g_slot
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          owed_q[kind] <= '0;
+        end else if (spill[kind] && owed_q[kind] != '1) begin
           owed_q[kind] <= owed_q[kind] + 1'b1;
         end else if (owed_send[kind]) begin
           owed_q[kind] <= owed_q[kind] - 1'b1;
         end
       end
-    end
-  end
 
-  // The latest record of a kind gives the fields of all its owed records.
-  always_ff @(posedge clk_i) begin
-    for (int unsigned kind = 0; kind < NumKinds; kind++) begin
-      if (spill[kind]) begin
-        owed_err_q[kind] <= kept(err_kind_e'(kind), spill_err[kind]);
+      always_ff @(posedge clk_i) begin
+        if (spill[kind]) begin
+          owed_err_q[kind] <= kept(err_kind_e'(kind), spill_err[kind]);
+        end
       end
+    end else begin : g_none
+      assign owed_q[kind]     = '0;
+      assign owed_err_q[kind] = '0;
     end
   end
 
@@ -177,6 +192,8 @@ module mxl_slice_err_log #(
 
     a_kind_known :
     assert property (push_i[source] |-> 32'(err_i[source].kind) < NumKinds);
+    a_kind_of_source :
+    assert property (push_i[source] |-> SourceKinds[source][err_i[source].kind]);
     a_set_rebuilt :
     assert property (push_i[source] |-> rebuilt_set == err_i[source].set);
     a_resp_rebuilt :
@@ -185,7 +202,7 @@ module mxl_slice_err_log #(
 
   // A kind spills only in a cycle with a push, and owed records go out only
   // in a cycle without one.
-  for (genvar kind = 0; kind < NumKinds; kind++) begin : g_owed
+  for (genvar kind = 0; kind < NumKinds; kind++) begin : g_spill
     a_spill_one_source :
     assert property ($onehot0(spill_source[kind]));
     a_spill_counted :

@@ -339,4 +339,20 @@ package mxl_slice_pkg;
     return kind == MicroDsRead || ((kind == MicroDsRmw || kind == MicroScrub) && !dirty);
   endfunction
 
+  // ERROR SOURCES
+  // The merger takes the sources in this order, lowest first. Each source
+  // logs only the kinds given for it.
+  localparam int unsigned NumErrSources = 5;
+
+  typedef logic [15:0] err_kinds_t;  // one bit per err_kind_e value
+
+  localparam err_kinds_t [NumErrSources-1:0] ErrSourceKinds = {
+    err_kinds_t'(1 << ErrPoisonFull),  // poison table
+    err_kinds_t'(1 << ErrWriteBackResp),  // write-pending B
+    err_kinds_t'((1 << ErrFillResp) | (1 << ErrWriteThruResp)),  // MSHR file
+    err_kinds_t'((1 << ErrEccCorrected) | (1 << ErrEccCleanUncorr) | (1 << ErrEccDirtyUncorr) |
+                 (1 << ErrPoisonRead)),  // data check
+    err_kinds_t'(1 << ErrTagParity)  // tag lookup
+  };
+
 endpackage
