@@ -28,10 +28,11 @@ module mxl_slice_err_log #(
   localparam logic [NumKinds-1:0] OwedKinds = owed_kinds();
 
   // RECORD FIELDS
-  // Only the fields that the log records for a kind are kept. An owed slot
-  // holds no set, response or kind where these follow from its line or kind,
-  // so the flops of those fields are constant and left out by synthesis.
-  // The kind is given apart from the record, so that it is a constant for an owed slot.
+  // Both ways out clear the fields that the log does not record for a kind,
+  // so an owed record reads like one sent at once. The set follows from the
+  // line and the response of an internal error from its kind, so an owed
+  // slot holds neither, and synthesis drops its constant flops. The kind is
+  // passed apart from the record to make it a constant in each slot.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic err_t kept(err_kind_e kind, err_t err);
     logic ecc;
@@ -154,7 +155,7 @@ module mxl_slice_err_log #(
   end
 
   // OUTPUT REGISTER
-  // The record register is not enabled, because the log reads it only with
+  // The record register has no enable, because the log reads it only with
   // its valid.
   logic err_valid_q;
   err_t err_q;
