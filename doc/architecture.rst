@@ -813,10 +813,51 @@ or the last clear. Reset and clear set every flag, empty the low parts and
 drop the folds in flight, so the RAM itself is never cleared and may start
 with any contents.
 
-Error records leave a slice through a short queue per source, lowest source
-first. A record that finds its queue full is owed by kind, with the fields
-of the latest record of that kind, and is sent once the queues are empty.
-The interface specification gives what software sees of this.
+Error records leave a slice through one output register, so the merger has
+no path from an input to an output and can be a hard block of its own. The
+sources, lowest first, are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 40 50
+
+   * - Source
+     - Unit
+     - Kinds
+   * - 0
+     - S3 tag lookup
+     - 5
+   * - 1
+     - Data check
+     - 0, 1, 2, 3
+   * - 2
+     - MSHR file (memory R and B)
+     - 6, 7
+   * - 3
+     - Write-pending table (memory B)
+     - 8
+   * - 4
+     - Poison table
+     - 4
+
+Of the records reported in one cycle, the one from the lowest source is
+registered and sent in the next cycle. Every other one is owed by its kind.
+An owed kind has a 16-bit count and the fields of its latest owed record.
+Owed records are sent, lowest kind first, in cycles in which no source
+reports. Kind 5 is never owed, so it has no slot.
+
+No queue depth would avoid owing records, because the output drains one
+record a cycle and each source can report in every cycle. As many as four
+sources report in one cycle (the MSHR file and the write-pending table share
+the memory response). An owed count saturates like the log's counts.
+
+An owed slot keeps only the fields that the log records for its kind, as
+the interface specification lists them. The set is rebuilt from the
+line, except for kind 5, and the response of kinds 0 to 5 from the kind.
+Assertions check both rules on every record that comes in, and they check
+that every record pushed has been sent, is in the output register or is
+counted as owed. The interface specification gives what software sees of
+this.
 
 Errors and responses
 --------------------

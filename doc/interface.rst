@@ -1812,9 +1812,9 @@ Error log
 The log keeps the first error since it was last cleared, and a saturating
 count of every kind. Errors reach the log in the order they are detected,
 and of two that arrive in one cycle the one from the lower-numbered slice is
-the first. A slice can hold only a few records at a time. When more errors
-are detected than it holds, the extra ones are counted by kind and sent once
-its queues are empty, each with the fields of the latest error of its kind.
+the first. A slice passes on one record a cycle. When it detects more errors
+in one cycle, the extra ones are counted by kind and sent in later cycles in
+which it detects none, each with the fields of the latest error of its kind.
 Counts therefore stay exact, but such a record can reach the log after
 errors detected later, and its fields can be those of a later error.
 

@@ -1126,7 +1126,7 @@ each is sampled.
    * - ``cp_ecc_each_case``
      - Each row of the data ECC table
    * - ``cp_err_spill``
-     - An error record that finds its slice queue full
+     - An error record that meets another in its slice's merger and is owed
    * - ``cp_wr_drain_each_cause``
      - A memory-port write sent by each cause: watermark, no read, age,
        maintenance
