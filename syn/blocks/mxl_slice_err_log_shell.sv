@@ -2,7 +2,7 @@
 module mxl_slice_err_log #(
     parameter type err_t = mxl_pkg::err_t,
     parameter int unsigned NumSources = 5,
-    parameter int unsigned Depth = 4
+    parameter logic [4:0][15:0] SourceKinds = mxl_slice_pkg::ErrSourceKinds
 ) (
     input  logic       clk_i,
     input  logic       rst_ni,
