@@ -60,8 +60,9 @@ module mxl_slice_mem #(
   import mxl_pkg::*;
 
   localparam int unsigned PullW = $clog2(Cfg.MemWrDepth + 1);
-  localparam int unsigned BeatDepth = 4;
-  localparam int unsigned BeatCountW = $clog2(BeatDepth + 1);
+  localparam int unsigned BeatDepth = 16;
+  localparam int unsigned BeatAddrW = $clog2(BeatDepth);
+  localparam int unsigned BeatCountW = BeatAddrW + 2;  // held plus in flight
 
   typedef enum logic [1:0] {
     ClassFetch = 2'd0,
@@ -87,6 +88,8 @@ module mxl_slice_mem #(
     pull_t      pull;
     mem_wbeat_t beat;
   } beat_t;
+
+  typedef logic [BeatAddrW:0] beat_ptr_t;  // with a wrap bit
 
   // MEMORY IDS
   function automatic logic [MemIdxW-1:0] mem_idx(logic [MshrIdxW-1:0] idx);
@@ -274,15 +277,28 @@ module mxl_slice_mem #(
   assign mem_req_valid_o = rd_valid_q || wr_valid_q;
   assign mem_req_o       = offer_write ? wr_q : rd_q;
 
+  // Beat queue state, declared here for the room check of the source reads
+  logic                                     beat_wr_valid_q;
+  beat_ptr_t                                beat_wr_ptr_q;
+  beat_t                                    beat_wr_q;
+  beat_ptr_t                                beat_head_ptr_q;
+  beat_ptr_t                                beat_next_ptr_q;
+  logic                                     beat_hold_q;
+  logic      [                         1:0] beat_rd_valid_q;
+  beat_ptr_t                                beat_rd_ptr_q    [2];
+  logic                                     beat_out_valid_q;
+  beat_ptr_t                                beat_out_ptr_q;
+  beat_t                                    beat_head;
+
   // PULL ORDER
   // Pull-order occupancy is not needed beyond its ready.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic  [$clog2(Cfg.MemWrDepth+1)-1:0] pull_count;
+  logic      [$clog2(Cfg.MemWrDepth+1)-1:0] pull_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  pull_t                                pull_in;
-  pull_t                                pull_head;
-  logic                                 pull_valid;
-  logic                                 pull_pop;
+  pull_t                                    pull_in;
+  pull_t                                    pull_head;
+  logic                                     pull_valid;
+  logic                                     pull_pop;
 
   assign pull_in.src      = (pick_class == ClassWbb) ? MemSrcWbb : MemSrcMshr;
   assign pull_in.mshr_idx = wthru_pick;
@@ -305,8 +321,8 @@ module mxl_slice_mem #(
       .count_o    (pull_count)
   );
 
-  // BEAT READS
-  // Pulls are counted; the head write reads half 0 then half 1 from its RAM,
+  // SOURCE READS
+  // Pulls are counted. The head write reads half 0 then half 1 from its RAM,
   // and a half without merged bytes goes out with no strobes and no read.
   logic     [     PullW-1:0] pulls_q;
   logic                      half_q;
@@ -315,15 +331,15 @@ module mxl_slice_mem #(
   logic                      rd_go;
   beat_rd_t                  rd_pipe_q       [2];
   logic     [           1:0] rd_pipe_valid_q;
-  logic     [BeatCountW-1:0] beat_count;
-  logic     [BeatCountW-1:0] inflight;
+  logic     [BeatCountW-1:0] beats_held;
+  logic     [BeatCountW-1:0] beats_coming;
   beat_t                     beat_in;
-  logic                      beat_in_ready;
-  beat_t                     beat_head;
-  logic                      beat_valid;
 
-  assign inflight = BeatCountW'(rd_pipe_valid_q[0]) + BeatCountW'(rd_pipe_valid_q[1]);
-  assign rd_try = pull_valid && pulls_q != '0 && (beat_count + inflight < BeatCountW'(BeatDepth));
+  assign beats_held = BeatCountW'(beat_ptr_t'(beat_wr_ptr_q - beat_head_ptr_q));
+  assign beats_coming = BeatCountW'(rd_pipe_valid_q[0]) + BeatCountW'(rd_pipe_valid_q[1]) +
+      BeatCountW'(beat_wr_valid_q);
+  assign rd_try = pull_valid && pulls_q != '0 &&
+      (beats_held + beats_coming < BeatCountW'(BeatDepth));
   assign rd_needs_ram = (pull_head.src == MemSrcWbb) || mb_halves_i[half_q];
 
   assign mb_rd_o = rd_try && pull_head.src == MemSrcMshr && mb_halves_i[half_q];
@@ -373,28 +389,107 @@ module mxl_slice_mem #(
     end
   end
 
-  mxl_fifo #(
-      .T    (beat_t),
-      .Depth(BeatDepth)
-  ) u_beats (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (rd_pipe_valid_q[1]),
-      .in_ready_o (beat_in_ready),
-      .in_data_i  (beat_in),
-      .out_valid_o(beat_valid),
-      .out_ready_i(mem_wbeat_ready_i),
-      .out_data_o (beat_head),
-      .count_o    (beat_count)
+  // BEAT QUEUE
+  // Beats wait in a RAM whose command and write data come from registers.
+  // Its read takes three cycles from the decision, so the queue holds the
+  // beats of a full round trip from pop to refill.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_wr_valid_q <= 1'b0;
+      beat_wr_ptr_q   <= '0;
+    end else begin
+      beat_wr_valid_q <= rd_pipe_valid_q[1];
+      if (beat_wr_valid_q) begin
+        beat_wr_ptr_q <= beat_wr_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_pipe_valid_q[1]) begin
+      beat_wr_q <= beat_in;
+    end
+  end
+
+  mxl_ram_1r1w #(
+      .Depth(BeatDepth),
+      .Width($bits(beat_t))
+  ) u_beat_ram (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .rd_req_i (beat_rd_valid_q[0]),
+      .rd_addr_i(beat_rd_ptr_q[0][BeatAddrW-1:0]),
+      .rd_data_o(beat_head),
+      .wr_req_i (beat_wr_valid_q),
+      .wr_addr_i(beat_wr_ptr_q[BeatAddrW-1:0]),
+      .wr_data_i(beat_wr_q)
   );
 
-  assign mem_wbeat_valid_o = beat_valid;
+  // BEAT OFFER
+  // The RAM output register is the offer. It holds the head only while no
+  // later read lands behind it. If the port leaves the head waiting with a
+  // read about to land, the reads restart from the head, one at a time until
+  // the head is taken. Note that the offer may then be withdrawn before it is
+  // taken, which the port allows.
+  beat_ptr_t beat_written;
+  logic      beat_in_out;
+  logic      beat_pop;
+  logic      beat_rd_go;
+  logic      beat_rewind;
+
+  assign beat_written = beat_wr_ptr_q + beat_ptr_t'(beat_wr_valid_q);
+  assign beat_in_out = beat_out_valid_q && beat_out_ptr_q == beat_head_ptr_q;
+  assign beat_pop = beat_in_out && mem_wbeat_ready_i;
+  assign beat_rewind = beat_in_out && !mem_wbeat_ready_i && beat_rd_valid_q[1];
+  assign beat_rd_go = beat_next_ptr_q != beat_written && !beat_rewind &&
+      !(beat_in_out && !mem_wbeat_ready_i) &&
+      !(beat_hold_q && !beat_pop && beat_next_ptr_q != beat_head_ptr_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_head_ptr_q  <= '0;
+      beat_next_ptr_q  <= '0;
+      beat_hold_q      <= 1'b0;
+      beat_rd_valid_q  <= '0;
+      beat_rd_ptr_q[0] <= '0;
+      beat_rd_ptr_q[1] <= '0;
+      beat_out_valid_q <= 1'b0;
+      beat_out_ptr_q   <= '0;
+    end else begin
+      if (beat_pop) begin
+        beat_head_ptr_q <= beat_head_ptr_q + 1'b1;
+      end
+
+      if (beat_rewind) begin
+        beat_next_ptr_q <= beat_head_ptr_q;
+      end else if (beat_rd_go) begin
+        beat_next_ptr_q <= beat_next_ptr_q + 1'b1;
+      end
+
+      if (beat_rewind) begin
+        beat_hold_q <= 1'b1;
+      end else if (beat_pop) begin
+        beat_hold_q <= 1'b0;
+      end
+
+      beat_rd_valid_q  <= {beat_rd_valid_q[0], beat_rd_go};
+      beat_rd_ptr_q[0] <= beat_next_ptr_q;
+      beat_rd_ptr_q[1] <= beat_rd_ptr_q[0];
+
+      if (beat_rd_valid_q[1]) begin
+        beat_out_valid_q <= 1'b1;
+        beat_out_ptr_q   <= beat_rd_ptr_q[1];
+      end else if (beat_pop) begin
+        beat_out_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign mem_wbeat_valid_o = beat_in_out;
   assign mem_wbeat_o = beat_head.beat;
 
   // A write-back leaves the buffer once its second beat is accepted.
-  assign wbb_wdone_o        = beat_valid && mem_wbeat_ready_i && beat_head.beat.last &&
-      beat_head.pull.src == MemSrcWbb;
+  assign wbb_wdone_o = beat_pop && beat_head.beat.last && beat_head.pull.src == MemSrcWbb;
   assign wbb_wdone_idx_o = beat_head.pull.wbb_idx;
   assign wpt_activate_o = wbb_wdone_o;
   assign wpt_activate_idx_o = beat_head.pull.wpt_idx;
@@ -417,7 +512,12 @@ module mxl_slice_mem #(
   a_read_turn :
   assert property (rd_valid_q && offer_write |=> !offer_write);
   a_beat_room :
-  assert property (rd_pipe_valid_q[1] |-> beat_in_ready);
+  assert property (beat_wr_valid_q |-> beats_held < BeatCountW'(BeatDepth));
+  a_beat_read_queued :
+  assert property (beat_rd_go |-> beat_ptr_t'(beat_next_ptr_q - beat_head_ptr_q) <
+                   beat_ptr_t'(beat_written - beat_head_ptr_q));
+  a_beat_next_from_head :
+  assert property (beat_ptr_t'(beat_next_ptr_q - beat_head_ptr_q) <= beat_ptr_t'(BeatDepth));
   a_pull_known :
   assert property (mem_wpull_i |-> pulls_q < PullW'(Cfg.MemWrDepth));
   a_pulls_match :
