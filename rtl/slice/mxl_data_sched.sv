@@ -308,7 +308,7 @@ module mxl_data_sched #(
   logic   [2:0] stage_valid_q;  // D0, D1, D2
   micro_t       stage_q                               [3];
   logic   [2:0] stage_killed_q;
-  logic   [1:0] wbb_poison_q                          [2];  // D1, D2
+  logic   [1:0] wbb_poison_q;  // D2
   logic   [2:0] side_valid_q;  // write lane, D0 to D2
   micro_t       side_q                                [3];
 
@@ -449,8 +449,8 @@ module mxl_data_sched #(
   assign d2_valid          = stage_valid_q[2];
   assign d2_killed         = stage_killed_q[2];
   assign kill_id           = d2.op_id;
-  assign mb_held_idx_o     = d2.op.mshr_idx;
-  assign mb_held_half_o    = d2.half;
+  assign mb_held_idx_o     = stage_q[1].op.mshr_idx;
+  assign mb_held_half_o    = stage_q[1].half;
   assign ecc_retry_scrub_o = d2.kind == MicroScrub;
 
   micro_t side_d2;
@@ -473,7 +473,7 @@ module mxl_data_sched #(
       .d2_i             (d2),
       .side_valid_i     (side_d2_valid),
       .side_i           (side_d2),
-      .wbb_poison_i     (wbb_poison_q[1]),
+      .wbb_poison_i     (wbb_poison_q),
       .ds_data_i        (ds_data_i),
       .ds_syndrome_i    (ds_syndrome_i),
       .ds_corr_i        (ds_corr_i),
@@ -578,14 +578,13 @@ module mxl_data_sched #(
   end
 
   always_ff @(posedge clk_i) begin
-    stage_q[0]      <= issue_micro;
-    stage_q[1]      <= stage_q[0];
-    stage_q[2]      <= stage_q[1];
-    side_q[0]       <= side_micro;
-    side_q[1]       <= side_q[0];
-    side_q[2]       <= side_q[1];
-    wbb_poison_q[0] <= wbb_rd_poison_i;
-    wbb_poison_q[1] <= wbb_poison_q[0];
+    stage_q[0]   <= issue_micro;
+    stage_q[1]   <= stage_q[0];
+    stage_q[2]   <= stage_q[1];
+    side_q[0]    <= side_micro;
+    side_q[1]    <= side_q[0];
+    side_q[2]    <= side_q[1];
+    wbb_poison_q <= wbb_rd_poison_i;
   end
 
   // RESPONSE BOOKING

@@ -66,7 +66,7 @@ module mxl_mshr_file #(
     input logic [DataW-1:0] mb_wr_data_i,
     input logic [StrbW-1:0] mb_wr_mask_i,
     input logic mb_wr_last_i,
-    // MERGED BYTES ALREADY IN THE BUFFER, FOR A MERGE IN D2
+    // MERGED BYTES ALREADY IN THE BUFFER, NAMED IN D1 FOR A MERGE IN D2
     input logic [IdxW-1:0] mb_held_idx_i,
     input logic mb_held_half_i,
     output logic mb_held_o,

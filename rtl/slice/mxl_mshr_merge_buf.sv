@@ -58,7 +58,20 @@ module mxl_mshr_merge_buf #(
   assign port_idx      = rd_i ? rd_idx_i : beat_rd_idx_i;
   assign port_half     = rd_i ? rd_half_i : beat_rd_half_i;
   assign beat_halves_o = halves_q[beat_rd_idx_i];
-  assign held_o        = held_q[held_idx_i][held_half_i];
+
+  // The half is named a cycle ahead of its use, so the flag is registered with
+  // this cycle's allocation and write already applied.
+  logic held_next;
+
+  always_comb begin
+    held_next = held_q[held_idx_i][held_half_i];
+    if (alloc_i && alloc_idx_i == held_idx_i) begin
+      held_next = 1'b0;
+    end
+    if (wr_i && wr_idx_i == held_idx_i && wr_half_i == held_half_i) begin
+      held_next = 1'b1;
+    end
+  end
 
   mxl_ram_1r1w #(
       .Depth(2 * NumMshrs),
@@ -122,6 +135,14 @@ module mxl_mshr_merge_buf #(
       if (wr_i) begin
         held_q[wr_idx_i][wr_half_i] <= 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_o <= 1'b0;
+    end else begin
+      held_o <= held_next;
     end
   end
 

@@ -93,6 +93,7 @@ module mxl_slice #(
   logic       [Cfg.NumPorts-1:0][SlotW-1:0] line_slot;
   logic       [Cfg.NumPorts-1:0]            line_take;
 
+  logic                                     cam_valid;
   line_addr_t                               mshr_cam_line;
   logic                                     mshr_cam_hit;
   logic       [       MshrW-1:0]            mshr_cam_idx;
@@ -238,6 +239,7 @@ module mxl_slice #(
       .wdata_line_take_o        (line_take),
       .excl_verdict_valid_i     (excl_verdict_valid_i),
       .excl_verdict_i           (excl_verdict_i),
+      .cam_valid_o              (cam_valid),
       .mshr_cam_line_o          (mshr_cam_line),
       .mshr_cam_hit_i           (mshr_cam_hit),
       .mshr_cam_idx_i           (mshr_cam_idx),
@@ -410,6 +412,7 @@ module mxl_slice #(
   ) u_miss_side (
       .clk_i                    (clk_i),
       .rst_ni                   (rst_ni),
+      .cam_valid_i              (cam_valid),
       .mshr_cam_line_i          (mshr_cam_line),
       .mshr_cam_hit_o           (mshr_cam_hit),
       .mshr_cam_idx_o           (mshr_cam_idx),

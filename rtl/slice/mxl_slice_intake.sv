@@ -12,8 +12,6 @@ module mxl_slice_intake #(
     localparam int unsigned NumWbb = Cfg.NumWbb,
     localparam int unsigned NumWpt = Cfg.NumWpt,
     localparam int unsigned MshrIdxW = $clog2(Cfg.NumMshrs),
-    localparam int unsigned WbbIdxW = $clog2(Cfg.NumWbb),
-    localparam int unsigned WptIdxW = $clog2(Cfg.NumWpt),
     localparam int unsigned LineW = Cfg.AddrWidth - unsigned'($clog2(Cfg.LineBytes)),
     localparam int unsigned SetW = $clog2(Cfg.NumSets),
     localparam int unsigned WayW = $clog2(Cfg.NumWays),
@@ -65,13 +63,6 @@ module mxl_slice_intake #(
     input logic [MshrIdxW-1:0] mshr_done_idx_i,
     input logic [LineW-1:0] mshr_done_line_i,
     output logic mshr_done_take_o,
-    input logic mshr_cam_hit_i,
-    input logic [MshrIdxW-1:0] mshr_cam_idx_i,
-    input logic [Cfg.NumWays-1:0] mshr_reserved_i,
-    input logic wbb_cam_hit_i,
-    input logic [WbbIdxW-1:0] wbb_cam_idx_i,
-    input logic wpt_cam_hit_i,
-    input logic [WptIdxW-1:0] wpt_cam_idx_i,
     input logic [NumMshrs-1:0] mshr_free_i,
     input logic [NumWbb-1:0] wbb_free_i,
     input logic [NumWpt-1:0] wpt_free_i,
@@ -343,20 +334,11 @@ module mxl_slice_intake #(
   assign line_o = s0_line;
 
   // CAM RESULTS
-  // A tag pass names its MSHR itself.
+  // The miss side answers its own lookups in S1.
   function automatic stage_t with_cam(stage_t stage);
     stage_t result;
-    result = stage;
-    if (stage.src != SrcDone) begin
-      result.mshr_hit = mshr_cam_hit_i;
-      result.mshr_idx = mshr_cam_idx_i;
-    end
-    result.wbb_hit  = wbb_cam_hit_i;
-    result.wbb_idx  = wbb_cam_idx_i;
-    result.wpt_hit  = wpt_cam_hit_i;
-    result.wpt_idx  = wpt_cam_idx_i;
+    result          = stage;
     result.rq_match = rq_cam;
-    result.reserved = mshr_reserved_i;
     result.poison   = poison_halves;
     return result;
   endfunction

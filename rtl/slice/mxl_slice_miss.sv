@@ -26,6 +26,7 @@ module mxl_slice_miss #(
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
     // MSHR LOOKUP
+    input  logic                                        cam_valid_i,
     input  logic                      [      LineW-1:0] mshr_cam_line_i,
     output logic                                        mshr_cam_hit_o,
     output logic                      [   MshrIdxW-1:0] mshr_cam_idx_o,
@@ -145,21 +146,28 @@ module mxl_slice_miss #(
   import mxl_slice_pkg::*;
 
   // MSHR FILE
-  logic                      beat_mb_rd;
-  logic       [MshrIdxW-1:0] beat_mb_idx;
-  logic                      beat_mb_half;
-  logic                      beat_mb_gnt;
-  logic       [         1:0] beat_mb_halves;
-  logic       [NumMshrs-1:0] fetch_pending;
-  logic       [NumMshrs-1:0] wthru_pending;
-  logic                      fetch_issued;
-  logic                      wthru_issued;
-  logic       [MshrIdxW-1:0] mem_mshr_idx;
-  line_addr_t                mem_mshr_line;
-  logic                      mem_mshr_crit;
-  err_kind_e                 mshr_err_kind;
-  line_addr_t                mshr_err_line;
-  axi_resp_e                 mshr_err_resp;
+  logic                         beat_mb_rd;
+  logic       [   MshrIdxW-1:0] beat_mb_idx;
+  logic                         beat_mb_half;
+  logic                         beat_mb_gnt;
+  logic       [            1:0] beat_mb_halves;
+  logic       [   NumMshrs-1:0] fetch_pending;
+  logic       [   NumMshrs-1:0] wthru_pending;
+  logic                         fetch_issued;
+  logic                         wthru_issued;
+  logic       [   MshrIdxW-1:0] mem_mshr_idx;
+  line_addr_t                   mem_mshr_line;
+  logic                         mem_mshr_crit;
+  err_kind_e                    mshr_err_kind;
+  line_addr_t                   mshr_err_line;
+  axi_resp_e                    mshr_err_resp;
+  logic                         mshr_err_valid;
+  err_t                         mshr_err;
+  logic                         mshr_cam_hit;
+  logic       [   MshrIdxW-1:0] mshr_cam_idx;
+  logic       [Cfg.NumWays-1:0] mshr_reserved;
+  logic       [   NumMshrs-1:0] mshr_pin;
+  logic       [   NumMshrs-1:0] mshr_free;
 
   mxl_mshr_file #(
       .Cfg      (Cfg),
@@ -170,10 +178,10 @@ module mxl_slice_miss #(
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .cam_line_i          (mshr_cam_line_i),
-      .cam_hit_o           (mshr_cam_hit_o),
-      .cam_idx_o           (mshr_cam_idx_o),
+      .cam_hit_o           (mshr_cam_hit),
+      .cam_idx_o           (mshr_cam_idx),
       .cam_set_i           (mshr_cam_set_i),
-      .reserved_ways_o     (mshr_reserved_o),
+      .reserved_ways_o     (mshr_reserved),
       .busy_o              (mshr_busy_o),
       .busy_count_o        (mshr_busy_count_o),
       .view_idx_i          (mshr_view_idx_i),
@@ -203,7 +211,7 @@ module mxl_slice_miss #(
       .pass_idx_i          (mshr_pass_idx_i),
       .s3_match_i          (mshr_s3_match_i),
       .s3_match_idx_i      (mshr_s3_match_idx_i),
-      .pin_i               (mshr_pin_i),
+      .pin_i               (mshr_pin),
       .done_valid_o        (mshr_done_valid_o),
       .done_idx_o          (mshr_done_idx_o),
       .done_line_o         (mshr_done_line_o),
@@ -244,19 +252,19 @@ module mxl_slice_miss #(
       .mem_view_crit_o     (mem_mshr_crit),
       .mem_rsp_valid_i     (mem_rsp_valid_i),
       .mem_rsp_i           (mem_rsp_i),
-      .free_o              (mshr_free_o),
-      .err_valid_o         (mshr_err_valid_o),
+      .free_o              (mshr_free),
+      .err_valid_o         (mshr_err_valid),
       .err_kind_o          (mshr_err_kind),
       .err_line_o          (mshr_err_line),
       .err_resp_o          (mshr_err_resp)
   );
 
   always_comb begin
-    mshr_err_o = '0;
-    mshr_err_o.kind = mshr_err_kind;
-    mshr_err_o.line = mshr_err_line;
-    mshr_err_o.set = mxl_set_of(mshr_err_line);
-    mshr_err_o.resp = mshr_err_resp;
+    mshr_err = '0;
+    mshr_err.kind = mshr_err_kind;
+    mshr_err.line = mshr_err_line;
+    mshr_err.set = mxl_set_of(mshr_err_line);
+    mshr_err.resp = mshr_err_resp;
   end
 
   // WRITE-BACK BUFFER
@@ -272,6 +280,10 @@ module mxl_slice_miss #(
   logic       [        1:0] beat_wbb_poison;
   logic                     wbb_wdone;
   logic       [WbbIdxW-1:0] wbb_wdone_idx;
+  logic                     wbb_cam_hit;
+  logic       [WbbIdxW-1:0] wbb_cam_idx;
+  logic       [ NumWbb-1:0] wbb_pin;
+  logic       [ NumWbb-1:0] wbb_free;
 
   mxl_wbb #(
       .Cfg(Cfg)
@@ -279,8 +291,8 @@ module mxl_slice_miss #(
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .cam_line_i     (cam_line_i),
-      .cam_hit_o      (wbb_cam_hit_o),
-      .cam_idx_o      (wbb_cam_idx_o),
+      .cam_hit_o      (wbb_cam_hit),
+      .cam_idx_o      (wbb_cam_idx),
       .busy_o         (wbb_busy_o),
       .unsent_o       (wbb_unsent),
       .alloc_i        (wbb_alloc_i),
@@ -288,7 +300,7 @@ module mxl_slice_miss #(
       .alloc_line_i   (wbb_alloc_line_i),
       .read_book_i    (wbb_book_i),
       .read_book_idx_i(wbb_book_idx_i),
-      .pin_i          (wbb_pin_i),
+      .pin_i          (wbb_pin),
       .vic_wr_i       (wbb_vic_wr_i),
       .vic_idx_i      (wbb_vic_idx_i),
       .vic_half_i     (wbb_vic_half_i),
@@ -312,7 +324,7 @@ module mxl_slice_miss #(
       .beat_poison_o  (beat_wbb_poison),
       .wdone_i        (wbb_wdone),
       .wdone_idx_i    (wbb_wdone_idx),
-      .free_o         (wbb_free_o)
+      .free_o         (wbb_free)
   );
 
   // WRITE-PENDING TABLE
@@ -324,6 +336,12 @@ module mxl_slice_miss #(
   logic       [ NumWpt-1:0] wpt_pending;
   logic                     wpt_b;
   line_addr_t               wpt_b_line;
+  logic                     wpt_cam_hit;
+  logic       [WptIdxW-1:0] wpt_cam_idx;
+  logic       [ NumWpt-1:0] wpt_pin;
+  logic       [ NumWpt-1:0] wpt_free;
+  logic                     wb_err_valid;
+  err_t                     wb_err;
 
   assign wpt_b = mem_rsp_valid_i && mem_rsp_i.write && mem_rsp_i.src == MemSrcWbb;
 
@@ -333,8 +351,8 @@ module mxl_slice_miss #(
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .cam_line_i    (cam_line_i),
-      .cam_hit_o     (wpt_cam_hit_o),
-      .cam_idx_o     (wpt_cam_idx_o),
+      .cam_hit_o     (wpt_cam_hit),
+      .cam_idx_o     (wpt_cam_idx),
       .have_free_o   (wpt_have_free),
       .free_idx_o    (wpt_free_idx),
       .reserve_i     (wpt_reserve),
@@ -344,20 +362,20 @@ module mxl_slice_miss #(
       .b_i           (wpt_b),
       .b_idx_i       (mem_rsp_i.idx[WptIdxW-1:0]),
       .b_line_o      (wpt_b_line),
-      .pin_i         (wpt_pin_i),
-      .free_o        (wpt_free_o),
+      .pin_i         (wpt_pin),
+      .free_o        (wpt_free),
       .pending_o     (wpt_pending)
   );
 
   // Write-back responses with an error go to the error log
-  assign wb_err_valid_o = wpt_b && mem_rsp_i.resp != RespOkay;
+  assign wb_err_valid = wpt_b && mem_rsp_i.resp != RespOkay;
 
   always_comb begin
-    wb_err_o = '0;
-    wb_err_o.kind = ErrWriteBackResp;
-    wb_err_o.line = wpt_b_line;
-    wb_err_o.set = mxl_set_of(wpt_b_line);
-    wb_err_o.resp = mem_rsp_i.resp;
+    wb_err = '0;
+    wb_err.kind = ErrWriteBackResp;
+    wb_err.line = wpt_b_line;
+    wb_err.set = mxl_set_of(wpt_b_line);
+    wb_err.resp = mem_rsp_i.resp;
   end
 
   // MAINTENANCE
@@ -439,6 +457,70 @@ module mxl_slice_miss #(
       .wpt_activate_o    (wpt_activate),
       .wpt_activate_idx_o(wpt_activate_idx)
   );
+
+  // BOUNDARY REGISTERS
+  // Lookup results, freed entries and error records leave from registers, so
+  // no input reaches an output in the same cycle. The pipeline never stalls,
+  // so the registered results belong to the request in S1. Its pin is taken
+  // here from those results, because the pipeline pins S2 and S3 only.
+  logic cam_valid_q;
+  logic mshr_s1_hit;
+  logic wbb_s1_hit;
+  logic wpt_s1_hit;
+
+  assign mshr_s1_hit = cam_valid_q && mshr_cam_hit_o;
+  assign wbb_s1_hit  = cam_valid_q && wbb_cam_hit_o;
+  assign wpt_s1_hit  = cam_valid_q && wpt_cam_hit_o;
+
+  always_comb begin
+    mshr_pin = mshr_pin_i;
+    wbb_pin  = wbb_pin_i;
+    wpt_pin  = wpt_pin_i;
+    if (mshr_s1_hit) mshr_pin[mshr_cam_idx_o] = 1'b1;
+    if (wbb_s1_hit) wbb_pin[wbb_cam_idx_o] = 1'b1;
+    if (wpt_s1_hit) wpt_pin[wpt_cam_idx_o] = 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cam_valid_q      <= 1'b0;
+      mshr_cam_hit_o   <= 1'b0;
+      mshr_cam_idx_o   <= '0;
+      mshr_reserved_o  <= '0;
+      wbb_cam_hit_o    <= 1'b0;
+      wbb_cam_idx_o    <= '0;
+      wpt_cam_hit_o    <= 1'b0;
+      wpt_cam_idx_o    <= '0;
+      mshr_free_o      <= '0;
+      wbb_free_o       <= '0;
+      wpt_free_o       <= '0;
+      mshr_err_valid_o <= 1'b0;
+      wb_err_valid_o   <= 1'b0;
+    end else begin
+      cam_valid_q      <= cam_valid_i;
+      mshr_cam_hit_o   <= mshr_cam_hit;
+      mshr_cam_idx_o   <= mshr_cam_idx;
+      mshr_reserved_o  <= mshr_reserved;
+      wbb_cam_hit_o    <= wbb_cam_hit;
+      wbb_cam_idx_o    <= wbb_cam_idx;
+      wpt_cam_hit_o    <= wpt_cam_hit;
+      wpt_cam_idx_o    <= wpt_cam_idx;
+      mshr_free_o      <= mshr_free;
+      wbb_free_o       <= wbb_free;
+      wpt_free_o       <= wpt_free;
+      mshr_err_valid_o <= mshr_err_valid;
+      wb_err_valid_o   <= wb_err_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mshr_err_valid) begin
+      mshr_err_o <= mshr_err;
+    end
+    if (wb_err_valid) begin
+      wb_err_o <= wb_err;
+    end
+  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -37,6 +37,7 @@ module mxl_slice_pipe #(
     input  logic                                                    excl_verdict_valid_i,
     input  excl_verdict_t                                           excl_verdict_i,
     // MSHR FILE
+    output logic                                                    cam_valid_o,
     output logic                      [       LineW-1:0]            mshr_cam_line_o,
     input  logic                                                    mshr_cam_hit_i,
     input  logic                      [    MshrIdxW-1:0]            mshr_cam_idx_i,
@@ -295,13 +296,6 @@ module mxl_slice_pipe #(
       .mshr_done_idx_i    (mshr_done_idx_i),
       .mshr_done_line_i   (mshr_done_line_i),
       .mshr_done_take_o   (mshr_done_take_o),
-      .mshr_cam_hit_i     (mshr_cam_hit_i),
-      .mshr_cam_idx_i     (mshr_cam_idx_i),
-      .mshr_reserved_i    (mshr_reserved_i),
-      .wbb_cam_hit_i      (wbb_cam_hit_i),
-      .wbb_cam_idx_i      (wbb_cam_idx_i),
-      .wpt_cam_hit_i      (wpt_cam_hit_i),
-      .wpt_cam_idx_i      (wpt_cam_idx_i),
       .mshr_free_i        (mshr_free_i),
       .wbb_free_i         (wbb_free_i),
       .wpt_free_i         (wpt_free_i),
@@ -332,26 +326,25 @@ module mxl_slice_pipe #(
       .young_o            (s0_young_stage)
   );
 
+  assign cam_valid_o     = go;
   assign mshr_cam_line_o = s0_line;
   assign mshr_cam_set_o  = set_of(s0_line);
   assign cam_line_o      = s0_line;
   assign tag_rd_set      = set_of(s0_line);
 
   // PINS
-  // Entries matched in S1 to S3 stay until their request leaves S3. An entry
-  // that frees in this cycle is hidden from the S0 lookup rather than pinned,
-  // which keeps the lookup out of the free path.
+  // Entries matched in S1 to S3 stay until their request leaves S3. The miss
+  // side pins for S1 itself from its registered lookup, so these pins come
+  // from registers only. An entry that frees in this cycle is hidden from the
+  // S0 lookup rather than pinned, which keeps the lookup out of the free path.
   always_comb begin
     mshr_pin_o = '0;
     wbb_pin_o  = '0;
     wpt_pin_o  = '0;
-    if (s1_valid_q && s1.mshr_hit) mshr_pin_o[s1.mshr_idx] = 1'b1;
     if (s2_valid_q && s2_q.mshr_hit) mshr_pin_o[s2_q.mshr_idx] = 1'b1;
     if (s3_valid_q && s3_q.mshr_hit) mshr_pin_o[s3_q.mshr_idx] = 1'b1;
-    if (s1_valid_q && s1.wbb_hit) wbb_pin_o[s1.wbb_idx] = 1'b1;
     if (s2_valid_q && s2_q.wbb_hit) wbb_pin_o[s2_q.wbb_idx] = 1'b1;
     if (s3_valid_q && s3_q.wbb_hit) wbb_pin_o[s3_q.wbb_idx] = 1'b1;
-    if (s1_valid_q && s1.wpt_hit) wpt_pin_o[s1.wpt_idx] = 1'b1;
     if (s2_valid_q && s2_q.wpt_hit) wpt_pin_o[s2_q.wpt_idx] = 1'b1;
     if (s3_valid_q && s3_q.wpt_hit) wpt_pin_o[s3_q.wpt_idx] = 1'b1;
   end
@@ -465,11 +458,21 @@ module mxl_slice_pipe #(
 
   // S1 MERGE
   // The line and source come from their own registers, so the S0 interlock
-  // reads no merge.
+  // reads no merge. The miss side's lookup results arrive here from its
+  // registers. A tag pass names its MSHR itself.
   always_comb begin
     s1               = s1_older_q ? s1_older_stage_q : s1_young_stage_q;
     s1.sreq.req.line = s1_line_q;
     s1.src           = s1_src_q;
+    if (s1_src_q != SrcDone) begin
+      s1.mshr_hit = mshr_cam_hit_i;
+      s1.mshr_idx = mshr_cam_idx_i;
+    end
+    s1.wbb_hit  = wbb_cam_hit_i;
+    s1.wbb_idx  = wbb_cam_idx_i;
+    s1.wpt_hit  = wpt_cam_hit_i;
+    s1.wpt_idx  = wpt_cam_idx_i;
+    s1.reserved = mshr_reserved_i;
   end
 
   // S3 DECISION

@@ -33,7 +33,7 @@ module mxl_wbb #(
     input  logic              rd_half_i,
     input  logic              rd_done_i,        // final read of a booked read
     output logic [ DataW-1:0] rd_data_o,
-    output logic [       1:0] rd_poison_o,      // of the entry being read at D0
+    output logic [       1:0] rd_poison_o,      // of the entry read at D0, a cycle later
     // MEMORY WRITE
     output logic [NumWbb-1:0] ready_o,
     input  logic              sent_i,
@@ -86,7 +86,6 @@ module mxl_wbb #(
   // request holding it in S0 to S3 are through.
   assign free_o        = release_ok & ~pin_i;
   assign view_line_o   = line_q[view_idx_i];
-  assign rd_poison_o   = poison_q[rd_idx_i];
   assign beat_poison_o = poison_q[beat_rd_idx_i];
 
   // DATA
@@ -152,6 +151,14 @@ module mxl_wbb #(
   always_ff @(posedge clk_i) begin
     if (alloc_i) begin
       line_q[alloc_idx_i] <= alloc_line_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_poison_o <= '0;
+    end else begin
+      rd_poison_o <= poison_q[rd_idx_i];
     end
   end
 

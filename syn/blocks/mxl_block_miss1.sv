@@ -2,6 +2,7 @@
 module mxl_block_miss1 (
     input  logic                              clk_i,
     input  logic                              rst_ni,
+    input  logic                              cam_valid_i,
     input  logic                      [ 33:0] mshr_cam_line_i,
     output logic                              mshr_cam_hit_o,
     output logic                      [  2:0] mshr_cam_idx_o,
@@ -116,6 +117,7 @@ module mxl_block_miss1 (
   ) u_unit (
       .clk_i                    (clk_i),
       .rst_ni                   (rst_ni),
+      .cam_valid_i              (cam_valid_i),
       .mshr_cam_line_i          (mshr_cam_line_i),
       .mshr_cam_hit_o           (mshr_cam_hit_o),
       .mshr_cam_idx_o           (mshr_cam_idx_o),

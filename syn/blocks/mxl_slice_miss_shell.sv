@@ -13,6 +13,7 @@ module mxl_slice_miss #(
 ) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
+    input  logic                              cam_valid_i,
     input  logic                      [ 33:0] mshr_cam_line_i,
     output logic                              mshr_cam_hit_o,
     output logic                      [  2:0] mshr_cam_idx_o,
@@ -128,6 +129,7 @@ module mxl_slice_miss #(
     mxl_block_miss0 u_block (
         .clk_i                    (clk_i),
         .rst_ni                   (rst_ni),
+        .cam_valid_i              (cam_valid_i),
         .mshr_cam_line_i          (mshr_cam_line_i),
         .mshr_cam_hit_o           (mshr_cam_hit_o),
         .mshr_cam_idx_o           (mshr_cam_idx_o),
@@ -240,6 +242,7 @@ module mxl_slice_miss #(
     mxl_block_miss1 u_block (
         .clk_i                    (clk_i),
         .rst_ni                   (rst_ni),
+        .cam_valid_i              (cam_valid_i),
         .mshr_cam_line_i          (mshr_cam_line_i),
         .mshr_cam_hit_o           (mshr_cam_hit_o),
         .mshr_cam_idx_o           (mshr_cam_idx_o),
