@@ -249,11 +249,12 @@ Pipeline
      - Work
    * - S0
      - Source arbitration, same-set interlock, tag and NRU address, CAM of
-       the MSHRs, write-back buffer, write-pending table, poison table and
-       replay queue.
+       the poison table and replay queue. The line goes to the miss side,
+       which searches the MSHRs, write-back buffer and write-pending table.
    * - S1
      - Second cycle of the tag RAM. The stage is merged from the registered
-       older-source and younger-source candidates.
+       older-source and younger-source candidates and takes the miss side's
+       registered search results.
    * - S2
      - Parity check, tag compare, hit way, hazard result, victim choice.
    * - S3
@@ -316,14 +317,18 @@ loop from S3 back into S2 in the same cycle. We keep that with these rules:
 - The tag RAM has one port. S2 registers whether S3 may write the tag row,
   conservatively for any request that might, and S0 issues nothing in the
   cycle that request is in S3.
-- A request takes its CAM result in the cycle it leaves S0. S3 acts on that
-  result and on the state the matched entry has in S3.
+- A request takes its CAM result in the cycle it leaves S0. The miss side
+  registers the result of its three tables, so the pipeline reads it in S1,
+  but it is the state of the S0 cycle. S3 acts on that result and on the
+  state the matched entry has in S3.
 - An MSHR, write-back or write-pending entry matched by a request in S0 to
   S3 is not freed or reused until that request leaves S3. A write-pending
   entry whose B has come back is released at the end of the cycle in which
   the last request that matched it leaves S3. That request, if it replays to
   wait for the B, is woken by the release instead of waiting for a B that
-  has already come.
+  has already come. The miss side pins the entry of the request in S1 from
+  its own registered result, and the pipeline pins those of S2 and S3. A
+  release reaches the replay queue one cycle after the entry is freed.
 - An MSHR closes to merging when the first fill beat arrives, which is
   when its merge buffer is first read for the install. A read or write
   reaching S3 after that replays, then hits, or fetches again if the fill
@@ -588,6 +593,49 @@ A line is therefore in at most one of a dirty valid way, an MSHR, the buffer
 or the table, a clean copy in a way equals any write-back of it in flight, and
 memory never sees two transactions for one line at once.
 
+Miss side boundary
+~~~~~~~~~~~~~~~~~~
+
+The miss side (``mxl_slice_miss``) is a hard block of the layout build. No
+input reaches one of its outputs in the same cycle, so each of its paths fits
+one port budget alone. The outputs below were combinational before and now
+leave from registers. The entry views, tag passes, fill work, data reads,
+memory requests and maintenance outputs were registered already.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 35 25
+
+   * - Outputs
+     - Register holds
+     - Used in
+   * - ``mshr_cam_hit_o``, ``mshr_cam_idx_o``, ``mshr_reserved_o``,
+       ``wbb_cam_hit_o``, ``wbb_cam_idx_o``, ``wpt_cam_hit_o``,
+       ``wpt_cam_idx_o``
+     - Search of the S0 line (``cam_valid_i`` marks a request that goes)
+     - S1
+   * - ``mshr_free_o``, ``wbb_free_o``, ``wpt_free_o``
+     - Entries freed in the cycle before
+     - Replay queue
+   * - ``mb_held_o``
+     - Held flag of the half named in D1, with that cycle's allocation and
+       merge-buffer write applied
+     - D2
+   * - ``wbb_rd_poison_o``
+     - Poison bits of the entry read in D0
+     - D2, through one more register
+   * - ``mshr_err_valid_o``, ``mshr_err_o``, ``wb_err_valid_o``,
+       ``wb_err_o``
+     - Error record of a failed memory return
+     - Error-record merger, one cycle later
+   * - ``mem_wbeat_valid_o``, ``mem_wbeat_o``
+     - Output register of the beat queue RAM
+     - Memory port
+
+The search reads the S0 line and the pins of S2 and S3 in the same cycle,
+which leaves an input-to-register path in the block. None of these changes
+adds a cycle to a read hit.
+
 ECC and scrubbing
 ~~~~~~~~~~~~~~~~~
 
@@ -662,7 +710,21 @@ oldest write is past the write age, the port holds new reads until that
 write's data is accepted, which also covers a memory that serves R ahead of
 W on a shared data path. On the slice side, reads and writes wait for the
 port in separate registers and are offered in turn, so a read the port
-cannot take never blocks a write behind it. R and B are always accepted, because fill data lands in the MSHR
+cannot take never blocks a write behind it.
+
+The W beats of a write are read from the merge buffer or the write-back
+buffer once the port has pulled the write, and wait in a 16-entry beat queue
+in a 1R1W RAM. The RAM's command and write data come from registers, so a
+beat takes three cycles from the decision to read it to the RAM's output
+register, which is the offer to the port. Sixteen entries cover the seven
+cycles from a pop to the beat that refills its entry, so the queue keeps up
+with a beat per cycle. If the port leaves the head waiting while a later read
+is about to land on it, the queue reads again from the head, one read at a
+time, until the port takes it. The offer may therefore be withdrawn before it
+is taken. The port allows that, because it takes a beat only with its own
+ready and never waits for a beat to stay.
+
+R and B are always accepted, because fill data lands in the MSHR
 merge buffer and B only frees a table entry. The return path to a slice
 takes one R beat or one B per cycle, so a B that arrives with an R beat for
 the same slice waits in a per-slice queue and goes one cycle later, or later
