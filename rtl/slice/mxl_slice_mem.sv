@@ -324,18 +324,20 @@ module mxl_slice_mem #(
   // SOURCE READS
   // Pulls are counted. The head write reads half 0 then half 1 from its RAM,
   // and a half without merged bytes goes out with no strobes and no read.
-  logic     [     PullW-1:0] pulls_q;
-  logic                      half_q;
-  logic                      rd_try;
-  logic                      rd_needs_ram;
-  logic                      rd_go;
-  beat_rd_t                  rd_pipe_q       [2];
-  logic     [           1:0] rd_pipe_valid_q;
-  logic     [BeatCountW-1:0] beats_held;
-  logic     [BeatCountW-1:0] beats_coming;
-  beat_t                     beat_in;
+  logic      [     PullW-1:0] pulls_q;
+  logic                       half_q;
+  logic                       rd_try;
+  logic                       rd_needs_ram;
+  logic                       rd_go;
+  beat_rd_t                   rd_pipe_q                                      [2];
+  logic      [           1:0] rd_pipe_valid_q;
+  beat_ptr_t                  beats_written;  // in the RAM and not yet taken
+  logic      [BeatCountW-1:0] beats_held;
+  logic      [BeatCountW-1:0] beats_coming;
+  beat_t                      beat_in;
 
-  assign beats_held = BeatCountW'(beat_ptr_t'(beat_wr_ptr_q - beat_head_ptr_q));
+  assign beats_written = beat_wr_ptr_q - beat_head_ptr_q;
+  assign beats_held = BeatCountW'(beats_written);
   assign beats_coming = BeatCountW'(rd_pipe_valid_q[0]) + BeatCountW'(rd_pipe_valid_q[1]) +
       BeatCountW'(beat_wr_valid_q);
   assign rd_try = pull_valid && pulls_q != '0 &&
@@ -513,11 +515,16 @@ module mxl_slice_mem #(
   assert property (rd_valid_q && offer_write |=> !offer_write);
   a_beat_room :
   assert property (beat_wr_valid_q |-> beats_held < BeatCountW'(BeatDepth));
+  beat_ptr_t beats_read_ahead;
+  beat_ptr_t beats_readable;
+
+  assign beats_read_ahead = beat_next_ptr_q - beat_head_ptr_q;
+  assign beats_readable   = beat_written - beat_head_ptr_q;
+
   a_beat_read_queued :
-  assert property (beat_rd_go |-> beat_ptr_t'(beat_next_ptr_q - beat_head_ptr_q) <
-                   beat_ptr_t'(beat_written - beat_head_ptr_q));
+  assert property (beat_rd_go |-> beats_read_ahead < beats_readable);
   a_beat_next_from_head :
-  assert property (beat_ptr_t'(beat_next_ptr_q - beat_head_ptr_q) <= beat_ptr_t'(BeatDepth));
+  assert property (beats_read_ahead <= beats_written);
   a_pull_known :
   assert property (mem_wpull_i |-> pulls_q < PullW'(Cfg.MemWrDepth));
   a_pulls_match :
