@@ -99,6 +99,20 @@ $(addprefix synth-layout-,$(syn_layout_variants)): synth-layout-%:
 	$(SYN_FLOW) $(call syn_layout_unit,$*) $(call syn_report,layout_$*)
 	python3 syn/summary.py layout_$*=$(SYN_WORK)/layout_$*.rpt || test $$? -eq 2
 
+# Every path from an input to an output of a unit synthesized by its
+# synth-layout target, worst slack per pair of ports. A hard block must have
+# none, so the target fails when one is listed.
+.PHONY: $(addprefix io-paths-,$(syn_layout_variants))
+
+$(addprefix io-paths-,$(syn_layout_variants)): io-paths-%:
+	rm -f $(SYN_WORK)/layout_$*.io
+	$(SYN_FLOW) $(call syn_layout_unit,$*) MXL_REPORT=$(SYN_WORK)/layout_$*.io \
+	  RUN_SCRIPT=$(CURDIR)/syn/io_paths.tcl RUN_LOG_NAME_STEM=mxl_io run
+	grep -q '^END$$' $(SYN_WORK)/layout_$*.io
+	if grep -q '^io ' $(SYN_WORK)/layout_$*.io; then \
+	  grep '^io ' $(SYN_WORK)/layout_$*.io | sort -n -k 2; false; \
+	else echo "layout_$*: no path from an input to an output"; fi
+
 # With SYNTH_HIERARCHICAL=1 the cells and flops are also listed per unit.
 synth-layout:
 	rm -f $(SYN_WORK)/layout.rpt
