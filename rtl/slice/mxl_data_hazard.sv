@@ -20,6 +20,7 @@ module mxl_data_hazard #(
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                      head_blocked_o,
     output logic                      fill_blocked_o,
+    output logic                      merge_in_flight_o,     // to any merge buffer
     output logic   [             2:0] reads_in_flight_o
 );
 
@@ -67,6 +68,16 @@ module mxl_data_hazard #(
 
   assign head_blocked_o = blocked(head_micro_i);
   assign fill_blocked_o = blocked(fill_micro_i);
+
+  always_comb begin
+    merge_in_flight_o = 1'b0;
+    for (int unsigned stage = 0; stage < 3; stage++) begin
+      if ((stage_valid_i[stage] && stage_wr[stage].space == LocMb) ||
+          (side_valid_i[stage] && side_wr[stage].space == LocMb)) begin
+        merge_in_flight_o = 1'b1;
+      end
+    end
+  end
 
   // CHECKS THAT MAY RETRY
   always_comb begin

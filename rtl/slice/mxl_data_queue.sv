@@ -16,11 +16,11 @@ module mxl_data_queue #(
     output logic [RoomW-1:0]           op_room_o,
     // HEAD AND THE OP BEHIND IT
     output logic                       head_valid_o,
-    output logic                       head_bypass_o,   // head is the booking of this cycle
+    output logic                       head_bypass_o,       // head is the booking of this cycle
     output op_t                        head_op_o,
     output logic [OpIdW-1:0]           head_id_o,
     input  logic                       head_take_i,
-    input  logic                       second_take_i,   // finished, leaves with the head
+    input  logic                       second_take_i,       // finished, leaves with the head
     output logic                       pop_o,
     output logic                       second_valid_o,
     output op_t                        second_op_o,
@@ -31,7 +31,8 @@ module mxl_data_queue #(
     output logic [      1:0]           query_all_o,
     input  logic [ SetW-1:0]           fill_set_i,
     input  logic [ WayW-1:0]           fill_way_i,
-    output logic                       fill_conflict_o
+    output logic                       fill_conflict_o,
+    output logic                       fill_any_conflict_o  // on any set and way
 );
 
   import mxl_slice_pkg::*;
@@ -144,14 +145,19 @@ module mxl_data_queue #(
   end
 
   // FILL ORDER
+  function automatic logic fill_waits(op_e kind, logic victim);
+    return victim || kind == OpRead || kind == OpWrite || kind == OpScrub;
+  endfunction
+
   always_comb begin
-    fill_conflict_o = 1'b0;
+    fill_conflict_o     = 1'b0;
+    fill_any_conflict_o = 1'b0;
     for (int unsigned slot = 0; slot < QueueDepth; slot++) begin
-      if (queue_valid_q[slot] && queue_q[slot].op.set == fill_set_i &&
-          queue_q[slot].op.way == fill_way_i &&
-          (queue_q[slot].op.victim || queue_q[slot].op.kind == OpRead ||
-           queue_q[slot].op.kind == OpWrite || queue_q[slot].op.kind == OpScrub)) begin
-        fill_conflict_o = 1'b1;
+      if (queue_valid_q[slot] && fill_waits(queue_q[slot].op.kind, queue_q[slot].op.victim)) begin
+        fill_any_conflict_o = 1'b1;
+        if (queue_q[slot].op.set == fill_set_i && queue_q[slot].op.way == fill_way_i) begin
+          fill_conflict_o = 1'b1;
+        end
       end
     end
   end

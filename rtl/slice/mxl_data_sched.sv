@@ -111,6 +111,14 @@ module mxl_data_sched #(
     logic [OpIdW-1:0] id;
   } entry_t;
 
+  // FILL SEEN
+  // The miss side keeps offering a fill it could not hand over, so the fill
+  // of the last cycle tells which set, way and merge buffer the fill of this
+  // cycle needs. The fill window is then decided from registers alone, and
+  // no path runs from the fill input to its ready.
+  logic               fill_seen_valid_q;
+  micro_t             fill_seen_q;
+
   // OP QUEUE
   logic               head_valid;
   logic               bypass;
@@ -126,33 +134,35 @@ module mxl_data_sched #(
   logic   [      1:0] queue_hit;
   logic   [      1:0] queue_all;
   logic               queue_fill_conflict;
+  logic               queue_fill_any_conflict;
   logic   [      3:0] done_steps_q;  // steps of the head already issued
 
   mxl_data_queue #(
       .Cfg (Cfg),
       .op_t(op_t)
   ) u_queue (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .op_valid_i     (op_valid_i),
-      .op_i           (op_i),
-      .op_room_o      (op_room_o),
-      .head_valid_o   (head_valid),
-      .head_bypass_o  (bypass),
-      .head_op_o      (head_op),
-      .head_id_o      (head_id),
-      .head_take_i    (head_take),
-      .second_take_i  (second_take),
-      .pop_o          (pop),
-      .second_valid_o (second_valid),
-      .second_op_o    (second_op),
-      .second_id_o    (second_id),
-      .query_set_i    (query_set_i),
-      .query_hit_o    (queue_hit),
-      .query_all_o    (queue_all),
-      .fill_set_i     (fill_micro_i.op.set),
-      .fill_way_i     (fill_micro_i.op.way),
-      .fill_conflict_o(queue_fill_conflict)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .op_valid_i         (op_valid_i),
+      .op_i               (op_i),
+      .op_room_o          (op_room_o),
+      .head_valid_o       (head_valid),
+      .head_bypass_o      (bypass),
+      .head_op_o          (head_op),
+      .head_id_o          (head_id),
+      .head_take_i        (head_take),
+      .second_take_i      (second_take),
+      .pop_o              (pop),
+      .second_valid_o     (second_valid),
+      .second_op_o        (second_op),
+      .second_id_o        (second_id),
+      .query_set_i        (query_set_i),
+      .query_hit_o        (queue_hit),
+      .query_all_o        (queue_all),
+      .fill_set_i         (fill_seen_q.op.set),
+      .fill_way_i         (fill_seen_q.op.way),
+      .fill_conflict_o    (queue_fill_conflict),
+      .fill_any_conflict_o(queue_fill_any_conflict)
   );
 
   assign head = entry_t'{op: head_op, id: head_id};
@@ -315,7 +325,18 @@ module mxl_data_sched #(
   // HAZARDS
   logic         head_blocked;
   logic         fill_blocked;
+  logic         merge_in_flight;
   logic   [2:0] reads_in_flight;
+  micro_t       fill_seen_merged;
+
+  // A fill may start to merge written bytes while it waits, so the seen
+  // install is checked as if it did.
+  always_comb begin
+    fill_seen_merged = fill_seen_q;
+    if (fill_seen_q.kind == MicroFill) begin
+      fill_seen_merged.merged = 1'b1;
+    end
+  end
 
   mxl_data_hazard #(
       .Cfg    (Cfg),
@@ -327,9 +348,10 @@ module mxl_data_sched #(
       .side_i           (side_q),
       .rsp_room_i       (rsp_room_i),
       .head_micro_i     (head_micro),
-      .fill_micro_i     (fill_micro_i),
+      .fill_micro_i     (fill_seen_merged),
       .head_blocked_o   (head_blocked),
       .fill_blocked_o   (fill_blocked),
+      .merge_in_flight_o(merge_in_flight),
       .reads_in_flight_o(reads_in_flight)
   );
 
@@ -337,9 +359,17 @@ module mxl_data_sched #(
     return kind == MicroDsRead || kind == MicroDsWrite || kind == MicroDsRmw || kind == MicroScrub;
   endfunction
 
-  // A fill must not pass older booked work on its way and set.
-  logic fill_conflict;
-  assign fill_conflict = queue_fill_conflict && fill_micro_i.kind == MicroFill;
+  // FILL WINDOW
+  // A fill must not pass older booked work on its way and set. A fill that
+  // was not seen last cycle may be any fill, so it waits for a queue with no
+  // such work, no merge in flight and room on every port.
+  logic fill_open;
+  logic fill_open_seen;
+  logic fill_open_any;
+
+  assign fill_open_seen = !(queue_fill_conflict && fill_seen_q.kind == MicroFill) && !fill_blocked;
+  assign fill_open_any = !queue_fill_any_conflict && !merge_in_flight && (&rsp_room_i);
+  assign fill_open = fill_seen_valid_q ? fill_open_seen : fill_open_any;
 
   // ISSUE
   // The head lane takes any access. The write lane takes a fill, a write half
@@ -374,7 +404,7 @@ module mxl_data_sched #(
 
   // A booking that arrives with an empty queue is not in the conflict search
   // yet, so the fill is not placed beside it on the same way.
-  assign fill_ok = fill_valid_i && !fill_conflict && !fill_blocked;
+  assign fill_ok = fill_valid_i && fill_open;
   assign fill_beside = fill_ok && fill_micro_i.kind == MicroFill && head_ok && head_reads &&
       !(bypass && head.op.set == fill_micro_i.op.set && head.op.way == fill_micro_i.op.way);
   assign fill_go = fill_ok;
@@ -389,8 +419,22 @@ module mxl_data_sched #(
   assign side_issue = fill_beside || own_go || second_go;
   assign side_micro = fill_beside ? fill_micro_i : (own_go ? own_micro : second_micro);
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_seen_valid_q <= 1'b0;
+    end else begin
+      fill_seen_valid_q <= fill_valid_i && !fill_go;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fill_valid_i) begin
+      fill_seen_q <= fill_micro_i;
+    end
+  end
+
   // QUEUE UPDATE
-  assign head_take = head_killed || head_done;
+  assign head_take   = head_killed || head_done;
   assign second_take = second_done_q || (second_go && second_started_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -621,6 +665,13 @@ module mxl_data_sched #(
   assert property (!(&rd_next));
   a_fill_hazard_free :
   assert property (fill_ready_o |-> fill_valid_i);
+  a_fill_seen_held :
+  assert property (fill_seen_valid_q |-> fill_valid_i && fill_micro_i.kind == fill_seen_q.kind &&
+                   fill_micro_i.half == fill_seen_q.half && fill_micro_i.rsp == fill_seen_q.rsp &&
+                   fill_micro_i.op.set == fill_seen_q.op.set &&
+                   fill_micro_i.op.way == fill_seen_q.op.way &&
+                   fill_micro_i.op.port == fill_seen_q.op.port &&
+                   fill_micro_i.op.mshr_idx == fill_seen_q.op.mshr_idx);
   a_side_beside_read :
   assert property (side_issue |-> head_go && head_reads);
   a_side_quiet :
