@@ -51,14 +51,29 @@ module mxl_slice_events #(
       .count_o    (hit_count)
   );
 
+  // The merged event leaves from a register, so the pipeline's events reach
+  // the counters one cycle after S3.
+  event_t event_d;
+  event_t event_q;
+
   always_comb begin
-    event_o = pipe_event_i;
+    event_d = pipe_event_i;
     if (hit_pop) begin
-      event_o.hit = 1'b1;
-      event_o.part = hit_head.part;
-      event_o.pf_hit = hit_head.pf;
+      event_d.hit = 1'b1;
+      event_d.part = hit_head.part;
+      event_d.pf_hit = hit_head.pf;
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_q <= '0;
+    end else begin
+      event_q <= event_d;
+    end
+  end
+
+  assign event_o = event_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
