@@ -84,10 +84,13 @@ module mxl_mem_port #(
     logic [$clog2(ReadDepth+1)-1:0] rd_count;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Ready depends on the kind, so a full write queue never blocks reads.
-    assign slice_req_ready_o[s] = slice_req_i[s].write ? wr_room[s] : rd_room;
-    assign rd_push = slice_req_valid_i[s] && !slice_req_i[s].write && rd_room;
-    assign wr_push[s] = slice_req_valid_i[s] && slice_req_i[s].write && wr_room[s];
+    // Ready is taken from both queues' state and not from the kind offered,
+    // so no path runs from the request to its ready. A full write queue
+    // therefore holds reads back until one write has issued, and a full read
+    // queue holds writes back.
+    assign slice_req_ready_o[s] = rd_room && wr_room[s];
+    assign rd_push = slice_req_valid_i[s] && slice_req_ready_o[s] && !slice_req_i[s].write;
+    assign wr_push[s] = slice_req_valid_i[s] && slice_req_ready_o[s] && slice_req_i[s].write;
 
     mxl_fifo #(
         .T    (mem_req_t),
