@@ -95,6 +95,23 @@ module mxl_maint #(
     endcase
   end
 
+  // BROADCAST FIELDS ON THE OUTPUT PATHS
+  // The block's outputs are driven from registers only, so the fields that
+  // steer the slice commands are taken a cycle late. The hash mode never
+  // changes during an operation, and Begin waits for Settle cycles anyway.
+  logic               hash_plain_q;
+  logic [NumWays-1:0] way_disable_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hash_plain_q  <= 1'b0;
+      way_disable_q <= '0;
+    end else begin
+      hash_plain_q  <= cfg_i.hash_plain;
+      way_disable_q <= cfg_i.way_disable;
+    end
+  end
+
   // SLICE COMMANDS
   slice_t                 line_slice;
   logic   [NumSlices-1:0] sent_now;
@@ -102,7 +119,7 @@ module mxl_maint #(
   logic   [NumSlices-1:0] done_now;
   logic                   line_sent;
 
-  assign line_slice = mxl_slice_of(line_q, cfg_i.hash_plain);
+  assign line_slice = mxl_slice_of(line_q, hash_plain_q);
 
   always_comb begin
     slice_cmd_o       = '0;
@@ -133,7 +150,7 @@ module mxl_maint #(
 
   // A way-disable walk starts only once the slices allocate nothing into its
   // ways, which the broadcast shows a few cycles after the register write.
-  assign cfg_seen  = scope_q != ScopeWayDisable || (ways_q & ~cfg_i.way_disable) == '0;
+  assign cfg_seen  = scope_q != ScopeWayDisable || (ways_q & ~way_disable_q) == '0;
   assign sent_now  = sent_q | (slice_valid_o & slice_ready_i);
   assign all_sent  = &sent_now;
   assign done_now  = done_q | slice_done_i;
@@ -230,7 +247,10 @@ module mxl_maint #(
   // WAY POWER
   // A way whose walk completed stays off until its disable bit clears. It is
   // then held out of allocation for the wake time, because its data macros
-  // start from unknown contents and need that long to power up.
+  // start from unknown contents and need that long to power up. The hold
+  // covers every walked way, not only the waking ones, so it does not depend
+  // on this cycle's broadcast. A walked way that is not waking is disabled
+  // anyway.
   logic [NumWays-1:0] waking;
   logic               finish_disable;
 
@@ -255,7 +275,7 @@ module mxl_maint #(
     end
   end
 
-  assign way_hold_o = hold_q | waking;
+  assign way_hold_o = hold_q | walked_q;
 
   for (genvar g = 0; g < PwrGroups; g++) begin : g_pwr
     assign pwr_down_o[g] = &walked_q[g*GroupWays+:GroupWays];
