@@ -460,6 +460,21 @@ merge read, once D2 has corrected the old data. Fills take free write slots
 ahead of new work, because an MSHR frees only after its fill is in the
 array.
 
+The miss side offers one fill access at a time and moves on only when the
+data side takes it, and the data side takes a fill only in the cycle it
+issues it. The data side is a hard block of the layout, so its fill ready is
+decided from registers and not from the offer:
+
+- An offer that was not taken stays offered, so the fill of the last cycle
+  names the set, way, merge buffer and port of this cycle's fill. The ready
+  then applies the checks of the issue rules to it.
+- A fill that was not offered in the last cycle can be any fill. It is taken
+  only while the op queue holds no read, write, scrub or victim move, no
+  merge write is in D0 to D2 and every port has response room. Otherwise it
+  is checked exactly one cycle later.
+- An install is checked as if it merged written bytes, because a write may
+  merge into its half while it waits.
+
 The scheduler has two issue lanes, so that one half can be read while the
 other is written:
 
@@ -662,7 +677,10 @@ oldest write is past the write age, the port holds new reads until that
 write's data is accepted, which also covers a memory that serves R ahead of
 W on a shared data path. On the slice side, reads and writes wait for the
 port in separate registers and are offered in turn, so a read the port
-cannot take never blocks a write behind it. R and B are always accepted, because fill data lands in the MSHR
+cannot take never blocks a write behind it. The port's ready to a slice is
+taken from the state of both of that slice's queues, not from the kind on
+offer, so that the port has no path from an input to an output. A slice
+therefore waits while either of its queues at the port is full. R and B are always accepted, because fill data lands in the MSHR
 merge buffer and B only frees a table entry. The return path to a slice
 takes one R beat or one B per cycle, so a B that arrives with an R beat for
 the same slice waits in a per-slice queue and goes one cycle later, or later
@@ -763,7 +781,12 @@ the last set, after which no line of the range is left cached.
 
 Way disable first removes the way from allocation, then walks it with clean
 and invalidate, then marks it off. ``pwr_down_o`` of a pair of ways rises
-only when both are off. A partition-table write that shrinks a mask or a
+only when both are off. A walked way stays out of allocation until the wake
+time has passed after its disable bit clears. The engine holds every walked
+way, not only the waking ones, so that its hold output comes from registers.
+A walked way whose bit is still set is disabled in any case. The engine also
+reads the hash mode and the disable bits of its slice commands a cycle late,
+from registers, for the same reason. A partition-table write that shrinks a mask or a
 quota starts a trim walk, which cleans and invalidates the partition's lines
 outside the new mask and, per slice, past the new quota.
 
@@ -783,7 +806,8 @@ Every slice sends hit, miss, eviction, prefetch and prefetch-hit events with
 their partition to the control unit. Hit events of reads and of partial
 writes to clean lines are sent after the data check, some cycles after the
 lookup, because the check can still turn the hit into a miss and the piece
-must count once.
+must count once. The data side merges them with the pipeline's events and
+sends the result from a register, a cycle after S3.
 
 The control unit registers the events of all slices, then sums them per
 partition and kind (0 to 8 in a cycle) into a register. Each sum is added to

@@ -67,6 +67,7 @@ Each register's build state is given in `doc/interface.rst`.
 | `make synth` | synthesis and timing on ASAP7: the full-size slice, its timing model, then the whole block with eight slices as that model (outside CI, about 50 minutes); `make synth-UNIT` takes one unit alone |
 | `make synth-layout` | synthesis of the layout build with cells and flops per unit; `make synth-layout-UNIT` takes one unit, or one part of the slice, at layout sizes |
 | `make slice-shell` | regenerates `syn/mxl_slice_shell.sv`, the slice's stand-in for the block run, from the slice's ports; `make lint` fails when it is out of date |
+| `make io-paths-UNIT` | every path from an input to an output of a unit's last `make synth-layout-UNIT` netlist, failing if there is one (outside CI) |
 | `make pnr-BLOCK` | one hard block of the layout build (13 blocks, for example `pnr-mem_port`) placed and routed alone to its abstract, then signed off at both corners (outside CI) |
 | `make pnr` | every block of the layout build, each signed off alone; `make pnr-top` then places the blocks and routes the top with the flow's `BLOCKS` (outside CI) |
 | `make block-views` | regenerates the block tops and unit shells in `syn/blocks` from the elaborated layout build; `make lint` fails when they are out of date |
@@ -97,8 +98,8 @@ target is also in the known-issues list.
 | Idle read hit, AR handshake to first R beat | at most 16 cycles | 13 cycles, best and worst | `make test-top_perf_latency` |
 | Hit bandwidth, four ports, 64-beat reads over 4 MB | at least 115 B/cycle | 127.3 B/cycle | `make test-top_perf_hit_bw` |
 | Hit bandwidth, one port | at least 30 B/cycle | 31.8 B/cycle | `make test-top_perf_hit_bw_one` |
-| Miss bandwidth, each memory port busy | at least 85% | 97.5% or more on every port | `make test-top_perf_miss_bw` |
-| Demand reads turned into hits by the prefetcher | at least 75% | 97.8% from the counters, 98.1% from the harness | `make test-top_perf_miss_bw` |
+| Miss bandwidth, each memory port busy | at least 85% | 94.6% on every port | `make test-top_perf_miss_bw` |
+| Demand reads turned into hits by the prefetcher | at least 75% | 97.6% from the counters, 97.8% from the harness | `make test-top_perf_miss_bw` |
 | Fitting-class hit rate beside a stream in one partition | at least 15 points above normal insertion (the specification's limit) | 98.9% under dueling against 66.7% with normal insertion (seeds 1 to 3) | `make test-top_duel_fitting_stream` |
 | The same with the prefetcher off | as above | 99.3% under dueling against 80.9% with normal insertion (seeds 1 to 3) | `make test-top_duel_fitting_stream_pf_off` |
 | Bursts held by one port, reads against slow memory, writes with B held, mixed, with exclusives | 64 | 64 in each case, seeds 1 to 3 | `make test-top_outstanding_reads`, `_writes`, `_mixed`, `_exclusive` |
@@ -134,7 +135,7 @@ with separate minimum and maximum delays on every port and the clock at
 ## Known issues
 
 - The slice misses 600 MHz: `make synth-slice` gave -378.3 ps on revision 4299fee, from `req_valid_i` under the 500 ps input budget to the tag macro address, and was not run again on this revision, whose scrubber, quota recount and range walk add logic to the slice. A registered source stage that gives every tag and NRU macro input its own register, with the decision split from its checks, meets 600 MHz in `make synth-slice` (+18.4 ps, register to register +158.8 ps, on a branch) but is not in this revision. With it, `make test-top_perf_miss_bw` falls from 97.6% to 70% busy, because the test's four ports stream buffers 256 MB apart, so each slice receives the four ports' lines of one set together, and the same-set interlock then spaces them five cycles apart instead of four (with the bases offset by 128 KB a port the same RTL gives 96.4%). Before that stage can land, a request held by the interlock must wait off the slice input so that other sets go by, or the set index must be hashed.
-- `make pnr` has laid out one of the layout build's 13 hard blocks, the memory port (`make pnr-mem_port`, signed off clean at both corners). The other blocks and the top assembly (`make pnr-top`) have not been run. The pipeline block has input-to-output paths that fail the two port budgets (`walk_pass_i` to `op_o`, -354.1 ps in `make synth-layout-pipe`), and the data side (+49.9 ps), miss side (+165.1 ps) and ingress (+195.0 ps) have thin margins before wires. The slice's error-record merger queues, the memory-side beat queue, the quota counts and the MSHR fields read by index are still flops.
+- `make pnr` has laid out one of the layout build's 13 hard blocks, the memory port (`make pnr-mem_port`, signed off clean at both corners). The other blocks and the top assembly (`make pnr-top`) have not been run. The pipeline block has input-to-output paths that fail the two port budgets (`walk_pass_i` to `op_o`, -354.1 ps in `make synth-layout-pipe`), and the miss side (+165.1 ps) and ingress (+195.0 ps) have thin margins before wires. The data side keeps two such paths, the pipeline's S0 query (+302.7 ps) and one gate from `fill_valid_i` to `fill_ready_o`, which need changes in the pipeline and the miss side (`make io-paths-data`). The crossbar, memory port, control, exclusive monitor and maintenance engine have none (`make io-paths-UNIT`). The memory port was laid out before its request ready was registered. The slice's error-record merger queues, the memory-side beat queue, the quota counts and the MSHR fields read by index are still flops.
 - The minimum input delay at hard-block ports is 200 ps. At 40 ps, clock-tree synthesis of the memory port block stopped at the resizer's buffer limit while fixing hold. The value is optimistic at the fast corner, so hold between blocks must be checked in `make pnr-top`.
 - The whole block misses 600 MHz by 45.3 ps in `make synth` on revision 4299fee, from the crossbar's request output register into the slice's `req_valid_i`, whose timing model carries the slice's own path to its tag macros. It was not run again on this revision. The reorder buffer alone now has +240.7 ps (`make synth-rob`). The slice model hides the slice's own register-to-register failures from the block run.
 - `make synth` times the block with the slice as a slow-corner timing model, so hold between units is not checked before layout. Every `make synth` synthesizes the slice again.
