@@ -267,15 +267,15 @@ module mxl_ingress #(
   end
 
   // WRITE INTAKE
-  track_t                    track;
-  logic                      wreq_valid;
-  xbar_req_t                 wreq_head;
-  logic                      wreq_ready;
-  logic                      wr_grant;
-  logic                      piece_done;
-  track_t                    piece_track;
-  logic      [LineBytes-1:0] piece_strb;
-  logic                      beat_final;
+  track_t    track;
+  logic      wreq_valid;
+  xbar_req_t wreq_head;
+  logic      wreq_ready;
+  logic      wr_grant;
+  logic      piece_done;
+  track_t    piece_track;
+  logic      piece_sent;
+  logic      beat_final;
 
   mxl_ingress_write #(
       .Cfg         (Cfg),
@@ -305,7 +305,7 @@ module mxl_ingress #(
       .wreq_ready_i       (wr_grant),
       .piece_valid_o      (piece_done),
       .piece_track_o      (piece_track),
-      .piece_strb_o       (piece_strb),
+      .piece_sent_o       (piece_sent),
       .piece_final_o      (beat_final)
   );
 
@@ -412,7 +412,7 @@ module mxl_ingress #(
       .track_id_i   (axi_req_i.aw.id),
       .piece_valid_i(piece_done),
       .piece_track_i(piece_track),
-      .piece_sent_i (piece_strb != '0),
+      .piece_sent_i (piece_sent),
       .piece_final_i(beat_final),
       .rsp_valid_i  (rsp_valid_i),
       .rsp_i        (rsp_i),

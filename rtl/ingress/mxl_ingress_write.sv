@@ -34,7 +34,7 @@ module mxl_ingress_write #(
     input  logic                            wreq_ready_i,
     output logic                            piece_valid_o,
     output logic        [   TrackWidth-1:0] piece_track_o,
-    output logic        [Cfg.LineBytes-1:0] piece_strb_o,
+    output logic                            piece_sent_o,         // the piece has a strobe set
     output logic                            piece_final_o
 );
 
@@ -161,6 +161,7 @@ module mxl_ingress_write #(
   logic [HalfBytes-1:0] beat_strb;
   logic piece_done;
   logic [LineBytes-1:0] piece_strb;
+  logic piece_sent;
 
   logic asm_wr_q;
   logic asm_rd_q;
@@ -234,6 +235,10 @@ module mxl_ingress_write #(
     end
   end
 
+  // Earlier beats are reduced from the buffer, so the OR tree does not wait
+  // for this beat's lanes.
+  assign piece_sent = (beat_strb != '0) || (piece_open && (asm_strb_q[asm_wr_q] != '0));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_started_q  <= 1'b0;
@@ -283,10 +288,10 @@ module mxl_ingress_write #(
   // the AW head and the splitter off their path. The piece's flits leave the
   // assembly buffer no earlier than that cycle, so its acknowledgement cannot
   // overtake the count.
-  logic                   report_valid_q;
-  track_t                 report_track_q;
-  logic   [LineBytes-1:0] report_strb_q;
-  logic                   report_final_q;
+  logic   report_valid_q;
+  track_t report_track_q;
+  logic   report_sent_q;
+  logic   report_final_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -299,14 +304,14 @@ module mxl_ingress_write #(
   always_ff @(posedge clk_i) begin
     if (piece_done) begin
       report_track_q <= aw_head.track;
-      report_strb_q  <= piece_strb;
+      report_sent_q  <= piece_sent;
       report_final_q <= beat_final;
     end
   end
 
   assign piece_valid_o = report_valid_q;
   assign piece_track_o = report_track_q;
-  assign piece_strb_o  = report_strb_q;
+  assign piece_sent_o  = report_sent_q;
   assign piece_final_o = report_final_q;
 
   // FLIT SEND
@@ -432,6 +437,8 @@ module mxl_ingress_write #(
   assert property (wreq_count <= FifoCountWidth'(WreqFifoDepth));
   a_aw_queue_empty :
   assert property (aw_queue_empty == (aw_queue_count == '0));
+  a_piece_sent :
+  assert property (piece_done |-> piece_sent == (piece_strb != '0));
   a_wr_strb_in_mask :
   assert property (w_fire && !piece_open |-> (piece_strb & ~wr_mask) == '0);
   a_wreq_taken_when_valid :
