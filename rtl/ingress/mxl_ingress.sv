@@ -23,7 +23,7 @@ module mxl_ingress #(
     input  logic                            rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     input  logic                            enable_i,
-    // Only the hash mode of the broadcast is read here
+    // Only the hash mode and the prefetch enable are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input  cfg_bcast_t                      cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -72,7 +72,9 @@ module mxl_ingress #(
   // ACCEPTANCE
   // Ready is held low in reset, while the slices initialize, and at the
   // outstanding limit. The last free transaction goes to AR and AW in turn.
-  logic                         live_q;
+  // The enable is registered here, so that no path runs from it to the
+  // ready outputs, and the port opens and closes a cycle after it.
+  logic                         open_q;
   logic     [TxnCountWidth-1:0] txn_count_q;
   logic                         last_to_aw_q;
   logic                         at_last;
@@ -95,8 +97,8 @@ module mxl_ingress #(
   assign at_last  = (txn_count_q == MaxTxns - 1'b1);
   assign ar_room  = (txn_count_q < MaxTxns - 1'b1) || (at_last && !last_to_aw_q);
   assign aw_room  = (txn_count_q < MaxTxns - 1'b1) || (at_last && last_to_aw_q);
-  assign ar_ready = live_q && enable_i && ar_fifo_ready && ar_room;
-  assign aw_ready = live_q && enable_i && aw_fifo_ready && aw_room;
+  assign ar_ready = open_q && ar_fifo_ready && ar_room;
+  assign aw_ready = open_q && aw_fifo_ready && aw_room;
   assign ar_fire  = axi_req_i.ar_valid && ar_ready;
   assign aw_fire  = axi_req_i.aw_valid && aw_ready;
   assign r_done   = r_valid && axi_req_i.r_ready && r_beat.last;
@@ -104,11 +106,11 @@ module mxl_ingress #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      live_q       <= 1'b0;
+      open_q       <= 1'b0;
       txn_count_q  <= '0;
       last_to_aw_q <= 1'b0;
     end else begin
-      live_q <= 1'b1;
+      open_q <= enable_i;
       txn_count_q <= txn_count_q + TxnCountWidth'(ar_fire) + TxnCountWidth'(aw_fire)
                    - TxnCountWidth'(r_done) - TxnCountWidth'(b_done);
       if (at_last) begin
@@ -288,7 +290,7 @@ module mxl_ingress #(
   ) u_write (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .accept_i           (live_q && enable_i),
+      .accept_i           (open_q),
       .cfg_i              (cfg_i),
       .aw_valid_i         (aw_fire),
       .aw_i               (axi_req_i.aw),
@@ -309,6 +311,35 @@ module mxl_ingress #(
       .piece_final_o      (beat_final)
   );
 
+  // PREFETCH INPUT
+  // A prefetch waits here a cycle with its slice, so that pf_ready_o comes
+  // from flops only. The prefetcher is a block of its own in the layout.
+  // A prefetch taken while the prefetcher is disabled is dropped.
+  logic    pf_valid_q;
+  pf_req_t pf_q;
+  slice_t  pf_slice_q;
+  logic    pf_grant;
+
+  assign pf_grant   = pf_valid_q && open_q && cfg_i.pf_enable && req_credit_ok[pf_slice_q];
+  assign pf_ready_o = open_q && (!pf_valid_q || req_credit_ok[pf_slice_q]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pf_valid_q <= 1'b0;
+    end else if (!cfg_i.pf_enable) begin
+      pf_valid_q <= 1'b0;
+    end else if (pf_ready_o) begin
+      pf_valid_q <= pf_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pf_valid_i && pf_ready_o) begin
+      pf_q       <= pf_i;
+      pf_slice_q <= mxl_pkg::mxl_slice_of(pf_i.line, cfg_i.hash_plain);
+    end
+  end
+
   // REQUEST ISSUE
   // A prefetch goes ahead of demand pieces, because demand of a hitting
   // stream takes every other cycle and a prefetcher that only had the idle
@@ -320,18 +351,12 @@ module mxl_ingress #(
   xbar_req_t xbar_req_q;
   xbar_req_t rd_req;
   xbar_req_t pf_req;
-  slice_t    pf_slice;
-  logic      pf_grant;
-
-  assign pf_slice   = mxl_pkg::mxl_slice_of(pf_i.line, cfg_i.hash_plain);
-  assign pf_ready_o = live_q && enable_i && req_credit_ok[pf_slice];
-  assign pf_grant   = pf_valid_i && pf_ready_o;
 
   assign wreq_ready = wreq_valid && req_credit_ok[wreq_head.slice];
   assign rd_grant   = rd_ready && !pf_grant && (!wreq_ready || !prefer_wr_q);
   assign wr_grant   = wreq_ready && !pf_grant && (!rd_ready || prefer_wr_q);
   assign req_issue  = rd_grant || wr_grant || pf_grant;
-  assign req_slice  = rd_grant ? rd_slice : wr_grant ? wreq_head.slice : pf_slice;
+  assign req_slice  = rd_grant ? rd_slice : wr_grant ? wreq_head.slice : pf_slice_q;
 
   always_comb begin
     rd_req                            = '0;
@@ -350,12 +375,12 @@ module mxl_ingress #(
 
   always_comb begin
     pf_req           = '0;
-    pf_req.slice     = pf_slice;
+    pf_req.slice     = pf_slice_q;
     pf_req.req.op    = mxl_pkg::ReqPrefetch;
-    pf_req.req.line  = pf_i.line;
+    pf_req.req.line  = pf_q.line;
     pf_req.req.port  = mxl_pkg::PortW'(PortIdx);
     pf_req.req.mask  = '1;
-    pf_req.req.part  = pf_i.part;
+    pf_req.req.part  = pf_q.part;
     pf_req.req.alloc = 1'b1;
   end
 
@@ -460,11 +485,13 @@ module mxl_ingress #(
   a_b_stable :
   assert property (b_valid && !axi_req_i.b_ready |=> b_valid && $stable(b_resp));
   a_gate_ar :
-  assert property (!enable_i |-> !ar_ready);
+  assert property (!enable_i |=> !ar_ready);
   a_gate_aw :
-  assert property (!enable_i |-> !aw_ready);
+  assert property (!enable_i |=> !aw_ready);
   a_gate_w :
-  assert property (!enable_i |-> !w_ready);
+  assert property (!enable_i |=> !w_ready);
+  a_gate_pf :
+  assert property (!enable_i |=> !pf_ready_o && !pf_grant);
 
   // Outstanding bursts and credits
   a_txn_limit :
@@ -486,7 +513,11 @@ module mxl_ingress #(
   a_one_grant :
   assert property ($onehot0({rd_grant, wr_grant, pf_grant}));
   a_pf_first :
-  assert property (pf_valid_i && pf_ready_o |-> !rd_grant && !wr_grant);
+  assert property (pf_grant |-> !rd_grant && !wr_grant);
+  a_pf_held :
+  assert property (pf_valid_q && !pf_grant && cfg_i.pf_enable |=> pf_valid_q);
+  a_pf_held_stable :
+  assert property (pf_valid_q && !pf_grant && cfg_i.pf_enable |=> $stable({pf_q, pf_slice_q}));
   for (genvar slice = 0; slice < NumSlices; slice++) begin : g_credit
     a_req_credit_max :
     assert property (req_credit_q[slice] <= ReqCreditWidth'(Cfg.XbarReqDepth));

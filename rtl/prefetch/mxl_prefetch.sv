@@ -306,6 +306,10 @@ module mxl_prefetch #(
   // stream that takes every other request cycle of the port. The port sends a
   // prefetch ahead of a demand piece, and the third cycle is left to demand.
   // While throttled, one request leaves every ProbeGap cycles.
+  //
+  // The valid is not gated by the enable, so that no path runs from the
+  // configuration input to pf_valid_o. A request can then leave in the cycle
+  // that the enable falls, and the port drops it.
   logic [GapWidth-1:0] gap_q;
   logic [         1:0] sent_q;  // requests taken in the last two cycles
   logic                spaced;
@@ -325,7 +329,7 @@ module mxl_prefetch #(
   end
 
   assign spaced     = throttled ? (gap_q == '0) : (sent_q != 2'b11);
-  assign pf_valid_o = out_valid_q && enable && spaced;
+  assign pf_valid_o = out_valid_q && spaced;
   assign pf_o       = out_q;
   assign out_take   = pf_valid_o && pf_ready_i;
 
@@ -371,7 +375,7 @@ module mxl_prefetch #(
   a_pick_room :
   assert property (pick_valid |-> stream_q[pick_idx].ahead < cfg_i.pf_distance);
   a_pf_stable :
-  assert property (pf_valid_o && !pf_ready_i |=> !cfg_i.pf_enable || (pf_valid_o && $stable(pf_o)));
+  assert property (pf_valid_o && !pf_ready_i && enable |=> pf_valid_o && $stable(pf_o));
   a_pf_spacing :
   assert property (out_take && $past(out_take) |=> !pf_valid_o);
   a_disabled_quiet :

@@ -138,6 +138,7 @@ class IngressBench {
 
   // Stimulus
   bool enable_ = false;
+  bool open_ = false;  // enable_ of the last cycle, which the port acts on
   uint64_t enable_toggle_ = 60;
   std::deque<Ax> ar_q_;
   std::deque<Ax> aw_q_;
@@ -169,6 +170,8 @@ class IngressBench {
   std::array<unsigned, kSlices> wdata_fifo_{};
   std::array<unsigned, kSlices> req_credit_due_{};
   std::array<unsigned, kSlices> wdata_credit_due_{};
+  std::array<unsigned, kSlices> req_credit_{};  // as the port counts them this cycle
+  uint32_t req_credit_given_ = 0;
   std::vector<Rsp> rsps_;
   std::map<unsigned, unsigned> slot_pending_;  // read slot to undelivered beats
   unsigned groups_ = 0;
@@ -179,6 +182,8 @@ class IngressBench {
   uint64_t pf_line_ = 0;
   unsigned pf_part_ = 0;
   std::deque<std::pair<uint64_t, unsigned>> exp_pf_;
+  uint64_t pf_taken_cycle_ = 0;  // of the last prefetch taken
+  bool pf_due_ = false;  // a prefetch is held with its credit, so it issues this cycle
   uint64_t pf_count_ = 0;
   uint64_t trains_ = 0;
 
@@ -305,6 +310,7 @@ void IngressBench::on_request() {
   const unsigned slice = dut_->req_slice_o;
   if (req_fifo_[slice].size() >= kReqDepth) error("request beyond the credits of a slice");
   req_fifo_[slice].push_back(0);
+  req_credit_[slice]--;
   if (dut_->req_port_o != kPort) error("request port field");
 
   // A read trains the prefetcher as it leaves, and nothing else does
@@ -316,7 +322,7 @@ void IngressBench::on_request() {
   }
   trains_ += train;
   if (dut_->req_op_o == 2) {
-    if (exp_pf_.empty()) {
+    if (exp_pf_.empty() || !pf_due_) {
       error("unexpected prefetch request");
       return;
     }
@@ -328,7 +334,7 @@ void IngressBench::on_request() {
     if (dut_->req_mask_o != ~uint64_t{0} || !dut_->req_alloc_o || dut_->req_excl_o) error("prefetch fields");
     return;
   }
-  if (!exp_pf_.empty()) error("prefetch taken but not sent");
+  if (pf_due_) error("prefetch held with a credit but not sent");
   const bool write = dut_->req_op_o == 1;
   if (dut_->req_op_o > 1) error("request opcode");
   std::deque<ExpectReq>& q = write ? exp_wr_ : exp_rd_;
@@ -540,6 +546,7 @@ void IngressBench::step() {
     }
   }
   dut_->req_credit_i = req_credit;
+  req_credit_given_ = req_credit;
   dut_->wdata_credit_i = wdata_credit;
   drive_rsp();
 
@@ -555,8 +562,8 @@ void IngressBench::step() {
   dut_->eval();
 
   // Handshakes of this cycle
-  if (!enable_ && (dut_->ar_ready_o || dut_->aw_ready_o || dut_->w_ready_o)) {
-    error("ready while enable_i is low");
+  if (!open_ && (dut_->ar_ready_o || dut_->aw_ready_o || dut_->w_ready_o)) {
+    error("ready while enable_i was low in the last cycle");
   }
   if (dut_->ar_valid_i && dut_->ar_ready_o) {
     const Ax a = ar_q_.front();
@@ -631,12 +638,21 @@ void IngressBench::step() {
     w_q_.pop_front();
     w_shown_ = false;
   }
-  if (!dut_->req_valid_o && !exp_pf_.empty()) error("prefetch taken but not sent");
+  if (!dut_->req_valid_o && pf_due_) error("prefetch held with a credit but not sent");
   if (!dut_->req_valid_o && dut_->pf_train_valid_o) error("training without a read request");
   if (dut_->req_valid_o) on_request();
+
+  // A prefetch waits a cycle in the port, then goes ahead of demand once its
+  // slice has a credit.
+  pf_due_ = false;
+  if (!exp_pf_.empty() && pf_taken_cycle_ < cycle_ && open_) {
+    const unsigned slice = axi::slice_of(exp_pf_.back().first, hash_plain_, kSliceBits, kLineBits);
+    pf_due_ = req_credit_[slice] != 0;
+  }
   if (pf_shown_ && dut_->pf_ready_o) {
-    if (!enable_) error("prefetch taken while enable_i is low");
+    if (!open_) error("prefetch taken while enable_i was low in the last cycle");
     exp_pf_.push_back({pf_line_, pf_part_});
+    pf_taken_cycle_ = cycle_;
     pf_shown_ = false;
   }
   if (dut_->wdata_valid_o) on_flit();
@@ -644,6 +660,8 @@ void IngressBench::step() {
   if (dut_->b_valid_o && dut_->b_ready_i) on_b();
 
   if (outstanding_ > kMaxTxns) error("more than 64 bursts accepted");
+  for (unsigned s = 0; s < kSlices; s++) req_credit_[s] += (req_credit_given_ >> s) & 1;
+  open_ = enable_;
   tick();
   if (cycle_ - last_progress_ > kStallLimit && !idle()) {
     error("no progress for " + std::to_string(kStallLimit) + " cycles");
@@ -838,6 +856,9 @@ void IngressBench::reset_mid_traffic() {
   wdata_fifo_.fill(0);
   req_credit_due_.fill(0);
   wdata_credit_due_.fill(0);
+  req_credit_.fill(kReqDepth);
+  pf_due_ = false;
+  open_ = false;
   rsps_.clear();
   slot_pending_.clear();
   for (WriteBurst& wb : wbursts_) wb.done = true;
@@ -856,11 +877,16 @@ void IngressBench::reset_mid_traffic() {
 }
 
 int IngressBench::run() {
+  // The reset falls after the first evaluation, so the flops see it as
+  // asserted asynchronously.
   dut_->clk_i = 0;
-  dut_->rst_ni = 0;
+  dut_->rst_ni = 1;
   dut_->enable_i = 0;
   dut_->hash_plain_i = hash_plain_;
   dut_->eval();
+  dut_->rst_ni = 0;
+  dut_->eval();
+  req_credit_.fill(kReqDepth);
   // Requests are shown during reset; none may be taken.
   ar_q_.push_back(random_ax());
   for (unsigned n = 0; n < 5; n++) {

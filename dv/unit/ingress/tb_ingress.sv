@@ -94,6 +94,7 @@ module tb_ingress
   always_comb begin
     cfg              = '0;
     cfg.hash_plain   = hash_plain_i;
+    cfg.pf_enable    = 1'b1;
 
     axi_req          = '0;
     axi_req.aw_valid = aw_valid_i;

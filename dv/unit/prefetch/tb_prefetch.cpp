@@ -71,6 +71,7 @@ class Bench {
   }
 
   void set_enable(bool enable) {
+    disabled_now_ = enabled_ && !enable;
     enabled_ = enable;
     dut_->pf_enable_i = enable;
     if (!enable) model_.disable();
@@ -95,7 +96,8 @@ class Bench {
     dut_->train_part_i = train ? train->part : static_cast<uint32_t>(h_.below(partitions_));
     dut_->train_id_i = train ? train->id : static_cast<uint32_t>(h_.below(16));
     dut_->eval();
-    if (dut_->pf_valid_o && dut_->pf_ready_i) {
+    // A request taken in the cycle that the enable falls is dropped by the port
+    if (dut_->pf_valid_o && dut_->pf_ready_i && !disabled_now_) {
       const uint64_t line = dut_->pf_line_o;
       seen_.push_back(line);
       const uint64_t gap = h_.cycle() - last_sent_;
@@ -122,6 +124,7 @@ class Bench {
     const bool taken = dut_->pf_valid_o && dut_->pf_ready_i;
     const uint32_t sum = balance_ + 2 * alloc;
     balance_ = sum > kBalanceMax ? kBalanceMax - taken : sum != 0 ? sum - taken : 0;
+    disabled_now_ = false;
     clock();
   }
 
@@ -174,6 +177,7 @@ class Bench {
   uint32_t partitions_ = 0;
   uint32_t distance_ = kDefaultDistance;
   bool enabled_ = true;
+  bool disabled_now_ = false;  // the enable fell in this cycle
   double ready_chance_ = 1.0;
   std::vector<uint64_t> seen_;
   uint64_t last_sent_ = kNever;
