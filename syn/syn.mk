@@ -99,6 +99,19 @@ $(addprefix synth-layout-,$(syn_layout_variants)): synth-layout-%:
 	$(SYN_FLOW) $(call syn_layout_unit,$*) $(call syn_report,layout_$*)
 	python3 syn/summary.py layout_$*=$(SYN_WORK)/layout_$*.rpt || test $$? -eq 2
 
+# A unit laid out as a hard block meets its input and output budgets alone,
+# so no path may run from an input port to an output port without a
+# register. This lists each pair of buses that has one, from the netlist of
+# make synth-layout-UNIT, and fails if there is any.
+.PHONY: $(addprefix port-paths-,$(syn_layout_variants))
+
+$(addprefix port-paths-,$(syn_layout_variants)): port-paths-%:
+	rm -f $(SYN_WORK)/layout_$*_ports.rpt
+	$(SYN_FLOW) $(call syn_layout_unit,$*) MXL_REPORT=$(SYN_WORK)/layout_$*_ports.rpt \
+	  RUN_SCRIPT=$(CURDIR)/syn/port_paths.tcl RUN_LOG_NAME_STEM=mxl_port_paths run
+	cat $(SYN_WORK)/layout_$*_ports.rpt
+	grep -qx 'count 0' $(SYN_WORK)/layout_$*_ports.rpt
+
 # With SYNTH_HIERARCHICAL=1 the cells and flops are also listed per unit.
 synth-layout:
 	rm -f $(SYN_WORK)/layout.rpt
