@@ -167,11 +167,24 @@ response. Write trackers are taken from a free list and kept in a list per
 ID, and any list head whose burst is complete may send its B, so a write
 waiting on memory holds back only the later writes of its own ID.
 
+The write side reports each finished piece to the trackers one cycle after
+its last W beat. The report carries the tracker, a last-piece flag and one
+bit that says whether the piece has any strobe set. A piece without strobes
+is dropped at the port and never acknowledged, so the tracker does not count
+it.
+
 Two flags are kept beside the counts they summarize, so that the widest
 choices of the ROB start from registers. Each tracker has a flag for a zero
 pending count, which feeds the 64-way B arbiter, and each slot a flag for a
 one-beat piece, which ends a piece that the start arbiter picks without
 going through its beat count.
+
+The ingress and the prefetcher are hard blocks of the layout build, so
+neither has a path from an input port to an output port without a register
+between them. The ingress registers the enable that the top raises once
+every slice has initialized, so its ready outputs follow the enable one
+cycle later. The AR queue bypass runs from the AXI port into registers of
+the ingress and stays inside the block.
 
 Crossbar
 --------
@@ -716,10 +729,12 @@ is kept per entry.
   only kept level with it. Every cycle it lost to a slice without credit
   was then lost for good, and demand settled on lines whose fills were
   still in flight.
-- The ingress hashes the prefetch line and takes it, ahead of any read or
-  write piece, when its slice has a request credit. The prefetch leaves on
-  the same request register as demand pieces, with the prefetch opcode and
-  no ROB slot.
+- The ingress takes a prefetch into a one-entry register together with its
+  hashed slice. From there it issues ahead of any read or write piece once
+  its slice has a request credit, and a new prefetch is taken in the same
+  cycle. The prefetch leaves on the same request register as demand pieces,
+  with the prefetch opcode and no ROB slot. While ``PF_CTRL.ENABLE`` is 0
+  the ingress drops the prefetch it holds and any it takes.
 
 Maintenance engine
 ------------------

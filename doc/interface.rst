@@ -1086,9 +1086,9 @@ After the internal reset ends, each slice clears its tag and NRU arrays, one
 set per cycle. The subordinate ports keep ``aw_ready``, ``w_ready`` and
 ``ar_ready`` low until every slice has finished, which is at most
 ``NumSets + 76`` cycles after ``rst_ni`` rises (1,100 cycles in the full
-build, 140 in the layout build). ``STATUS.INIT_DONE`` rises at the same time.
-The first AR or AW presented is accepted in the first cycle that the ready
-rises and is served normally. The APB port accepts accesses as soon as the
+build, 140 in the layout build). ``STATUS.INIT_DONE`` rises one cycle
+earlier. The first AR or AW presented is accepted in the first cycle that the
+ready rises and is served normally. The APB port accepts accesses as soon as the
 internal reset ends, including during tag initialisation. An access started
 earlier waits with ``pready`` low and completes within 6 cycles after
 ``rst_ni`` rises. The data arrays are not cleared, because nothing reads an

@@ -109,7 +109,7 @@ target is also in the known-issues list.
 | Crossbar at full size | fits the slice's cell budget | 263,416 cells, +226.1 ps | `make synth-xbar` |
 | Control with counters, setup slack | 0 ps or more | +281.5 ps, 22,119 cells (an earlier revision) | `make synth-ctrl` |
 | Prefetcher, setup slack | 0 ps or more | +80.4 ps (an earlier revision) | `make synth-prefetch` |
-| Ingress with reorder buffer and 64-burst queues, setup slack | 0 ps or more | +23.2 ps, 49,209 cells; register to register +165.1 ps | `make synth-ingress` |
+| Ingress with reorder buffer and 64-burst queues, setup slack | 0 ps or more | +16.5 ps, 48,376 cells; register to register +158.7 ps | `make synth-ingress` |
 | Reorder buffer alone, setup slack | 0 ps or more | +240.7 ps, 32,801 cells | `make synth-rob` |
 | Memory port, exclusive monitor, setup slack | 0 ps or more | +430.9 ps, +370.1 ps (an earlier revision) | `make synth-mem_port`, `synth-excl` |
 | Layout build synthesized flat | no limit (layout goes by blocks) | 256,375 cells and 247 macros | `make synth-layout` |
@@ -138,7 +138,7 @@ with separate minimum and maximum delays on every port and the clock at
 - The minimum input delay at hard-block ports is 200 ps. At 40 ps, clock-tree synthesis of the memory port block stopped at the resizer's buffer limit while fixing hold. The value is optimistic at the fast corner, so hold between blocks must be checked in `make pnr-top`.
 - The whole block misses 600 MHz by 45.3 ps in `make synth` on revision 4299fee, from the crossbar's request output register into the slice's `req_valid_i`, whose timing model carries the slice's own path to its tag macros. It was not run again on this revision. The reorder buffer alone now has +240.7 ps (`make synth-rob`). The slice model hides the slice's own register-to-register failures from the block run.
 - `make synth` times the block with the slice as a slow-corner timing model, so hold between units is not checked before layout. Every `make synth` synthesizes the slice again.
-- The ingress meets 600 MHz with +23.2 ps, on the AR input into the splitter's address register under the 500 ps input budget (`make synth-ingress`), so it has little margin before placement.
+- The ingress meets 600 MHz with +16.5 ps, on the AR input into the splitter's address register under the 500 ps input budget (`make synth-ingress`), so it has little margin before placement.
 - A read-modify-write half never issues beside another access, and a write behind a head write is not paired, because the data store takes one write per cycle. `make test-top_perf_mixed_rw` did not move with the wider pairing, because that test has no partial writes and uses the data store at about half its rate.
 - A slice whose per-port response queue is fully booked holds its data-store queue until that port's credits return, because write acknowledgements share the queue (review case X2). Nothing bounds how many acknowledgements one port can have waiting, so a separate store would only move the stall.
 - A write that finds the slice's merged-write store nearly full (under two of its 96 entries free) waits in the replay queue for its fill, then hits. The store keeps each write's whole response target, about 14 bits where 9 would do. The merged writes of one MSHR are acknowledged one per cycle, so the MSHR is freed that many cycles after its fill.
