@@ -108,7 +108,7 @@ target is also in the known-issues list.
 | Whole 8 MB block with the slices as their timing model, setup slack | 0 ps or more | -45.3 ps on revision 4299fee, from the crossbar's output register into the slice's `req_valid_i` (missed); not run again | `make synth` |
 | Crossbar at full size | fits the slice's cell budget | 263,416 cells, +226.1 ps | `make synth-xbar` |
 | Control with counters, setup slack | 0 ps or more | +281.5 ps, 22,119 cells (an earlier revision) | `make synth-ctrl` |
-| Prefetcher, setup slack | 0 ps or more | +80.4 ps (an earlier revision) | `make synth-prefetch` |
+| Prefetcher, setup slack | 0 ps or more | +50.8 ps, 10,341 cells; register to register +424.9 ps | `make synth-prefetch` |
 | Ingress with reorder buffer and 64-burst queues, setup slack | 0 ps or more | +16.5 ps, 48,376 cells; register to register +158.7 ps | `make synth-ingress` |
 | Reorder buffer alone, setup slack | 0 ps or more | +240.7 ps, 32,801 cells | `make synth-rob` |
 | Memory port, exclusive monitor, setup slack | 0 ps or more | +430.9 ps, +370.1 ps (an earlier revision) | `make synth-mem_port`, `synth-excl` |
