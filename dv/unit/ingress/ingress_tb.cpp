@@ -183,8 +183,11 @@ class IngressBench {
   unsigned pf_part_ = 0;
   std::deque<std::pair<uint64_t, unsigned>> exp_pf_;
   uint64_t pf_taken_cycle_ = 0;  // of the last prefetch taken
+  bool pf_enable_ = true;
+  uint64_t pf_toggle_ = 3000;
   bool pf_due_ = false;  // a prefetch is held with its credit, so it issues this cycle
   uint64_t pf_count_ = 0;
+  uint64_t pf_dropped_ = 0;
   uint64_t trains_ = 0;
 
   // Counts
@@ -487,6 +490,13 @@ void IngressBench::step() {
   }
   dut_->enable_i = enable_;
 
+  // The prefetcher is disabled now and then, and the port drops its prefetch
+  if (cycle_ >= pf_toggle_) {
+    pf_enable_ = !pf_enable_;
+    pf_toggle_ = cycle_ + (pf_enable_ ? 500 + rng_() % 2000 : 1 + rng_() % 20);
+  }
+  dut_->pf_enable_i = pf_enable_;
+
   if (!ar_shown_ && !ar_q_.empty() && coin() < 0.6) ar_shown_ = true;
   if (!aw_shown_ && !aw_q_.empty() && coin() < 0.6) aw_shown_ = true;
   if (!w_shown_ && !w_q_.empty() && coin() < 0.8) w_shown_ = true;
@@ -645,14 +655,22 @@ void IngressBench::step() {
   // A prefetch waits a cycle in the port, then goes ahead of demand once its
   // slice has a credit.
   pf_due_ = false;
-  if (!exp_pf_.empty() && pf_taken_cycle_ < cycle_ && open_) {
+  if (!pf_enable_ && !exp_pf_.empty() && pf_taken_cycle_ < cycle_) {
+    exp_pf_.pop_back();
+    pf_dropped_++;
+  }
+  if (!exp_pf_.empty() && pf_taken_cycle_ < cycle_ && open_ && pf_enable_) {
     const unsigned slice = axi::slice_of(exp_pf_.back().first, hash_plain_, kSliceBits, kLineBits);
     pf_due_ = req_credit_[slice] != 0;
   }
   if (pf_shown_ && dut_->pf_ready_o) {
     if (!open_) error("prefetch taken while enable_i was low in the last cycle");
-    exp_pf_.push_back({pf_line_, pf_part_});
-    pf_taken_cycle_ = cycle_;
+    if (pf_enable_) {
+      exp_pf_.push_back({pf_line_, pf_part_});
+      pf_taken_cycle_ = cycle_;
+    } else {
+      pf_dropped_++;
+    }
     pf_shown_ = false;
   }
   if (dut_->wdata_valid_o) on_flit();
@@ -950,9 +968,10 @@ int IngressBench::run() {
               (unsigned long long)b_count_, resets_, errors_);
   if (cycle_ >= kMaxCycles) error("cycle watchdog expired");
   if (prefetch_) {
-    std::printf("ingress: %llu prefetches sent, %llu reads trained\n", (unsigned long long)pf_count_,
-                (unsigned long long)trains_);
+    std::printf("ingress: %llu prefetches sent, %llu dropped while disabled, %llu reads trained\n",
+                (unsigned long long)pf_count_, (unsigned long long)pf_dropped_, (unsigned long long)trains_);
     if (pf_count_ == 0 || trains_ == 0) error("no prefetch sent or no read trained");
+    if (pf_dropped_ == 0) error("no prefetch dropped while the prefetcher was disabled");
   }
   if (errors_ != 0 || ar_count_ == 0 || aw_count_ == 0 || null_pieces_ == 0 || resets_ == 0) {
     std::printf("FAIL\n");

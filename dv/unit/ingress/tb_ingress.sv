@@ -9,6 +9,7 @@ module tb_ingress
     input  logic                 rst_ni,
     input  logic                 enable_i,
     input  logic                 hash_plain_i,
+    input  logic                 pf_enable_i,
     input  logic                 aw_valid_i,
     input  logic [      IdW-1:0] aw_id_i,
     input  logic [    AddrW-1:0] aw_addr_i,
@@ -94,7 +95,7 @@ module tb_ingress
   always_comb begin
     cfg              = '0;
     cfg.hash_plain   = hash_plain_i;
-    cfg.pf_enable    = 1'b1;
+    cfg.pf_enable    = pf_enable_i;
 
     axi_req          = '0;
     axi_req.aw_valid = aw_valid_i;
