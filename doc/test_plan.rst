@@ -303,6 +303,42 @@ been run on every seed yet.
        for kind 0 and 64 for kind 6, no other kind counts, and the first
        record is of one of the two kinds.
      - written
+   * - ``top_errlog_record_fields``
+     - Each kind raised alone in a random slice, at an address with bit 39
+       set: kinds 0 to 2 with flipped check bits, so that the syndrome is
+       known, two bad tag entries in one set, fills, write-throughs and
+       write-backs failing with SLVERR and with DECERR, eight poisoned halves
+       and a ninth dirty victim in one slice, and a read of a poisoned half.
+       Every field of the record, way, syndrome and ``ERR_ADDR_HI`` included,
+       must match the error, with 0 in the fields its kind does not record.
+       The counts rise by exactly the errors raised, and ``IRQ_STATUS`` holds
+       exactly their bits.
+     - written
+   * - ``top_errlog_slices_flood``
+     - A lone corrected error is recorded first. Then every kind in every
+       slice goes in two waves back to back from all four ports: corrected,
+       clean and dirty uncorrectable halves, poisoned halves, bad tag
+       entries, failing fills, write-throughs and write-backs, and a ninth
+       dirty victim in a slice whose poison table is full. The record must
+       keep the lone error while it is held. It is then cleared at every
+       capture, and every record taken must be one injected error with all
+       its fields. Counts are exact per kind, ``IRQ_STATUS`` names exactly the
+       kinds raised, and no count or record arrives once the slices are idle.
+     - written
+   * - ``top_errlog_irq_flood``
+     - Corrected errors and failing fills from every slice with their causes
+       disabled. Between them, twelve probes of kinds 1, 5 and 7 one at a
+       time, each with only its own cause enabled: ``irq_o`` rises within 34
+       cycles of the R beat or B that shows the probe, falls within two cycles
+       of the write that clears the probe's bit, follows the enable of a
+       background bit, and stays low without a probe. Counts exact at the end.
+     - written
+   * - ``top_errlog_count_saturate``
+     - 64-beat reads over 32 dirty lines whose halves all hold two flipped
+       check bits, from every port at once. ``ERR_COUNT[2]`` is exactly 32,768
+       after 512 reads and 0xFFFF after 1,032, ``CLEAR_COUNTS`` empties it,
+       and three more reads count 192.
+     - written
    * - ``top_ecc_halves_random``
      - Reads, partial and full writes of halves and lines from every port
        over two sets of every slice, with more lines than ways, while single
