@@ -102,7 +102,7 @@ target is also in the known-issues list.
 | Fitting-class hit rate beside a stream in one partition | at least 15 points above normal insertion (the specification's limit) | 98.9% under dueling against 66.7% with normal insertion (seeds 1 to 3) | `make test-top_duel_fitting_stream` |
 | The same with the prefetcher off | as above | 99.3% under dueling against 80.9% with normal insertion (seeds 1 to 3) | `make test-top_duel_fitting_stream_pf_off` |
 | Bursts held by one port, reads against slow memory, writes with B held, mixed, with exclusives | 64 | 64 in each case, seeds 1 to 3 | `make test-top_outstanding_reads`, `_writes`, `_mixed`, `_exclusive` |
-| Two ports reading a resident set while two stream allocating writes | no target | read 63.8, write 61.6, total 125.4 B/cycle | `make test-top_perf_mixed_rw` |
+| Two ports reading a resident set while two stream allocating writes | no target | read 63.7, write 61.6, total 125.2 B/cycle | `make test-top_perf_mixed_rw` |
 | Slice non-macro cell area against its macro area | at most 20% | 6.2% (25,424 of 411,287 um2, before placement) on revision 4299fee; not run again | `make synth-slice` |
 | Slice setup slack at 600 MHz, slow corner | 0 ps or more | -378.3 ps on revision 4299fee, from `req_valid_i` under the 500 ps input budget to the tag macro address (missed); register to register -341.7 ps; not run again on this revision | `make synth-slice` |
 | Whole 8 MB block with the slices as their timing model, setup slack | 0 ps or more | -45.3 ps on revision 4299fee, from the crossbar's output register into the slice's `req_valid_i` (missed); not run again | `make synth` |
