@@ -99,7 +99,7 @@ target is also in the known-issues list.
 | Hit bandwidth, one port | at least 30 B/cycle | 31.8 B/cycle | `make test-top_perf_hit_bw_one` |
 | Miss bandwidth, each memory port busy | at least 85% | 96.6% or more on every port | `make test-top_perf_miss_bw` |
 | Demand reads turned into hits by the prefetcher | at least 75% | 98.0% from the counters, 97.9% from the harness | `make test-top_perf_miss_bw` |
-| Fitting-class hit rate beside a stream in one partition | at least 15 points above normal insertion (the specification's limit) | 98.9% under dueling against 66.7% with normal insertion (seeds 1 to 3) | `make test-top_duel_fitting_stream` |
+| Fitting-class hit rate beside a stream in one partition | at least 15 points above normal insertion (the specification's limit) | 98.9% under dueling against 66.6% with normal insertion (seeds 1 to 3) | `make test-top_duel_fitting_stream` |
 | The same with the prefetcher off | as above | 99.3% under dueling against 80.9% with normal insertion (seeds 1 to 3) | `make test-top_duel_fitting_stream_pf_off` |
 | Bursts held by one port, reads against slow memory, writes with B held, mixed, with exclusives | 64 | 64 in each case, seeds 1 to 3 | `make test-top_outstanding_reads`, `_writes`, `_mixed`, `_exclusive` |
 | Two ports reading a resident set while two stream allocating writes | no target | read 63.7, write 61.6, total 125.2 B/cycle | `make test-top_perf_mixed_rw` |
