@@ -339,6 +339,13 @@ been run on every seed yet.
        after 512 reads and 0xFFFF after 1,032, ``CLEAR_COUNTS`` empties it,
        and three more reads count 192.
      - written
+   * - ``top_errlog_clear_under_flood``
+     - Corrected and dirty uncorrectable halves in every slice read in 20
+       batches from all four ports, with ``CLEAR_COUNTS`` written between
+       batches at random. Each final count must be at least the number of
+       reads of its kind whose AR handshake followed the last clear, and at
+       most the number of reads of its kind. No other kind counts.
+     - written
    * - ``top_ecc_halves_random``
      - Reads, partial and full writes of halves and lines from every port
        over two sets of every slice, with more lines than ways, while single

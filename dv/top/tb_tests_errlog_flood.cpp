@@ -778,3 +778,74 @@ TOP_TEST(errlog_count_saturate) {
   expected[kDirtyUncorr] = 192;
   check_counts("errlog_count_saturate after the restart", read_counts(env), expected);
 }
+
+// CLEAR_COUNTS UNDER A FLOOD
+// Corrected and dirty uncorrectable halves in every slice are read again and
+// again from all four ports, in batches, while CLEAR_COUNTS is written between
+// batches at random moments.
+// A read whose AR handshake follows the last clear is detected after it, so
+// the final count of each kind must be at least the number of such reads.
+// The 32-cycle bound does not hold while errors wait in a slice, so the only
+// upper bound is the number of reads of the kind.
+TOP_TEST(errlog_clear_under_flood) {
+  env.apb_write(kRegPfCtrl, 0);
+  LinePool pool(env, 0x4200 + uint32_t(env.rng.below(0x100)) * 32);
+  std::vector<uint64_t> corrected, dirty_bad;
+  for (int slice = 0; slice < kSlices; slice++) {
+    for (int n = 0; n < 3; n++) corrected.push_back(pool.take(slice));
+    for (int n = 0; n < 2; n++) dirty_bad.push_back(pool.take(slice));
+  }
+  std::vector<bool> dirty;
+  for (size_t n = 0; n < corrected.size(); n++) dirty.push_back(env.rng.pct(50));
+  make_resident(env, corrected, dirty, 0);
+  make_resident(env, dirty_bad, std::vector<bool>(dirty_bad.size(), true), 0);
+  for (uint64_t addr : corrected) flip_data_bits(env, addr, 0, {kCheckBit + int(env.rng.below(10))});
+  for (uint64_t addr : dirty_bad) {
+    auto [first, second] = check_pair(env);
+    flip_data_bits(env, addr, 0, {kCheckBit + first, kCheckBit + second});
+    env.ecc_lines.insert(line_of(addr));
+  }
+  clear_log(env);
+
+  struct Sent {
+    TxnPtr read;
+    int kind;
+  };
+  std::vector<Sent> sent;
+  uint64_t clear_end = 0;
+  int clears = 0;
+  for (int batch = 0; batch < 20; batch++) {
+    for (int n = 0; n < 24; n++) {
+      bool bad = env.rng.pct(30);
+      uint64_t addr = bad ? dirty_bad[env.rng.below(dirty_bad.size())] : corrected[env.rng.below(corrected.size())];
+      auto read = line_read(addr, 0x2, uint32_t(n & 15));
+      sent.push_back({read, bad ? kDirtyUncorr : kCorrected});
+      push(env, int(env.rng.below(uint64_t(env.num_ports))), read);
+    }
+    env.run(10 + env.rng.below(70));
+    if (batch == 10 || (batch < 16 && env.rng.pct(40))) {
+      env.apb_write(kRegErrStatus, 1u << 31);
+      clear_end = env.now();
+      clears++;
+    }
+  }
+  env.drain();
+  env.run(kSettle);
+
+  Counts lower{}, upper{};
+  for (auto &item : sent) {
+    if (item.read->t_addr > clear_end) lower[item.kind]++;
+    upper[item.kind]++;
+  }
+  Counts seen = read_counts(env);
+  for (int kind : {kCorrected, kDirtyUncorr})
+    if (seen[kind] < lower[kind] || seen[kind] > upper[kind])
+      Log::error("errlog_clear_under_flood: ERR_COUNT[%d] is %u after %d clears, expected %u to %u", kind, seen[kind],
+                 clears, lower[kind], upper[kind]);
+  for (int kind = 0; kind < kKinds; kind++)
+    if (kind != kCorrected && kind != kDirtyUncorr && seen[kind])
+      Log::error("errlog_clear_under_flood: ERR_COUNT[%d] is %u, expected 0", kind, seen[kind]);
+  Log::info("errlog_clear_under_flood: %d clears, kind 0 %u in [%u, %u], kind 2 %u in [%u, %u]", clears,
+            seen[kCorrected], lower[kCorrected], upper[kCorrected], seen[kDirtyUncorr], lower[kDirtyUncorr],
+            upper[kDirtyUncorr]);
+}
