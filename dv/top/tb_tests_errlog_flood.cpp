@@ -56,7 +56,8 @@ struct Record {
   }
   std::string str() const {
     char text[128];
-    std::snprintf(text, sizeof text, "kind %d addr 0x%010llx slice %u set 0x%03x way %u half %u syndrome 0x%03x resp %u",
+    std::snprintf(text, sizeof text,
+                  "kind %d addr 0x%010llx slice %u set 0x%03x way %u half %u syndrome 0x%03x resp %u",
                   kind, (unsigned long long)addr, (loc >> 24) & 7, loc & 0x3FF, (loc >> 16) & 15, (loc >> 28) & 1,
                   info & 0x3FF, (info >> 16) & 3);
     return text;
@@ -212,7 +213,8 @@ void poison_halves(Env &env, const std::vector<uint64_t> &lines, const std::vect
     env.ecc_lines.insert(line_of(lines[n]));
   }
   for (size_t n = 0; n < lines.size(); n++)
-    push(env, int(n % uint64_t(env.num_ports)), line_write(env, same_set(lines[n], evict_tag), kOneWay, uint32_t(n & 15)));
+    push(env, int(n % uint64_t(env.num_ports)),
+         line_write(env, same_set(lines[n], evict_tag), kOneWay, uint32_t(n & 15)));
   env.drain();
 }
 
@@ -252,7 +254,10 @@ Flood plan_flood(Env &env, LinePool &pool, int full_slice) {
     for (int n = 0; n < 2; n++) dirty_bad.push_back(pool.take(slice));
     for (int n = 0; n < 2; n++) parity.push_back(pool.take(slice));
     int poison_count = slice == full_slice ? kPoisonEntries : 1 + int(env.rng.below(2));
-    for (int n = 0; n < poison_count; n++) poisoned.push_back(pool.take(slice)), poisoned_half.push_back(int(env.rng.below(2)));
+    for (int n = 0; n < poison_count; n++) {
+      poisoned.push_back(pool.take(slice));
+      poisoned_half.push_back(int(env.rng.below(2)));
+    }
     write_back.push_back(pool.take(slice));
   }
   uint64_t ninth = pool.take(full_slice);
@@ -298,7 +303,8 @@ Flood plan_flood(Env &env, LinePool &pool, int full_slice) {
     flood.expect(tag_record(addr, way), 1);
     flood.parity.push_back(addr);
   }
-  for (size_t n = 0; n < poisoned.size(); n++) flood.expect(poison_record(kPoisonRead, poisoned[n], poisoned_half[n]), 2);
+  for (size_t n = 0; n < poisoned.size(); n++)
+    flood.expect(poison_record(kPoisonRead, poisoned[n], poisoned_half[n]), 2);
   {
     int half = int(env.rng.below(2));
     auto [first, second] = check_pair(env);
@@ -335,7 +341,9 @@ Flood plan_flood(Env &env, LinePool &pool, int full_slice) {
 
   // Waves
   uint32_t id = 0;
-  auto read = [&](int wave, uint64_t addr, uint8_t cache) { flood.waves[wave].push_back(line_read(addr, cache, id++ & 15)); };
+  auto read = [&](int wave, uint64_t addr, uint8_t cache) {
+    flood.waves[wave].push_back(line_read(addr, cache, id++ & 15));
+  };
   for (int wave = 0; wave < 2; wave++) {
     for (uint64_t addr : corrected) read(wave, addr, 0x2);
     for (uint64_t addr : dirty_bad) read(wave, addr, 0x2);
@@ -345,7 +353,8 @@ Flood plan_flood(Env &env, LinePool &pool, int full_slice) {
   }
   for (uint64_t addr : clean_bad) read(0, addr, 0x2);
   for (uint64_t addr : parity) read(0, addr, 0x2);
-  for (uint64_t addr : write_back) flood.waves[0].push_back(line_write(env, same_set(addr, 0x1F100), kOneWay, id++ & 15));
+  for (uint64_t addr : write_back)
+    flood.waves[0].push_back(line_write(env, same_set(addr, 0x1F100), kOneWay, id++ & 15));
   flood.waves[0].push_back(line_write(env, same_set(ninth, 0x1F100), kOneWay, id++ & 15));
   for (auto &wave : flood.waves) std::shuffle(wave.begin(), wave.end(), env.rng.gen);
   return flood;
@@ -374,8 +383,8 @@ bool take_record(Env &env, const Flood &flood, const char *test, Record *taken) 
 }  // namespace
 
 // FIELDS OF EACH KIND
-// Every kind is raised alone, in a random slice and at an address above
-// 4 GB, and every field of the first-error record is compared, 0 where the
+// Every kind is raised alone, in a random slice and at an address with bit 39
+// set, and every field of the first-error record is compared, 0 where the
 // kind does not record it. Check-bit flips make the syndrome known: 1 << j
 // for one, and the two bits for two. The tag-parity case spoils two entries
 // of one set and expects the lower way and one count.
@@ -460,8 +469,8 @@ TOP_TEST(errlog_record_fields) {
     addr = pool.take(slice());
     env.mem->regions.push_back({addr, addr + kLineBytes, resp, false, true});
     push(env, port(), through_write(env, addr, 5));
-    check(resp == kSlverr ? "write-through SLVERR" : "write-through DECERR", {memory_record(kWriteThruResp, addr, resp)},
-          one(kWriteThruResp, 1));
+    check(resp == kSlverr ? "write-through SLVERR" : "write-through DECERR",
+          {memory_record(kWriteThruResp, addr, resp)}, one(kWriteThruResp, 1));
     env.mem->regions.clear();
 
     addr = pool.take(slice());
@@ -479,7 +488,10 @@ TOP_TEST(errlog_record_fields) {
   int full_slice = slice();
   std::vector<uint64_t> poisoned;
   std::vector<int> halves;
-  for (int n = 0; n < kPoisonEntries; n++) poisoned.push_back(pool.take(full_slice)), halves.push_back(int(env.rng.below(2)));
+  for (int n = 0; n < kPoisonEntries; n++) {
+    poisoned.push_back(pool.take(full_slice));
+    halves.push_back(int(env.rng.below(2)));
+  }
   poison_halves(env, poisoned, halves, 0x1E200);
   env.drain();
   env.run(kSettle);
@@ -498,7 +510,8 @@ TOP_TEST(errlog_record_fields) {
   both[kDirtyUncorr] = 1;
   both[kPoisonFull] = 1;
   check("ninth poisoned half",
-        {data_record(kDirtyUncorr, ninth, 0, half, 1u << first | 1u << second), poison_record(kPoisonFull, ninth, half)},
+        {data_record(kDirtyUncorr, ninth, 0, half, 1u << first | 1u << second),
+         poison_record(kPoisonFull, ninth, half)},
         both);
 
   size_t pick = env.rng.below(poisoned.size());
@@ -622,7 +635,8 @@ TOP_TEST(errlog_irq_flood) {
   std::vector<bool> dirty;
   for (size_t n = 0; n < corrected.size(); n++) dirty.push_back(env.rng.pct(50));
   make_resident(env, corrected, dirty, 0);
-  for (uint64_t addr : corrected) flip_data_bits(env, addr, int(env.rng.below(2)), {kCheckBit + int(env.rng.below(10))});
+  for (uint64_t addr : corrected)
+    flip_data_bits(env, addr, int(env.rng.below(2)), {kCheckBit + int(env.rng.below(10))});
 
   // Probe lines, each with its error in half 0 so that the first beat shows it
   const int rounds = 12;
