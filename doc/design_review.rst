@@ -517,3 +517,144 @@ one set no longer wait in line. These faults were shown.
        Holds of a few cycles (a data-store query, write data not yet in)
        keep the head.
      - ``test-top_range_hold_hits`` (passes)
+
+Registered hard-block boundaries
+--------------------------------
+
+A later change took every input-to-output path out of the hard blocks. The
+miss side now registers its search of the MSHRs, write-back buffer and
+write-pending table, its entry frees and its error records. The memory-side
+beat queue moved into a 1R1W RAM whose offer can be withdrawn, the memory
+port takes its ready from both of a slice's queues, the data side decides
+its fill ready and sends its events from registers, and the ingress
+registers its enable and holds a prefetch in a register of its own. We
+reviewed the changed plan from the requirements, the interface
+specification and the architecture and synthesis notes.
+
+The cases worked were an MSHR, write-back or write-pending entry freed while
+a request that matches it is in S0 or S1, a release and a request joining
+the replay queue in adjacent cycles, a fill beat and a merge in adjacent
+cycles, the beat queue withdrawing its offer in the middle of a burst,
+``PF_CTRL.ENABLE`` falling with prefetches in the prefetcher and the
+ingress, the first cycles after reset, and error records of two units one
+cycle apart. We also recounted the idle read hit, the error-log bound and
+the write path under W backpressure. These faults were shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 12 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - H1
+     - ``ERR_STATUS.VALID`` is 0. In cycle c a fill of line A in slice k
+       returns SLVERR and the MSHR file detects kind 6. In c + 1 the data
+       check of slice k finds a corrected error (kind 0) on a read hit.
+       The MSHR record now reaches the merger a cycle late, so both arrive
+       in c + 1, source 1 wins and kind 6 is owed. The log records kind 0
+       first. If a second fill (line C) fails in c + 1 and the data check
+       reports again in c + 2, kind 6 is owed twice with the fields of C,
+       and A's address never reaches the log. The specification keeps
+       detection order and lets a record be owed only when its slice
+       detects several errors in one cycle.
+     - Specification not met, not visible at the ports
+     - Reword the error-log section of the specification. Records of the
+       MSHR file and the write-pending table (kinds 6 to 8) and of the
+       other units (kinds 0 to 5) detected one cycle apart can reach the
+       log in either order, and the later one can be owed. Delaying the
+       other sources by a register instead would keep the text but add a
+       cycle to kinds 0 to 5 for an order that no port shows.
+     - ``test-top_errlog_flood`` already accepts either kind first. No
+       test can tell the detection order at the ports.
+   * - H2
+     - Slice k has 48 read misses outstanding at its memory port. Memory
+       returns a write-back B with SLVERR in cycle t, together with the
+       first of 96 R beats of slice k sent back to back. The return path
+       takes one R beat or one B per cycle and R goes first, so the B
+       reaches the write-pending table after t + 96 and kind 8 is counted
+       well after t + 32. The specification bounds it at 32 cycles from
+       the memory B handshake when no other error waits. The case does not
+       depend on this change, which adds one cycle to it.
+     - Specification not met (error-log latency)
+     - Either give the B of each slice a return lane of its own beside R,
+       or state the bound for kind 8 as 32 cycles plus one for every
+       R beat of the same slice that memory returns from the B handshake
+       until the B is taken. The slice of an R beat is in its ID, so the
+       second form can be checked at the ports.
+     - Not covered. ``test-top_errlog_latency`` raises kind 8 with no R
+       traffic.
+   * - H3
+     - Full build, ``WR_WATERMARK.HIGH`` set to 40 and ``LOW`` to 8, memory
+       takes one AR in four cycles on port p. Slice a of port p has 32
+       write-throughs waiting (write misses without the allocate hint),
+       which fill its write queue (``MemWrDepth``), while slice b of port p
+       streams read misses. Fewer than 40 writes wait and a read always
+       waits, so the port sends no write until the oldest has waited
+       ``WR_AGE.CYCLES`` (512). The port's ready to slice a is low because
+       its write queue is full, so a read miss of slice a can reach memory
+       up to 512 cycles later, while slice b's reads go on. The
+       specification lets reads go ahead of writes until the write age.
+       The layout
+       build reaches the same state with the reset values, because
+       ``MemWrDepth`` is 8 there and ``HIGH`` is 16.
+     - Performance, specification not met
+     - Give the port two request inputs from each slice, reads and writes,
+       each with the ready of its own queue. The slice already holds the
+       two kinds in separate registers, and each ready still comes from
+       registers only.
+     - Not covered
+   * - H4
+     - The synthesis note says twice that the idle read hit stays at 13
+       cycles (``make test-top_perf_latency``), for the registered
+       boundaries and for the ingress and prefetcher boundaries. The
+       architecture note counts 14 cycles, and the same target has
+       measured 14 at best and 15 at worst since Q3.
+     - Budget misstated, target met
+     - Correct both sentences to the measured figures. None of the
+       registered outputs is on the hit path, so the count of 14 stands.
+     - ``test-top_perf_latency``
+
+We found no fault in the rules for entries matched in S0 and S1. An entry
+matched by the search of the S0 cycle is not freed at the end of that cycle
+and is pinned by the miss side's own register in S1, and a free or release
+that needs a request to leave S4 cannot meet a younger request of the same
+line in S0, because the same-set interlock holds that request there. A
+request that replays in S4 is in the replay queue by the cycle in which the
+release of that cycle's free arrives, and one that joins in that cycle is
+woken. The registered held flag of a merge-buffer half includes the
+merge-buffer write of its own cycle, so two merges into one half one cycle
+apart still read each other's bytes.
+
+One question on fills was left open. The Hazards section closes an MSHR to
+merging when its first fill beat arrives, while the Data store section
+checks an install as if it merged written bytes because a write may merge
+into its half while the install waits. We could not tell from the notes
+which one holds, so we did not settle whether a write decided in S4 in the
+cycle that the install first reads the merge buffer can lose its bytes.
+The registered fill ready lets an install wait longer than before, and no
+test of the test plan aims at that cycle.
+
+A withdrawn beat-queue offer never reaches ``w_valid``. The memory port
+drives its W channel from its own register and takes a beat only with its
+own ready, and ``make io-paths-mem_port`` lists no pair from an input to an
+output. The write rate under W backpressure depends on the depth of that
+register, which the notes do not give. Every refused head costs the beat
+queue three cycles to read it again, so a one-entry W register facing a
+memory that lowers ``w_ready`` every other cycle would pass one beat in
+four cycles. No target covers write bandwidth.
+
+The prefetch cases follow the specification. A prefetch held or taken in
+the cycle that ``PF_CTRL.ENABLE`` falls is dropped by the ingress, and one
+that had already left the ingress was sent while the enable was 1. With the
+ingress enable registered, the first AR after reset is taken 1,028 cycles
+after ``rst_ni`` rises (``make test-top_first_cycle``), within 1,100.
+
+A demand piece can wait two cycles behind prefetches at the ingress, as the
+specification allows. If a prefetch miss of the same slice left the ingress
+two cycles before those two, its S4 takes the tag write slot in the cycle the
+demand read would leave S0, and the read takes 17 cycles. We count such a
+read as meeting the cache's own traffic rather than as idle, and
+``test-top_perf_latency`` did not meet the pattern.
