@@ -597,9 +597,8 @@ the write path under W backpressure. These faults were shown.
        its write queue is full, so a read miss of slice a can reach memory
        up to 512 cycles later, while slice b's reads go on. The
        specification lets reads go ahead of writes until the write age.
-       The layout
-       build reaches the same state with the reset values, because
-       ``MemWrDepth`` is 8 there and ``HIGH`` is 16.
+       The layout build reaches the same state with the reset values,
+       because ``MemWrDepth`` is 8 there and ``HIGH`` is 16.
      - Performance, specification not met
      - Give the port two request inputs from each slice, reads and writes,
        each with the ready of its own queue. The slice already holds the
@@ -638,9 +637,9 @@ The registered fill ready lets an install wait longer than before, and no
 test of the test plan aims at that cycle.
 
 A withdrawn beat-queue offer never reaches ``w_valid``. The memory port
-drives its W channel from its own register and takes a beat only with its
-own ready, and ``make io-paths-mem_port`` lists no pair from an input to an
-output. The write rate under W backpressure depends on the depth of that
+takes a beat only with its own ready, and ``make io-paths-mem_port`` lists
+no pair from an input to an output, so ``w_valid`` leaves a register of the
+port and cannot fall before ``w_ready``. The write rate under W backpressure depends on the depth of that
 register, which the notes do not give. Every refused head costs the beat
 queue three cycles to read it again, so a one-entry W register facing a
 memory that lowers ``w_ready`` every other cycle would pass one beat in
@@ -655,6 +654,7 @@ after ``rst_ni`` rises (``make test-top_first_cycle``), within 1,100.
 A demand piece can wait two cycles behind prefetches at the ingress, as the
 specification allows. If a prefetch miss of the same slice left the ingress
 two cycles before those two, its S4 takes the tag write slot in the cycle the
-demand read would leave S0, and the read takes 17 cycles. We count such a
-read as meeting the cache's own traffic rather than as idle, and
-``test-top_perf_latency`` did not meet the pattern.
+demand read would leave S0, and the read takes 17 cycles. We do not count
+such a read as idle, because it meets the cache's own prefetch traffic. The
+reads of ``test-top_perf_latency`` train the prefetcher, so that test can
+meet the pattern on another seed although it has measured 15 at worst.
