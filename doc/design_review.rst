@@ -615,6 +615,21 @@ the write path under W backpressure. These faults were shown.
      - Correct both sentences to the measured figures. None of the
        registered outputs is on the hit path, so the count of 14 stands.
      - ``test-top_perf_latency``
+   * - H5
+     - The ingress holds prefetch P1 from cycle c - 3 while its slice has no
+       request credit, so ``pf_ready_o`` is low and the prefetcher makes no
+       handshake in c - 2 and c - 1. The credit returns in c and P1 is
+       sent, and P2 is taken in the same cycle. P2 is sent in c + 1, when
+       P3 is taken, and P3 is sent in c + 2. The prefetcher saw only two
+       handshakes in a row (c and c + 1), so it does not withhold P3, but
+       the port sends prefetches in three consecutive cycles and a demand
+       piece waits three cycles. The specification allows two.
+     - Specification not met, not visible at the ports
+     - The ingress withholds its held prefetch for a cycle after it has
+       sent prefetches in two cycles running. The count is a register, so
+       ``pf_ready_o`` still depends only on registers and the slice
+       credits.
+     - Not covered
 
 We found no fault in the rules for entries matched in S0 and S1. An entry
 matched by the search of the S0 cycle is not freed at the end of that cycle
