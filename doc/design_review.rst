@@ -611,10 +611,15 @@ the write path under W backpressure. These faults were shown.
        boundaries and for the ingress and prefetcher boundaries. The
        architecture note counts 14 cycles, and the same target has
        measured 14 at best and 15 at worst since Q3.
-     - Budget misstated, target met
+     - Budget misstated, target met with no margin
      - Correct both sentences to the measured figures. None of the
-       registered outputs is on the hit path, so the count of 14 stands.
-     - ``test-top_perf_latency``
+       registered outputs is on the hit path, so the count of 14 stands,
+       but on this revision the run measures 14 at best and 16 at worst
+       (one read of 32, slice 6 from port 2). With ``+pf_ctrl=28672``
+       (prefetcher off) every read takes 14, so the extra two cycles are
+       prefetches met on the way, and the target has no cycle left for
+       them.
+     - ``test-top_perf_latency`` (14 and 16 cycles, seed 1)
    * - H5
      - The ingress holds prefetch P1 from cycle c - 3 while its slice has no
        request credit, so ``pf_ready_o`` is low and the prefetcher makes no
@@ -671,5 +676,6 @@ specification allows. If a prefetch miss of the same slice left the ingress
 two cycles before those two, its S4 takes the tag write slot in the cycle the
 demand read would leave S0, and the read takes 17 cycles. We do not count
 such a read as idle, because it meets the cache's own prefetch traffic. The
-reads of ``test-top_perf_latency`` train the prefetcher, so that test can
-meet the pattern on another seed although it has measured 15 at worst.
+reads of ``test-top_perf_latency`` train the prefetcher, and one of them
+already takes 16 cycles on this revision (H4), so that test can meet the
+pattern, or the three prefetch cycles of H5, on another seed and fail.
