@@ -585,7 +585,7 @@ the write path under W backpressure. These faults were shown.
        until the B is taken. The slice of an R beat is in its ID, so the
        second form can be checked at the ports.
      - Not covered. ``test-top_errlog_latency`` raises kind 8 with no R
-       traffic.
+       traffic and passes on this revision (seeds 1 to 3).
    * - H3
      - Full build, ``WR_WATERMARK.HIGH`` set to 40 and ``LOW`` to 8, memory
        takes one AR in four cycles on port p. Slice a of port p has 32
@@ -669,7 +669,8 @@ The prefetch cases follow the specification. A prefetch held or taken in
 the cycle that ``PF_CTRL.ENABLE`` falls is dropped by the ingress, and one
 that had already left the ingress was sent while the enable was 1. With the
 ingress enable registered, the first AR after reset is taken 1,028 cycles
-after ``rst_ni`` rises (``make test-top_first_cycle``), within 1,100.
+after ``rst_ni`` rises (``make test-top_first_cycle``, seeds 1 to 3 on this
+revision), within 1,100.
 
 A demand piece can wait two cycles behind prefetches at the ingress, as the
 specification allows. If a prefetch miss of the same slice left the ingress
