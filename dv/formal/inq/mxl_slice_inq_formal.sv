@@ -1,0 +1,338 @@
+// Proof harness of the slice input queue at a small configuration.
+module mxl_slice_inq_formal #(
+    parameter int unsigned Depth = 3,
+    parameter int unsigned NumSets = 4,
+    parameter bit Fair = 1'b0,  // bound the busy sets, the holds and the S0 wait
+    parameter int unsigned TakeWait = 2,  // free cycles a head may wait for S0
+    parameter int unsigned BusyRun = 2,  // longest run of cycles with a busy set or a hold
+    parameter int unsigned QuietRun = 4,  // shortest run of quiet cycles between two busy runs
+    parameter int unsigned LeaveBound = 24,  // cycles from handshake to S0
+    localparam int unsigned VerdictW = mxl_slice_pkg::VerdictW,
+    localparam int unsigned SetW = $clog2(NumSets),
+    localparam int unsigned LineW = SetW + 2,  // one slice bit and one tag bit
+    localparam int unsigned IdxW = $clog2(Depth)
+) (
+    input logic                 clk_i,
+    input logic                 rst_ni,
+    input logic                 open_i,
+    input logic [          3:0] busy_valid_i,
+    input logic [3:0][SetW-1:0] busy_set_i,
+    input logic                 head_hold_i,
+    input logic                 in_valid_i,
+    input logic [          1:0] in_mark_i,
+    input logic [    LineW-1:0] in_line_i,
+    input logic                 in_port_i,
+    input logic [ VerdictW-1:0] in_verdict_i,
+    input logic                 out_take_i
+);
+
+  // SMALL CONFIGURATION
+  function automatic mxl_pkg::mxl_cfg_t small_cfg();
+    mxl_pkg::mxl_cfg_t cfg;
+    cfg           = mxl_pkg::MxlLayoutCfg;
+    cfg.NumSlices = 2;
+    cfg.NumSets   = NumSets;
+    return cfg;
+  endfunction
+
+  localparam mxl_pkg::mxl_cfg_t Cfg = small_cfg();
+  localparam int unsigned WaitW = $clog2(LeaveBound + 1);
+
+  // Two requests are followed through the queue by a mark that travels with
+  // them. The environment gives each mark to at most one accepted request.
+  typedef enum logic [1:0] {
+    MarkNone   = 2'd0,
+    MarkFirst  = 2'd1,
+    MarkSecond = 2'd2
+  } mark_e;
+
+  typedef struct packed {
+    mark_e            mark;
+    logic [LineW-1:0] line;
+    logic             port;
+  } line_req_t;
+
+  typedef logic [SetW-1:0] set_t;
+
+  function automatic set_t set_of(line_req_t req);
+    return req.line[1+:SetW];
+  endfunction
+
+  // DESIGN
+  line_req_t                in_req;
+  logic                     in_ready;
+  logic                     out_valid;
+  line_req_t                out_req;
+  logic      [VerdictW-1:0] out_verdict;
+
+  assign in_req = '{mark: mark_e'(in_mark_i), line: in_line_i, port: in_port_i};
+
+  mxl_slice_inq #(
+      .Cfg       (Cfg),
+      .line_req_t(line_req_t),
+      .Depth     (Depth)
+  ) u_inq (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .open_i       (open_i),
+      .busy_valid_i (busy_valid_i),
+      .busy_set_i   (busy_set_i),
+      .head_hold_i  (head_hold_i),
+      .in_valid_i   (in_valid_i),
+      .in_i         (in_req),
+      .in_verdict_i (in_verdict_i),
+      .in_ready_o   (in_ready),
+      .out_valid_o  (out_valid),
+      .out_o        (out_req),
+      .out_verdict_o(out_verdict),
+      .out_take_i   (out_take_i)
+  );
+
+  // START IN RESET
+  logic first_cycle_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    first_cycle_q <= 1'b0;
+  end
+
+  always_comb begin
+    if (first_cycle_q) assume (!rst_ni);
+  end
+
+  // HANDSHAKES
+  logic in_fire;
+  logic out_fire;
+
+  assign in_fire  = in_valid_i && in_ready;
+  assign out_fire = out_take_i;
+
+  // The crossbar holds a refused request, and S0 takes only an offered head.
+  logic      stall_q;
+  line_req_t stall_req_q;
+  logic [VerdictW-1:0] stall_verdict_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stall_q <= 1'b0;
+    end else begin
+      stall_q <= in_valid_i && !in_ready;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    stall_req_q     <= in_req;
+    stall_verdict_q <= in_verdict_i;
+  end
+
+  m_in_held :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+                   !stall_q || (in_valid_i && in_req == stall_req_q &&
+                                in_verdict_i == stall_verdict_q));
+  m_take_offered :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) !out_take_i || out_valid);
+
+  // TRACKED REQUESTS
+  logic                     first_in_q;
+  logic                     first_out_q;
+  line_req_t                first_req_q;
+  logic      [VerdictW-1:0] first_verdict_q;
+  logic      [   WaitW-1:0] first_wait_q;
+  logic                     second_in_q;
+  logic                     second_out_q;
+  line_req_t                second_req_q;
+  logic      [VerdictW-1:0] second_verdict_q;
+  logic      [   WaitW-1:0] second_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_in_q    <= 1'b0;
+      first_out_q   <= 1'b0;
+      first_wait_q  <= '0;
+      second_in_q   <= 1'b0;
+      second_out_q  <= 1'b0;
+      second_wait_q <= '0;
+    end else begin
+      if (in_fire && in_req.mark == MarkFirst) first_in_q <= 1'b1;
+      if (out_fire && out_req.mark == MarkFirst) first_out_q <= 1'b1;
+      if (first_in_q && !first_out_q && first_wait_q != WaitW'(LeaveBound)) begin
+        first_wait_q <= first_wait_q + 1'b1;
+      end
+      if (in_fire && in_req.mark == MarkSecond) second_in_q <= 1'b1;
+      if (out_fire && out_req.mark == MarkSecond) second_out_q <= 1'b1;
+      if (second_in_q && !second_out_q && second_wait_q != WaitW'(LeaveBound)) begin
+        second_wait_q <= second_wait_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_fire && in_req.mark == MarkFirst) begin
+      first_req_q     <= in_req;
+      first_verdict_q <= in_verdict_i;
+    end
+    if (in_fire && in_req.mark == MarkSecond) begin
+      second_req_q     <= in_req;
+      second_verdict_q <= in_verdict_i;
+    end
+  end
+
+  // Marks handed out
+  m_mark_known :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+                   !in_valid_i || in_req.mark != 2'd3);
+  m_first_once :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+                   !(in_valid_i && in_req.mark == MarkFirst) || !first_in_q);
+  m_second_after :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+                   !(in_valid_i && in_req.mark == MarkSecond) || first_in_q && !second_in_q &&
+                   (in_req.port == first_req_q.port || set_of(in_req) == set_of(first_req_q)));
+
+  // NOTHING LOST OR DUPLICATED
+  logic first_now;
+  logic second_now;
+
+  assign first_now  = first_in_q || (in_fire && in_req.mark == MarkFirst);
+  assign second_now = second_in_q || (in_fire && in_req.mark == MarkSecond);
+
+  a_first_accepted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !(out_fire && out_req.mark == MarkFirst) || first_now && !first_out_q);
+  a_first_intact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !(out_fire && out_req.mark == MarkFirst) ||
+                   {out_req, out_verdict} ==
+                   (first_in_q ? {first_req_q, first_verdict_q} : {in_req, in_verdict_i}));
+  a_second_accepted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !(out_fire && out_req.mark == MarkSecond) || second_now && !second_out_q);
+  a_second_intact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !(out_fire && out_req.mark == MarkSecond) ||
+                   {out_req, out_verdict} ==
+                   (second_in_q ? {second_req_q, second_verdict_q} : {in_req, in_verdict_i}));
+
+  // ORDER OF ONE PORT OR ONE SET
+  a_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !(out_fire && out_req.mark == MarkSecond) || first_out_q);
+
+  // QUEUE ASSERTIONS
+  // The queue's own assertions are implications, which read_slang does not
+  // take, so the proof reads the queue with SYNTHESIS defined and restates
+  // them here on its registers. a_take_offered and a_in_held are assumptions.
+  logic head_entry;
+
+  always_comb begin
+    head_entry = 1'b0;
+    for (int unsigned slot = 0; slot < Depth; slot++) begin
+      if (u_inq.head_idx_q == IdxW'(slot)) begin
+        head_entry = u_inq.valid_q[slot] && u_inq.req_q[slot] == u_inq.head_q &&
+            u_inq.verdict_q[slot] == u_inq.head_verdict_q;
+      end
+    end
+  end
+
+  a_head_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !u_inq.head_valid_q || head_entry);
+  a_head_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !u_inq.head_valid_q ||
+                   (u_inq.order_q[u_inq.head_idx_q] & u_inq.valid_q) == '0);
+  a_bypass_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !u_inq.bypass || !u_inq.head_valid_q);
+
+  // PROGRESS
+  if (Fair) begin : g_fair
+    localparam int unsigned RunW = $clog2(QuietRun + BusyRun + 1);
+    localparam int unsigned TakeW = $clog2(TakeWait + 1);
+
+    logic                 noisy;
+    logic                 noisy_q;
+    logic [     RunW-1:0] noisy_run_q;
+    logic [     RunW-1:0] quiet_run_q;
+    logic [          3:0] busy_valid_q;
+    logic [3:0][SetW-1:0] busy_set_q;
+    logic                 hold_q;
+    logic                 head_free;
+    logic [    TakeW-1:0] take_wait_q;
+
+    assign noisy = (busy_valid_i != '0) || head_hold_i;
+
+    always_comb begin
+      head_free = !hold_q;
+      for (int unsigned stage = 0; stage < 4; stage++) begin
+        if (busy_valid_q[stage] && busy_set_q[stage] == set_of(out_req)) head_free = 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        noisy_q      <= 1'b0;
+        noisy_run_q  <= '0;
+        quiet_run_q  <= RunW'(QuietRun);
+        busy_valid_q <= '0;
+        busy_set_q   <= '0;
+        hold_q       <= 1'b0;
+        take_wait_q  <= '0;
+      end else begin
+        noisy_q      <= noisy;
+        busy_valid_q <= busy_valid_i;
+        busy_set_q   <= busy_set_i;
+        hold_q       <= head_hold_i;
+        if (noisy) begin
+          noisy_run_q <= noisy_run_q + 1'b1;
+          quiet_run_q <= '0;
+        end else begin
+          noisy_run_q <= '0;
+          if (quiet_run_q != RunW'(QuietRun)) quiet_run_q <= quiet_run_q + 1'b1;
+        end
+        if (!out_valid || out_fire) begin
+          take_wait_q <= '0;
+        end else if (head_free) begin
+          take_wait_q <= take_wait_q + 1'b1;
+        end
+      end
+    end
+
+    // Busy sets and holds come in short runs with quiet runs between them,
+    // and S0 takes a free head within a few cycles.
+    m_busy_run :
+    assume property (@(posedge clk_i) disable iff (!rst_ni)
+                     !noisy || noisy_run_q < RunW'(BusyRun));
+    m_quiet_run :
+    assume property (@(posedge clk_i) disable iff (!rst_ni)
+                     !(noisy && !noisy_q) || quiet_run_q == RunW'(QuietRun));
+    m_take :
+    assume property (@(posedge clk_i) disable iff (!rst_ni)
+                     !(out_valid && head_free && take_wait_q == TakeW'(TakeWait - 1)) ||
+                     out_take_i);
+
+    // Some entry is offered within the queue's own bound while entries wait
+    localparam int unsigned HeadBound = 64;
+    localparam int unsigned HeadW = $clog2(HeadBound + 1);
+
+    logic [HeadW-1:0] headless_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        headless_q <= '0;
+      end else if (u_inq.head_valid_q || u_inq.empty) begin
+        headless_q <= '0;
+      end else if (headless_q != HeadW'(HeadBound)) begin
+        headless_q <= headless_q + 1'b1;
+      end
+    end
+
+    a_head_progress :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) headless_q < HeadW'(HeadBound));
+
+    a_first_leaves :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     first_wait_q < WaitW'(LeaveBound));
+    a_second_leaves :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     second_wait_q < WaitW'(LeaveBound));
+  end
+
+endmodule

@@ -1,0 +1,28 @@
+[tasks]
+safe default
+fair default
+cover
+
+[options]
+safe: mode prove
+fair: mode prove
+cover: mode cover
+cover: depth 12
+timeout 600
+
+[engines]
+safe: abc pdr
+fair: abc pdr
+cover: smtbmc yices
+
+[script]
+safe: read_slang -D SYNTHESIS -D FORMAL --top mxl_slice_inq_formal mxl_pkg.sv mxl_slice_pkg.sv mxl_slice_inq.sv mxl_slice_inq_formal.sv
+fair: read_slang -D SYNTHESIS -D FORMAL -G Fair=1 --top mxl_slice_inq_formal mxl_pkg.sv mxl_slice_pkg.sv mxl_slice_inq.sv mxl_slice_inq_formal.sv
+cover: read_slang -D SYNTHESIS -D FORMAL -G Fair=1 --top mxl_slice_inq_formal mxl_pkg.sv mxl_slice_pkg.sv mxl_slice_inq.sv mxl_slice_inq_formal.sv
+prep -top mxl_slice_inq_formal
+
+[files]
+rtl/pkg/mxl_pkg.sv
+rtl/slice/mxl_slice_pkg.sv
+rtl/slice/mxl_slice_inq.sv
+dv/formal/inq/mxl_slice_inq_formal.sv
