@@ -16,6 +16,24 @@ formal: $(addprefix formal-,$(FORMAL_PROOFS))
 $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	bash dv/formal/run_sby.sh $(filter %/$*.sby,$(FORMAL_SBY)) $(FORMAL_DIR)/$* $(FORMAL_LIMIT)
 
+# HARNESS IN SIMULATION
+# The input-queue harness also runs in Verilator under a random driver that
+# keeps its assumptions, which are checked there as assertions.
+INQ_SIM_SRC := rtl/pkg/mxl_pkg.sv rtl/slice/mxl_slice_pkg.sv rtl/slice/mxl_slice_inq.sv \
+               dv/formal/inq/mxl_slice_inq_formal.sv dv/formal/inq/tb_slice_inq_formal.sv
+INQ_SIM_BIN := $(FORMAL_DIR)/sim_slice_inq/Vtb_slice_inq_formal
+
+.PHONY: formal-sim-slice_inq
+formal: formal-sim-slice_inq
+
+$(INQ_SIM_BIN): $(INQ_SIM_SRC)
+	mkdir -p $(@D)
+	$(VERILATOR) --binary --assert -Wno-fatal $(VJOBS) --Mdir $(@D) \
+	  --top-module tb_slice_inq_formal $(INQ_SIM_SRC) -o $(@F)
+
+formal-sim-slice_inq: $(INQ_SIM_BIN)
+	$(call run_limited,$(INQ_SIM_BIN))
+
 # MUTANT PROOFS
 # Each proof reads the product RTL beside a copy that carries the row's
 # fault, written by the mutant script into the build folder, and checks the

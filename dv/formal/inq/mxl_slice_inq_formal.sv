@@ -12,18 +12,18 @@ module mxl_slice_inq_formal #(
     localparam int unsigned LineW = SetW + 2,  // one slice bit and one tag bit
     localparam int unsigned IdxW = $clog2(Depth)
 ) (
-    input logic                 clk_i,
-    input logic                 rst_ni,
-    input logic                 open_i,
-    input logic [          3:0] busy_valid_i,
-    input logic [3:0][SetW-1:0] busy_set_i,
-    input logic                 head_hold_i,
-    input logic                 in_valid_i,
-    input logic [          1:0] in_mark_i,
-    input logic [    LineW-1:0] in_line_i,
-    input logic                 in_port_i,
-    input logic [ VerdictW-1:0] in_verdict_i,
-    input logic                 out_take_i
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic                          open_i,
+    input logic [         3:0]           busy_valid_i,
+    input logic [         3:0][SetW-1:0] busy_set_i,
+    input logic                          head_hold_i,
+    input logic                          in_valid_i,
+    input logic [         1:0]           in_mark_i,
+    input logic [   LineW-1:0]           in_line_i,
+    input logic                          in_port_i,
+    input logic [VerdictW-1:0]           in_verdict_i,
+    input logic                          out_take_i
 );
 
   // SMALL CONFIGURATION
@@ -107,9 +107,9 @@ module mxl_slice_inq_formal #(
   assign out_fire = out_take_i;
 
   // The crossbar holds a refused request, and S0 takes only an offered head.
-  logic      stall_q;
-  line_req_t stall_req_q;
-  logic [VerdictW-1:0] stall_verdict_q;
+  logic                     stall_q;
+  line_req_t                stall_req_q;
+  logic      [VerdictW-1:0] stall_verdict_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -177,16 +177,19 @@ module mxl_slice_inq_formal #(
   end
 
   // Marks handed out
+  logic related;  // same port or same set as the first
+
+  assign related = in_req.port == first_req_q.port || set_of(in_req) == set_of(first_req_q);
+
   m_mark_known :
-  assume property (@(posedge clk_i) disable iff (!rst_ni)
-                   !in_valid_i || in_req.mark != 2'd3);
+  assume property (@(posedge clk_i) disable iff (!rst_ni) !in_valid_i || in_req.mark != 2'd3);
   m_first_once :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
                    !(in_valid_i && in_req.mark == MarkFirst) || !first_in_q);
   m_second_after :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
-                   !(in_valid_i && in_req.mark == MarkSecond) || first_in_q && !second_in_q &&
-                   (in_req.port == first_req_q.port || set_of(in_req) == set_of(first_req_q)));
+                   !(in_valid_i && in_req.mark == MarkSecond) ||
+                   (first_in_q && !second_in_q && related));
 
   // NOTHING LOST OR DUPLICATED
   logic first_now;
@@ -242,20 +245,29 @@ module mxl_slice_inq_formal #(
   a_bypass_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !u_inq.bypass || !u_inq.head_valid_q);
 
+  // REACHED
+  c_second_leaves :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) out_fire && out_req.mark == MarkSecond);
+  c_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) u_inq.valid_q == '1);
+  c_head_gives_way :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  u_inq.head_valid_q && !out_take_i && u_inq.load);
+
   // PROGRESS
   if (Fair) begin : g_fair
     localparam int unsigned RunW = $clog2(QuietRun + BusyRun + 1);
     localparam int unsigned TakeW = $clog2(TakeWait + 1);
 
-    logic                 noisy;
-    logic                 noisy_q;
-    logic [     RunW-1:0] noisy_run_q;
-    logic [     RunW-1:0] quiet_run_q;
-    logic [          3:0] busy_valid_q;
-    logic [3:0][SetW-1:0] busy_set_q;
-    logic                 hold_q;
-    logic                 head_free;
-    logic [    TakeW-1:0] take_wait_q;
+    logic                       noisy;
+    logic                       noisy_q;
+    logic [ RunW-1:0]           noisy_run_q;
+    logic [ RunW-1:0]           quiet_run_q;
+    logic [      3:0]           busy_valid_q;
+    logic [      3:0][SetW-1:0] busy_set_q;
+    logic                       hold_q;
+    logic                       head_free;
+    logic [TakeW-1:0]           take_wait_q;
 
     assign noisy = (busy_valid_i != '0) || head_hold_i;
 
@@ -295,11 +307,15 @@ module mxl_slice_inq_formal #(
       end
     end
 
+    // The verdict plays no part in the head choice, so it is held at zero to
+    // keep the state small. The safe run checks it.
+    m_plain_verdict :
+    assume property (@(posedge clk_i) disable iff (!rst_ni) in_verdict_i == '0);
+
     // Busy sets and holds come in short runs with quiet runs between them,
     // and S0 takes a free head within a few cycles.
     m_busy_run :
-    assume property (@(posedge clk_i) disable iff (!rst_ni)
-                     !noisy || noisy_run_q < RunW'(BusyRun));
+    assume property (@(posedge clk_i) disable iff (!rst_ni) !noisy || noisy_run_q < RunW'(BusyRun));
     m_quiet_run :
     assume property (@(posedge clk_i) disable iff (!rst_ni)
                      !(noisy && !noisy_q) || quiet_run_q == RunW'(QuietRun));
@@ -328,11 +344,9 @@ module mxl_slice_inq_formal #(
     assert property (@(posedge clk_i) disable iff (!rst_ni) headless_q < HeadW'(HeadBound));
 
     a_first_leaves :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     first_wait_q < WaitW'(LeaveBound));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) first_wait_q < WaitW'(LeaveBound));
     a_second_leaves :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     second_wait_q < WaitW'(LeaveBound));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) second_wait_q < WaitW'(LeaveBound));
   end
 
 endmodule

@@ -20,6 +20,10 @@ safe: read_slang -D SYNTHESIS -D FORMAL --top mxl_slice_inq_formal mxl_pkg.sv mx
 fair: read_slang -D SYNTHESIS -D FORMAL -G Fair=1 --top mxl_slice_inq_formal mxl_pkg.sv mxl_slice_pkg.sv mxl_slice_inq.sv mxl_slice_inq_formal.sv
 cover: read_slang -D SYNTHESIS -D FORMAL -G Fair=1 --top mxl_slice_inq_formal mxl_pkg.sv mxl_slice_pkg.sv mxl_slice_inq.sv mxl_slice_inq_formal.sv
 prep -top mxl_slice_inq_formal
+# The entries are read by the head choice that picks their own read address,
+# which the SMT back end takes for a loop unless they become flops.
+memory_map
+opt -fast
 
 [files]
 rtl/pkg/mxl_pkg.sv
