@@ -1611,3 +1611,91 @@ cycle. It ends about 28 cycles after the first reservation. Each step costs
 several times the one before, and step 11 alone takes minutes, so that depth
 is out of reach. Orders longer than the bound are checked by ``make
 test-rob``, which runs the same checker at the full configuration.
+
+``formal_slice_inq`` (``make formal-slice_inq``) runs ``mxl_slice_inq`` with
+2 source ports, at a depth of 4 entries and 4 sets in the safe task and of 3
+entries and 2 sets in the fair task. Its request type is the harness's own
+(``dv/formal/inq/mxl_slice_inq_formal.sv``). It holds a line of a slice bit,
+the set bits and a tag bit, the port and a 2-bit mark, and the full 4-bit
+verdict travels beside it. The busy sets, the head hold, ``open_i``
+and every request field are free inputs.
+
+We follow two requests through the queue by their mark. The environment
+gives the first mark to at most one accepted request, and the second mark to
+at most one request accepted later with the same port or the same set as the
+first. Because the marked requests are chosen freely, a property proved of
+them holds for every request and every ordered pair. The harness asserts the
+following:
+
+- A marked request is taken by S0 only after it was accepted, at most once,
+  and with the line, port and verdict it was accepted with
+  (``a_first_accepted``, ``a_first_intact`` and the same for the second).
+- The second request is taken only after the first (``a_order``).
+- A marked request is taken at most 9 cycles after its handshake
+  (``a_first_leaves``, ``a_second_leaves``, fair task only).
+- The queue's own assertions hold (``a_head_entry``, ``a_head_in_order``,
+  ``a_bypass_empty``, and ``a_head_progress`` in the fair task).
+
+The queue's assertions are implications, which ``read_slang`` does not
+accept, so the proof reads the queue with ``SYNTHESIS`` defined and the
+harness restates them as single expressions on the queue's registers.
+``a_take_offered`` and ``a_in_held`` constrain the queue's neighbours and
+become the assumptions ``m_take_offered`` and ``m_in_held``.
+
+The fair task adds three assumptions. A cycle with a busy set or a held head is followed by at least 2 quiet cycles. S0 takes the
+offered head in the first cycle in which it is free, that is, its set is not
+busy and no hold is asserted, as S0 sees them one cycle after the queue. The
+verdict is held at zero there, because it plays no part in the choice of the
+head. Under these assumptions a request is taken at most 9 cycles after its
+handshake. The bound is tight, because the proof fails with a bound of 8.
+
+The head choice has no aging. An entry whose set is predicted busy in every
+cycle in which the head leaves is passed each time by younger entries of
+other ports and sets, so progress rests on the busy sets and holds, which
+the proof bounds by assumption. The safe task, which proves everything but
+progress, has no such assumption.
+
+Both proof tasks run abc pdr and are unbounded. The ``cover`` task (smtbmc
+yices, depth 12, the safe task's environment, not a default task) reaches
+the second marked request leaving at step 3, a head that gives way to a
+younger entry at step 4 and a full queue at step 5.
+
+Note that under the fair task's assumptions the head never gives way. A head
+that is not free in one cycle had a busy set or a hold in the cycle before,
+so the queue sees a quiet cycle, and a free head is taken at once. The
+progress bound therefore does not cover a head that gives way, and a run
+that allows two busy cycles in a row is left as a weakness of the proof.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Size
+     - Engine
+     - Depth
+     - Result
+     - Wall time
+   * - ``safe``
+     - 4 entries, 2 ports, 4 sets
+     - abc pdr
+     - unbounded
+     - Proved
+     - 37 s
+   * - ``fair``
+     - 3 entries, 2 ports, 2 sets
+     - abc pdr
+     - unbounded
+     - Proved, bound 9 cycles
+     - 56 s
+
+The two tasks run side by side, and ``make formal-slice_inq`` took 57 s of
+wall time on a loaded machine.
+
+``make formal-sim-slice_inq``, part of ``make formal``, runs the same harness
+in Verilator for 200,000 cycles under a random driver
+(``dv/formal/inq/tb_slice_inq_formal.sv``) with the fair task's assumptions
+and a reset every 300 cycles, which frees both marks again. The assumptions
+run there as assertions on the driver. The queue's own concurrent assertions
+run in Verilator too, because the simulation does not define ``SYNTHESIS``.
+The harness is not bound into the slice testbench, because the marks exist
+only in its own request type.

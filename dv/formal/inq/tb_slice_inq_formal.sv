@@ -5,25 +5,31 @@ module tb_slice_inq_formal;
   localparam int unsigned SetW = $clog2(NumSets);
   localparam int unsigned LineW = SetW + 2;
   localparam int unsigned VerdictW = mxl_slice_pkg::VerdictW;
+  localparam int unsigned TakeWait = 1;
+  localparam int unsigned BusyRun = 1;
+  localparam int unsigned QuietRun = 2;
   localparam int unsigned Cycles = 200_000;
   localparam int unsigned ResetEvery = 300;  // each reset frees both marks again
 
-  logic                 clk;
-  logic                 rst_n;
-  logic                 open;
-  logic [          3:0] busy_valid;
-  logic [3:0][SetW-1:0] busy_set;
-  logic                 head_hold;
-  logic                 in_valid;
-  logic [          1:0] in_mark;
-  logic [    LineW-1:0] in_line;
-  logic                 in_port;
-  logic [ VerdictW-1:0] in_verdict;
-  logic                 out_take;
+  logic                          clk;
+  logic                          rst_n;
+  logic                          open;
+  logic [         3:0]           busy_valid;
+  logic [         3:0][SetW-1:0] busy_set;
+  logic                          head_hold;
+  logic                          in_valid;
+  logic [         1:0]           in_mark;
+  logic [   LineW-1:0]           in_line;
+  logic                          in_port;
+  logic [VerdictW-1:0]           in_verdict;
+  logic                          out_take;
 
   mxl_slice_inq_formal #(
-      .NumSets(NumSets),
-      .Fair   (1'b1)
+      .NumSets (NumSets),
+      .Fair    (1'b1),
+      .TakeWait(TakeWait),
+      .BusyRun (BusyRun),
+      .QuietRun(QuietRun)
   ) u_formal (
       .clk_i       (clk),
       .rst_ni      (rst_n),
@@ -66,7 +72,7 @@ module tb_slice_inq_formal;
     out_take   = 1'b0;
     taken      = 0;
     noisy_run  = 0;
-    quiet_run  = 4;
+    quiet_run  = QuietRun;
     for (cycle = 0; cycle < Cycles; cycle++) begin
       @(posedge clk);
       #1;
@@ -75,8 +81,8 @@ module tb_slice_inq_formal;
       open  = ($urandom % 8) != 0;
 
       // Busy sets and holds
-      if ((noisy_run == 1 && ($urandom % 2) == 0) ||
-          (noisy_run == 0 && quiet_run >= 4 && ($urandom % 3) == 0)) begin
+      if ((noisy_run > 0 && noisy_run < BusyRun && ($urandom % 2) == 0) ||
+          (noisy_run == 0 && quiet_run >= QuietRun && ($urandom % 3) == 0)) begin
         busy_valid = 4'($urandom);
         head_hold  = ($urandom % 4) == 0;
         if (busy_valid == '0) head_hold = 1'b1;
@@ -113,7 +119,7 @@ module tb_slice_inq_formal;
       #1;
       out_take = u_formal.out_valid && (($urandom % 3) == 0 ||
                  u_formal.g_fair.head_free &&
-                 u_formal.g_fair.take_wait_q == 1);
+                 int'(u_formal.g_fair.take_wait_q) == TakeWait - 1);
     end
     $display("tb_slice_inq_formal: %0d cycles, %0d requests taken", Cycles, taken);
     if (taken < Cycles / 8) $fatal(1, "tb_slice_inq_formal: too few requests taken");
