@@ -1631,7 +1631,7 @@ following:
   and with the line, port and verdict it was accepted with
   (``a_first_accepted``, ``a_first_intact`` and the same for the second).
 - The second request is taken only after the first (``a_order``).
-- A marked request is taken at most 9 cycles after its handshake
+- A marked request is taken at most 13 cycles after its handshake
   (``a_first_leaves``, ``a_second_leaves``, fair task only).
 - The queue's own assertions hold (``a_head_entry``, ``a_head_in_order``,
   ``a_bypass_empty``, and ``a_head_progress`` in the fair task).
@@ -1642,12 +1642,13 @@ harness restates them as single expressions on the queue's registers.
 ``a_take_offered`` and ``a_in_held`` constrain the queue's neighbours and
 become the assumptions ``m_take_offered`` and ``m_in_held``.
 
-The fair task adds three assumptions. A cycle with a busy set or a held head is followed by at least 2 quiet cycles. S0 takes the
-offered head in the first cycle in which it is free, that is, its set is not
-busy and no hold is asserted, as S0 sees them one cycle after the queue. The
-verdict is held at zero there, because it plays no part in the choice of the
-head. Under these assumptions a request is taken at most 9 cycles after its
-handshake. The bound is tight, because the proof fails with a bound of 8.
+The fair task adds three assumptions. Cycles with a busy set or a held head
+come in runs of at most 2, and each run is followed by at least 2 quiet
+cycles. S0 takes the offered head in the first cycle in which it is free,
+that is, its set is not busy and no hold is asserted, as S0 sees them one
+cycle after the queue. The verdict is held at zero there, because it plays no
+part in the choice of the head. Under these assumptions a request is taken at most 13 cycles after its
+handshake. The bound is tight, because the proof fails with a bound of 12.
 
 The head choice has no aging. An entry whose set is predicted busy in every
 cycle in which the head leaves is passed each time by younger entries of
@@ -1656,15 +1657,12 @@ the proof bounds by assumption. The safe task, which proves everything but
 progress, has no such assumption.
 
 Both proof tasks run abc pdr and are unbounded. The ``cover`` task (smtbmc
-yices, depth 12, the safe task's environment, not a default task) reaches
-the second marked request leaving at step 3, a head that gives way to a
-younger entry at step 4 and a full queue at step 5.
-
-Note that under the fair task's assumptions the head never gives way. A head
-that is not free in one cycle had a busy set or a hold in the cycle before,
-so the queue sees a quiet cycle, and a free head is taken at once. The
-progress bound therefore does not cover a head that gives way, and a run
-that allows two busy cycles in a row is left as a weakness of the proof.
+yices, depth 12, the fair task's environment, not a default task) reaches
+the second marked request leaving at step 3, and a head that gives way to a
+younger entry and a full queue at step 7. With runs of one busy cycle the
+head never gives way, because a head that is not free had a busy cycle
+before it, and a free head is taken at once. Runs of 2 are the shortest that
+exercise the choice.
 
 .. list-table::
    :header-rows: 1
@@ -1680,15 +1678,15 @@ that allows two busy cycles in a row is left as a weakness of the proof.
      - abc pdr
      - unbounded
      - Proved
-     - 37 s
+     - 22 s
    * - ``fair``
      - 3 entries, 2 ports, 2 sets
      - abc pdr
      - unbounded
-     - Proved, bound 9 cycles
-     - 56 s
+     - Proved, bound 13 cycles
+     - 77 s
 
-The two tasks run side by side, and ``make formal-slice_inq`` took 57 s of
+The two tasks run side by side, and ``make formal-slice_inq`` took 78 s of
 wall time on a loaded machine.
 
 ``make formal-sim-slice_inq``, part of ``make formal``, runs the same harness

@@ -4,9 +4,9 @@ module mxl_slice_inq_formal #(
     parameter int unsigned NumSets = 4,
     parameter bit Fair = 1'b0,  // bound the busy sets, the holds and the S0 wait
     parameter int unsigned TakeWait = 1,  // S0 takes a free head within this many cycles
-    parameter int unsigned BusyRun = 1,  // longest run of cycles with a busy set or a hold
+    parameter int unsigned BusyRun = 2,  // longest run of cycles with a busy set or a hold
     parameter int unsigned QuietRun = 2,  // shortest run of quiet cycles between two busy runs
-    parameter int unsigned LeaveBound = 10,  // taken fewer cycles than this after the handshake
+    parameter int unsigned LeaveBound = 14,  // taken fewer cycles than this after the handshake
     localparam int unsigned VerdictW = mxl_slice_pkg::VerdictW,
     localparam int unsigned SetW = $clog2(NumSets),
     localparam int unsigned LineW = SetW + 2,  // one slice bit and one tag bit

@@ -6,7 +6,7 @@ module tb_slice_inq_formal;
   localparam int unsigned LineW = SetW + 2;
   localparam int unsigned VerdictW = mxl_slice_pkg::VerdictW;
   localparam int unsigned TakeWait = 1;
-  localparam int unsigned BusyRun = 1;
+  localparam int unsigned BusyRun = 2;
   localparam int unsigned QuietRun = 2;
   localparam int unsigned Cycles = 200_000;
   localparam int unsigned ResetEvery = 300;  // each reset frees both marks again
