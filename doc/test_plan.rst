@@ -1653,8 +1653,12 @@ handshake. The bound is tight, because the proof fails with a bound of 12.
 The head choice has no aging. An entry whose set is predicted busy in every
 cycle in which the head leaves is passed each time by younger entries of
 other ports and sets, so progress rests on the busy sets and holds, which
-the proof bounds by assumption. The safe task, which proves everything but
-progress, has no such assumption.
+the proof bounds by assumption. With a single quiet cycle between runs
+(``-G QuietRun=0``, bound 30) the fair task fails at step 38. In that trace
+the marked request becomes the head every third cycle and gives way again
+each time, while younger requests of the other port leave, until the
+environment takes it after 29 cycles. The safe task, which proves everything
+but progress, has no such assumption.
 
 Both proof tasks run abc pdr and are unbounded. The ``cover`` task (smtbmc
 yices, depth 12, the fair task's environment, not a default task) reaches
