@@ -31,15 +31,21 @@ module mxl_quota #(
     input logic counted_i,
     input logic pass_end_i,
     // TRIM
-    output logic [NumParts-1:0] over_o  // more lines than the quota
+    input logic [PartW-1:0] over_part_i,  // partition of the maintenance pass
+    output logic over_o  // it holds more lines than its quota
 );
 
+  localparam int unsigned HitsW = $clog2(Cfg.NumWays + 1);
+  localparam int unsigned SumW = CountW + 2;  // signed, a count plus or minus a row
+
   // DECISION REGISTERS
+  // A recount row comes only from a scrub visit, which neither allocates nor
+  // removes a line, so the row and the removals share one mask and one sum
+  // per partition.
   logic                               add_q;
   logic [      PartW-1:0]             add_part_q;
-  logic [Cfg.NumWays-1:0]             remove_q;
-  logic [Cfg.NumWays-1:0][ PartW-1:0] remove_part_q;
-  logic [Cfg.NumWays-1:0]             row_valid_q;
+  logic [Cfg.NumWays-1:0]             mask_q;
+  logic [Cfg.NumWays-1:0][ PartW-1:0] mask_part_q;
   logic                               count_row_q;
   logic                               counted_q;
   logic                               pass_end_q;
@@ -50,13 +56,13 @@ module mxl_quota #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       add_q       <= 1'b0;
-      remove_q    <= '0;
+      mask_q      <= '0;
       count_row_q <= 1'b0;
       counted_q   <= 1'b0;
       pass_end_q  <= 1'b0;
     end else begin
       add_q       <= add_i;
-      remove_q    <= remove_i & ~bad_i;
+      mask_q      <= (count_row_i ? row_valid_i : remove_i) & ~bad_i;
       count_row_q <= count_row_i;
       counted_q   <= counted_i;
       pass_end_q  <= pass_end_i;
@@ -64,9 +70,8 @@ module mxl_quota #(
   end
 
   always_ff @(posedge clk_i) begin
-    add_part_q    <= add_part_i;
-    remove_part_q <= remove_part_i;
-    row_valid_q   <= row_valid_i & ~bad_i;
+    add_part_q  <= add_part_i;
+    mask_part_q <= remove_part_i;
   end
 
   // COUNT UPDATE
@@ -75,41 +80,42 @@ module mxl_quota #(
   // is never removed from a count, because its valid and partition bits
   // cannot be trusted. The count may then stay high until the scrub pass
   // recount replaces it.
+  function automatic logic [CountW-1:0] floored(logic signed [SumW-1:0] sum);
+    return sum < 0 ? '0 : CountW'(sum);
+  endfunction
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q  <= '0;
       shadow_q <= '0;
     end else begin
       for (int unsigned part = 0; part < NumParts; part++) begin
-        logic [CountW:0] removed;
-        logic [CountW:0] row;
-        logic [CountW:0] added;
-        logic [CountW:0] next;
-        logic [CountW:0] recount;
-        removed = '0;
-        row     = '0;
+        logic        [HitsW-1:0] hits;
+        logic signed [ SumW-1:0] change;
+        logic signed [ SumW-1:0] count_sum;
+        logic signed [ SumW-1:0] shadow_sum;
+        hits = '0;
         for (int unsigned way = 0; way < Cfg.NumWays; way++) begin
-          removed = removed + (CountW + 1)'(remove_q[way] && remove_part_q[way] == PartW'(part));
-          row = row + (CountW + 1)'(row_valid_q[way] && remove_part_q[way] == PartW'(part));
+          hits = hits + HitsW'(mask_q[way] && mask_part_q[way] == PartW'(part));
         end
-        added = (CountW + 1)'(add_q && add_part_q == PartW'(part));
+        change = SumW'(add_q && add_part_q == PartW'(part)) - SumW'(hits);
 
-        next = (CountW + 1)'(count_q[part]) + added;
-        next = (next > removed) ? next - removed : '0;
+        count_sum = SumW'(count_q[part]) + (count_row_q ? '0 : change);
 
         // The recount follows only the sets it has already counted.
-        recount = (CountW + 1)'(shadow_q[part]) + (count_row_q ? row : '0) +
-            (counted_q ? added : '0);
-        if (counted_q) begin
-          recount = (recount > removed) ? recount - removed : '0;
+        shadow_sum = SumW'(shadow_q[part]);
+        if (count_row_q) begin
+          shadow_sum = shadow_sum + SumW'(hits);
+        end else if (counted_q) begin
+          shadow_sum = shadow_sum + change;
         end
 
         if (pass_end_q) begin
-          count_q[part]  <= CountW'(recount);
+          count_q[part]  <= floored(shadow_sum);
           shadow_q[part] <= '0;
         end else begin
-          count_q[part]  <= CountW'(next);
-          shadow_q[part] <= CountW'(recount);
+          count_q[part]  <= floored(count_sum);
+          shadow_q[part] <= floored(shadow_sum);
         end
       end
     end
@@ -138,26 +144,24 @@ module mxl_quota #(
   assign at_quota_o = at_quota_q;
 
   // TRIM CHECK
-  // The quotas are registered for this check, which reaches the decision of
-  // a trim pass. A trim starts well after the partition-table write that
-  // lowers a quota.
-  logic [NumParts-1:0][mxl_pkg::QuotaW-1:0] quota_q;
+  // The pass's partition and its quota are registered, because the check
+  // reaches the decision of a trim pass. The partition is held for the whole
+  // walk, and a trim starts well after the partition-table write that lowers
+  // a quota.
+  logic [          PartW-1:0] over_part_q;
+  logic [mxl_pkg::QuotaW-1:0] over_quota_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      quota_q <= '0;
+      over_part_q  <= '0;
+      over_quota_q <= '0;
     end else begin
-      for (int unsigned part = 0; part < NumParts; part++) begin
-        quota_q[part] <= cfg_i.part[part].quota;
-      end
+      over_part_q  <= over_part_i;
+      over_quota_q <= cfg_i.part[over_part_i].quota;
     end
   end
 
-  always_comb begin
-    for (int unsigned part = 0; part < NumParts; part++) begin
-      over_o[part] = count_q[part] > quota_q[part];
-    end
-  end
+  assign over_o = count_q[over_part_q] > over_quota_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -171,6 +175,9 @@ module mxl_quota #(
     a_count_in_range :
     assert property (count_q[part] <= CountW'(Cfg.NumSets * Cfg.NumWays));
   end
+
+  a_recount_row_alone :
+  assert property (count_row_i |-> !add_i && (remove_i & ~bad_i) == '0 && !counted_i && !pass_end_i);
 `endif
 
 endmodule

@@ -386,10 +386,10 @@ module mxl_slice_pipe #(
   // QUOTAS
   // The quota unit answers a query a cycle later. It is asked for the request
   // in S2, and counts the requests in S3 and S4 as allocations.
-  logic                         at_quota;
-  logic                         quota_add;
-  logic [      Cfg.NumWays-1:0] quota_remove;
-  logic [Cfg.NumPartitions-1:0] quota_over;
+  logic                   at_quota;
+  logic                   quota_add;
+  logic [Cfg.NumWays-1:0] quota_remove;
+  logic                   quota_over;
 
   function automatic logic [Cfg.NumWays-1:0][PartW-1:0] row_parts(tag_row_t row);
     logic [Cfg.NumWays-1:0][PartW-1:0] parts;
@@ -429,6 +429,7 @@ module mxl_slice_pipe #(
       .count_row_i  (recount_row),
       .counted_i    (recount_counted),
       .pass_end_i   (recount_end),
+      .over_part_i  (walk_pass_i.part),
       .over_o       (quota_over)
   );
 
@@ -610,7 +611,7 @@ module mxl_slice_pipe #(
   ) u_walk_decide (
       .valid_i     (walk_s4),
       .hash_plain_i(cfg_i.hash_plain),
-      .over_quota_i(quota_over[walk_pass_i.part]),
+      .over_quota_i(quota_over),
       .pass_i      (walk_pass_i),
       .stage_i     (s4_q),
       .look_i      (s4_look_q),
@@ -690,6 +691,8 @@ module mxl_slice_pipe #(
   assert property (tag_wr |-> tag_wr_slot);
   a_walk_alone :
   assert property (walk_s5_q |-> !s4_valid_q);
+  a_walk_part_held :
+  assert property (walk_s4 |-> $stable(walk_pass_i.part));
   a_op_room :
   assert property (op_valid_o |-> op_room_i != '0);
 
