@@ -36,7 +36,7 @@ module mxl_quota #(
 );
 
   localparam int unsigned HitsW = $clog2(Cfg.NumWays + 1);
-  localparam int unsigned SumW = CountW + 2;  // signed, a count plus or minus a row
+  localparam int unsigned SumW = CountW + 2;  // two's complement, a count plus or minus a row
 
   // DECISION REGISTERS
   // A recount row comes only from a scrub visit, which neither allocates nor
@@ -80,8 +80,8 @@ module mxl_quota #(
   // is never removed from a count, because its valid and partition bits
   // cannot be trusted. The count may then stay high until the scrub pass
   // recount replaces it.
-  function automatic logic [CountW-1:0] floored(logic signed [SumW-1:0] sum);
-    return sum < 0 ? '0 : CountW'(sum);
+  function automatic logic [CountW-1:0] floored(logic [SumW-1:0] sum);
+    return sum[SumW-1] ? '0 : CountW'(sum);
   endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -90,10 +90,10 @@ module mxl_quota #(
       shadow_q <= '0;
     end else begin
       for (int unsigned part = 0; part < NumParts; part++) begin
-        logic        [HitsW-1:0] hits;
-        logic signed [ SumW-1:0] change;
-        logic signed [ SumW-1:0] count_sum;
-        logic signed [ SumW-1:0] shadow_sum;
+        logic [HitsW-1:0] hits;
+        logic [ SumW-1:0] change;
+        logic [ SumW-1:0] count_sum;
+        logic [ SumW-1:0] shadow_sum;
         hits = '0;
         for (int unsigned way = 0; way < Cfg.NumWays; way++) begin
           hits = hits + HitsW'(mask_q[way] && mask_part_q[way] == PartW'(part));
