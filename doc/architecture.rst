@@ -452,8 +452,33 @@ for a new line in a victim way, and one removal for every valid entry that
 the write clears or replaces. Removals are counted by partition a cycle
 later, which only delays them. The at-quota answer for a request is
 computed in S2 and counts the requests in S3 and S4 of the same partition as
-allocations. The trim check of a maintenance pass compares the counts with a
-registered copy of the quotas, because it feeds the pass decision in S4.
+allocations. The trim check of a maintenance pass compares the count of the
+pass's partition with a registered copy of that partition's quota, because
+it feeds the pass decision in S4. A walk holds its partition while its
+passes are in flight, which an assertion checks.
+
+The counts, their recount shadows and the dueling selectors are flops. We
+looked at moving them into a register file with one read-modify-write a
+cycle, and kept the flops for these reasons (the selectors are held back by
+the last one only):
+
+- A register-file read takes two cycles from a registered address. S0 has no
+  registered partition, because a new request can come straight from the
+  crossbar, so a count read for the request would arrive in S3, a cycle
+  after the at-quota check.
+- One cycle can change the counts of several partitions. An S4 allocation
+  adds to its own partition and removes a victim of another, a walk pass
+  can clear lines of every partition in its row, and a scrub recount row
+  adds the entries of up to 16 partitions, once a cycle at the shortest
+  scrub interval. A register file with one write port updates one
+  partition a cycle.
+- Together they hold 512 bits in the layout build and 640 at full size,
+  under the flop limit of the RAM wrappers (1,024 and 4,096 bits), so a
+  wrapper would build them from flops as well.
+
+Each partition instead has one sum a cycle, of the entries that leave it or
+that a recount row adds. The two never meet, because a recount row comes
+from a scrub visit, which neither allocates nor removes a line.
 
 A demand hit on a line whose prefetched bit is set clears that bit and
 leaves the reference bit as it is. Later hits set the reference bit. Without

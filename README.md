@@ -134,7 +134,7 @@ with separate minimum and maximum delays on every port and the clock at
 ## Known issues
 
 - The slice misses 600 MHz: `make synth-slice` gave -378.3 ps on revision 4299fee, from `req_valid_i` under the 500 ps input budget to the tag macro address, and was not run again on this revision, whose scrubber, quota recount and range walk add logic to the slice. A registered source stage that gives every tag and NRU macro input its own register, with the decision split from its checks, meets 600 MHz in `make synth-slice` (+18.4 ps, register to register +158.8 ps, on a branch) but is not in this revision. With it, `make test-top_perf_miss_bw` falls from 97.6% to 70% busy, because the test's four ports stream buffers 256 MB apart, so each slice receives the four ports' lines of one set together, and the same-set interlock then spaces them five cycles apart instead of four (with the bases offset by 128 KB a port the same RTL gives 96.4%). Before that stage can land, a request held by the interlock must wait off the slice input so that other sets go by, or the set index must be hashed.
-- `make pnr` has laid out one of the layout build's 13 hard blocks, the memory port (`make pnr-mem_port`, signed off clean at both corners). The other blocks and the top assembly (`make pnr-top`) have not been run. The pipeline block has input-to-output paths that fail the two port budgets (`walk_pass_i` to `op_o`, -354.1 ps in `make synth-layout-pipe`), and the data side (+49.9 ps), miss side (+165.1 ps) and ingress (+195.0 ps) have thin margins before wires. The slice's error-record merger queues, the memory-side beat queue, the quota counts and the MSHR fields read by index are still flops.
+- `make pnr` has laid out one of the layout build's 13 hard blocks, the memory port (`make pnr-mem_port`, signed off clean at both corners). The other blocks and the top assembly (`make pnr-top`) have not been run. The pipeline block has input-to-output paths that fail the two port budgets (`walk_pass_i` to `op_o`, -354.1 ps in `make synth-layout-pipe`), and the data side (+49.9 ps), miss side (+165.1 ps) and ingress (+195.0 ps) have thin margins before wires. The slice's error-record merger queues, the memory-side beat queue and the MSHR fields read by index are still flops. The quota counts stay in flops, for the reasons given in the architecture notes.
 - The minimum input delay at hard-block ports is 200 ps. At 40 ps, clock-tree synthesis of the memory port block stopped at the resizer's buffer limit while fixing hold. The value is optimistic at the fast corner, so hold between blocks must be checked in `make pnr-top`.
 - The whole block misses 600 MHz by 45.3 ps in `make synth` on revision 4299fee, from the crossbar's request output register into the slice's `req_valid_i`, whose timing model carries the slice's own path to its tag macros. It was not run again on this revision. The reorder buffer alone now has +240.7 ps (`make synth-rob`). The slice model hides the slice's own register-to-register failures from the block run.
 - `make synth` times the block with the slice as a slow-corner timing model, so hold between units is not checked before layout. Every `make synth` synthesizes the slice again.
