@@ -145,6 +145,16 @@ module mxl_rsp_queue #(
     end
   end
 
+  // The booking comes late from the data-store issue, so it only selects
+  // between two sums formed ahead of it.
+  logic [CountW-1:0] space_returned[NumPorts];
+
+  always_comb begin
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      space_returned[port] = space_q[port] + CountW'(sent[port]) + CountW'(dropped[port]);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ram_valid_q    <= '0;
@@ -165,8 +175,7 @@ module mxl_rsp_queue #(
       for (int unsigned port = 0; port < NumPorts; port++) begin
         logic taken;
         taken = (grant_valid && grant[port]) || (bypass && 32'(in_port) == port);
-        space_q[port] <= space_q[port] - CountW'(booked[port]) + CountW'(sent[port]) +
-            CountW'(dropped[port]);
+        space_q[port] <= booked[port] ? space_returned[port] - 1'b1 : space_returned[port];
         stored_q[port] <= stored_q[port] + CountW'(pushed[port]) -
             CountW'(grant_valid && grant[port]);
         credit_q[port] <= credit_q[port] + CreditW'(rsp_credit_i[port]) - CreditW'(taken);
