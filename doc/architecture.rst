@@ -289,12 +289,30 @@ request that issues reads the rows.
 
 The S4 decision combines registered bits. S3 reduces the row to the hit way,
 the victim and its state, the allowed ways, and whether a prefetch miss can
-allocate or a dirty victim must wait for a write-back entry. A maintenance
+allocate or a dirty victim must wait for a write-back entry. From the
+request's own registered fields S3 also takes every branch that needs no
+row: it sorts the request into one-hot classes (behind a replay entry of its
+line, write-pending match, MSHR match, write-back match, waiting for its
+verdict, failed exclusive write, or decided by the lookup) and registers them
+with the event a replay in that class would wait for. S4 then decides each
+action from one class, a few lookup bits and the MSHR view, a few gates from
+its registers, and the index of an MSHR target or merge is picked by the
+registered match alone. A maintenance
 pass is decided from the same registers in S4, and its decision is registered
 and acts in S5, because its way choices (scope, quota trim, one dirty victim)
 are too deep to reach the row write and the data-store booking in one cycle.
 S0 leaves the cycle behind a pass empty, so S4 is empty while the pass is in
 S5.
+
+The maintenance pass and the next MSHR completion are offered to S0 from
+registers in the pipeline, a cycle after their sources offer them, and S0
+reads the data-store queue's room of the previous cycle less the op booked in
+that cycle, which is never more than the room it has. None of these inputs
+then reaches the CAM lines or the takes of S0 in the same cycle. Both
+sources hold an offer until it is taken, and the registered copy is cleared
+in the cycle it is taken, so a take always names the offer its source still
+holds. Each pass and completion costs one cycle more, and a completion
+behind another waits one cycle between them.
 
 New requests enter through an input queue at the slice input. Its ready is
 asserted while it has a free entry, the arrays are initialized and the

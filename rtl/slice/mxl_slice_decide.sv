@@ -2,7 +2,6 @@
 module mxl_slice_decide #(
     parameter mxl_pkg::mxl_cfg_t Cfg = mxl_pkg::MxlCfg,
     parameter int unsigned SliceIdx = 0,
-    parameter type cfg_bcast_t = mxl_pkg::cfg_bcast_t,
     parameter type event_t = mxl_pkg::event_t,
     parameter type err_t = mxl_pkg::err_t,
     parameter type stage_t = mxl_slice_pkg::stage_t,
@@ -13,9 +12,17 @@ module mxl_slice_decide #(
     localparam int unsigned WayW = $clog2(Cfg.NumWays),
     localparam int unsigned LineW = Cfg.AddrWidth - unsigned'($clog2(Cfg.LineBytes))
 ) (
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  logic                                        hash_plain_i,
     // The decision reads only the fields it needs from these.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_bcast_t                                  cfg_i,
+    // S3 REQUEST
+    input  logic                                        s3_valid_i,
+    input  stage_t                                      s3_stage_i,
+    input  logic                                        s3_verdict_valid_i,
+    input  logic                                        s3_verdict_pass_i,
+    // S4 REQUEST
     input  logic                                        valid_i,
     input  stage_t                                      stage_i,
     input  lookup_t                                     look_i,
@@ -79,11 +86,146 @@ module mxl_slice_decide #(
 
   localparam int unsigned NumSliceBits = $clog2(Cfg.NumSlices);
 
+  // PLAN
+  // The branches that depend only on the request and its CAM results are
+  // taken in S3 from registered fields and registered as one-hot classes.
+  // S4 then combines them with the registered lookup bits and the MSHR view,
+  // which keeps the decision a few gates deep in front of the MSHR file and
+  // the data-store queue.
+  typedef struct packed {
+    logic  read;        // demand read
+    logic  pf;          // prefetch
+    logic  write;
+    logic  rd_follow;   // read or prefetch, behind a replay entry of its line
+    logic  rd_wpt;      // read or prefetch, write-pending match
+    logic  rd_mshr;     // read or prefetch, MSHR match
+    logic  rd_wbb;      // read or prefetch, write-back match
+    logic  rd_look;     // read or prefetch, decided by the lookup
+    logic  rd_alloc;    // a read miss takes a way
+    logic  wr_follow;
+    logic  wr_verdict;  // exclusive write without its verdict
+    logic  wr_wpt;
+    logic  wr_wbb;
+    logic  wr_mshr;
+    logic  wr_merge;    // an MSHR match may merge, the view permitting
+    logic  wr_fail;     // failed exclusive write
+    logic  wr_look;
+    logic  wr_stash;    // full line with the allocate hint
+    logic  partial;     // some half is written in part
+    logic  done;        // tag pass of a finished MSHR
+    logic  ecc_inval;
+    logic  scrub;
+    logic  replay;      // taken from the replay queue
+    logic  ecc_retry;
+    logic  consume;     // a known verdict is used unless the write replays
+    wait_t stage_wait;  // the event of a replay the request fields decide
+  } plan_t;
+
+  function automatic wait_t wait_on(wait_e kind);
+    wait_t event_wait;
+    event_wait      = '0;
+    event_wait.kind = kind;
+    return event_wait;
+  endfunction
+
+  plan_t plan;
+  plan_t plan_q;
+
+  always_comb begin
+    /* verilator lint_off UNUSEDSIGNAL */
+    line_req_t s3_req;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic      request;
+    logic      follow;
+    logic      ecc_retry;
+    logic      verdict_known;
+    logic      verdict_pass;
+    logic      excl_fail;
+    logic      rd;
+    logic      wr;
+    logic      no_hazard;
+    logic      wr_known;  // a write that neither follows nor waits for its verdict
+    s3_req = s3_stage_i.sreq.req;
+    request = s3_valid_i && (s3_stage_i.src == SrcNew || s3_stage_i.src == SrcReplay ||
+                             s3_stage_i.src == SrcEccRetry);
+    // An ECC retry is older than every replay entry of its line, because its
+    // first pass found none.
+    follow = s3_stage_i.src == SrcNew && (|s3_stage_i.rq_match);
+    // An exclusive write retried after an ECC error used its passing verdict
+    // on its first pass, so the retry neither waits for nor consumes a
+    // verdict. A failed exclusive write waits like any write, so that it still
+    // completes after every older request to its line.
+    ecc_retry = s3_stage_i.src == SrcEccRetry;
+    verdict_known = ecc_retry || s3_verdict_valid_i;
+    verdict_pass = ecc_retry || s3_verdict_pass_i;
+    excl_fail = s3_req.excl && !verdict_pass;
+    rd = request && s3_req.op != ReqWrite;
+    wr = request && s3_req.op == ReqWrite;
+
+    plan = '0;
+    plan.read = request && s3_req.op == ReqRead;
+    plan.pf = request && s3_req.op == ReqPrefetch;
+    plan.write = wr;
+
+    // Reads and prefetches
+    plan.rd_follow = rd && follow;
+    plan.rd_wpt = rd && !follow && s3_stage_i.wpt_hit;
+    plan.rd_mshr = rd && !follow && !s3_stage_i.wpt_hit && s3_stage_i.mshr_hit;
+    plan.rd_wbb = rd && !follow && !s3_stage_i.wpt_hit && !s3_stage_i.mshr_hit &&
+        s3_stage_i.wbb_hit;
+    plan.rd_look = rd && !follow && !s3_stage_i.wpt_hit && !s3_stage_i.mshr_hit &&
+        !s3_stage_i.wbb_hit;
+    plan.rd_alloc = s3_req.op == ReqPrefetch || s3_req.alloc;
+
+    // Writes
+    no_hazard = !s3_stage_i.wpt_hit && !s3_stage_i.wbb_hit && !s3_stage_i.mshr_hit;
+    plan.wr_follow = wr && follow;
+    plan.wr_verdict = wr && !follow && s3_req.excl && !verdict_known;
+    wr_known = wr && !follow && !(s3_req.excl && !verdict_known);
+    plan.wr_wpt = wr_known && s3_stage_i.wpt_hit;
+    plan.wr_wbb = wr_known && !s3_stage_i.wpt_hit && s3_stage_i.wbb_hit;
+    plan.wr_mshr = wr_known && !s3_stage_i.wpt_hit && !s3_stage_i.wbb_hit && s3_stage_i.mshr_hit;
+    plan.wr_merge = plan.wr_mshr && !excl_fail;
+    plan.wr_fail = wr_known && no_hazard && excl_fail;
+    plan.wr_look = wr_known && no_hazard && !excl_fail;
+    plan.wr_stash = (&s3_req.mask) && s3_req.alloc;
+    plan.partial = ((|s3_req.mask[BytesPerLine-1:HalfBytes]) &&
+                    !(&s3_req.mask[BytesPerLine-1:HalfBytes])) ||
+        ((|s3_req.mask[HalfBytes-1:0]) && !(&s3_req.mask[HalfBytes-1:0]));
+
+    plan.done = s3_valid_i && s3_stage_i.src == SrcDone;
+    plan.ecc_inval = s3_valid_i && s3_stage_i.src == SrcEccInval;
+    plan.scrub = s3_valid_i && s3_stage_i.src == SrcScrub;
+    plan.replay = s3_stage_i.src == SrcReplay;
+    plan.ecc_retry = ecc_retry;
+    plan.consume = wr && s3_req.excl && !ecc_retry && s3_verdict_valid_i;
+
+    plan.stage_wait = wait_on(WaitNone);
+    if (plan.wr_verdict) begin
+      plan.stage_wait = wait_on(WaitVerdict);
+      plan.stage_wait.idx[VerdictW-1:0] = s3_stage_i.sreq.verdict;
+    end else if (plan.rd_wpt || plan.wr_wpt) begin
+      plan.stage_wait = wait_on(WaitWpt);
+      plan.stage_wait.idx[WptW-1:0] = s3_stage_i.wpt_idx;
+    end else if (plan.wr_wbb) begin
+      plan.stage_wait = wait_on(WaitWbb);
+      plan.stage_wait.idx[WbbW-1:0] = s3_stage_i.wbb_idx;
+    end else if (plan.rd_mshr || plan.wr_mshr) begin
+      plan.stage_wait = wait_on(WaitMshr);
+      plan.stage_wait.idx[MshrW-1:0] = s3_stage_i.mshr_idx;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plan_q <= '0;
+    end else begin
+      plan_q <= plan;
+    end
+  end
+
+  // S4 REQUEST
   line_req_t        req;
-  logic             is_read;
-  logic             is_pf;
-  logic             is_write;
-  logic             is_request;
   logic       [1:0] halves;
   logic       [1:0] full;
   logic             first_half;
@@ -98,173 +240,89 @@ module mxl_slice_decide #(
   /* verilator lint_on UNUSEDSIGNAL */
   logic             victim_dirty;
   logic             hit_dirty;
-  logic             follow;
-  logic             ecc_retry;
-  logic             verdict_known;
-  logic             verdict_pass;
-  logic             excl_fail;
   logic             checked_hit;
   axi_resp_e        ok_resp;
 
   assign req = stage_i.sreq.req;
-  assign is_request = valid_i && (stage_i.src == SrcNew || stage_i.src == SrcReplay ||
-                                  stage_i.src == SrcEccRetry);
-  assign is_read = is_request && req.op == ReqRead;
-  assign is_pf = is_request && req.op == ReqPrefetch;
-  assign is_write = is_request && req.op == ReqWrite;
   assign set = req.line[NumSliceBits+:SetW];
   assign tag = req.line[NumSliceBits+SetW+:TagW];
   assign halves = {|req.mask[BytesPerLine-1:HalfBytes], |req.mask[HalfBytes-1:0]};
   assign full = {&req.mask[BytesPerLine-1:HalfBytes], &req.mask[HalfBytes-1:0]};
-  assign first_half = is_write ? !halves[0] : req.crit_half;
+  assign first_half = plan_q.write ? !halves[0] : req.crit_half;
   // The MSHR of a line takes precedence over the tag, which holds the new tag
-  // from allocation on.
+  // from allocation on. The lookup classes have no MSHR match.
   assign hit = look_i.hit && !stage_i.mshr_hit;
   assign victim = look_i.victim;
   assign victim_dirty = look_i.victim_dirty;
   assign hit_dirty = look_i.hit_dirty;
-  // An ECC retry is older than every replay entry of its line, because its
-  // first pass found none.
-  assign follow = stage_i.src == SrcNew && (|stage_i.rq_match);
   assign ok_resp = req.excl ? RespExokay : RespOkay;
-  // An exclusive write retried after an ECC error used its passing verdict on
-  // its first pass, so the retry neither waits for nor consumes a verdict.
-  assign ecc_retry = stage_i.src == SrcEccRetry;
-  assign verdict_known = ecc_retry || look_i.verdict_valid;
-  assign verdict_pass = ecc_retry || look_i.verdict_pass;
-  // A failed exclusive write waits like any write, so that it still completes
-  // after every older request to its line.
-  assign excl_fail = req.excl && !verdict_pass;
-
-  // WAIT EVENTS
-  function automatic wait_t wait_mshr(logic [MshrW-1:0] idx);
-    wait_t event_wait;
-    event_wait = '0;
-    event_wait.kind = WaitMshr;
-    event_wait.idx[MshrW-1:0] = idx;
-    return event_wait;
-  endfunction
-
-  function automatic wait_t wait_wbb(logic [WbbW-1:0] idx);
-    wait_t event_wait;
-    event_wait = '0;
-    event_wait.kind = WaitWbb;
-    event_wait.idx[WbbW-1:0] = idx;
-    return event_wait;
-  endfunction
-
-  function automatic wait_t wait_wpt(logic [WptW-1:0] idx);
-    wait_t event_wait;
-    event_wait = '0;
-    event_wait.kind = WaitWpt;
-    event_wait.idx[WptW-1:0] = idx;
-    return event_wait;
-  endfunction
-
-  function automatic wait_t wait_verdict(logic [VerdictW-1:0] idx);
-    wait_t event_wait;
-    event_wait = '0;
-    event_wait.kind = WaitVerdict;
-    event_wait.idx[VerdictW-1:0] = idx;
-    return event_wait;
-  endfunction
 
   // DECISION
-  typedef enum logic [3:0] {
-    ActNone,
-    ActReplay,
-    ActDrop,
-    ActTarget,
-    ActWbbRead,
-    ActReadHit,
-    ActAllocRead,
-    ActWriteHit,
-    ActStash,
-    ActWriteThru,
-    ActWriteMerge,
-    ActExclFail
-  } action_e;
+  // Exactly one action is asserted for a request, and none for other work.
+  logic  view_target;  // the matched MSHR takes another read target
+  logic  view_merge;  // the matched MSHR takes a write
+  logic  act_target;
+  logic  act_wbb_read;
+  logic  act_read_hit;
+  logic  act_alloc_read;
+  logic  act_write_hit;
+  logic  act_stash;
+  logic  act_write_thru;
+  logic  act_write_merge;
+  logic  act_excl_fail;
+  logic  replay_view;  // on the MSHR
+  logic  replay_mshr_free;
+  logic  replay_wbb_free;
+  logic  act_replay;
+  wait_t wait_for;
 
-  action_e action;
-  wait_t   wait_for;
+  assign view_target = mshr_kind_i != MshrWriteThru && !mshr_closed_i && !mshr_wmerged_i &&
+      !mshr_targets_full_i;
+  assign view_merge = mshr_kind_i != MshrWriteThru && mshr_has_way_i && !mshr_closed_i &&
+      !mshr_wtargets_full_i;
+
+  // Reads and prefetches. A prefetch is dropped unless it misses in the
+  // lookup and passes its own check, and then it finds a free MSHR and no
+  // victim waiting, so it never replays.
+  assign act_target = plan_q.read && plan_q.rd_mshr && view_target;
+  assign act_wbb_read = plan_q.read && plan_q.rd_wbb;
+  assign act_read_hit = plan_q.read && plan_q.rd_look && look_i.hit;
+  assign act_alloc_read = plan_q.rd_look && !look_i.hit && (plan_q.pf ? !look_i.pf_no_alloc :
+      look_i.mshr_free && !(plan_q.rd_alloc && look_i.victim_waits));
+
+  // Writes
+  assign act_write_merge = plan_q.wr_merge && view_merge;
+  assign act_excl_fail = plan_q.wr_fail;
+  assign act_write_hit = plan_q.wr_look && look_i.hit;
+  assign act_stash = plan_q.wr_look && !look_i.hit && plan_q.wr_stash && look_i.victim_found &&
+      !look_i.victim_waits;
+  assign act_write_thru = plan_q.wr_look && !look_i.hit &&
+      !(plan_q.wr_stash && look_i.victim_found) && look_i.mshr_free;
+
+  // Replays
+  assign replay_view = (plan_q.read && plan_q.rd_mshr && !view_target) ||
+      (plan_q.wr_mshr && !act_write_merge);
+  assign replay_mshr_free = !look_i.hit && !look_i.mshr_free &&
+      ((plan_q.read && plan_q.rd_look) ||
+       (plan_q.wr_look && !(plan_q.wr_stash && look_i.victim_found)));
+  assign replay_wbb_free = !look_i.hit && look_i.victim_waits &&
+      ((plan_q.read && plan_q.rd_look && look_i.mshr_free && plan_q.rd_alloc) ||
+       (plan_q.wr_look && plan_q.wr_stash && look_i.victim_found));
+  assign act_replay = (plan_q.read && (plan_q.rd_follow || plan_q.rd_wpt)) || plan_q.wr_follow ||
+      plan_q.wr_verdict || plan_q.wr_wpt || plan_q.wr_wbb || replay_view || replay_mshr_free ||
+      replay_wbb_free;
 
   always_comb begin
-    action   = ActNone;
-    wait_for = '{kind: WaitNone, idx: '0};
-    if (is_read || is_pf) begin
-      if (follow) begin
-        action = is_pf ? ActDrop : ActReplay;
-      end else if (stage_i.wpt_hit) begin
-        action   = is_pf ? ActDrop : ActReplay;
-        wait_for = wait_wpt(stage_i.wpt_idx);
-      end else if (stage_i.mshr_hit) begin
-        if (is_pf) begin
-          action = ActDrop;
-        end else if (mshr_kind_i != MshrWriteThru && !mshr_closed_i && !mshr_wmerged_i &&
-                     !mshr_targets_full_i) begin
-          action = ActTarget;
-        end else begin
-          action   = ActReplay;
-          wait_for = wait_mshr(stage_i.mshr_idx);
-        end
-      end else if (stage_i.wbb_hit) begin
-        action = is_pf ? ActDrop : ActWbbRead;
-      end else if (hit) begin
-        action = is_pf ? ActDrop : ActReadHit;
-      end else if (is_pf && look_i.pf_no_alloc) begin
-        action = ActDrop;
-      end else if (!look_i.mshr_free) begin
-        action   = ActReplay;
-        wait_for = '{kind: WaitFreeMshr, idx: '0};
-      end else if ((is_pf || req.alloc) && look_i.victim_waits) begin
-        action   = ActReplay;
-        wait_for = '{kind: WaitFreeWbb, idx: '0};
-      end else begin
-        action = ActAllocRead;
-      end
-    end else if (is_write) begin
-      if (follow) begin
-        action = ActReplay;
-      end else if (req.excl && !verdict_known) begin
-        action   = ActReplay;
-        wait_for = wait_verdict(stage_i.sreq.verdict);
-      end else if (stage_i.wpt_hit) begin
-        action   = ActReplay;
-        wait_for = wait_wpt(stage_i.wpt_idx);
-      end else if (stage_i.wbb_hit) begin
-        action   = ActReplay;
-        wait_for = wait_wbb(stage_i.wbb_idx);
-      end else if (stage_i.mshr_hit) begin
-        if (!excl_fail && mshr_kind_i != MshrWriteThru && mshr_has_way_i && !mshr_closed_i &&
-            !mshr_wtargets_full_i) begin
-          action = ActWriteMerge;
-        end else begin
-          action   = ActReplay;
-          wait_for = wait_mshr(stage_i.mshr_idx);
-        end
-      end else if (excl_fail) begin
-        action = ActExclFail;
-      end else if (hit) begin
-        action = ActWriteHit;
-      end else if ((&full) && req.alloc && look_i.victim_found) begin
-        if (look_i.victim_waits) begin
-          action   = ActReplay;
-          wait_for = '{kind: WaitFreeWbb, idx: '0};
-        end else begin
-          action = ActStash;
-        end
-      end else if (!look_i.mshr_free) begin
-        action   = ActReplay;
-        wait_for = '{kind: WaitFreeMshr, idx: '0};
-      end else begin
-        action = ActWriteThru;
-      end
+    wait_for = plan_q.stage_wait;
+    if (replay_mshr_free) begin
+      wait_for = wait_on(WaitFreeMshr);
+    end else if (replay_wbb_free) begin
+      wait_for = wait_on(WaitFreeWbb);
     end
   end
 
   logic alloc_way;  // the new line takes the victim way
-  assign alloc_way = (action == ActAllocRead && (is_pf || req.alloc) && look_i.victim_found) ||
-      action == ActStash;
+  assign alloc_way = (act_alloc_read && plan_q.rd_alloc && look_i.victim_found) || act_stash;
 
   // A write that found the error has marked the line dirty itself, and no
   // other write reaches the set before this pass. A live MSHR of the line
@@ -272,7 +330,7 @@ module mxl_slice_decide #(
   logic ecc_clear;
 
   assign ecc_entry = look_i.row[stage_i.ecc_way];
-  assign ecc_clear = valid_i && stage_i.src == SrcEccInval && ecc_entry.valid &&
+  assign ecc_clear = plan_q.ecc_inval && ecc_entry.valid &&
       (!ecc_entry.dirty || req.op == ReqWrite) && ecc_entry.tag == tag &&
       !look_i.parity_err[stage_i.ecc_way] && !stage_i.mshr_hit;
 
@@ -283,7 +341,7 @@ module mxl_slice_decide #(
   tag_entry_t alloc_entry;
 
   assign fill_entry  = tag_entry(1'b1, 1'b0, req.part, tag);
-  assign alloc_entry = (action == ActStash) ? tag_entry_flip_dirty(fill_entry) : fill_entry;
+  assign alloc_entry = act_stash ? tag_entry_flip_dirty(fill_entry) : fill_entry;
 
   always_comb begin
     entry     = look_i.row[look_i.hit_way];
@@ -298,12 +356,12 @@ module mxl_slice_decide #(
       tag_wr_o                     = 1'b1;
       tag_row_o[look_i.victim_way] = alloc_entry;
     end
-    if (action == ActWriteHit && !hit_dirty) begin
+    if (act_write_hit && !hit_dirty) begin
       entry                     = look_i.row[look_i.hit_way];
       tag_wr_o                  = 1'b1;
       tag_row_o[look_i.hit_way] = tag_entry_flip_dirty(entry);
     end
-    if (valid_i && stage_i.src == SrcDone) begin
+    if (plan_q.done) begin
       entry    = look_i.row[mshr_way_i];
       tag_wr_o = 1'b1;
       if (mshr_fill_err_i) begin
@@ -334,7 +392,7 @@ module mxl_slice_decide #(
     if (alloc_way) begin
       quota_remove_o[look_i.victim_way] = valid[look_i.victim_way];
     end
-    if (valid_i && stage_i.src == SrcDone && mshr_fill_err_i) begin
+    if (plan_q.done && mshr_fill_err_i) begin
       quota_remove_o[mshr_way_i] = valid[mshr_way_i];
     end
     if (ecc_clear) begin
@@ -349,8 +407,8 @@ module mxl_slice_decide #(
   logic pf_first_use;
   logic pf_merge;
 
-  assign pf_first_use = action == ActReadHit && look_i.nru.pf_bits[look_i.hit_way];
-  assign pf_merge = action == ActTarget && mshr_kind_i == MshrPrefetch;
+  assign pf_first_use = act_read_hit && look_i.nru.pf_bits[look_i.hit_way];
+  assign pf_merge = act_target && mshr_kind_i == MshrPrefetch;
 
   always_comb begin
     nru_row_o = look_i.nru;
@@ -359,7 +417,7 @@ module mxl_slice_decide #(
       nru_wr_o                      = 1'b1;
       nru_row_o.pf_bits[mshr_way_i] = 1'b0;
     end
-    if (action == ActReadHit || action == ActWriteHit) begin
+    if (act_read_hit || act_write_hit) begin
       nru_wr_o = 1'b1;
       if (look_i.nru.pf_bits[look_i.hit_way]) begin
         nru_row_o.pf_bits[look_i.hit_way] = 1'b0;
@@ -373,7 +431,7 @@ module mxl_slice_decide #(
         nru_row_o.ref_bits = look_i.nru.ref_bits & ~look_i.allowed;
       end
       nru_row_o.ref_bits[look_i.victim_way] = !look_i.insert_low;
-      nru_row_o.pf_bits[look_i.victim_way]  = is_pf;
+      nru_row_o.pf_bits[look_i.victim_way]  = plan_q.pf;
     end
   end
 
@@ -390,7 +448,7 @@ module mxl_slice_decide #(
       scrub_ways[way] = look_i.row[way].valid && !look_i.parity_err[way] && !stage_i.reserved[way] &&
           WayW'(way) >= stage_i.ecc_way;
     end
-    scrub_found_o = valid_i && stage_i.src == SrcScrub && (|scrub_ways);
+    scrub_found_o = plan_q.scrub && (|scrub_ways);
     scrub_way_o   = '0;
     for (int way = Cfg.NumWays - 1; way >= 0; way--) begin
       if (scrub_ways[way]) begin
@@ -412,146 +470,122 @@ module mxl_slice_decide #(
   end
 
   // A write that covers a whole half removes that half from the poison table.
-  assign poison_clr_o = action == ActWriteHit || action == ActStash || action == ActWriteThru ||
-      action == ActWriteMerge;
+  assign poison_clr_o = act_write_hit || act_stash || act_write_thru || act_write_merge;
   assign poison_clr_halves_o = full;
 
-  assign mshr_alloc_o = action == ActAllocRead || action == ActWriteThru;
-  assign mshr_kind_o = (action == ActWriteThru) ? MshrWriteThru : is_pf ? MshrPrefetch : MshrRead;
+  assign mshr_alloc_o = act_alloc_read || act_write_thru;
+  assign mshr_kind_o = plan_q.write ? MshrWriteThru : plan_q.pf ? MshrPrefetch : MshrRead;
   assign mshr_has_way_o = alloc_way;
   assign mshr_way_o = look_i.victim_way;
-  assign mshr_target_o = (action == ActAllocRead && is_read) || action == ActTarget;
-  assign mshr_wmerge_o = action == ActWriteMerge || action == ActWriteThru;
+  assign mshr_target_o = (act_alloc_read && plan_q.read) || act_target;
+  assign mshr_wmerge_o = act_write_merge || act_write_thru;
   assign halves_o = halves;
-  assign mshr_pass_o = valid_i && stage_i.src == SrcDone;
+  assign mshr_pass_o = plan_q.done;
 
   assign wbb_alloc_o = alloc_way && victim_dirty;
-  assign wbb_line_o = mxl_line_of(victim.tag, set, slice_t'(SliceIdx), cfg_i.hash_plain);
-  assign wbb_book_o = action == ActWbbRead;
+  assign wbb_line_o = mxl_line_of(victim.tag, set, slice_t'(SliceIdx), hash_plain_i);
+  assign wbb_book_o = act_wbb_read;
 
   // DATA-STORE WORK
   // A hit that reads a clean line may still turn into a miss when the data
   // check fails, so the data store counts it after the check.
-  assign checked_hit = !hit_dirty &&
-      (action == ActReadHit || (action == ActWriteHit && (halves & ~full) != '0));
+  assign checked_hit = !hit_dirty && (act_read_hit || (act_write_hit && plan_q.partial));
 
   always_comb begin
-    op_o           = '0;
-    op_o.halves    = halves;
-    op_o.first     = first_half;
-    op_o.full      = full;
-    op_o.set       = set;
-    op_o.line      = req.line;
-    op_o.port      = req.port;
-    op_o.rsp_tag   = req.rsp_tag;
-    op_o.resp      = ok_resp;
-    op_o.wslot     = stage_i.sreq.wslot;
-    op_o.wbb_idx   = stage_i.wbb_idx;
-    op_o.mshr_idx  = stage_i.mshr_idx;
-    op_o.part      = req.part;
-    op_o.alloc     = req.alloc;
-    op_o.excl      = req.excl;
-    op_o.axi_id    = req.axi_id;
-    op_o.poison    = stage_i.poison;
-    op_o.pf_hit    = pf_first_use && checked_hit;
-    op_o.way       = look_i.hit_way;
-    op_o.dirty     = hit_dirty;
+    op_o = '0;
+    op_o.halves = halves;
+    op_o.first = first_half;
+    op_o.full = full;
+    op_o.set = set;
+    op_o.line = req.line;
+    op_o.port = req.port;
+    op_o.rsp_tag = req.rsp_tag;
+    op_o.resp = ok_resp;
+    op_o.wslot = stage_i.sreq.wslot;
+    op_o.wbb_idx = stage_i.wbb_idx;
+    op_o.mshr_idx = stage_i.mshr_idx;
+    op_o.part = req.part;
+    op_o.alloc = req.alloc;
+    op_o.excl = req.excl;
+    op_o.axi_id = req.axi_id;
+    op_o.poison = stage_i.poison;
+    op_o.pf_hit = pf_first_use && checked_hit;
+    op_o.way = look_i.hit_way;
+    op_o.dirty = hit_dirty;
     op_o.hit_event = checked_hit;
-    op_valid_o     = 1'b0;
-    unique case (action)
-      ActReadHit: begin
-        op_valid_o = 1'b1;
-        op_o.kind  = OpRead;
+    // The actions are one-hot, so their kinds are ORed.
+    op_o.kind = op_e'(({3{act_write_hit || act_stash}} & 3'(OpWrite)) |
+                      ({3{act_wbb_read}} & 3'(OpWbbRead)) |
+                      ({3{act_write_merge || act_write_thru}} & 3'(OpMerge)) |
+                      ({3{act_excl_fail}} & 3'(OpAck)) | ({3{act_alloc_read}} & 3'(OpVictim)));
+    op_valid_o = act_read_hit || act_wbb_read || act_write_hit || act_stash || act_write_merge ||
+        act_write_thru;
+    if (act_write_hit || act_stash) begin
+      op_o.ack = 1'b1;
+    end
+    if (act_stash) begin
+      op_o.way     = look_i.victim_way;
+      op_o.victim  = victim_dirty;
+      op_o.wbb_idx = look_i.wbb_free_idx;
+      op_o.dirty   = 1'b1;
+      if (victim_dirty) begin
+        op_o.line = wbb_line_o;
       end
-      ActWbbRead: begin
-        op_valid_o = 1'b1;
-        op_o.kind  = OpWbbRead;
-      end
-      ActWriteHit: begin
-        op_valid_o = 1'b1;
-        op_o.kind  = OpWrite;
-        op_o.ack   = 1'b1;
-      end
-      ActStash: begin
-        op_valid_o   = 1'b1;
-        op_o.kind    = OpWrite;
-        op_o.ack     = 1'b1;
-        op_o.way     = look_i.victim_way;
-        op_o.victim  = victim_dirty;
-        op_o.wbb_idx = look_i.wbb_free_idx;
-        op_o.dirty   = 1'b1;
-        if (victim_dirty) begin
-          op_o.line = wbb_line_o;
-        end
-      end
-      ActAllocRead: begin
-        op_valid_o   = alloc_way && victim_dirty;
-        op_o.kind    = OpVictim;
-        op_o.way     = look_i.victim_way;
-        op_o.line    = wbb_line_o;
-        op_o.victim  = 1'b1;
-        op_o.wbb_idx = look_i.wbb_free_idx;
-        op_o.dirty   = 1'b1;
-      end
-      ActWriteMerge: begin
-        op_valid_o = 1'b1;
-        op_o.kind  = OpMerge;
-      end
-      ActWriteThru: begin
-        op_valid_o    = 1'b1;
-        op_o.kind     = OpMerge;
-        op_o.mshr_idx = look_i.mshr_free_idx;
-      end
-      ActExclFail: begin
-        op_valid_o      = 1'b1;
-        op_o.kind       = OpAck;
-        op_o.resp       = RespOkay;
-        op_o.free_wslot = 1'b1;
-      end
-      ActNone, ActReplay, ActDrop, ActTarget: begin
-        if (scrub_found_o) begin
-          op_valid_o     = 1'b1;
-          op_o.kind      = OpScrub;
-          op_o.halves    = 2'b11;
-          op_o.first     = 1'b0;
-          op_o.full      = 2'b00;
-          op_o.way       = scrub_way_o;
-          op_o.line      = mxl_line_of(scrub_entry.tag, set, slice_t'(SliceIdx), cfg_i.hash_plain);
-          op_o.dirty     = scrub_entry.dirty;
-          op_o.part      = scrub_entry.part;
-          op_o.resp      = RespOkay;
-          op_o.hit_event = 1'b0;
-          op_o.poison    = '0;
-        end
-      end
-    endcase
+    end
+    if (act_alloc_read) begin
+      op_valid_o   = alloc_way && victim_dirty;
+      op_o.way     = look_i.victim_way;
+      op_o.line    = wbb_line_o;
+      op_o.victim  = 1'b1;
+      op_o.wbb_idx = look_i.wbb_free_idx;
+      op_o.dirty   = 1'b1;
+    end
+    if (act_write_thru) begin
+      op_o.mshr_idx = look_i.mshr_free_idx;
+    end
+    if (act_excl_fail) begin
+      op_valid_o      = 1'b1;
+      op_o.resp       = RespOkay;
+      op_o.free_wslot = 1'b1;
+    end
+    if (scrub_found_o) begin
+      op_valid_o     = 1'b1;
+      op_o.kind      = OpScrub;
+      op_o.halves    = 2'b11;
+      op_o.first     = 1'b0;
+      op_o.full      = 2'b00;
+      op_o.way       = scrub_way_o;
+      op_o.line      = mxl_line_of(scrub_entry.tag, set, slice_t'(SliceIdx), hash_plain_i);
+      op_o.dirty     = scrub_entry.dirty;
+      op_o.part      = scrub_entry.part;
+      op_o.resp      = RespOkay;
+      op_o.hit_event = 1'b0;
+      op_o.poison    = '0;
+    end
   end
 
   // REPLAY
-  assign rq_insert_o = action == ActReplay && stage_i.src != SrcEccRetry;
-  assign ecc_keep_o = action == ActReplay && stage_i.src == SrcEccRetry;
-  assign rq_requeue_o = stage_i.src == SrcReplay;
+  assign rq_insert_o = act_replay && !plan_q.ecc_retry;
+  assign ecc_keep_o = act_replay && plan_q.ecc_retry;
+  assign rq_requeue_o = plan_q.replay;
   assign rq_wait_o = wait_for;
   assign rq_ready_now_o    = (wait_for.kind == WaitFreeMshr && mshr_any_free_i) ||
       (wait_for.kind == WaitFreeWbb && wbb_any_free_i);
-  assign rq_retire_o = valid_i && stage_i.src == SrcReplay && action != ActReplay;
-  assign verdict_consume_o = is_write && req.excl && !ecc_retry && look_i.verdict_valid &&
-      action != ActReplay;
+  assign rq_retire_o = valid_i && plan_q.replay && !act_replay;
+  assign verdict_consume_o = plan_q.consume && !act_replay;
 
   // EVENTS
   // A failed exclusive write counts as its lookup found the line.
   always_comb begin
     event_o = '0;
     event_o.part = req.part;
-    event_o.hit        = (is_read || is_write) && !checked_hit &&
-        (action == ActReadHit || action == ActWbbRead || action == ActWriteHit ||
-         (action == ActExclFail && hit));
-    event_o.miss       = (is_read || is_write) &&
-        (action == ActTarget || action == ActAllocRead || action == ActStash ||
-         action == ActWriteThru || action == ActWriteMerge || (action == ActExclFail && !hit));
-    event_o.prefetch = is_pf && action == ActAllocRead;
+    event_o.hit = !checked_hit && (act_read_hit || act_wbb_read || act_write_hit ||
+                                   (act_excl_fail && hit));
+    event_o.miss = act_target || (act_alloc_read && plan_q.read) || act_stash || act_write_thru ||
+        act_write_merge || (act_excl_fail && !hit);
+    event_o.prefetch = act_alloc_read && plan_q.pf;
     // A checked hit reports its prefetch use with the hit, after the data check.
-    event_o.pf_hit = (pf_first_use && !checked_hit) || (is_read && pf_merge);
+    event_o.pf_hit = (pf_first_use && !checked_hit) || (plan_q.read && pf_merge);
     event_o.evict = alloc_way && victim.valid && !look_i.parity_err[look_i.victim_way];
     event_o.evict_part = victim.part;
   end

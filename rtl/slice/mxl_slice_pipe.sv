@@ -242,6 +242,48 @@ module mxl_slice_pipe #(
       .pass_o       (verdict_pass)
   );
 
+  // REGISTERED OFFERS
+  // The maintenance pass and the MSHR completion are offered to S0 from
+  // registers of the pipeline's own, so that no input of the pipeline reaches
+  // its CAM lines or takes in the same cycle. Both sources hold their offer
+  // until it is taken, and a copy is dropped in the cycle it is taken, so a
+  // take always names the offer the source still holds.
+  logic                      walk_valid_q;
+  walk_pass_t                walk_pass_q;
+  logic                      done_valid_q;
+  logic       [MshrIdxW-1:0] done_idx_q;
+  line_addr_t                done_line_q;
+  logic                      hash_plain_q;
+  logic       [   RoomW-1:0] op_room_q;
+  logic                      op_pushed_q;
+  logic       [   RoomW-1:0] op_room;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_valid_q <= 1'b0;
+      done_valid_q <= 1'b0;
+      hash_plain_q <= 1'b0;
+      op_room_q    <= '0;
+      op_pushed_q  <= 1'b0;
+    end else begin
+      walk_valid_q <= walk_valid_i && !walk_take_o;
+      done_valid_q <= mshr_done_valid_i && !mshr_done_take_o;
+      hash_plain_q <= cfg_i.hash_plain;
+      op_room_q    <= op_room_i;
+      op_pushed_q  <= op_valid_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    walk_pass_q <= walk_pass_i;
+    done_idx_q  <= mshr_done_idx_i;
+    done_line_q <= mshr_done_line_i;
+  end
+
+  // The data-store queue's room of the last cycle, less the op booked in it,
+  // is never more than its room now, because only a booking takes room.
+  assign op_room = op_room_q - RoomW'(op_pushed_q);
+
   // S0 AND REQUEST QUEUES
   logic             go;
   logic             rq_insert;
@@ -298,7 +340,7 @@ module mxl_slice_pipe #(
       .s4_tag_write_i     (tag_wr_slot),
       .walk_s5_i          (walk_s5_q),
       .walk_s5_set_i      (walk_set_q),
-      .op_room_i          (op_room_i),
+      .op_room_i          (op_room),
       .rq_insert_i        (rq_insert),
       .rq_requeue_i       (rq_requeue),
       .rq_wait_i          (rq_wait),
@@ -312,9 +354,9 @@ module mxl_slice_pipe #(
       .recount_row_o      (recount_row),
       .recount_counted_o  (recount_counted),
       .recount_end_o      (recount_end),
-      .mshr_done_valid_i  (mshr_done_valid_i),
-      .mshr_done_idx_i    (mshr_done_idx_i),
-      .mshr_done_line_i   (mshr_done_line_i),
+      .mshr_done_valid_i  (done_valid_q),
+      .mshr_done_idx_i    (done_idx_q),
+      .mshr_done_line_i   (done_line_q),
       .mshr_done_take_o   (mshr_done_take_o),
       .mshr_cam_hit_i     (mshr_cam_hit_i),
       .mshr_cam_idx_i     (mshr_cam_idx_i),
@@ -341,8 +383,8 @@ module mxl_slice_pipe #(
       .poison_ins_half_i  (poison_ins_half_i),
       .poison_err_valid_o (poison_err_valid_o),
       .poison_err_o       (poison_err_o),
-      .walk_valid_i       (walk_valid_i),
-      .walk_pass_i        (walk_pass_i),
+      .walk_valid_i       (walk_valid_q),
+      .walk_pass_i        (walk_pass_q),
       .walk_take_o        (walk_take_o),
       .go_o               (go),
       .line_o             (s0_line),
@@ -453,7 +495,7 @@ module mxl_slice_pipe #(
       .s4_look_i        (s4_look_q),
       .walk_wbb_alloc_i (walk_wbb_alloc_q),
       .walk_wbb_idx_i   (walk_wbb_idx_q),
-      .walk_pass_i      (walk_pass_i),
+      .walk_pass_i      (walk_pass_q),
       .tag_row_i        (tag_row),
       .parity_err_i     (tag_parity_err),
       .nru_row_i        (nru_row),
@@ -521,18 +563,23 @@ module mxl_slice_pipe #(
   assign mshr_view_idx_o = s3_q.mshr_idx;
 
   mxl_slice_decide #(
-      .Cfg        (Cfg),
-      .SliceIdx   (SliceIdx),
-      .cfg_bcast_t(cfg_bcast_t),
-      .event_t    (event_t),
-      .err_t      (err_t),
-      .stage_t    (stage_t),
-      .lookup_t   (lookup_t),
-      .op_t       (op_t),
-      .target_t   (target_t),
-      .wait_t     (wait_t)
+      .Cfg     (Cfg),
+      .SliceIdx(SliceIdx),
+      .event_t (event_t),
+      .err_t   (err_t),
+      .stage_t (stage_t),
+      .lookup_t(lookup_t),
+      .op_t    (op_t),
+      .target_t(target_t),
+      .wait_t  (wait_t)
   ) u_decide (
-      .cfg_i               (cfg_i),
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .hash_plain_i        (hash_plain_q),
+      .s3_valid_i          (s3_valid_q),
+      .s3_stage_i          (s3_q),
+      .s3_verdict_valid_i  (s3_verdict_valid),
+      .s3_verdict_pass_i   (s3_verdict_pass),
       .valid_i             (s4_valid_q),
       .stage_i             (s4_q),
       .look_i              (s4_look_q),
@@ -609,9 +656,9 @@ module mxl_slice_pipe #(
       .op_t       (op_t)
   ) u_walk_decide (
       .valid_i     (walk_s4),
-      .hash_plain_i(cfg_i.hash_plain),
-      .over_quota_i(quota_over[walk_pass_i.part]),
-      .pass_i      (walk_pass_i),
+      .hash_plain_i(hash_plain_q),
+      .over_quota_i(quota_over[walk_pass_q.part]),
+      .pass_i      (walk_pass_q),
       .stage_i     (s4_q),
       .look_i      (s4_look_q),
       .tag_wr_o    (walk_tag_wr),
@@ -669,10 +716,12 @@ module mxl_slice_pipe #(
   assign mshr_alloc_line_o   = s4_q.sreq.req.line;
   assign mshr_alloc_crit_o   = s4_q.sreq.req.crit_half;
   assign mshr_target_o       = mshr_target;
-  assign mshr_target_idx_o   = mshr_alloc ? s4_look_q.mshr_free_idx : s4_q.mshr_idx;
+  // A request that matched an MSHR can only target or merge into it, and one
+  // that did not can only allocate, so the match picks the index.
+  assign mshr_target_idx_o   = s4_q.mshr_hit ? s4_q.mshr_idx : s4_look_q.mshr_free_idx;
   assign mshr_target_read_o  = target;
   assign mshr_wmerge_o       = mshr_wmerge;
-  assign mshr_wmerge_idx_o   = mshr_alloc ? s4_look_q.mshr_free_idx : s4_q.mshr_idx;
+  assign mshr_wmerge_idx_o   = s4_q.mshr_hit ? s4_q.mshr_idx : s4_look_q.mshr_free_idx;
   assign mshr_pass_idx_o     = s4_q.mshr_idx;
   assign mshr_s3_match_o     = s4_valid_q && s4_q.mshr_hit;
   assign mshr_s3_match_idx_o = s4_q.mshr_idx;
