@@ -99,6 +99,20 @@ $(addprefix synth-layout-,$(syn_layout_variants)): synth-layout-%:
 	$(SYN_FLOW) $(call syn_layout_unit,$*) $(call syn_report,layout_$*)
 	python3 syn/summary.py layout_$*=$(SYN_WORK)/layout_$*.rpt || test $$? -eq 2
 
+# A hard block is timed on its own with the port budgets, so a path from an
+# input to an output would have to share one cycle with both neighbours.
+# make in-to-out-layout-UNIT lists every pair of ports that such a path joins
+# in the netlist of make synth-layout-UNIT, and fails when there is one.
+.PHONY: $(addprefix in-to-out-layout-,$(syn_layout_variants))
+
+$(addprefix in-to-out-layout-,$(syn_layout_variants)): in-to-out-layout-%:
+	rm -f $(SYN_WORK)/layout_$*_in_to_out.rpt
+	$(SYN_FLOW) $(call syn_layout_unit,$*) MXL_REPORT=$(SYN_WORK)/layout_$*_in_to_out.rpt \
+	  RUN_SCRIPT=$(CURDIR)/syn/in_to_out.tcl RUN_LOG_NAME_STEM=mxl_in_to_out run
+	grep -qx END $(SYN_WORK)/layout_$*_in_to_out.rpt
+	cat $(SYN_WORK)/layout_$*_in_to_out.rpt
+	! grep -q '^pair ' $(SYN_WORK)/layout_$*_in_to_out.rpt
+
 # With SYNTH_HIERARCHICAL=1 the cells and flops are also listed per unit.
 synth-layout:
 	rm -f $(SYN_WORK)/layout.rpt
