@@ -22,6 +22,8 @@ module mxl_slice_decide #(
     input  stage_t                                      s3_stage_i,
     input  logic                                        s3_verdict_valid_i,
     input  logic                                        s3_verdict_pass_i,
+    input  logic                      [Cfg.NumWays-1:0] s3_row_valid_i,
+    input  logic                      [Cfg.NumWays-1:0] s3_parity_err_i,
     // S4 REQUEST
     input  logic                                        valid_i,
     input  stage_t                                      stage_i,
@@ -93,32 +95,34 @@ module mxl_slice_decide #(
   // which keeps the decision a few gates deep in front of the MSHR file and
   // the data-store queue.
   typedef struct packed {
-    logic  read;        // demand read
-    logic  pf;          // prefetch
-    logic  write;
-    logic  rd_follow;   // read or prefetch, behind a replay entry of its line
-    logic  rd_wpt;      // read or prefetch, write-pending match
-    logic  rd_mshr;     // read or prefetch, MSHR match
-    logic  rd_wbb;      // read or prefetch, write-back match
-    logic  rd_look;     // read or prefetch, decided by the lookup
-    logic  rd_alloc;    // a read miss takes a way
-    logic  wr_follow;
-    logic  wr_verdict;  // exclusive write without its verdict
-    logic  wr_wpt;
-    logic  wr_wbb;
-    logic  wr_mshr;
-    logic  wr_merge;    // an MSHR match may merge, the view permitting
-    logic  wr_fail;     // failed exclusive write
-    logic  wr_look;
-    logic  wr_stash;    // full line with the allocate hint
-    logic  partial;     // some half is written in part
-    logic  done;        // tag pass of a finished MSHR
-    logic  ecc_inval;
-    logic  scrub;
-    logic  replay;      // taken from the replay queue
-    logic  ecc_retry;
-    logic  consume;     // a known verdict is used unless the write replays
-    wait_t stage_wait;  // the event of a replay the request fields decide
+    logic                   read;         // demand read
+    logic                   pf;           // prefetch
+    logic                   write;
+    logic                   rd_follow;    // read or prefetch, behind a replay entry of its line
+    logic                   rd_wpt;       // read or prefetch, write-pending match
+    logic                   rd_mshr;      // read or prefetch, MSHR match
+    logic                   rd_wbb;       // read or prefetch, write-back match
+    logic                   rd_look;      // read or prefetch, decided by the lookup
+    logic                   rd_alloc;     // a read miss takes a way
+    logic                   wr_follow;
+    logic                   wr_verdict;   // exclusive write without its verdict
+    logic                   wr_wpt;
+    logic                   wr_wbb;
+    logic                   wr_mshr;
+    logic                   wr_merge;     // an MSHR match may merge, the view permitting
+    logic                   wr_fail;      // failed exclusive write
+    logic                   wr_look;
+    logic                   wr_stash;     // full line with the allocate hint
+    logic                   partial;      // some half is written in part
+    logic                   done;         // tag pass of a finished MSHR
+    logic                   ecc_inval;
+    logic                   scrub;
+    logic                   scrub_found;  // the visit books a way
+    logic [Cfg.NumWays-1:0] scrub_pick;   // that way, one-hot
+    logic                   replay;       // taken from the replay queue
+    logic                   ecc_retry;
+    logic                   consume;      // a known verdict is used unless the write replays
+    wait_t                  stage_wait;   // the event of a replay the request fields decide
   } plan_t;
 
   function automatic wait_t wait_on(wait_e kind);
@@ -196,6 +200,22 @@ module mxl_slice_decide #(
     plan.done = s3_valid_i && s3_stage_i.src == SrcDone;
     plan.ecc_inval = s3_valid_i && s3_stage_i.src == SrcEccInval;
     plan.scrub = s3_valid_i && s3_stage_i.src == SrcScrub;
+
+    // A visit books the first valid way from its start that no MSHR holds.
+    begin
+      logic [Cfg.NumWays-1:0] scrub_ways;
+      logic                   below;
+      for (int unsigned way = 0; way < Cfg.NumWays; way++) begin
+        scrub_ways[way] = s3_row_valid_i[way] && !s3_parity_err_i[way] &&
+            !s3_stage_i.reserved[way] && WayW'(way) >= s3_stage_i.ecc_way;
+      end
+      plan.scrub_found = plan.scrub && (|scrub_ways);
+      below = 1'b0;
+      for (int unsigned way = 0; way < Cfg.NumWays; way++) begin
+        plan.scrub_pick[way] = scrub_ways[way] && !below;
+        below = below || scrub_ways[way];
+      end
+    end
     plan.replay = s3_stage_i.src == SrcReplay;
     plan.ecc_retry = ecc_retry;
     plan.consume = wr && s3_req.excl && !ecc_retry && s3_verdict_valid_i;
@@ -436,28 +456,23 @@ module mxl_slice_decide #(
   end
 
   // SCRUB VISIT
-  // A visit books the first valid way from its start that no MSHR holds.
-  logic       [Cfg.NumWays-1:0] scrub_ways;
+  // The way was chosen in S3, and its entry is read through the one-hot pick.
   // Valid and parity were checked when the way was chosen.
   /* verilator lint_off UNUSEDSIGNAL */
-  tag_entry_t                   scrub_entry;
+  tag_entry_t scrub_entry;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    for (int unsigned way = 0; way < Cfg.NumWays; way++) begin
-      scrub_ways[way] = look_i.row[way].valid && !look_i.parity_err[way] && !stage_i.reserved[way] &&
-          WayW'(way) >= stage_i.ecc_way;
-    end
-    scrub_found_o = plan_q.scrub && (|scrub_ways);
+    scrub_found_o = plan_q.scrub_found;
     scrub_way_o   = '0;
-    for (int way = Cfg.NumWays - 1; way >= 0; way--) begin
-      if (scrub_ways[way]) begin
-        scrub_way_o = WayW'(unsigned'(way));
+    scrub_entry   = '0;
+    for (int unsigned way = 0; way < Cfg.NumWays; way++) begin
+      if (plan_q.scrub_pick[way]) begin
+        scrub_way_o = scrub_way_o | WayW'(way);
+        scrub_entry = scrub_entry | look_i.row[way];
       end
     end
   end
-
-  assign scrub_entry = look_i.row[scrub_way_o];
 
   // MSHR AND WBB
   always_comb begin

@@ -304,6 +304,8 @@ module mxl_slice_pipe #(
   logic             s0_older;
   stage_t           s0_older_stage;
   stage_t           s0_young_stage;
+  logic             poison_err_valid;
+  err_t             poison_err;
 
   mxl_slice_intake #(
       .Cfg        (Cfg),
@@ -381,8 +383,8 @@ module mxl_slice_pipe #(
       .poison_ins_i       (poison_ins_i),
       .poison_ins_line_i  (poison_ins_line_i),
       .poison_ins_half_i  (poison_ins_half_i),
-      .poison_err_valid_o (poison_err_valid_o),
-      .poison_err_o       (poison_err_o),
+      .poison_err_valid_o (poison_err_valid),
+      .poison_err_o       (poison_err),
       .walk_valid_i       (walk_valid_q),
       .walk_pass_i        (walk_pass_q),
       .walk_take_o        (walk_take_o),
@@ -393,6 +395,20 @@ module mxl_slice_pipe #(
       .older_o            (s0_older_stage),
       .young_o            (s0_young_stage)
   );
+
+  // The full poison table is reported from a register, so that the data
+  // store's insert does not reach the error log in the same cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      poison_err_valid_o <= 1'b0;
+    end else begin
+      poison_err_valid_o <= poison_err_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    poison_err_o <= poison_err;
+  end
 
   assign mshr_cam_line_o = s0_line;
   assign mshr_cam_set_o  = set_of(s0_line);
@@ -580,6 +596,8 @@ module mxl_slice_pipe #(
       .s3_stage_i          (s3_q),
       .s3_verdict_valid_i  (s3_verdict_valid),
       .s3_verdict_pass_i   (s3_verdict_pass),
+      .s3_row_valid_i      (row_valid(tag_row)),
+      .s3_parity_err_i     (tag_parity_err),
       .valid_i             (s4_valid_q),
       .stage_i             (s4_q),
       .look_i              (s4_look_q),
