@@ -46,10 +46,22 @@ module mxl_scrub #(
   logic [ 1:0] credit_q;
   logic        won_q;
   logic        tick;
-  logic [19:0] interval;
+  logic [19:0] interval_q;
+  logic        enable_q;
 
-  assign interval = (cfg_i.scrub_interval == '0) ? 20'd1 : cfg_i.scrub_interval;
-  assign tick     = cfg_i.scrub_enable && (timer_q + 1'b1 >= interval);
+  // The settings are registered, so that the configuration reaches the
+  // interval compare from a flop.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q   <= 1'b0;
+      interval_q <= 20'd1;
+    end else begin
+      enable_q   <= cfg_i.scrub_enable;
+      interval_q <= (cfg_i.scrub_interval == '0) ? 20'd1 : cfg_i.scrub_interval;
+    end
+  end
+
+  assign tick = enable_q && (timer_q + 1'b1 >= interval_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -58,7 +70,7 @@ module mxl_scrub #(
       won_q    <= 1'b0;
     end else begin
       won_q <= take_i && visit_urgent_o;
-      if (!cfg_i.scrub_enable) begin
+      if (!enable_q) begin
         timer_q  <= '0;
         credit_q <= '0;
       end else begin
