@@ -72,10 +72,22 @@ module mxl_rsp_queue #(
 
   // BYPASS OR STORE
   // A beat whose port has nothing queued goes straight to the output register
-  // when it has a credit and no RAM read lands in the next cycle.
-  assign bypass = in_valid_i && stored_q[in_port] == '0 && !in_flight[in_port] &&
-      credit_q[in_port] != '0 && !ram_valid_q[0];
-  assign store = in_valid_i && !bypass;
+  // when it has a credit and no RAM read lands in the next cycle. The beat's
+  // valid comes late from the data check, so the choice is made per port
+  // ahead of it.
+  logic [NumPorts-1:0] bypass_ok;
+  logic [NumPorts-1:0] bypassed;
+
+  always_comb begin
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      bypass_ok[port] = stored_q[port] == '0 && !in_flight[port] && credit_q[port] != '0 &&
+          !ram_valid_q[0];
+      bypassed[port] = in_valid_i && 32'(in_port) == port && bypass_ok[port];
+    end
+  end
+
+  assign bypass = in_valid_i && bypass_ok[in_port];
+  assign store  = in_valid_i && !bypass_ok[in_port];
 
   // READ ARBITRATION
   mxl_rr_arb #(
@@ -141,17 +153,22 @@ module mxl_rsp_queue #(
       sent[port]    = rsp_valid_o && 32'(rsp_o.port) == port;
       dropped[port] = drop_i && 32'(in_port) == port;
       booked[port]  = book_i && 32'(book_port_i) == port;
-      pushed[port]  = store && 32'(in_port) == port;
+      pushed[port]  = in_valid_i && 32'(in_port) == port && !bypass_ok[port];
     end
   end
 
-  // The booking comes late from the data-store issue, so it only selects
-  // between two sums formed ahead of it.
-  logic [CountW-1:0] space_returned[NumPorts];
+  // The booking comes late from the data-store issue, and a beat late from
+  // the data check, so each only selects between two sums formed ahead of it.
+  logic [ CountW-1:0] space_returned[NumPorts];
+  logic [ CountW-1:0] stored_kept   [NumPorts];
+  logic [CreditW-1:0] credit_kept   [NumPorts];
 
   always_comb begin
     for (int unsigned port = 0; port < NumPorts; port++) begin
       space_returned[port] = space_q[port] + CountW'(sent[port]) + CountW'(dropped[port]);
+      stored_kept[port] = stored_q[port] - CountW'(grant_valid && grant[port]);
+      credit_kept[port] = credit_q[port] + CreditW'(rsp_credit_i[port]) -
+          CreditW'(grant_valid && grant[port]);
     end
   end
 
@@ -173,12 +190,10 @@ module mxl_rsp_queue #(
       ram_port_q[1]  <= ram_port_q[0];
       bypass_valid_q <= bypass;
       for (int unsigned port = 0; port < NumPorts; port++) begin
-        logic taken;
-        taken = (grant_valid && grant[port]) || (bypass && 32'(in_port) == port);
-        space_q[port] <= booked[port] ? space_returned[port] - 1'b1 : space_returned[port];
-        stored_q[port] <= stored_q[port] + CountW'(pushed[port]) -
-            CountW'(grant_valid && grant[port]);
-        credit_q[port] <= credit_q[port] + CreditW'(rsp_credit_i[port]) - CreditW'(taken);
+        space_q[port]  <= booked[port] ? space_returned[port] - 1'b1 : space_returned[port];
+        stored_q[port] <= pushed[port] ? stored_kept[port] + 1'b1 : stored_kept[port];
+        // A port that bypasses has nothing stored, so it has no grant.
+        credit_q[port] <= bypassed[port] ? credit_kept[port] - 1'b1 : credit_kept[port];
         if (pushed[port]) begin
           wr_ptr_q[port] <= wr_ptr_q[port] + 1'b1;
         end
@@ -209,6 +224,8 @@ module mxl_rsp_queue #(
 
   a_one_output :
   assert property (!(ram_valid_q[1] && bypass_valid_q));
+  a_bypass_without_grant :
+  assert property ((bypassed & grant & {NumPorts{grant_valid}}) == '0);
   a_booked :
   assert property (book_i |-> room_o[book_port_i]);
 
