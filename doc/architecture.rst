@@ -294,7 +294,8 @@ request's own registered fields S3 also takes every branch that needs no
 row: it sorts the request into one-hot classes (behind a replay entry of its
 line, write-pending match, MSHR match, write-back match, waiting for its
 verdict, failed exclusive write, or decided by the lookup) and registers them
-with the event a replay in that class would wait for. S4 then decides each
+with the event a replay in that class would wait for, and it picks the way a
+scrub visit books from the row's valid and parity bits. S4 then decides each
 action from one class, a few lookup bits and the MSHR view, a few gates from
 its registers, and the index of an MSHR target or merge is picked by the
 registered match alone. A maintenance
