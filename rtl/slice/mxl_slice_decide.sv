@@ -116,7 +116,6 @@ module mxl_slice_decide #(
     logic                   partial;      // some half is written in part
     logic                   done;         // tag pass of a finished MSHR
     logic                   ecc_inval;
-    logic                   scrub;
     logic                   scrub_found;  // the visit books a way
     logic [Cfg.NumWays-1:0] scrub_pick;   // that way, one-hot
     logic                   replay;       // taken from the replay queue
@@ -199,7 +198,6 @@ module mxl_slice_decide #(
 
     plan.done = s3_valid_i && s3_stage_i.src == SrcDone;
     plan.ecc_inval = s3_valid_i && s3_stage_i.src == SrcEccInval;
-    plan.scrub = s3_valid_i && s3_stage_i.src == SrcScrub;
 
     // A visit books the first valid way from its start that no MSHR holds.
     begin
@@ -209,13 +207,14 @@ module mxl_slice_decide #(
         scrub_ways[way] = s3_row_valid_i[way] && !s3_parity_err_i[way] &&
             !s3_stage_i.reserved[way] && WayW'(way) >= s3_stage_i.ecc_way;
       end
-      plan.scrub_found = plan.scrub && (|scrub_ways);
+      plan.scrub_found = s3_valid_i && s3_stage_i.src == SrcScrub && (|scrub_ways);
       below = 1'b0;
       for (int unsigned way = 0; way < Cfg.NumWays; way++) begin
         plan.scrub_pick[way] = scrub_ways[way] && !below;
         below = below || scrub_ways[way];
       end
     end
+
     plan.replay = s3_stage_i.src == SrcReplay;
     plan.ecc_retry = ecc_retry;
     plan.consume = wr && s3_req.excl && !ecc_retry && s3_verdict_valid_i;
