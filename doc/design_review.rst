@@ -323,10 +323,10 @@ The plan makes the slice's source choice a stage of its own, so that the tag
 and NRU macros take their address and enable from a register, and gives the
 port's AR queue and port-end response queue bypasses to pay for the cycle.
 The changed plan was reviewed from the requirements and the plan alone. The
-bypasses are built. The new slice stage is not yet in the RTL, because with
-it the miss-bandwidth run falls below its target (see the README's known
-issues), so Y1 to Y4 are covered today by the rules of the built slice. The
-cases worked were same-set and same-line requests across the new stage, the
+bypasses and the new slice stage are built. The stage first held the
+miss-bandwidth run below its target, until the slice's input queue let
+other sets pass a request held by the interlock (see Source stage and input
+queue below). The cases worked were same-set and same-line requests across the new stage, the
 tag write slot against the new command register, fills, write-pending
 releases and verdicts arriving while a request is in S1 to S4, full queues,
 and the bypasses against queues that are not empty. Four of the five faults
