@@ -128,12 +128,12 @@ bind mxl_slice_pipe mxl_cov_events u_cov_events (
         write_through: u_decide.valid_i && u_decide.mshr_alloc_o && u_decide.mshr_kind_o == mxl_slice_pkg::MshrWriteThru,
         wbb_read_hit: u_decide.valid_i && u_decide.wbb_book_o,
         fill_error_merged: u_decide.valid_i && u_decide.stage_i.src == mxl_slice_pkg::SrcDone && u_decide.mshr_fill_err_i && u_decide.mshr_wmerged_i,
-        prefetch_drop_each__hit: u_decide.valid_i && u_decide.is_pf && !u_decide.mshr_alloc_o && (u_decide.hit || u_decide.stage_i.mshr_hit || u_decide.stage_i.wbb_hit),
-        prefetch_drop_each__threshold: u_decide.valid_i && u_decide.is_pf && !u_decide.mshr_alloc_o && u_decide.look_i.over_threshold,
-        prefetch_drop_each__quota: u_decide.valid_i && u_decide.is_pf && !u_decide.mshr_alloc_o && u_decide.look_i.at_quota,
-        insert_each_policy__duel: u_decide.valid_i && u_decide.mshr_alloc_o && u_decide.alloc_way && u_decide.cfg_i.part[u_decide.req.part].insert == mxl_pkg::InsertDuel,
-        insert_each_policy__normal: u_decide.valid_i && u_decide.mshr_alloc_o && u_decide.alloc_way && u_decide.cfg_i.part[u_decide.req.part].insert == mxl_pkg::InsertNormal,
-        insert_each_policy__low: u_decide.valid_i && u_decide.mshr_alloc_o && u_decide.alloc_way && u_decide.cfg_i.part[u_decide.req.part].insert == mxl_pkg::InsertLow,
+        prefetch_drop_each__hit: u_decide.valid_i && u_decide.plan_q.pf && !u_decide.mshr_alloc_o && (u_decide.hit || u_decide.stage_i.mshr_hit || u_decide.stage_i.wbb_hit),
+        prefetch_drop_each__threshold: u_decide.valid_i && u_decide.plan_q.pf && !u_decide.mshr_alloc_o && u_decide.look_i.over_threshold,
+        prefetch_drop_each__quota: u_decide.valid_i && u_decide.plan_q.pf && !u_decide.mshr_alloc_o && u_decide.look_i.at_quota,
+        insert_each_policy__duel: u_decide.valid_i && u_decide.mshr_alloc_o && u_decide.alloc_way && cfg_i.part[u_decide.req.part].insert == mxl_pkg::InsertDuel,
+        insert_each_policy__normal: u_decide.valid_i && u_decide.mshr_alloc_o && u_decide.alloc_way && cfg_i.part[u_decide.req.part].insert == mxl_pkg::InsertNormal,
+        insert_each_policy__low: u_decide.valid_i && u_decide.mshr_alloc_o && u_decide.alloc_way && cfg_i.part[u_decide.req.part].insert == mxl_pkg::InsertLow,
         maint_each_scope__mshr_pending: u_walk_decide.valid_i && ((u_walk_decide.pass_i.line_op && u_walk_decide.stage_i.mshr_hit) || (u_walk_decide.scope & u_walk_decide.stage_i.reserved) != '0),
         default: 1'b0
     })

@@ -20,7 +20,7 @@ macros.
         |                            | taps, verdicts
   +-----v------+             +-------v---------+
   | mxl_slice  | x8          | mxl_excl_monitor|
-  |            |  S0..S3 tag pipeline, replay queue, tags and NRU,
+  |            |  input queue, S0..S4 tag pipeline, replay queue, tags and NRU,
   |            |  data store (two 32-byte halves, SECDED),
   |            |  48 MSHRs, 16-entry WBB, 32-entry write-pending table
   +-----+------+
@@ -41,7 +41,7 @@ macros.
 | Reorder buffer per port: per-ID read order, interleaving at line boundaries, one B per burst in order per ID | built |
 | Crossbar with two-flit queues per port and slice, an output register toward each slice that an empty queue bypasses, credits and round-robin arbitration with aging | built |
 | Exclusive-access monitor, 16 reservations | built |
-| Slice pipeline with hazard rules and replay queue, 1,024 sets by 16 ways per slice, NRU within the partition's way mask | built |
+| Slice pipeline with a registered source stage, hazard rules, replay queue, and an input queue in which requests of a free set and another port pass one held by the same-set interlock; 1,024 sets by 16 ways per slice, NRU within the partition's way mask | built |
 | Quotas per partition and slice, set dueling between normal and low-priority insertion | built |
 | Data store with SECDED (266,256), read-modify-write, uncorrectable-error handling, poison table, scrubber visiting at the programmed interval with up to eight sets in flight, quota counts recounted by every scrub pass | built |
 | 48 MSHRs per slice with merging of reads and of any number of writes (a slice-wide store of 96 merged-write targets), stashing of full-line allocating writes, write-through of partial writes | built |
