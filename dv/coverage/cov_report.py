@@ -151,10 +151,13 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--top-only", default="",
                         help="files and cover points that only the top bench reaches, when it is not run")
+    parser.add_argument("--layout-only", default="",
+                        help="files that only the layout build elaborates, whose benches are not measured")
     args = parser.parse_args()
     problems = []
     out = []
     top_only = set(args.top_only.split())
+    layout_only = set(args.layout_only.split())
 
     # RUNS
     expected = args.expect.split()
@@ -262,13 +265,21 @@ def main():
     empty = [name for name in listed if name not in per_file and not name.endswith("_pkg.sv")]
     out.append("NOT COUNTED (continuous assignments and instances only, no line or branch point)")
     for name in empty:
-        if name in top_only:
+        if name in top_only or name in layout_only:
             continue
         if procedural(name):
             fail(problems, f"{name} has procedural code but no point, so no run elaborated it")
         else:
             out.append(f"  {name}")
     out.append("")
+
+    if layout_only:
+        out.append("NOT MEASURED (only the layout build elaborates them, and only the full build is measured)")
+        out.extend(f"  {name}" for name in sorted(layout_only))
+        for name in sorted(layout_only):
+            if name in per_file:
+                fail(problems, f"{name} is listed as layout-only but has points in the full build")
+        out.append("")
 
     if top_only:
         out.append("NOT MEASURED IN THIS RUN (only the top bench reaches them, and it was not run)")

@@ -54,6 +54,10 @@ $(addprefix cov-ctrl_,$(CTRL_TESTS)): cov-ctrl_%: $(CTRL_DIR)/full/Vtb_ctrl
 # measured, and make coverage measures them. No unit bench reaches 64
 # outstanding bursts or an aged crossbar grant, and the slice bench never
 # holds a request in S0 by the same-set interlock or for replay room.
+# The one-entry input skid serves slices with one source port, which only
+# the layout build has.
+COV_LAYOUT_ONLY := rtl/slice/mxl_slice_skid.sv
+
 COV_TOP_ONLY := rtl/top/mxl_top.sv rtl/maint/mxl_maint.sv cp_maint_each_scope cp_pwr_down \
                 cp_txn_limit cp_xbar_aged cp_same_set_interlock cp_replay_full
 
@@ -80,5 +84,6 @@ coverage-report:
 	python3 dv/coverage/cov_report.py --merged $(COV_DIR)/merged.dat --dat-dir $(COV_DAT) \
 	  --expect "$(strip $(COV_EXPECT))" --exclusions dv/coverage/exclusions.tsv \
 	  --plan doc/test_plan.rst --filelist $(FULL_F) --out $(COV_REPORT) \
+	  --layout-only "$(COV_LAYOUT_ONLY)" \
 	  $(if $(strip $(COV_TOP)),,--top-only "$(COV_TOP_ONLY)") || status=1; \
 	exit $$status
