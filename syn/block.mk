@@ -6,5 +6,6 @@ include $(dir $(DESIGN_CONFIG))config.mk
 
 export VERILOG_FILES += $(MXL_ROOT)/syn/blocks/$(DESIGN_NAME).sv
 
-# The block grid stops at M6, where the top's grid connects to it.
-export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+# The block grid stops at M6, where the top's grid connects to it. Its macros
+# join it through syn/block_pdn.tcl.
+export PDN_TCL = $(MXL_ROOT)/syn/block_pdn.tcl

@@ -134,8 +134,8 @@ with separate minimum and maximum delays on every port and the clock at
 
 ## Known issues
 
-- The slice misses 600 MHz: `make synth-slice` gave -378.3 ps on revision 4299fee, from `req_valid_i` under the 500 ps input budget to the tag macro address, and was not run again on this revision, whose scrubber, quota recount and range walk add logic to the slice. A registered source stage that gives every tag and NRU macro input its own register, with the decision split from its checks, meets 600 MHz in `make synth-slice` (+18.4 ps, register to register +158.8 ps, on a branch) but is not in this revision. With it, `make test-top_perf_miss_bw` falls from 97.6% to 70% busy, because the test's four ports stream buffers 256 MB apart, so each slice receives the four ports' lines of one set together, and the same-set interlock then spaces them five cycles apart instead of four (with the bases offset by 128 KB a port the same RTL gives 96.4%). Before that stage can land, a request held by the interlock must wait off the slice input so that other sets go by, or the set index must be hashed.
-- `make pnr` has laid out one of the layout build's 13 hard blocks, the memory port (`make pnr-mem_port`, signed off clean at both corners). The other blocks and the top assembly (`make pnr-top`) have not been run. The pipeline block has input-to-output paths that fail the two port budgets (`walk_pass_i` to `op_o`, -354.1 ps in `make synth-layout-pipe`), and the ingress (+195.0 ps) has a thin margin before wires. The miss side has no input-to-output path (`make synth-layout-miss`). The data side keeps two such paths, the pipeline's S0 query (+302.7 ps) and one gate from `fill_valid_i` to `fill_ready_o`, which need changes in the pipeline and the miss side (`make io-paths-data`). The crossbar, memory port, control, exclusive monitor and maintenance engine have none (`make io-paths-UNIT`). The memory port was laid out before its request ready was registered. The quota counts and the MSHR fields read by index are still flops.
+- The slice misses 600 MHz after two attempts at its clock. With the registered source stage and the input queue, `make synth-slice` gave -115.9 ps with register to register +85.5 ps (revision 994a42d, 213,415 cells), and -178.8 ps with +32.8 ps on 26e473a. The failing paths start at `req_i` under the 500 ps input budget and run through the input queue's bypass and the new request's data-store query in S0 into the scrubber's offer registers. The stage without the queue had +18.4 ps. Register-to-register paths from S4 into the data-store queue, the response-queue space and the merged-write lists still reach 29 to 30 levels against the aim of about 25, and no run reached the aim of 167 ps. The result of `make synth-slice` on this revision is in the results table if it finished.
+- `make pnr` has laid out two of the layout build's 13 hard blocks, the memory port (`make pnr-mem_port`, before its request ready was registered) and the control unit (`make pnr-ctrl`, see the results table). The other blocks and the top assembly (`make pnr-top`) have not been run. Two blocks keep paths from an input to an output: the pipeline (new requests, data-store answers and write-data ready reach the S0 CAM lines and takes; the MSHR view reaches the S4 outputs with +396 ps) and the data side (`query_set_i` to `query_hit_o` and `query_all_o`, +302.7 ps, and one AND gate from `fill_valid_i` to `fill_ready_o`, which the miss side's assertion that a fill is taken only when offered still needs) (`make io-paths-UNIT`). The MSHR fields read only by index and the quota counts and dueling selectors stay in flops, because at every size they are under the RAM wrappers' flop limit, so a wrapper would build the same flops (`doc/synthesis.rst`).
 - The minimum input delay at hard-block ports is 200 ps. At 40 ps, clock-tree synthesis of the memory port block stopped at the resizer's buffer limit while fixing hold. The value is optimistic at the fast corner, so hold between blocks must be checked in `make pnr-top`.
 - The whole block misses 600 MHz by 45.3 ps in `make synth` on revision 4299fee, from the crossbar's request output register into the slice's `req_valid_i`, whose timing model carries the slice's own path to its tag macros. It was not run again on this revision. The reorder buffer alone now has +240.7 ps (`make synth-rob`). The slice model hides the slice's own register-to-register failures from the block run.
 - `make synth` times the block with the slice as a slow-corner timing model, so hold between units is not checked before layout. Every `make synth` synthesizes the slice again.
@@ -144,12 +144,11 @@ with separate minimum and maximum delays on every port and the clock at
 - A slice whose per-port response queue is fully booked holds its data-store queue until that port's credits return, because write acknowledgements share the queue (review case X2). Nothing bounds how many acknowledgements one port can have waiting, so a separate store would only move the stall.
 - A write that finds the slice's merged-write store nearly full (under two of its 96 entries free) waits in the replay queue for its fill, then hits. The store keeps each write's whole response target, about 14 bits where 9 would do. The merged writes of one MSHR are acknowledged one per cycle, so the MSHR is freed that many cycles after its fill.
 - Under set dueling a prefetch fill is low priority outside the normal leader sets. The selector now starts 64 above its switch point, so follower sets begin with low-priority insertion until the low leaders show an excess of misses. The dueling run's simulated time grows with `PF_CTRL.DISTANCE` (about 190,000 cycles at the reset value of 112, 570,000 at 128) for a reason not found. Prefetch coverage falls from 97% to 49% between distances 112 and 96, so the reset value has about 16 lines of margin.
-- The tag and NRU rows are read whenever a request waits at S0, also for requests that do not issue, which costs read power.
 - A full-line allocating write miss is stashed in its own pipeline pass rather than through an MSHR.
 - A tag parity error leaves its partition's quota count one line high, never low, until the end of the next complete scrub pass, or until reset with the scrubber off.
 - At `SCRUB_INTERVAL` 1 a slice holding many lines visits below one per cycle, because each line visited takes two data-store reads. At most two visits are owed, and one that falls due while two are owed is not made.
 - Partition, set-and-way and way-disable walks leave poison-table entries. Address-range invalidates clear them, whether they step line by line or run as a walk.
-- A range of up to 131,072 lines (2,048 in the layout build) still steps one line address per cycle, and a range line waiting for a fill holds later requests at that slice's input. Larger ranges run as a walk of every set.
+- A range of up to 131,072 lines (2,048 in the layout build) still steps one line address per cycle, and a range line waiting for a fill holds later requests to its line at that slice's input, while requests of other sets and ports pass them in the input queue. Larger ranges run as a walk of every set.
 - The prefetch throttle is global, so a port streaming resident data prefetches at full rate while another port's prefetches allocate. Only adjacent lines confirm a stream.
 - The per-partition counters keep a low part per counter in flops that is folded into a register file at least every 120 cycles; the bound is checked by an assertion in simulation only.
 - Reads issue in AR order and W is not taken before its AW.
@@ -162,10 +161,19 @@ with separate minimum and maximum delays on every port and the clock at
 - At layout sizes, the slice tests `replay_full_behind_ecc_retry` and `wbb_freed_at_w_accept` fail since the counts were cut (the first needs more read tags than a layout port has), and `victim_read_after_partial_write`, `write_pending_b_during_lookup`, `error_flood` and `error_log_two_bad_tags` fail with any layout counts, the last because it uses sets past 64. None of them is in the layout test list; all pass at full size.
 - The harness checks the exact strobes of a write-through only in directed tests, and its random memory errors fail whole bursts, never one beat.
 - The hardware does not check that the block is empty when the hash mode changes; the specification leaves that to software.
-- `make coverage` (the whole RTL with the top bench) has not been run to its end. It is outside CI because the top bench's coverage build alone is about 31 CPU-minutes. CI runs `make coverage-ci`, which measures neither `mxl_top.sv` and `mxl_maint.sv` nor six cover points (`cp_maint_each_scope`, `cp_pwr_down`, `cp_txn_limit`, `cp_xbar_aged`, `cp_same_set_interlock`, `cp_replay_full`), and in which `mxl_slice_walk.sv` (40.7% of lines) and `mxl_slice_walk_decide.sv` are under 90%, because the slice bench drives no walk.
+- `make coverage` (the whole RTL with the top bench) has not been run to its end. A run on revision 192a974 under a load of about 30 on eight cores built the top bench in 73 minutes, and two top runs then hit the 1,800 s wall-clock limit, so it gave no figure. CI runs `make coverage-ci`, which measures neither `mxl_top.sv` and `mxl_maint.sv` nor six cover points (`cp_maint_each_scope`, `cp_pwr_down`, `cp_txn_limit`, `cp_xbar_aged`, `cp_same_set_interlock`, `cp_replay_full`), and in which `mxl_slice_walk.sv` (40.7% of lines), `mxl_slice_walk_decide.sv` and `mxl_nru.sv` (branches) are under 90%, because the slice bench drives no walk. Until this revision the points `cp_same_set_interlock` and `cp_replay_full` read a signal that the slice's source unit does not have, so earlier reports of them were void. The one-entry input skid is elaborated only by the layout build and is not measured.
 - Continuous-assignment-only files (`mxl_ram_1r1w_macro`, `mxl_ram_sp_macro`, `mxl_rst_sync`, `mxl_secded_enc`, `mxl_slice`, `mxl_slice_data`) are not counted by the coverage report, because toggle and expression coverage are not built.
 - The maintenance, trim and way-disable top tests (apart from `top_maint_range_large` and `top_trim_shrink`), the two write-acknowledgement floods and `top_write_starvation` run the same traffic on every seed. The other directed top tests draw ports, IDs, slices, sets, offsets and flipped bits from the seed, and the `perf_*` measurements keep fixed traffic.
 - The layout netlist runs in Icarus from unknown flop state, but the macro models start with random contents. The same testbench runs on the RTL in Verilator (`make test-netlist_tb_rtl`), because Icarus cannot read the package's named assignment patterns.
 - The specification's port-to-slice response rate (two responses per five cycles for one pair) was measured before the port-end queue bypass and not again.
-- The write-data slot check in the slice (`WdataPortLines` against the request buffers between the ingress and S0) is met exactly at the layout build's 8 lines, so one more request buffer on that path needs 16.
+- The write-data slot check in the slice (`WdataPortLines` against the request buffers between the ingress and S0) is met exactly at the layout build's 8 lines, which is why its slices keep the one-entry skid. The full build's input queue of eight takes 15 of its 16 lines.
 - A clean clone holds about 9 GB of builds and mutant copies after the CI run, and a full disk shows up as mutant rows that do not build.
+- The idle read hit measures 14 cycles at best and 16 at worst (`make test-top_perf_latency`), so it meets its 16 cycles with no margin. With the prefetcher off every read takes 14. A read that meets prefetches of its own stream waits behind them, and with the ingress's prefetch register a demand request can wait three cycles behind prefetches where the specification allows two (review case H5).
+- The slice's input queue has no aging. A head that gives way to younger requests of other sets and ports can be passed again whenever its set is held, and the formal progress bound (13 cycles, `make formal-slice_inq`) holds only when a set is held for at most two cycles at a time. With one quiet cycle between holds the proof finds a request waiting 29 cycles.
+- The miss side's error records (kinds 6 to 8) reach the merger a cycle after their event, so a memory error and a pipeline error detected one cycle apart can be logged in swapped order (review case H1). A write-back B error behind a long run of R beats of its slice can exceed the error log's 32-cycle bound (review case H2, older than the boundary registers).
+- The memory port's ready to a slice comes from both of its queues, so a slice with a full write queue sends no read miss until the writes drain (review case H3). The layout build reaches that with its reset watermarks.
+- The slice's error merger keeps no queue. Records of one cycle beyond the first are owed by kind with the fields of the latest, so under bursts a record can carry a later error of its kind, as the specification now allows.
+- The memory-side beat queue re-reads its head when the port leaves it waiting while a later read lands, which costs about three W cycles each time under W backpressure. No bench measures write bandwidth against a stalling W channel.
+- The pipeline takes the maintenance pass, the MSHR completion and the data-store room from its own registers, so each maintenance pass and completion pass costs one more cycle and back-to-back completions leave a gap. No bench measures either rate.
+- A fill the data side was not offered in the previous cycle is taken at once only when nothing could block any fill, otherwise a cycle later, because the fill ready comes from registers.
+- The ingress ports open one cycle after `STATUS.INIT_DONE`, because the ingress registers its enable.
