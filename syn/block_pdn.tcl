@@ -1,4 +1,3 @@
-# Power grid of a hard block: the platform's block grid, with the M4 power pins of every RAM macro tied to its M5 stripes.
 source $::env(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
 
 # MACRO GRIDS
