@@ -95,17 +95,17 @@ target is also in the known-issues list.
 
 | target | requirement | measured | make target |
 |---|---|---|---|
-| Idle read hit, AR handshake to first R beat | at most 16 cycles | 13 cycles, best and worst | `make test-top_perf_latency` |
-| Hit bandwidth, four ports, 64-beat reads over 4 MB | at least 115 B/cycle | 127.3 B/cycle | `make test-top_perf_hit_bw` |
+| Idle read hit, AR handshake to first R beat | at most 16 cycles | 14 cycles at best, 16 at worst (a read that meets prefetches of its stream; 14 with the prefetcher off) | `make test-top_perf_latency` |
+| Hit bandwidth, four ports, 64-beat reads over 4 MB | at least 115 B/cycle | 127.4 B/cycle | `make test-top_perf_hit_bw` |
 | Hit bandwidth, one port | at least 30 B/cycle | 31.8 B/cycle | `make test-top_perf_hit_bw_one` |
-| Miss bandwidth, each memory port busy | at least 85% | 94.6% on every port | `make test-top_perf_miss_bw` |
-| Demand reads turned into hits by the prefetcher | at least 75% | 97.6% from the counters, 97.8% from the harness | `make test-top_perf_miss_bw` |
-| Fitting-class hit rate beside a stream in one partition | at least 15 points above normal insertion (the specification's limit) | 98.9% under dueling against 66.7% with normal insertion (seeds 1 to 3) | `make test-top_duel_fitting_stream` |
-| The same with the prefetcher off | as above | 99.3% under dueling against 80.9% with normal insertion (seeds 1 to 3) | `make test-top_duel_fitting_stream_pf_off` |
+| Miss bandwidth, each memory port busy | at least 85% | 94.9% to 95.1% | `make test-top_perf_miss_bw` |
+| Demand reads turned into hits by the prefetcher | at least 75% | 97.6% from the counters, 97.7% from the harness | `make test-top_perf_miss_bw` |
+| Fitting-class hit rate beside a stream in one partition | at least 15 points above normal insertion (the specification's limit) | 99.0% under dueling against 66.7% with normal insertion (seeds 1 to 3) | `make test-top_duel_fitting_stream` |
+| The same with the prefetcher off | as above | 99.5% under dueling against 83.3% with normal insertion (seeds 1 to 3) | `make test-top_duel_fitting_stream_pf_off` |
 | Bursts held by one port, reads against slow memory, writes with B held, mixed, with exclusives | 64 | 64 in each case, seeds 1 to 3 | `make test-top_outstanding_reads`, `_writes`, `_mixed`, `_exclusive` |
 | Two ports reading a resident set while two stream allocating writes | no target | read 63.8, write 61.6, total 125.4 B/cycle | `make test-top_perf_mixed_rw` |
-| Slice non-macro cell area against its macro area | at most 20% | 6.2% (25,424 of 411,287 um2, before placement) on revision 4299fee; not run again | `make synth-slice` |
-| Slice setup slack at 600 MHz, slow corner | 0 ps or more | -378.3 ps on revision 4299fee, from `req_valid_i` under the 500 ps input budget to the tag macro address (missed); register to register -341.7 ps; not run again on this revision | `make synth-slice` |
+| Slice non-macro cell area against its macro area | at most 20% | 6.9% (28,411 of 411,287 um2, before placement) on revision 994a42d | `make synth-slice` |
+| Slice setup slack at 600 MHz, slow corner | 0 ps or more | -115.9 ps on revision 994a42d, from `req_i` under the 500 ps input budget through the input queue and S0 into the scrubber (missed); register to register +85.5 ps | `make synth-slice` |
 | Whole 8 MB block with the slices as their timing model, setup slack | 0 ps or more | -45.3 ps on revision 4299fee, from the crossbar's output register into the slice's `req_valid_i` (missed); not run again | `make synth` |
 | Crossbar at full size | fits the slice's cell budget | 263,416 cells, +226.1 ps | `make synth-xbar` |
 | Control with counters, setup slack | 0 ps or more | +281.5 ps, 22,119 cells (an earlier revision) | `make synth-ctrl` |
@@ -114,13 +114,14 @@ target is also in the known-issues list.
 | Reorder buffer alone, setup slack | 0 ps or more | +240.7 ps, 32,801 cells | `make synth-rob` |
 | Memory port, exclusive monitor, setup slack | 0 ps or more | +430.9 ps, +370.1 ps (an earlier revision) | `make synth-mem_port`, `synth-excl` |
 | Layout build synthesized flat | no limit (layout goes by blocks) | 256,375 cells and 247 macros | `make synth-layout` |
-| Memory port hard block at layout sizes, routed | no DRC, no unrouted net, no negative setup or hold slack at WC and BC | 13,934 cells, 1,961 um2 of cells on a 69.4 um square die; setup +392.4 ps (WC), +590.9 ps (BC); hold +56.7 ps (WC), +45.4 ps (BC); 0 unrouted nets, 0 DRC | `make pnr-mem_port` |
-| The other twelve hard blocks and the top | as above | not run | `make pnr`, `make pnr-top` |
+| Memory port hard block at layout sizes, routed | no DRC, no unrouted net, no negative setup or hold slack at WC and BC | 13,934 cells, 1,961 um2 of cells on a 69.4 um square die; setup +392.4 ps (WC), +590.9 ps (BC); hold +56.7 ps (WC), +45.4 ps (BC); 0 unrouted nets, 0 DRC (before its request ready was registered) | `make pnr-mem_port` |
+| Control hard block at layout sizes | as above | routed with 0 DRC, then stopped at the power connectivity check (its register-file macro was not on the block grid, fixed in `syn/block_pdn.tcl` and not run again); no sign-off figures | `make pnr-ctrl` |
+| The other eleven hard blocks and the top | as above | not run | `make pnr`, `make pnr-top` |
 | Layout netlist, one top-level test from unknown state in Icarus | passes, every control output known after reset | passes: 1,182 cycles, 174 bursts, 199 R beats and 79 B checked, control outputs known in every cycle | `make netlist-sim` |
-| Line and branch coverage of the slice and unit benches | 90% each, every cover point hit | 98.2% of lines (1,856 of 1,890) and 96.8% of branches (1,142 of 1,180), every cover point it reaches hit; `mxl_slice_walk.sv`, `mxl_slice_walk_decide.sv` and `mxl_slice_pipe.sv` are under 90% alone | `make coverage-ci` |
-| Line and branch coverage of the whole RTL with the top bench | 90% each, every cover point hit | not run to its end on this revision; on an earlier revision of this round, 63 of the 105 top runs with the slice and unit benches gave 100% of lines and 99.5% of branches, with `cp_maint_each_scope` incomplete | `make coverage` |
-| CI run on a clean clone, eight cores | aim at 30 minutes | not timed cleanly on this revision: a clean-clone run had passed lint, elab, formal, coverage-ci and all 38 mutant rows after 41 minutes, sharing the machine for its first 34 minutes with the leftover processes of a stopped run (10 min 49 s on revision 37a4a7d, before coverage and formal joined) | `bash .ci/run` |
-| CI run on a clean clone, two cores | under 80 minutes | not timed on this revision (42 min 5 s on revision 4299fee, before coverage and formal joined) | `taskset -c 0,1 bash .ci/run` |
+| Line and branch coverage of the slice and unit benches | 90% each, every cover point hit | 98.1% of lines (1,949 of 1,987) and 97.2% of branches (1,272 of 1,308), every cover point it reaches hit; `mxl_slice_walk.sv`, `mxl_slice_walk_decide.sv` and `mxl_nru.sv` are under 90% alone | `make coverage-ci` |
+| Line and branch coverage of the whole RTL with the top bench | 90% each, every cover point hit | not run to its end; a run on revision 192a974 stopped without a report (see the known issues) | `make coverage` |
+| CI run on a clean clone, eight cores | aim at 30 minutes | 40 min 31 s on revision d58fc05, every check passing but `make coverage-ci`, whose report was then fixed and passes alone on 9584ea5; the machine also ran a layout | `bash .ci/run` |
+| CI run on a clean clone, two cores | under 80 minutes | not timed (42 min 5 s on revision 4299fee, before coverage and formal joined; this revision's eight-core run used 239 CPU-minutes) | `taskset -c 0,1 bash .ci/run` |
 
 The synthesis figures are from OpenROAD-flow-scripts on ASAP7 before
 placement, with 500 ps input and output budgets on every port of a unit
@@ -167,6 +168,7 @@ with separate minimum and maximum delays on every port and the clock at
 - The layout netlist runs in Icarus from unknown flop state, but the macro models start with random contents. The same testbench runs on the RTL in Verilator (`make test-netlist_tb_rtl`), because Icarus cannot read the package's named assignment patterns.
 - The specification's port-to-slice response rate (two responses per five cycles for one pair) was measured before the port-end queue bypass and not again.
 - The write-data slot check in the slice (`WdataPortLines` against the request buffers between the ingress and S0) is met exactly at the layout build's 8 lines, which is why its slices keep the one-entry skid. The full build's input queue of eight takes 15 of its 16 lines.
+- The CI run used 239 CPU-minutes on eight cores, so on two cores it would take about two hours, over the 80-minute budget. The top tests, the four maintenance mutants that each build the top bench, and the slice bench builds take most of it.
 - A clean clone holds about 9 GB of builds and mutant copies after the CI run, and a full disk shows up as mutant rows that do not build.
 - The idle read hit measures 14 cycles at best and 16 at worst (`make test-top_perf_latency`), so it meets its 16 cycles with no margin. With the prefetcher off every read takes 14. A read that meets prefetches of its own stream waits behind them, and with the ingress's prefetch register a demand request can wait three cycles behind prefetches where the specification allows two (review case H5).
 - The slice's input queue has no aging. A head that gives way to younger requests of other sets and ports can be passed again whenever its set is held, and the formal progress bound (13 cycles, `make formal-slice_inq`) holds only when a set is held for at most two cycles at a time. With one quiet cycle between holds the proof finds a request waiting 29 cycles.
