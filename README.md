@@ -120,8 +120,8 @@ target is also in the known-issues list.
 | Layout netlist, one top-level test from unknown state in Icarus | passes, every control output known after reset | passes: 1,182 cycles, 174 bursts, 199 R beats and 79 B checked, control outputs known in every cycle | `make netlist-sim` |
 | Line and branch coverage of the slice and unit benches | 90% each, every cover point hit | 98.1% of lines (1,949 of 1,987) and 97.2% of branches (1,272 of 1,308), every cover point it reaches hit; `mxl_slice_walk.sv`, `mxl_slice_walk_decide.sv` and `mxl_nru.sv` are under 90% alone | `make coverage-ci` |
 | Line and branch coverage of the whole RTL with the top bench | 90% each, every cover point hit | not run to its end; a run on revision 192a974 stopped without a report (see the known issues) | `make coverage` |
-| CI run on a clean clone, eight cores | aim at 30 minutes | 40 min 31 s on revision d58fc05, every check passing but `make coverage-ci`, whose report was then fixed and passes alone on 9584ea5; the machine also ran a layout | `bash .ci/run` |
-| CI run on a clean clone, two cores | under 80 minutes | not timed (42 min 5 s on revision 4299fee, before coverage and formal joined; this revision's eight-core run used 239 CPU-minutes) | `taskset -c 0,1 bash .ci/run` |
+| CI run on a clean clone, eight cores | aim at 30 minutes | 33 min 31 s on revision e1e527e, every check passing (240 CPU-minutes) | `bash .ci/run` |
+| CI run on a clean clone, two cores | under 80 minutes | not timed; at 240 CPU-minutes it would take about two hours (missed, see the known issues) | `taskset -c 0,1 bash .ci/run` |
 
 The synthesis figures are from OpenROAD-flow-scripts on ASAP7 before
 placement, with 500 ps input and output budgets on every port of a unit
@@ -168,7 +168,7 @@ with separate minimum and maximum delays on every port and the clock at
 - The layout netlist runs in Icarus from unknown flop state, but the macro models start with random contents. The same testbench runs on the RTL in Verilator (`make test-netlist_tb_rtl`), because Icarus cannot read the package's named assignment patterns.
 - The specification's port-to-slice response rate (two responses per five cycles for one pair) was measured before the port-end queue bypass and not again.
 - The write-data slot check in the slice (`WdataPortLines` against the request buffers between the ingress and S0) is met exactly at the layout build's 8 lines, which is why its slices keep the one-entry skid. The full build's input queue of eight takes 15 of its 16 lines.
-- The CI run used 239 CPU-minutes on eight cores, so on two cores it would take about two hours, over the 80-minute budget. The top tests, the four maintenance mutants that each build the top bench, and the slice bench builds take most of it.
+- The CI run used 240 CPU-minutes on eight cores, so on two cores it would take about two hours, over the 80-minute budget. The top tests, the four maintenance mutants that each build the top bench, and the slice bench builds take most of it.
 - A clean clone holds about 9 GB of builds and mutant copies after the CI run, and a full disk shows up as mutant rows that do not build.
 - The idle read hit measures 14 cycles at best and 16 at worst (`make test-top_perf_latency`), so it meets its 16 cycles with no margin. With the prefetcher off every read takes 14. A read that meets prefetches of its own stream waits behind them, and with the ingress's prefetch register a demand request can wait three cycles behind prefetches where the specification allows two (review case H5).
 - The slice's input queue has no aging. A head that gives way to younger requests of other sets and ports can be passed again whenever its set is held, and the formal progress bound (13 cycles, `make formal-slice_inq`) holds only when a set is held for at most two cycles at a time. With one quiet cycle between holds the proof finds a request waiting 29 cycles.
