@@ -1,19 +1,4 @@
-// Input queue of the slice: requests from the crossbar wait here for S0, and a
-// request whose set is held by the same-set interlock lets a younger request
-// of another set and another port go first.
-//
-// Requests of one port keep their order, because a port's write data is
-// consumed in order, and requests of one set keep their order, which keeps
-// every line's order. Requests of different ports and different sets carry no
-// order in the slice (the replay queue reorders them too).
-//
-// The head offered to S0 is a register. Which entry it holds is chosen a cycle
-// ahead from registered state: the interlock of the next cycle is predicted
-// from the sets in S1 to S3 (and a maintenance pass in S4, which goes on to S5).
-// A head held by a range line of its line or an ECC retry of its set gives way
-// too. S0 still checks every hold itself, so the prediction only costs or
-// saves cycles. While the queue is empty a request reaches S0 in its own cycle, as
-// through the one-entry skid.
+// Input queue of the slice, in which a request held by the same-set interlock lets others pass.
 module mxl_slice_inq #(
     parameter mxl_pkg::mxl_cfg_t Cfg = mxl_pkg::MxlCfg,
     parameter type line_req_t = mxl_pkg::line_req_t,
@@ -104,6 +89,11 @@ module mxl_slice_inq #(
   end
 
   // NEXT HEAD
+  // Requests of one port keep their order, because a port's write data is
+  // consumed in order, and so do requests of one set, which keeps the order of
+  // every line. The head is chosen a cycle ahead, with the interlock of the
+  // next cycle predicted from the sets in S1 to S3 and a pass in S4. S0 still
+  // checks every hold itself, so a wrong prediction only costs a cycle.
   // keep: the head stays waiting and a younger entry may stand in for it.
   // take: the head leaves, and its set is held in the next cycle.
   logic [Depth-1:0] is_head;
