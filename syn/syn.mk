@@ -113,6 +113,19 @@ $(addprefix io-paths-,$(syn_layout_variants)): io-paths-%:
 	  grep '^io ' $(SYN_WORK)/layout_$*.io | sort -n -k 2; false; \
 	else echo "layout_$*: no path from an input to an output"; fi
 
+# Every macro input pin of a unit synthesized by its synth-layout target must
+# be driven by a register, through buffers and inverters at most. The target
+# fails on any other driver and lists it.
+.PHONY: macro-inputs $(addprefix macro-inputs-,$(syn_layout_variants))
+
+$(addprefix macro-inputs-,$(syn_layout_variants)): macro-inputs-%:
+	rm -f $(SYN_WORK)/layout_$*.macro
+	$(SYN_FLOW) $(call syn_layout_unit,$*) MXL_REPORT=$(SYN_WORK)/layout_$*.macro \
+	  RUN_SCRIPT=$(CURDIR)/syn/macro_inputs.tcl RUN_LOG_NAME_STEM=mxl_macro run
+	python3 syn/macro_inputs.py layout_$*=$(SYN_WORK)/layout_$*.macro
+
+macro-inputs: $(addprefix macro-inputs-,$(filter-out rob secded slice,$(syn_layout_variants)))
+
 # With SYNTH_HIERARCHICAL=1 the cells and flops are also listed per unit.
 synth-layout:
 	rm -f $(SYN_WORK)/layout.rpt

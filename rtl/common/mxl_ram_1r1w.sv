@@ -2,6 +2,7 @@
 module mxl_ram_1r1w #(
     parameter int unsigned Depth = 64,
     parameter int unsigned Width = 32,
+    parameter bit CmdReg = 1'b0,  // macro build: commands and write data registered at the macros
     localparam int unsigned AddrWidth = (Depth > 1) ? unsigned'($clog2(Depth)) : 1
 ) (
     input  logic                 clk_i,
@@ -30,8 +31,9 @@ module mxl_ram_1r1w #(
 
   if (UseMacros) begin : g_macros
     mxl_ram_1r1w_tiles #(
-        .Depth(Depth),
-        .Width(Width)
+        .Depth (Depth),
+        .Width (Width),
+        .CmdReg(CmdReg)
     ) u_tiles (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
@@ -58,12 +60,34 @@ module mxl_ram_1r1w #(
   end
 
   // OUTPUT REGISTER
-  // Loaded at the second edge after a read and held until the next one.
+  // Loaded at the second edge after a read and held until the next one. With
+  // registered commands the macros answer a cycle later, in the cycle the
+  // register would have been loaded, so their word is passed on directly in
+  // that cycle and held in the register after it. The read still takes two
+  // cycles and the order of reads and writes is that of the array build.
+  logic macro_rd_valid;
+
+  if (UseMacros && CmdReg) begin : g_late_macros
+    logic cmd_rd_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        cmd_rd_q <= 1'b0;
+      end else begin
+        cmd_rd_q <= rd_req_i;
+      end
+    end
+
+    assign macro_rd_valid = cmd_rd_q;
+  end else begin : g_early_macros
+    assign macro_rd_valid = rd_req_i;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_valid_q <= 1'b0;
     end else begin
-      rd_valid_q <= rd_req_i;
+      rd_valid_q <= macro_rd_valid;
     end
   end
 
@@ -73,7 +97,11 @@ module mxl_ram_1r1w #(
     end
   end
 
-  assign rd_data_o = rd_data_q;
+  if (UseMacros && CmdReg) begin : g_pass
+    assign rd_data_o = rd_valid_q ? array_rd_data : rd_data_q;
+  end else begin : g_hold
+    assign rd_data_o = rd_data_q;
+  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS

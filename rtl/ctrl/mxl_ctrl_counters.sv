@@ -209,8 +209,9 @@ module mxl_ctrl_counters #(
   assign read_addr = {read_part_i, (32'(read_counter_i) < NumCounters) ? read_counter_i : 3'd0};
 
   mxl_ram_1r1w #(
-      .Depth(Depth),
-      .Width(CounterW)
+      .Depth (Depth),
+      .Width (CounterW),
+      .CmdReg(1'b1)
   ) u_store (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),

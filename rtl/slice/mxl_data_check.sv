@@ -46,6 +46,7 @@ module mxl_data_check #(
     output logic ds_write_o,  // data-store write in the next cycle
     // WRITE REGISTERS
     output logic [DataW-1:0] ds_wr_data_o,
+    output logic [EccW-1:0] ds_wr_check_o,
     output logic [DataW-1:0] wr_data_o,  // to the write-back buffer and the merge buffer
     output logic wbb_wr_o,
     output logic [WbbIdxW-1:0] wbb_wr_idx_o,
@@ -285,6 +286,8 @@ module mxl_data_check #(
   logic [MshrIdxW-1:0] w_mb_idx_q;
   logic [   DataW-1:0] w_data_q;
   logic [   DataW-1:0] ds_data_q;
+  logic [    EccW-1:0] ds_check;
+  logic [    EccW-1:0] ds_check_q;
   logic [   StrbW-1:0] w_mask_q;
   logic                w_poison_q;
   logic                w_last_q;
@@ -292,6 +295,13 @@ module mxl_data_check #(
   assign ds_write_o = side_valid_i || (d2_valid_i && !d2_killed_i &&
       (d2_i.kind == MicroDsWrite || d2_i.kind == MicroFill || (d2_i.kind == MicroDsRmw && !ds_uncorr_i) ||
        (d2_i.kind == MicroScrub && ds_corr_i && !ds_uncorr_i)));
+
+  // The check bits are registered with the word, so the data macros take
+  // their write data straight from flops.
+  mxl_secded_enc u_enc (
+      .data_i (ds_merged),
+      .check_o(ds_check)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -315,12 +325,14 @@ module mxl_data_check #(
     w_mb_idx_q <= d2_i.op.mshr_idx;
     w_data_q <= merged;
     ds_data_q <= ds_merged;
+    ds_check_q <= ds_check;
     w_mask_q <= (d2_i.kind == MicroMerge && mb_held_i) ? wbuf_strb_i | mb_mask_i : wbuf_strb_i;
     w_poison_q <= ds_uncorr_i;
     w_last_q <= d2_i.rsp_last;
   end
 
   assign ds_wr_data_o    = ds_data_q;
+  assign ds_wr_check_o   = ds_check_q;
   assign wr_data_o       = w_data_q;
   assign wbb_wr_o        = w_wbb_q;
   assign wbb_wr_idx_o    = w_wbb_idx_q;

@@ -72,6 +72,7 @@ module mxl_data_sched #(
     input  logic           [       DataW-1:0]              wbb_data_i,
     // WRITE REGISTERS
     output logic           [       DataW-1:0]              ds_wr_data_o,
+    output logic           [        EccW-1:0]              ds_wr_check_o,
     output logic           [       DataW-1:0]              wr_data_o,
     output logic                                           wbb_wr_o,
     output logic           [     WbbIdxW-1:0]              wbb_wr_idx_o,
@@ -532,6 +533,7 @@ module mxl_data_sched #(
       .kill_o           (kill),
       .ds_write_o       (d2_ds_write),
       .ds_wr_data_o     (ds_wr_data_o),
+      .ds_wr_check_o    (ds_wr_check_o),
       .wr_data_o        (wr_data_o),
       .wbb_wr_o         (wbb_wr_o),
       .wbb_wr_idx_o     (wbb_wr_idx_o),

@@ -17,21 +17,16 @@ module mxl_data_store #(
     output logic [ EccW-1:0]            rd_syndrome_o,
     output logic                        rd_corr_o,
     output logic                        rd_uncorr_o,
-    // WRITE DATA FROM THE WRITE REGISTER
-    input  logic [DataW-1:0]            wr_data_i
+    // WRITE DATA AND CHECK BITS FROM THE WRITE REGISTER
+    input  logic [DataW-1:0]            wr_data_i,
+    input  logic [ EccW-1:0]            wr_check_i
 );
 
   localparam int unsigned WordW = DataW + EccW;
 
-  logic [ EccW-1:0] wr_check;
   logic [WordW-1:0] half_rdata[2];
   logic [      2:0] rd_half_q;
 
-  // ENCODE
-  mxl_secded_enc u_enc (
-      .data_i (wr_data_i),
-      .check_o(wr_check)
-  );
 
   // HALVES
   // The command is registered once per macro row inside the wrapper, so the
@@ -47,7 +42,7 @@ module mxl_data_store #(
         .req_i  (req_i[half]),
         .we_i   (we_i[half]),
         .addr_i (addr_i[half]),
-        .wdata_i({wr_check, wr_data_i}),
+        .wdata_i({wr_check_i, wr_data_i}),
         .rdata_o(half_rdata[half])
     );
   end

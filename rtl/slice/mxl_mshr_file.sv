@@ -187,8 +187,9 @@ module mxl_mshr_file #(
   assign event_in.bresp = bbeat;
 
   mxl_ram_1r1w #(
-      .Depth(2 * NumMshrs),
-      .Width(DataW)
+      .Depth (2 * NumMshrs),
+      .Width (DataW),
+      .CmdReg(1'b1)
   ) u_fill_ram (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),

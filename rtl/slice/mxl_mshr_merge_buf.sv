@@ -74,8 +74,9 @@ module mxl_mshr_merge_buf #(
   end
 
   mxl_ram_1r1w #(
-      .Depth(2 * NumMshrs),
-      .Width(DataW + StrbW)
+      .Depth (2 * NumMshrs),
+      .Width (DataW + StrbW),
+      .CmdReg(1'b1)
   ) u_ram (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),

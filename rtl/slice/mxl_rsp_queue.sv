@@ -121,8 +121,9 @@ module mxl_rsp_queue #(
   end
 
   mxl_ram_1r1w #(
-      .Depth(NumPorts * Depth),
-      .Width($bits(rsp_t))
+      .Depth (NumPorts * Depth),
+      .Width ($bits(rsp_t)),
+      .CmdReg(1'b1)
   ) u_ram (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),

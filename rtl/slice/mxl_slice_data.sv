@@ -129,6 +129,7 @@ module mxl_slice_data #(
   logic                          ds_uncorr;
   logic [      1:0][DsAddrW-1:0] ds_addr;
   logic [DataW-1:0]              ds_wr_data;
+  logic [ EccW-1:0]              ds_wr_check;
 
   mxl_data_store #(
       .Cfg(Cfg)
@@ -142,7 +143,8 @@ module mxl_slice_data #(
       .rd_syndrome_o(ds_syndrome),
       .rd_corr_o    (ds_corr),
       .rd_uncorr_o  (ds_uncorr),
-      .wr_data_i    (ds_wr_data)
+      .wr_data_i    (ds_wr_data),
+      .wr_check_i   (ds_wr_check)
   );
 
   // SCHEDULER
@@ -208,6 +210,7 @@ module mxl_slice_data #(
       .mb_held_half_o   (mb_held_half_o),
       .wbb_data_i       (wbb_data_i),
       .ds_wr_data_o     (ds_wr_data),
+      .ds_wr_check_o    (ds_wr_check),
       .wr_data_o        (wr_data_o),
       .wbb_wr_o         (wbb_vic_wr_o),
       .wbb_wr_idx_o     (wbb_vic_idx_o),

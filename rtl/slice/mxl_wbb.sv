@@ -92,8 +92,9 @@ module mxl_wbb #(
   assign beat_rd_gnt_o = beat_rd_i && !rd_i;
 
   mxl_ram_1r1w #(
-      .Depth(2 * NumWbb),
-      .Width(DataW)
+      .Depth (2 * NumWbb),
+      .Width (DataW),
+      .CmdReg(1'b1)
   ) u_ram (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),

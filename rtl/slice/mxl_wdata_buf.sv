@@ -130,8 +130,9 @@ module mxl_wdata_buf #(
 
   // DATA
   mxl_ram_1r1w #(
-      .Depth(2 * NumLines),
-      .Width(WordW)
+      .Depth (2 * NumLines),
+      .Width (WordW),
+      .CmdReg(1'b1)
   ) u_ram (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),

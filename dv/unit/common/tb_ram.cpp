@@ -16,13 +16,14 @@
 namespace {
 
 constexpr unsigned kNumSp = 5;
-constexpr unsigned kNumRf = 5;
+constexpr unsigned kNumRf = 7;
 constexpr unsigned kSlotWords = 20;
 constexpr std::array<unsigned, kNumSp> kSpDepth = {16384, 1024, 64, 600, 16384};
 constexpr std::array<unsigned, kNumSp> kSpWidth = {266, 448, 32, 70, 266};
 constexpr std::array<bool, kNumSp> kSpCmdReg = {false, false, false, false, true};
-constexpr std::array<unsigned, kNumRf> kRfDepth = {48, 1024, 16, 64, 32};
-constexpr std::array<unsigned, kNumRf> kRfWidth = {576, 16, 580, 256, 100};
+constexpr std::array<unsigned, kNumRf> kRfDepth = {48, 1024, 16, 64, 32, 48, 1024};
+constexpr std::array<unsigned, kNumRf> kRfWidth = {576, 16, 580, 256, 100, 576, 16};
+constexpr std::array<bool, kNumRf> kRfCmdReg = {false, false, false, false, false, true, true};
 constexpr unsigned kReadLatency = 2;
 
 using Word = std::vector<uint32_t>;
@@ -72,12 +73,31 @@ class RamRef {
     }
   }
 
-  // Reset drops the reads that have not reached the output register, and a
-  // registered command.
+  // Reset drops the reads that have not reached the output register, a
+  // registered command, and a write still held in front of the macros.
   void reset() {
     pipeline.clear();
     command = {};
+    if (late_write.valid) {
+      mem[late_write.addr] = late_write.old_word;
+      known[late_write.addr] = late_write.old_known;
+    }
+    late_write = {};
+    if (write_late) held_known = false;
   }
+
+  // A register file whose commands are registered at the macros writes a
+  // cycle later, so a reset in that cycle loses the write. Its output passes
+  // the macro word in the cycle it arrives and holds it only from the next
+  // edge, so the word held across a reset is not defined.
+  struct LateWrite {
+    bool valid = false;
+    unsigned addr = 0;
+    Word old_word;
+    bool old_known = false;
+  };
+  bool write_late = false;
+  LateWrite late_write;
 
   // With a registered command the array acts a cycle after the command, and
   // a write takes the data of that later cycle.
@@ -125,7 +145,12 @@ int main(int argc, char** argv) {
     sp.emplace_back("g_sp[" + std::to_string(i) + "]", kSpDepth[i], kSpWidth[i]);
     sp.back().cmd_reg = kSpCmdReg[i];
   }
-  for (unsigned i = 0; i < kNumRf; ++i) rf.emplace_back("g_rf[" + std::to_string(i) + "]", kRfDepth[i], kRfWidth[i]);
+  for (unsigned i = 0; i < kNumRf; ++i) {
+    rf.emplace_back("g_rf[" + std::to_string(i) + "]", kRfDepth[i], kRfWidth[i]);
+#ifdef MXL_TILED
+    rf.back().write_late = kRfCmdReg[i];
+#endif
+  }
   std::vector<unsigned> hot_base(kNumSp + kNumRf, 0);
 
   auto clock = [&] {
@@ -300,8 +325,10 @@ int main(int argc, char** argv) {
         ram.issue_read(rd_addr, cycle);
         if (write && wr_addr == rd_addr && ram.known[rd_addr] && ram.mem[rd_addr] != data) ++ram.same_address;
       }
+      ram.late_write = {};
       if (write) {
         wr_req |= 1u << i;
+        if (ram.write_late) ram.late_write = {true, wr_addr, ram.mem[wr_addr], ram.known[wr_addr]};
         ram.write(wr_addr, data);
       }
     }
