@@ -348,8 +348,9 @@ module mxl_rob #(
   assign ram_rd_addr = {sel_slot, sel_half};
 
   mxl_ram_1r1w #(
-      .Depth(2 * NumSlots),
-      .Width(DataWidth)
+      .Depth (2 * NumSlots),
+      .Width (DataWidth),
+      .CmdReg(1'b1)
   ) u_data (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),

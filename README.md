@@ -68,6 +68,7 @@ Each register's build state is given in `doc/interface.rst`.
 | `make synth-layout` | synthesis of the layout build with cells and flops per unit; `make synth-layout-UNIT` takes one unit, or one part of the slice, at layout sizes |
 | `make slice-shell` | regenerates `syn/mxl_slice_shell.sv`, the slice's stand-in for the block run, from the slice's ports; `make lint` fails when it is out of date |
 | `make io-paths-UNIT` | every path from an input to an output of a unit's last `make synth-layout-UNIT` netlist, failing if there is one (outside CI) |
+| `make macro-inputs-UNIT` | every macro input pin of a unit's last `make synth-layout-UNIT` netlist that a flop does not drive through buffers alone, failing if there is one; `make macro-inputs` takes every hard block's unit (outside CI) |
 | `make pnr-BLOCK` | one hard block of the layout build (13 blocks, for example `pnr-mem_port`) placed and routed alone to its abstract, then signed off at both corners (outside CI) |
 | `make pnr` | every block of the layout build, each signed off alone; `make pnr-top` then places the blocks and routes the top with the flow's `BLOCKS` (outside CI) |
 | `make block-views` | regenerates the block tops and unit shells in `syn/blocks` from the elaborated layout build; `make lint` fails when they are out of date |
