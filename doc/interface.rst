@@ -1820,8 +1820,12 @@ errors detected later, and its fields can be those of a later error.
 
 With no other error waiting in its slice, an error is in ``ERR_COUNT``,
 ``IRQ_STATUS`` and, if ``VALID`` was 0, the record within 32 cycles of the
-transfer that shows it at a port: the R beat or B of the request that found
-it, or for a write-back the memory B handshake.
+transfer that shows it at a port. That transfer is the R beat or B of the
+request that found the error, or for a write-back (kind 8) the memory B
+handshake. A slice takes read data ahead of write responses from its memory
+port, so kind 8 has one cycle more for every R beat of the same slice that
+memory returns from the B handshake until the slice takes the B. The slice
+of an R beat is given by the ``s`` bit of its ID (see `Address map`_).
 
 Only ``VALID`` is defined after a clear. The other record fields are
 unspecified until the next error is captured, so software reads them only
