@@ -31,6 +31,7 @@ Env::Env(int argc, char **argv, uint64_t seed) : rng(seed), image(mix64(seed * 7
   mem = new MemSystem(top, num_mem_ports, image, model, mix64(seed + 11));
   for (int p = 0; p < num_ports; p++) agents.push_back(new Agent(*this, p, mix64(seed * 31 + p)));
   mem_out_.resize(num_mem_ports * 2);
+  slice_read_beats_.resize(num_mem_ports * 2);
   mem_w_order_.resize(num_mem_ports);
   mem_w_beats_.resize(num_mem_ports);
   // Reset starts from a falling edge, so that the asynchronous reset acts on
@@ -340,6 +341,15 @@ void Env::check_ports() {
       if (last != (beat == 2)) Log::error("memory port %d: WLAST %d on write beat %d", k, last, beat);
       if (beat == 2) order.pop_front();
     }
+    // Failed write-backs and R beats by slice
+    if (t->m_b_valid[k] && t->m_b_ready[k] && ((t->m_b_id[k] >> 6) & 1) && t->m_b_resp[k] >= kSlverr) {
+      auto it = mem_out_[2 * k + 1].find(t->m_b_id[k]);
+      int slice = 2 * k + int((t->m_b_id[k] >> 7) & 1);
+      write_back_errors.push_back({it == mem_out_[2 * k + 1].end() ? kNever : it->second.line, slice,
+                                   int(t->m_b_resp[k]), cycle_, slice_read_beats_[slice]});
+    }
+    if (t->m_r_valid[k] && t->m_r_ready[k]) slice_read_beats_[2 * k + int((t->m_r_id[k] >> 7) & 1)]++;
+
     if (t->m_r_valid[k] && t->m_r_ready[k]) {
       auto &reads = mem_out_[2 * k];
       auto it = reads.find(t->m_r_id[k]);

@@ -121,6 +121,28 @@ class Env {
   std::set<uint64_t> ecc_lines;   // lines with an uncorrectable error injected
   std::map<std::pair<uint64_t, int>, std::vector<int>> flips;  // injected bits by line and half
 
+  // WRITE-BACK ERRORS
+  // A failed write-back may reach the error log late by one cycle for every
+  // R beat of its slice that memory returns from its B handshake on, so each
+  // one keeps the slice's R beat count of that cycle
+  static constexpr uint64_t kLogCycles = 32;   // error-log bound with no error waiting
+  struct WriteBackError {
+    uint64_t line;
+    int slice;
+    int resp;
+    uint64_t time;           // memory B handshake
+    uint64_t beats_before;   // R beats of the slice before that cycle
+  };
+  std::vector<WriteBackError> write_back_errors;
+  uint64_t slice_read_beats(int slice) const { return slice_read_beats_[slice]; }
+
+  // First register sample that must show the error. Every R beat of the
+  // slice up to the last cycle run is counted, because the cycle in which
+  // the slice takes the B is not seen at the ports.
+  uint64_t log_deadline(const WriteBackError &error) const {
+    return error.time + kLogCycles + slice_read_beats_[error.slice] - error.beats_before;
+  }
+
   uint64_t now() const { return cycle_; }
   uint64_t next_seq() { return ++seq_; }
   bool done(uint64_t seq) const { return seq == 0 || done_.count(seq); }
@@ -189,6 +211,7 @@ class Env {
   std::vector<std::deque<uint32_t>> mem_w_order_;
   std::vector<std::deque<std::pair<bool, uint32_t>>> mem_w_beats_;   // WLAST and strobes
   std::map<uint64_t, int> lines_in_flight_;
+  std::vector<uint64_t> slice_read_beats_;
   std::set<int> attr_reported_;
 };
 

@@ -37,6 +37,8 @@ class MemPort {
   void sample(uint64_t now, bool in_reset);
   void flush();
   bool idle() const { return reads_.empty() && writes_.empty() && w_only_.empty() && bq_.empty(); }
+  size_t reads_waiting() const { return reads_.size(); }
+  size_t responses_waiting() const { return bq_.size(); }
   void describe() const {
     if (idle()) return;
     Log::info("  memory model %d: %zu reads to answer, %zu writes short of data, %zu W bursts ahead of AW, %zu B to send",
@@ -80,7 +82,9 @@ void MemPort::drive() {
   aw_ready_ = !rng_.pct(cfg.aw_stall) && outstanding < cfg.max_outstanding;
 
   // R channel, held stable until accepted
-  if (!r_valid_ && !rng_.pct(cfg.r_gap)) {
+  // A hold is tested after the gap draw, so that the random stream of every
+  // other test stays as it was
+  if (!r_valid_ && !rng_.pct(cfg.r_gap) && !((cfg.r_hold >> index_) & 1)) {
     MemRead *pick = nullptr;
     if (r_cur_ && !cfg.interleave) {
       pick = r_cur_;
@@ -128,7 +132,7 @@ void MemPort::drive() {
   w_ready_ = !rng_.pct(cfg.w_stall) && !(cfg.shared_bus && r_valid_);
 
   // B channel, per-ID order
-  if (!b_cur_ && !rng_.pct(cfg.b_gap)) {
+  if (!b_cur_ && !rng_.pct(cfg.b_gap) && !((cfg.b_hold >> index_) & 1)) {
     std::vector<MemWrite *> eligible;
     std::vector<uint32_t> seen;
     for (auto &write : bq_) {
@@ -427,6 +431,9 @@ bool MemSystem::error_seen(uint64_t line, bool write, Resp resp, uint64_t from, 
 uint64_t MemSystem::busy_cycles(int port) const { return ports_[port]->busy; }
 uint64_t MemSystem::read_beats(int port) const { return ports_[port]->rbeats; }
 uint64_t MemSystem::write_beats(int port) const { return ports_[port]->wbeats; }
+
+size_t MemSystem::reads_waiting(int port) const { return ports_[port]->reads_waiting(); }
+size_t MemSystem::responses_waiting(int port) const { return ports_[port]->responses_waiting(); }
 
 uint64_t MemSystem::read_bursts() const {
   uint64_t total = 0;

@@ -23,6 +23,8 @@ struct MemCfg {
   bool shared_bus = true;   // R and W share 32 bytes per cycle
   int max_outstanding = 256;
   uint32_t ar_hold = 0;     // memory ports that keep ar_ready low, one bit each
+  uint32_t r_hold = 0;      // memory ports that offer no new R beat
+  uint32_t b_hold = 0;      // memory ports that offer no new B
   int read_err_per_10k = 0;
   int write_err_per_10k = 0;
   Resp rate_err = kSlverr;
@@ -69,6 +71,8 @@ class MemSystem {
   uint64_t read_beats(int port) const;
   uint64_t write_beats(int port) const;
   uint64_t read_bursts() const;
+  size_t reads_waiting(int port) const;    // AR taken, last R beat not yet sent
+  size_t responses_waiting(int port) const;   // write data in, B not yet sent
   uint64_t write_bursts() const;
   void clear_stats();
   int ports() const { return int(ports_.size()); }
