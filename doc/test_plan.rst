@@ -346,6 +346,32 @@ been run on every seed yet.
        reads of its kind whose AR handshake followed the last clear, and at
        most the number of reads of its kind. No other kind counts.
      - written
+   * - ``top_errlog_write_back_behind_reads``
+     - Six rounds, each in a random slice. A dirty victim is evicted into a
+       write-back that memory answers with SLVERR, while 64 line reads of
+       the same slice are sent. Memory holds R and B on that port until at
+       least 32 reads wait, then returns them back to back with the B on the
+       first beat, or in odd rounds a random number of beats later. The
+       round's register (``IRQ_STATUS``, ``ERR_COUNT[8]`` or the record) is
+       polled from the memory B and must show the error within 32 cycles
+       plus one for every R beat of the slice since the B. The harness
+       counts those beats up to the register sample, because the cycle in
+       which the slice takes the B is not seen. The record's fields, one
+       count per round and no other kind are checked.
+     - written
+   * - ``top_errlog_write_back_beside_reads``
+     - As ``top_errlog_write_back_behind_reads``, but the reads belong to
+       the other slice of the same memory port, so the bound is 32 cycles
+       from the memory B with no allowance.
+     - written
+   * - ``top_errlog_quiet_slice_bound``
+     - Seven slices read halves with one flipped check bit from every port,
+       so that corrected errors reach the log from several slices at once.
+       Twelve probes of kinds 1, 6 and 7 come one at a time from the eighth
+       slice, which has no other error waiting, and ``ERR_COUNT`` or
+       ``IRQ_STATUS`` must show each within 32 cycles of the R beat or B that
+       shows it. Counts exact at the end.
+     - written
    * - ``top_ecc_halves_random``
      - Reads, partial and full writes of halves and lines from every port
        over two sets of every slice, with more lines than ways, while single
