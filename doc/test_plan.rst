@@ -372,6 +372,12 @@ been run on every seed yet.
        ``IRQ_STATUS`` must show each within 32 cycles of the R beat or B that
        shows it. Counts exact at the end.
      - written
+   * - ``top_errlog_reset_record``
+     - ``ERR_STATUS``, ``ERR_ADDR_LO``, ``ERR_ADDR_HI``, ``ERR_LOC``,
+       ``ERR_INFO``, ``IRQ_STATUS`` and every ``ERR_COUNT`` read 0 after
+       power-up from random state, and again after a reset that follows a
+       fill DECERR whose record has every field set.
+     - written
    * - ``top_ecc_halves_random``
      - Reads, partial and full writes of halves and lines from every port
        over two sets of every slice, with more lines than ways, while single

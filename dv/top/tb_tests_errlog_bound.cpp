@@ -262,11 +262,11 @@ TOP_TEST(errlog_quiet_slice_bound) {
     bool by_count = (round / 3) % 2 == 0;
 
     // Flood running before the probe
-    for (int n = 0; n < 48; n++) {
+    for (int n = 0; n < 96; n++) {
       push(env, port(), line_read(background[env.rng.below(background.size())], id++ & 15));
       corrected++;
     }
-    env.run(20 + env.rng.below(40));
+    env.run(8 + env.rng.below(24));
     env.apb_write(kRegIrqStatus, 1u << kind);
     uint32_t count_before = err_count(env, kind);
 
@@ -315,4 +315,36 @@ TOP_TEST(errlog_quiet_slice_bound) {
       Log::error("%s: ERR_COUNT[%d] is %u, expected %u", test, kind, err_count(env, kind), expected[kind]);
   Log::info("%s: quiet slice %d, longest %llu cycles from the port transfer under %llu corrected errors", test, quiet,
             (unsigned long long)worst, (unsigned long long)corrected);
+}
+
+// RECORD AFTER RESET
+// Every error-log and interrupt-status register reads 0 on leaving reset,
+// first from random initial state, then after a reset that follows a fill
+// error whose record has every field set (DECERR, slice and set above 0,
+// address bit 39 set).
+TOP_TEST(errlog_reset_record) {
+  const char *const test = "errlog_reset_record";
+  const uint32_t registers[] = {kRegErrStatus, kRegErrAddrLo, kRegErrAddrHi, kRegErrLoc, kRegErrInfo, kRegIrqStatus};
+  auto check = [&](const char *when) {
+    for (uint32_t reg : registers)
+      if (uint32_t value = env.apb_read(reg)) Log::error("%s: register 0x%03x reads 0x%x %s", test, reg, value, when);
+    for (int kind = 0; kind < kKinds; kind++)
+      if (uint32_t count = err_count(env, kind)) Log::error("%s: ERR_COUNT[%d] is %u %s", test, kind, count, when);
+  };
+  check("after power-up");
+
+  uint64_t addr = line_addr(1 + int(env.rng.below(7)), 1 + uint32_t(env.rng.below(1023)),
+                            0x100000 | uint32_t(env.rng.below(0x1000)));
+  env.mem->regions.push_back({addr, addr + kLineBytes, kDecerr, true, false});
+  push(env, int(env.rng.below(uint64_t(env.num_ports))), line_read(addr, 3));
+  env.drain();
+  env.run(100);
+  env.mem->regions.clear();
+  uint32_t status = env.apb_read(kRegErrStatus);
+  if (status != (6u << 8 | 1) || err_count(env, 6) != 2 || !env.apb_read(kRegErrAddrHi) || !env.apb_read(kRegErrLoc))
+    Log::error("%s: fill DECERR left ERR_STATUS 0x%x, ERR_COUNT[6] %u", test, status, err_count(env, 6));
+
+  env.reset(6);
+  env.wait_init();
+  check("after a reset that followed a fill error");
 }
