@@ -579,13 +579,20 @@ the write path under W backpressure. These faults were shown.
        the memory B handshake when no other error waits. The case does not
        depend on this change, which adds one cycle to it.
      - Specification not met (error-log latency)
-     - Either give the B of each slice a return lane of its own beside R,
-       or state the bound for kind 8 as 32 cycles plus one for every
-       R beat of the same slice that memory returns from the B handshake
-       until the B is taken. The slice of an R beat is in its ID, so the
-       second form can be checked at the ports.
-     - Not covered. ``test-top_errlog_latency`` raises kind 8 with no R
-       traffic and passes on this revision (seeds 1 to 3).
+     - We took the second of two fixes. A return lane of its own for the B
+       of each slice was the other. The error-log section of the
+       specification now gives kind 8 one cycle more for every R beat of
+       the same slice that memory returns from the B handshake until the
+       slice takes the B. The slice of an R beat is in its ID, so the
+       testbench counts the beats at the ports, up to the register sample
+       because the take is not seen.
+     - ``test-top_errlog_write_back_behind_reads`` returns 96 R beats of the
+       slice back to back with the failing B on the first beat or later.
+       Kind 8 shows 102 cycles after the B behind 96 beats, within the
+       bound of 128, and passes (seeds 1 to 3).
+       ``test-top_errlog_write_back_beside_reads`` streams the other slice
+       of the port instead and sees 9 cycles against 32 (seeds 1 to 3).
+       ``test-top_errlog_latency`` (no R traffic) passes (seeds 1 to 3).
    * - H3
      - Full build, ``WR_WATERMARK.HIGH`` set to 40 and ``LOW`` to 8, memory
        takes one AR in four cycles on port p. Slice a of port p has 32

@@ -172,7 +172,7 @@ with separate minimum and maximum delays on every port and the clock at
 - A clean clone holds about 9 GB of builds and mutant copies after the CI run, and a full disk shows up as mutant rows that do not build.
 - The idle read hit measures 14 cycles at best and 16 at worst (`make test-top_perf_latency`), so it meets its 16 cycles with no margin. With the prefetcher off every read takes 14. A read that meets prefetches of its own stream waits behind them, and with the ingress's prefetch register a demand request can wait three cycles behind prefetches where the specification allows two (review case H5).
 - The slice's input queue has no aging. A head that gives way to younger requests of other sets and ports can be passed again whenever its set is held, and the formal progress bound (13 cycles, `make formal-slice_inq`) holds only when a set is held for at most two cycles at a time. With one quiet cycle between holds the proof finds a request waiting 29 cycles.
-- The miss side's error records (kinds 6 to 8) reach the merger a cycle after their event, so a memory error and a pipeline error detected one cycle apart can be logged in swapped order (review case H1). A write-back B error behind a long run of R beats of its slice can exceed the error log's 32-cycle bound (review case H2, older than the boundary registers).
+- The miss side's error records (kinds 6 to 8) reach the merger a cycle after their event, so a memory error and a pipeline error detected one cycle apart can be logged in swapped order (review case H1).
 - The memory port's ready to a slice comes from both of its queues, so a slice with a full write queue sends no read miss until the writes drain (review case H3). The layout build reaches that with its reset watermarks.
 - The slice's error merger keeps no queue. Records of one cycle beyond the first are owed by kind with the fields of the latest, so under bursts a record can carry a later error of its kind, as the specification now allows.
 - The memory-side beat queue re-reads its head when the port leaves it waiting while a later read lands, which costs about three W cycles each time under W backpressure. No bench measures write bandwidth against a stalling W channel.
