@@ -590,6 +590,8 @@ the write path under W backpressure. These faults were shown.
        slice back to back with the failing B on the first beat or later.
        Kind 8 shows 102 cycles after the B behind 96 beats, within the
        bound of 128, and passes (seeds 1 to 3).
+       ``test-top_errlog_clean_write_back_behind_reads`` makes the
+       write-back by a clean and also sees 102 cycles (seeds 1 to 3).
        ``test-top_errlog_write_back_beside_reads`` streams the other slice
        of the port instead and sees 9 cycles against 32 (seeds 1 to 3).
        ``test-top_errlog_latency`` (no R traffic) passes (seeds 1 to 3).

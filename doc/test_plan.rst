@@ -364,6 +364,11 @@ been run on every seed yet.
        the other slice of the same memory port, so the bound is 32 cycles
        from the memory B with no allowance.
      - written
+   * - ``top_errlog_clean_write_back_behind_reads``
+     - As ``top_errlog_write_back_behind_reads``, but a clean of the
+       victim's line by address range makes the write-back.
+       ``MAINT_STATUS.DONE`` and ``WB_ERR`` must be set when the clean ends.
+     - written
    * - ``top_errlog_quiet_slice_bound``
      - Seven slices read halves with one flipped check bit from every port,
        so that corrected errors reach the log from several slices at once.

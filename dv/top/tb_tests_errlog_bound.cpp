@@ -18,6 +18,7 @@ constexpr uint8_t kOneWay = 12;   // partition with way 0 only, for certain vict
 constexpr int kReads = 64;        // line reads sent per round, more than a slice has MSHRs
 constexpr size_t kMinQueued = 32;   // reads that must wait at memory for the case to count
 constexpr int kRounds = 6;
+constexpr uint32_t kMaintClean = 1;   // OP 1, SCOPE 0 (address range)
 
 enum class Shown { kIrqStatus, kCount, kRecord };
 const char *const kShownNames[] = {"IRQ_STATUS", "ERR_COUNT[8]", "ERR_STATUS record"};
@@ -61,7 +62,9 @@ void check_record(Env &env, const char *test, uint64_t victim) {
 // of the round is polled from the B handshake and must show the error by
 // the bound with its allowance of one cycle per R beat of slice k since the
 // handshake.
-void write_back_behind_reads(Env &env, const char *test, bool same_slice) {
+// A clean of the victim's line by address range can take the eviction's
+// place.
+void write_back_behind_reads(Env &env, const char *test, bool same_slice, bool by_clean = false) {
   env.apb_write(kRegPfCtrl, 0);
   env.apb_write(kPartTable + 8 * kOneWay, 0x0001);
   if (!env.run_until([&] { return !(env.apb_read(kRegTrimStatus) & 1); }, env.maint_limit, "trim walk"))
@@ -92,8 +95,16 @@ void write_back_behind_reads(Env &env, const char *test, bool same_slice) {
     env.mem->cfg.r_hold |= 1u << port;
     env.mem->cfg.b_hold |= 1u << port;
     size_t errors_before = env.write_back_errors.size();
-    uint64_t evicting = line_addr(slice, victim_set, tag ^ 0x80000);
-    push(env, int(env.rng.below(uint64_t(env.num_ports))), line_write(env, evicting, kOneWay, 2));
+    if (by_clean) {
+      env.apb_write(kMaintFirstLo, uint32_t(victim));
+      env.apb_write(kMaintFirstHi, uint32_t(victim >> 32));
+      env.apb_write(kMaintLastLo, uint32_t(victim));
+      env.apb_write(kMaintLastHi, uint32_t(victim >> 32));
+      env.apb_write(kMaintCtrl, 0x80000000u | kMaintClean);
+    } else {
+      uint64_t evicting = line_addr(slice, victim_set, tag ^ 0x80000);
+      push(env, int(env.rng.below(uint64_t(env.num_ports))), line_write(env, evicting, kOneWay, 2));
+    }
     const uint32_t first_set = uint32_t(env.rng.below(1024));
     for (int n = 0; n < kReads; n++) {
       uint32_t set = (first_set + uint32_t(n)) & 0x3FF;
@@ -190,6 +201,12 @@ void write_back_behind_reads(Env &env, const char *test, bool same_slice) {
 
     env.drain();
     env.run(64);
+    if (by_clean) {
+      if (!env.run_until([&] { return !(env.apb_read(kMaintStatus) & 1); }, env.maint_limit, "the clean")) return;
+      uint32_t status = env.apb_read(kMaintStatus);
+      if ((status & 6) != 6) Log::error("%s: round %d, MAINT_STATUS 0x%x after a failed clean", test, round, status);
+      env.apb_write(kMaintStatus, 6);
+    }
     uint32_t added = err_count(env, kWriteBackResp) - count_before;
     if (added != 1) Log::error("%s: round %d, ERR_COUNT[8] rose by %u, expected 1", test, round, added);
   }
@@ -208,6 +225,10 @@ TOP_TEST(errlog_write_back_behind_reads) { write_back_behind_reads(env, "errlog_
 // The reads belong to the other slice of the same memory port, so the
 // write-back error has no allowance.
 TOP_TEST(errlog_write_back_beside_reads) { write_back_behind_reads(env, "errlog_write_back_beside_reads", false); }
+
+TOP_TEST(errlog_clean_write_back_behind_reads) {
+  write_back_behind_reads(env, "errlog_clean_write_back_behind_reads", true, true);
+}
 
 // BOUND FOR A QUIET SLICE UNDER A FLOOD
 // The other seven slices keep reading halves with one flipped check bit from

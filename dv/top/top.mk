@@ -30,7 +30,7 @@ TOP_CHECKS  += ecc_read_write_behind ecc_dirty_whole_half_write
 TOP_CHECKS  += errlog_record_fields errlog_slices_flood errlog_irq_flood errlog_count_saturate \
                errlog_clear_under_flood
 TOP_CHECKS  += errlog_write_back_behind_reads errlog_write_back_beside_reads errlog_quiet_slice_bound \
-               errlog_reset_record
+               errlog_reset_record errlog_clean_write_back_behind_reads
 TOP_CHECKS  += clean_with_wbb_pending maint_invalidate quota_edge scrub_under_miss poison \
                lowpri_prefetch_hit write_ack_flood write_ack_flood_r_held quota_zero_prefetch \
                counters_silent_maint maint_wake_restart trim_pending_order way_disable_writes \

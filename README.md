@@ -158,7 +158,7 @@ with separate minimum and maximum delays on every port and the clock at
 - The proofs need bitwuzla, which no Debian or PyPI package provides, so `.ci/run` fails on a machine without it.
 - Mutants M09, M32 and M37 survive their tests and are proved equivalent at small configurations (`make mutant-proof-M09`, `-M32`, `-M37`) with SymbiYosys miters, because eqy left the recency-rank partition undecided. No mutant is waived.
 - The exclusive monitor's unit model was written with its RTL; the top-level exclusive tests come from the specification alone.
-- No top-level test reads a 48-bit counter across a carry of bit 31 (the control testbench does), because no counter can be preset. The error-log bound of 32 cycles is checked for every kind except 4, poison table full (`make test-top_errlog_latency`).
+- No top-level test reads a 48-bit counter across a carry of bit 31 (the control testbench does), because no counter can be preset. The error-log bound of 32 cycles is checked for every kind except 4, poison table full (`make test-top_errlog_latency`), because a kind 4 comes from the same eviction as a kind 2 and the bound is stated only for an error with no other waiting in its slice.
 - At layout sizes, the slice tests `replay_full_behind_ecc_retry` and `wbb_freed_at_w_accept` fail since the counts were cut (the first needs more read tags than a layout port has), and `victim_read_after_partial_write`, `write_pending_b_during_lookup`, `error_flood` and `error_log_two_bad_tags` fail with any layout counts, the last because it uses sets past 64. None of them is in the layout test list; all pass at full size.
 - The harness checks the exact strobes of a write-through only in directed tests, and its random memory errors fail whole bursts, never one beat.
 - The hardware does not check that the block is empty when the hash mode changes; the specification leaves that to software.
