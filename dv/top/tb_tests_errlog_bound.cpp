@@ -58,12 +58,11 @@ void check_record(Env &env, const char *test, uint64_t victim) {
 // A dirty victim of slice k is evicted into a write-back that memory answers
 // with SLVERR. Memory holds R and B on the slice's port until 32 or more line
 // reads of read_slice wait there, then sends them back to back and the B
-// with the first beat, or in some rounds a few beats later. The log register
+// with the first beat, or in odd rounds some beats later. The log register
 // of the round is polled from the B handshake and must show the error by
 // the bound with its allowance of one cycle per R beat of slice k since the
-// handshake.
-// A clean of the victim's line by address range can take the eviction's
-// place.
+// handshake. A clean of the victim's line by address range can take the
+// eviction's place.
 void write_back_behind_reads(Env &env, const char *test, bool same_slice, bool by_clean = false) {
   env.apb_write(kRegPfCtrl, 0);
   env.apb_write(kPartTable + 8 * kOneWay, 0x0001);
