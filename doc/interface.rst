@@ -798,9 +798,10 @@ Responses
    * - SLVERR
      - A read beat whose half was filled with SLVERR, or whose half holds an
        uncorrectable error on a dirty line, or is poisoned. A write piece
-       that was a partial write to a half filled with SLVERR or holding an
-       uncorrectable error on a dirty line, or a write-through that returned
-       SLVERR. A partial write to a poisoned half is not an error in itself
+       that was a partial write to a half holding an uncorrectable error on
+       a dirty line, or a write-through that returned SLVERR. A write merged
+       into a fill that returns SLVERR takes the response of its
+       write-through. A partial write to a poisoned half is not an error in itself
        (see Poison table).
    * - DECERR
      - A read beat whose half was filled with DECERR. A write piece whose
