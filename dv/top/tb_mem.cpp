@@ -43,7 +43,7 @@ class MemPort {
               index_, reads_.size(), writes_.size(), w_only_.size(), bq_.size());
   }
 
-  uint64_t busy = 0, rbeats = 0, wbeats = 0, rbursts = 0, wbursts = 0;
+  uint64_t busy = 0, rbeats = 0, wbeats = 0, rbursts = 0, wbursts = 0, w_open = 0;
 
  private:
   Resp pick_resp(uint64_t addr, int bytes, bool write);
@@ -126,6 +126,8 @@ void MemPort::drive() {
   top_->m_r_valid[index_] = r_valid_;
 
   w_ready_ = !rng_.pct(cfg.w_stall) && !(cfg.shared_bus && r_valid_);
+  if ((cfg.w_hold >> index_) & 1) w_ready_ = false;
+  if (cfg.w_period > 0 && int(Log::now % uint64_t(cfg.w_period)) < cfg.w_low) w_ready_ = false;
 
   // B channel, per-ID order
   if (!b_cur_ && !rng_.pct(cfg.b_gap)) {
@@ -278,6 +280,8 @@ void MemPort::sample(uint64_t now, bool in_reset) {
     wbursts++;
   }
 
+  if (w_ready_) w_open++;
+
   // W, matched to AWs in order
   if (top->m_w_valid[i] && w_ready_) {
     data_moved = true;
@@ -319,6 +323,7 @@ void MemPort::sample(uint64_t now, bool in_reset) {
     writes_.pop_front();
     write.ready_at = now + sys_.cfg.latency + rng_.below(sys_.cfg.latency_jitter + 1);
     if (sys_.on_write) sys_.on_write(i, write.id, write.addr, write.strb, now);
+    if (sys_.on_write_data) sys_.on_write_data(i, write.id, write.addr, write.data, write.strb, now);
 
     // A write-through (source bit clear) carries only bytes that write
     // pieces of agents wrote, so a strobed byte with any other value is stale
@@ -427,6 +432,7 @@ bool MemSystem::error_seen(uint64_t line, bool write, Resp resp, uint64_t from, 
 uint64_t MemSystem::busy_cycles(int port) const { return ports_[port]->busy; }
 uint64_t MemSystem::read_beats(int port) const { return ports_[port]->rbeats; }
 uint64_t MemSystem::write_beats(int port) const { return ports_[port]->wbeats; }
+uint64_t MemSystem::w_open_cycles(int port) const { return ports_[port]->w_open; }
 
 uint64_t MemSystem::read_bursts() const {
   uint64_t total = 0;
@@ -441,5 +447,5 @@ uint64_t MemSystem::write_bursts() const {
 }
 
 void MemSystem::clear_stats() {
-  for (auto *port : ports_) port->busy = port->rbeats = port->wbeats = port->rbursts = port->wbursts = 0;
+  for (auto *port : ports_) port->busy = port->rbeats = port->wbeats = port->rbursts = port->wbursts = port->w_open = 0;
 }

@@ -23,6 +23,9 @@ struct MemCfg {
   bool shared_bus = true;   // R and W share 32 bytes per cycle
   int max_outstanding = 256;
   uint32_t ar_hold = 0;     // memory ports that keep ar_ready low, one bit each
+  uint32_t w_hold = 0;      // memory ports that keep w_ready low, one bit each
+  int w_period = 0;         // w_ready low for the first w_low cycles of every w_period
+  int w_low = 0;
   int read_err_per_10k = 0;
   int write_err_per_10k = 0;
   Resp rate_err = kSlverr;
@@ -78,6 +81,12 @@ class MemSystem {
 
   // Write bursts once all their beats are in
   std::function<void(int port, uint32_t id, uint64_t addr, const std::vector<uint32_t> &strb, uint64_t now)> on_write;
+  std::function<void(int port, uint32_t id, uint64_t addr, const std::vector<BusData> &data,
+                     const std::vector<uint32_t> &strb, uint64_t now)>
+      on_write_data;
+
+  // Cycles in which w_ready was high, out of reset
+  uint64_t w_open_cycles(int port) const;
 
   MemImage &image;
   RefModel &model;
