@@ -175,7 +175,7 @@ been run on every seed yet.
    * - ``top_duel_fitting_stream_pf_off``
      - The same with ``PF_CTRL`` 0, so that every fill of the stream is a
        demand fill that follows the selector.
-     - known failure (margin)
+     - written
    * - ``top_registers``
      - Reset values and read-back of the register map.
      - written
@@ -359,7 +359,7 @@ been run on every seed yet.
        an error, no uncorrectable error is logged, every idle half holds its
        good word again within one pass after the traffic, and a further
        pass logs nothing.
-     - known failure (visit rate)
+     - written
    * - ``top_scrub_double_bit``
      - Double-bit errors found by the scrubber alone. The clean line is
        invalidated and logged once as kind 1. The dirty line stays valid and
@@ -381,17 +381,17 @@ been run on every seed yet.
        memory answers after 3,000 cycles, first spread over every slice and
        then all in one slice. The port holds exactly 64 before the first read
        completes, and every read returns its line's own data.
-     - known failure
+     - written
    * - ``top_outstanding_writes``
      - A random port holds B low and offers 72 writes on random IDs: hits,
        stashes, write-throughs and write-throughs that memory fails. It
        holds exactly 64 and takes all their W beats, and after the release
        each write gets its own response.
-     - known failure
+     - written
    * - ``top_outstanding_mixed``
      - Reads and writes in a random mix on one port, with B held and either
        slow memory or R held on hits. The port holds exactly 64.
-     - known failure
+     - written
    * - ``top_outstanding_exclusive``
      - Sixteen exclusive reads, one per ID, among plain read misses that
        fill the port, then the exclusive writes among plain writes with B
@@ -400,7 +400,7 @@ been run on every seed yet.
        OKAY then. The port holds exactly 64 in both halves. Every test
        of this group checks ``ar_ready`` and ``aw_ready`` in every cycle
        against the specification's table of bursts outstanding.
-     - known failure
+     - written
    * - ``top_fill_half_error``
      - Memory fails one beat of an allocating fill with SLVERR or DECERR.
        That half's beats get the response, the other half reads good data
@@ -480,7 +480,7 @@ been run on every seed yet.
        the partition that a damaged partition field names gains none. After
        two scrub passes the partition fills all 8. The array invariants are
        required.
-     - known failure
+     - written
    * - ``top_trim_shrink``
      - A partition that fills every way of three sets shrinks its mask under
        its own traffic. New lines follow the new mask, and the end-of-test
@@ -515,7 +515,7 @@ been run on every seed yet.
        edges. Lines of the range that no request touched are in memory and
        clean, or invalid, at ``DONE``, and lines outside stay dirty. The
        invalidate writes nothing back and its lines read what memory held.
-     - known failure
+     - written
    * - ``top_maint_set_way_reserved``
      - Clean and invalidate of every way of a set in turn while reads miss
        in that set with 600 cycles of memory latency.
@@ -661,6 +661,39 @@ been run on every seed yet.
        replay behind them and the replay and input queues fill. Three
        rounds, and every line is read back.
      - written
+   * - ``top_bresp_worst_piece``
+     - A four-line write burst without the allocate hint, whose pieces are
+       write-throughs that memory answers with OKAY, SLVERR or DECERR,
+       pieces with no strobe set and hits, over lines whose memory writes
+       would fail. The B is the worst response of the pieces sent, pieces
+       with no strobe and hits reach no memory, every other piece leaves in
+       one write-through of exactly its strobes, and ``ERR_COUNT[7]`` rises
+       by the failed write-throughs.
+     - written
+   * - ``top_cache_hints``
+     - Every AxCACHE value on a read miss, a full-line write miss and a
+       partial write miss, with random ``prot`` and the prefetcher off. The
+       line is allocated exactly when the hint rule holds, a partial write
+       miss never allocates, and a write that does not allocate reaches
+       memory at once. Hits from four other partitions keep the line's
+       partition, and partitions with a way mask of 0 or a quota of 0 cache
+       neither reads nor full-line writes.
+     - written
+   * - ``top_prefetch_controls``
+     - Ascending streams of 24 fresh lines read one at a time. With
+       ``PF_CTRL.ENABLE`` 0, ``DISTANCE`` 0 or ``MSHR_THRESHOLD`` 0 memory
+       reads exactly the demand lines and ``PREFETCH`` stays 0. With a
+       ``DISTANCE`` of 3 to 8 the stream fetches exactly that many lines
+       beyond its last demand line. Write streams, and a stream split over
+       two ports that each step two lines, fetch nothing beyond their demand.
+     - written
+   * - ``top_mem_w_held_other_ports``
+     - One memory port holds ``w_ready`` low while one agent streams
+       full-line writes that evict dirty lines of that port's slices, until
+       its writes stop. Reads and writes of every agent to slices of the
+       other memory ports must complete while W is still held, and every
+       write completes once it is released.
+     - written
    * - ``top_range_hold_hits``
      - Memory holds AR on the port of one slice while a read miss of line L
        waits there. A clean by range over L waits for the miss and a read of
@@ -713,6 +746,22 @@ figures stay comparable from one revision to the next.
        stream full-line allocating writes. Read, write and total bytes per
        cycle are printed, and only a data or protocol error fails it.
      - 63.6 read, 61.6 write, 125.2 in total
+     - written
+   * - ``top_perf_write_bw``
+     - None. All four ports stream 64-beat full-line allocating writes over
+       a one-way partition, 512 KB per phase. The first phase fills the way,
+       and each later one evicts a dirty line per line written, with memory
+       taking W every cycle, every other cycle, and for 512 of every 1,024
+       cycles. The last phase writes the resident lines again, so every
+       write hits. Ingress and memory bytes per cycle are printed, with the
+       share of W-ready cycles in which memory took a beat. The test fails
+       on a wrong response, any memory read, or a memory write that is not
+       one write-back of a victim carrying its model data.
+     - 127.0 ingress while stashing into empty ways and on hits. With a
+       dirty victim per line, 62.4 ingress and 64.0 at memory with W every
+       cycle and with W every other cycle, and 31.5 and 32.6 with W off for
+       512 of every 1,024 cycles. Memory took a beat in 50%, 100% and 50% of
+       its W-ready cycles.
      - written
    * - ``make synth``
      - 600 MHz, slice cells at most 20% of slice macro area

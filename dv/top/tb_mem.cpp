@@ -224,6 +224,7 @@ void MemPort::sample(uint64_t now, bool in_reset) {
     }
     for (uint64_t line : lines)
       if (sys_.on_read) sys_.on_read(i, line, now);
+    if (sys_.on_read_addr) sys_.on_read_addr(i, read.addr, now);
     if (Log::verbose)
       Log::info("mem%d AR id 0x%02x addr 0x%llx len %d size %d burst %d @%llu", i, read.id,
                 (unsigned long long)read.addr, read.len + 1, read.size, read.burst, (unsigned long long)now);

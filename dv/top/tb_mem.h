@@ -78,6 +78,7 @@ class MemSystem {
 
   // Lines whose AR handshakes were seen, for prefetch and miss counting
   std::function<void(int port, uint64_t line, uint64_t now)> on_read;
+  std::function<void(int port, uint64_t addr, uint64_t now)> on_read_addr;
 
   // Write bursts once all their beats are in
   std::function<void(int port, uint32_t id, uint64_t addr, const std::vector<uint32_t> &strb, uint64_t now)> on_write;

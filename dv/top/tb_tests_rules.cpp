@@ -371,23 +371,27 @@ TOP_TEST(mem_w_held_other_ports) {
   const int held = int(env.rng.below(uint64_t(env.num_mem_ports)));
   const int writer = int(env.rng.below(uint64_t(env.num_ports)));
   const uint8_t part = 2;
+
+  // Enough writes to fill both write-back buffers and stop the port's W, few
+  // enough that the port keeps room for its reads below 64 bursts
+  const int kEvicting = 80;
   const uint32_t first_set = uint32_t(env.rng.below(8)) * 128;
   const uint32_t tag = 0x1000 + uint32_t(env.rng.below(0x1000));
   env.apb_write(kRegPartWays + 8 * part, 1u << env.rng.below(16));
   env.run(8);
 
-  // Dirty lines in 128 sets of both slices of the held port
+  // Dirty lines in 40 sets of both slices of the held port
   auto held_line = [&](int n, uint32_t tag_offset) {
     return line_addr(2 * held + (n & 1), first_set + uint32_t(n / 2), tag + tag_offset);
   };
-  for (int n = 0; n < 256; n++)
+  for (int n = 0; n < kEvicting; n++)
     push(env, n % env.num_ports, line_write(env, held_line(n, 0), 0xF, part, uint32_t(n & 15)));
   env.drain();
 
   // Evicting stream with W held
   env.mem->cfg.w_hold = 1u << held;
   std::vector<TxnPtr> stream;
-  for (int n = 0; n < 256; n++) {
+  for (int n = 0; n < kEvicting; n++) {
     stream.push_back(line_write(env, held_line(n, 1), 0xF, part, uint32_t(n & 15)));
     push(env, writer, stream.back());
   }
@@ -416,6 +420,8 @@ TOP_TEST(mem_w_held_other_ports) {
             "evicting writes of port %d still open",
             held, others.size(), done ? "completed" : "did not complete", (unsigned long long)(env.now() - start),
             stream_left, stream.size(), writer);
+  for (auto &txn : others)
+    if (txn->t_done == kNever) Log::info("  open: %s", txn->str().c_str());
   if (env.mem->write_beats(held) != held_beats)
     Log::error("testbench: memory port %d took W beats while holding w_ready low", held);
   if (stream_left == 0)
@@ -423,4 +429,157 @@ TOP_TEST(mem_w_held_other_ports) {
 
   env.mem->cfg.w_hold = 0;
   env.drain();
+}
+
+// CRITICAL HALF
+// With the prefetcher off, read misses whose first beat lies in either half
+// of a line: single full and narrow beats, two-beat WRAP bursts, and an INCR
+// burst that starts in half 1 and runs into the next line. Each line's memory
+// read must start at the half of its piece's first beat.
+TOP_TEST(miss_critical_half) {
+  env.apb_write(kRegPfCtrl, 0);
+  const uint64_t base = 0x3F0000000ULL + 0x1000000ULL * env.rng.below(16);
+  std::map<uint64_t, std::vector<uint64_t>> reads;
+  env.mem->on_read_addr = [&](int, uint64_t addr, uint64_t) { reads[line_of(addr)].push_back(addr); };
+
+  struct Form {
+    const char *name;
+    int len, size;
+    Burst burst;
+  };
+  const Form forms[] = {{"one full beat", 0, 5, kIncr},
+                        {"one narrow beat", 0, 2, kIncr},
+                        {"two-beat WRAP", 1, 5, kWrap},
+                        {"four-beat INCR over two lines", 3, 5, kIncr}};
+  int round = 0;
+  for (auto &form : forms) {
+    for (int half = 0; half < 2; half++) {
+      for (int n = 0; n < 4; n++) {
+        uint64_t line_base = base + uint64_t(round++) * 0x1040 + kLineBytes * env.rng.below(16);
+        uint64_t offset = uint64_t(half) * 32;
+        if (form.size < 5) offset += 4 * env.rng.below(8);
+        auto read = make_read(line_base + offset, form.len, form.size, form.burst, uint32_t(env.rng.below(16)));
+        read->cache = env.rng.pct(50) ? 0xF : 0x2;
+        push(env, int(env.rng.below(env.num_ports)), read);
+        env.drain();
+
+        // Expected start of each line's memory read
+        std::map<uint64_t, uint64_t> expected;
+        for (auto &beat : burst_beats(read->addr, read->len, read->size, read->burst))
+          expected.emplace(line_of(beat.addr), beat.addr & ~uint64_t(kBusBytes - 1));
+        for (auto &[line, addr] : expected) {
+          auto &seen = reads[line];
+          if (seen.size() != 1 || seen[0] != addr)
+            Log::error("miss_critical_half: %s from half %d, line 0x%llx read %zu times from memory, first at "
+                       "0x%llx, expected once at 0x%llx",
+                       form.name, half, (unsigned long long)line, seen.size(),
+                       (unsigned long long)(seen.empty() ? 0 : seen[0]), (unsigned long long)addr);
+        }
+      }
+    }
+  }
+  env.mem->on_read_addr = nullptr;
+}
+
+// STREAMS DROPPED
+// A stream confirmed by two demand lines prefetches four more. After
+// PF_CTRL.ENABLE falls and rises again, or after a reset, the next line of
+// the stream starts a new stream and fetches nothing beyond itself.
+TOP_TEST(prefetch_streams_dropped) {
+  const uint32_t pf_short = 1 | 4u << 8;
+  const uint64_t base = (0x3F8000000ULL + 0x100000ULL * env.rng.below(64)) / kLineBytes;
+  for (int round = 0; round < 2; round++) {
+    const bool by_reset = round == 1;
+    const char *how = by_reset ? "reset" : "PF_CTRL.ENABLE cleared and set";
+    const uint64_t first = base + uint64_t(round) * 0x400;
+    const int port = int(env.rng.below(env.num_ports));
+    env.apb_write(kRegPfCtrl, pf_short);
+    env.run(8);
+
+    // Confirm the stream and let it prefetch
+    std::set<uint64_t> fetched;
+    env.mem->on_read = [&](int, uint64_t line, uint64_t) { fetched.insert(line); };
+    for (uint64_t n = 0; n < 2; n++) {
+      push(env, port, make_read((first + n) * kLineBytes, 1, 5, kIncr, uint32_t(n)));
+      env.drain();
+    }
+    env.run(2000);
+    env.drain();
+    if (!fetched.count(first + 2))
+      Log::error("prefetch_streams_dropped: a stream of lines 0x%llx and 0x%llx did not prefetch the next line",
+                 (unsigned long long)first, (unsigned long long)(first + 1));
+
+    // Drop the streams
+    env.mem->on_read = nullptr;
+    if (by_reset) {
+      env.reset(8);
+      env.wait_init();
+    } else {
+      env.apb_write(kRegPfCtrl, 0);
+      env.run(8);
+    }
+    env.apb_write(kRegPfCtrl, pf_short);
+    env.run(8);
+
+    // The next line alone
+    fetched.clear();
+    env.mem->on_read = [&](int, uint64_t line, uint64_t) { fetched.insert(line); };
+    push(env, port, make_read((first + 2) * kLineBytes, 1, 5, kIncr, 5));
+    env.drain();
+    env.run(2000);
+    env.drain();
+    env.mem->on_read = nullptr;
+    for (uint64_t line : fetched)
+      if (line != first + 2)
+        Log::error("prefetch_streams_dropped: after %s, line 0x%llx fetched after a read of line 0x%llx alone", how,
+                   (unsigned long long)line, (unsigned long long)(first + 2));
+  }
+}
+
+// MAINTENANCE OPERANDS
+// A clean by range over 64 dirty lines, with the range registers and
+// MAINT_PART rewritten to a second set of 64 dirty lines right after START.
+// The first range is written back and left clean, and the second is left
+// dirty and not written back.
+TOP_TEST(maint_operands_copied) {
+  const uint64_t first_a = (0x3FC000000ULL + 0x100000ULL * env.rng.below(32)) / kLineBytes;
+  const uint64_t first_b = first_a + 0x800;
+  const int count = 64;
+  for (int n = 0; n < count; n++) {
+    push(env, n % env.num_ports, line_write(env, (first_a + uint64_t(n)) * kLineBytes, 0xF, 0, uint32_t(n & 15)));
+    push(env, (n + 1) % env.num_ports, line_write(env, (first_b + uint64_t(n)) * kLineBytes, 0xF, 0, uint32_t(n & 15)));
+  }
+  env.drain();
+
+  auto set_range = [&](uint64_t first, uint64_t last) {
+    env.apb_write(kMaintFirstLo, uint32_t(first << 6));
+    env.apb_write(kMaintFirstHi, uint32_t(first >> 26) & 0xFF);
+    env.apb_write(kMaintLastLo, uint32_t(last << 6));
+    env.apb_write(kMaintLastHi, uint32_t(last >> 26) & 0xFF);
+  };
+  std::set<uint64_t> written_back;
+  env.mem->on_write = [&](int, uint32_t id, uint64_t addr, const std::vector<uint32_t> &, uint64_t) {
+    if ((id >> 6) & 1) written_back.insert(line_of(addr));
+  };
+  set_range(first_a, first_a + count - 1);
+  env.apb_write(kMaintCtrl, 0x80000000u | 0u << 4 | 1u);
+  set_range(first_b, first_b + count - 1);
+  env.apb_write(0x068, 5);
+  bool done = env.run_until([&] { return (env.apb_read(kMaintStatus) & 2) != 0; }, env.maint_limit,
+                            "MAINT_STATUS.DONE of the clean by range");
+  env.apb_write(kMaintStatus, 2);
+  env.run(32);
+  env.mem->on_write = nullptr;
+  if (!done) return;
+
+  for (int n = 0; n < count; n++) {
+    uint64_t line_a = first_a + uint64_t(n), line_b = first_b + uint64_t(n);
+    Placement a = find_line(env, line_a * kLineBytes), b = find_line(env, line_b * kLineBytes);
+    if (a.way < 0 || a.dirty || !written_back.count(line_a))
+      Log::error("maint_operands_copied: line 0x%llx of the started range: way %d, dirty %d, written back %d",
+                 (unsigned long long)line_a, a.way, a.dirty, int(written_back.count(line_a)));
+    if (b.way < 0 || !b.dirty || written_back.count(line_b))
+      Log::error("maint_operands_copied: line 0x%llx of the rewritten range: way %d, dirty %d, written back %d",
+                 (unsigned long long)line_b, b.way, b.dirty, int(written_back.count(line_b)));
+  }
 }

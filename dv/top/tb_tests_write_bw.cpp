@@ -13,6 +13,7 @@ constexpr uint64_t kRegionBytes = 512 * 1024;       // one line for every set of
 constexpr uint64_t kWriteBase = 0x3C0000000ULL;
 constexpr uint8_t kStreamPart = 1;
 constexpr uint32_t kStreamWays = 0x0001;
+constexpr uint32_t kRegTrimStatus = 0x048;
 
 // A figure with no target in the requirements, printed for comparison only
 void figure(const char *name, double value, const char *unit) {
@@ -153,8 +154,9 @@ void write_phase(Env &env, const WritePhase &phase) {
 // a memory write that is not one write-back of a victim with its model data,
 // or a hang.
 TOP_TEST(perf_write_bw) {
+  // The mask write starts a trim walk, which must not meet the first stashes
   env.apb_write(kRegPartWays + 8 * kStreamPart, kStreamWays);
-  env.run(8);
+  env.run_until([&] { return (env.apb_read(kRegTrimStatus) & 1) == 0; }, 40000, "the trim walk of the mask write");
 
   const WritePhase phases[] = {
       {"stash warm-up", 0, 0, 0, false, false},

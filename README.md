@@ -104,6 +104,7 @@ target is also in the known-issues list.
 | The same with the prefetcher off | as above | 99.5% under dueling against 83.3% with normal insertion (seeds 1 to 3) | `make test-top_duel_fitting_stream_pf_off` |
 | Bursts held by one port, reads against slow memory, writes with B held, mixed, with exclusives | 64 | 64 in each case, seeds 1 to 3 | `make test-top_outstanding_reads`, `_writes`, `_mixed`, `_exclusive` |
 | Two ports reading a resident set while two stream allocating writes | no target | read 63.8, write 61.6, total 125.4 B/cycle | `make test-top_perf_mixed_rw` |
+| Four ports streaming full-line allocating writes, a dirty victim per line | no target | 62.4 B/cycle in, 64.0 B/cycle to memory with W every cycle and with W every other cycle; 31.5 and 32.6 with W off 512 of every 1,024 cycles; 127.0 B/cycle in on stashes without victims and on hits | `make test-top_perf_write_bw` |
 | Slice non-macro cell area against its macro area | at most 20% | 6.7% (27,540 of 412,002 um2, before placement) | `make synth-slice` |
 | Slice setup slack at 600 MHz, slow corner | 0 ps or more | -145.5 ps, from `req_i` under the 500 ps input budget through the input queue and S0 into the scrubber (missed); register to register +107.7 ps, worst from S4 into the data-store queue count in 30 levels; 205,161 cells | `make synth-slice` |
 | Whole 8 MB block with the slices as their timing model, setup slack | 0 ps or more | -45.3 ps on revision 4299fee, from the crossbar's output register into the slice's `req_valid_i` (missed); not run again | `make synth` |
