@@ -664,6 +664,12 @@ register, which the notes do not give. Every refused head costs the beat
 queue three cycles to read it again, so a one-entry W register facing a
 memory that lowers ``w_ready`` every other cycle would pass one beat in
 four cycles. No target covers write bandwidth.
+``make test-top_perf_write_bw`` now measures it. With a dirty victim for
+every line written, each memory port passed at most one W beat in two
+cycles (16 bytes per cycle), whether memory took W every cycle or every
+other cycle, and also with a memory latency of 20 cycles
+(``+mem_latency=20``). A refused head therefore cost no throughput in these
+runs.
 
 The prefetch cases follow the specification. A prefetch held or taken in
 the cycle that ``PF_CTRL.ENABLE`` falls is dropped by the ingress, and one

@@ -688,11 +688,29 @@ been run on every seed yet.
        two ports that each step two lines, fetch nothing beyond their demand.
      - written
    * - ``top_mem_w_held_other_ports``
-     - One memory port holds ``w_ready`` low while one agent streams
-       full-line writes that evict dirty lines of that port's slices, until
-       its writes stop. Reads and writes of every agent to slices of the
-       other memory ports must complete while W is still held, and every
+     - One memory port holds ``w_ready`` low while one agent sends 80
+       full-line writes that evict dirty lines of that port's slices, so
+       that its writes stop with fewer than 64 bursts outstanding. Reads of
+       that agent and reads and writes of the others, all to slices of the
+       other memory ports, must complete while W is still held, and every
        write completes once it is released.
+     - written
+   * - ``top_miss_critical_half``
+     - Read misses whose first beat lies in either half of a line: one full
+       or narrow beat, a two-beat WRAP, and an INCR burst from half 1 into
+       the next line. Each line is read from memory once, starting at the
+       half of its piece's first beat. The prefetcher is off.
+     - written
+   * - ``top_prefetch_streams_dropped``
+     - A stream confirmed by two lines prefetches four more. After
+       ``PF_CTRL.ENABLE`` falls and rises, and after a reset, the stream's
+       next line read alone fetches nothing beyond itself.
+     - written
+   * - ``top_maint_operands_copied``
+     - A clean by range over 64 dirty lines, with the range registers and
+       ``MAINT_PART`` rewritten to 64 other dirty lines right after
+       ``START``. The first range is written back and clean at ``DONE``, the
+       second is still dirty and was not written back.
      - written
    * - ``top_range_hold_hits``
      - Memory holds AR on the port of one slice while a read miss of line L
