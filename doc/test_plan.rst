@@ -712,6 +712,19 @@ been run on every seed yet.
        ``START``. The first range is written back and clean at ``DONE``, the
        second is still dirty and was not written back.
      - written
+   * - ``top_excl_read_error``
+     - An exclusive read of one piece whose fill memory fails with SLVERR or
+       DECERR. Its beats carry the error, and the matching exclusive write
+       gets EXOKAY, or OKAY when a plain write of another port to the line
+       completed in between.
+     - written
+   * - ``top_trim_status_rules``
+     - Writes that only grow a partition's way mask or quota, or change only
+       ``INSERT``, start no trim. A shrinking write sets ``TRIM_STATUS`` with
+       its partition and ``MAINT_STATUS.BUSY`` at once, a ``WAY_DISABLE``
+       write and a ``START`` meanwhile are refused with ``pslverr``, and the
+       trim ends without ``DONE`` or ``MAINT_DONE``.
+     - written
    * - ``top_range_hold_hits``
      - Memory holds AR on the port of one slice while a read miss of line L
        waits there. A clean by range over L waits for the miss and a read of

@@ -260,6 +260,9 @@ void Agent::check_read_beat(ReadState &state, const BusData &data, int resp, boo
     if (!env_.error_allowed(line, false, resp, txn.t_addr, now, int((state.beats[n].addr >> 5) & 1)))
       Log::error("port %d: %s on beat %d of %s with no error injected on line 0x%llx", port_, resp_name(resp), n + 1,
                  txn.str().c_str(), (unsigned long long)line);
+    // The monitor acts when the piece reaches its slice, before its data is
+    // known, so an exclusive read that fails still holds its reservation
+    if (txn.lock && one_piece && last) excl_[txn.id].push_back({line, state.piece_start});
     return;
   } else if (txn.lock && one_piece) {
     Log::error("port %d: OKAY on beat %d of %s, an exclusive read of one line piece gets EXOKAY", port_, n + 1,

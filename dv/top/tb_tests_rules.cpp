@@ -583,3 +583,102 @@ TOP_TEST(maint_operands_copied) {
                  (unsigned long long)line_b, b.way, b.dirty, int(written_back.count(line_b)));
   }
 }
+
+// EXCLUSIVE READ WITH AN ERROR
+// An exclusive read of one piece whose fill memory fails gets the error on
+// its beats and still sets its reservation. The matching exclusive write
+// passes with EXOKAY, unless a plain write of another port to the line
+// completes in between, when it fails with OKAY and writes nothing.
+TOP_TEST(excl_read_error) {
+  const uint64_t base = 0x3F4000000ULL + 0x100000ULL * env.rng.below(32);
+  for (int round = 0; round < 8; round++) {
+    const int port = int(env.rng.below(env.num_ports));
+    const int other = (port + 1 + int(env.rng.below(uint64_t(env.num_ports - 1)))) % env.num_ports;
+    const uint32_t id = uint32_t(env.rng.below(16));
+    const Resp resp = round & 1 ? kDecerr : kSlverr;
+    const bool cleared = round & 2;
+    const uint64_t line_base = base + uint64_t(round) * 0x1040 + kLineBytes * env.rng.below(16);
+    const uint64_t addr = line_base + 8 * env.rng.below(8);
+    char what[96];
+    std::snprintf(what, sizeof what, "excl_read_error round %d, %s fill%s", round, resp_name(resp),
+                  cleared ? ", plain write between" : "");
+
+    env.mem->regions.push_back({line_base, line_base + kLineBytes, resp, true, false});
+    auto read = make_read(addr, 0, 3, kIncr, id);
+    read->lock = true;
+    push(env, port, read);
+    env.drain();
+    env.mem->regions.clear();
+    check_resp(*read, resp, what);
+
+    if (cleared) {
+      push(env, other, make_write(env.rng, line_base + (addr - line_base + 32) % kLineBytes, 0, 3, kIncr, id));
+      env.drain();
+    }
+    auto write = make_write(env.rng, addr, 0, 3, kIncr, id);
+    write->lock = true;
+    push(env, port, write);
+    env.drain();
+    check_resp(*write, cleared ? kOkay : kExokay, what);
+
+    push(env, other, make_read(line_base, 1, 5, kIncr, uint32_t(env.rng.below(16))));
+    env.drain();
+  }
+}
+
+// TRIM STATUS
+// A partition-table write that only grows the way mask or the quota, or
+// changes only INSERT, starts no trim. A shrinking write sets TRIM_STATUS
+// and MAINT_STATUS.BUSY at once, with the partition in TRIM_STATUS.PART.
+// While the trim runs a WAY_DISABLE write and a START are refused with
+// pslverr, and the trim ends without setting DONE or MAINT_DONE.
+TOP_TEST(trim_status_rules) {
+  constexpr uint32_t kRegTrimStatus = 0x048;
+  constexpr uint32_t kRegWayDisable = 0x040;
+  constexpr uint32_t kRegIrqStatus = 0x080;
+  const uint8_t part = uint8_t(1 + env.rng.below(15));
+  const uint32_t ways = kRegPartWays + 8 * uint32_t(part);
+  const uint32_t cfg = kRegPartCfg + 8 * uint32_t(part);
+  auto wait_idle = [&](const char *what) {
+    return env.run_until([&] { return (env.apb_read(kRegTrimStatus) & 1) == 0; }, 40000, what);
+  };
+
+  // Lines of the partition in every way
+  const uint64_t base = 0x3F6000000ULL + 0x100000ULL * env.rng.below(16);
+  for (int n = 0; n < 256; n++)
+    push(env, n % env.num_ports, line_write(env, base + uint64_t(n) * 0x1000, 0xF, part, uint32_t(n & 15)));
+  env.drain();
+
+  // Growing writes
+  env.apb_write(ways, 0x00FF);
+  env.apb_write(cfg, 100);
+  wait_idle("the first trims");
+  struct Grow {
+    uint32_t addr, value;
+    const char *name;
+  } grows[] = {{ways, 0x0FFF, "way mask grown"}, {cfg, 200, "quota raised"}, {cfg, 200 | 2u << 16, "INSERT changed"}};
+  for (auto &grow : grows) {
+    env.apb_write(grow.addr, grow.value);
+    uint32_t trim = env.apb_read(kRegTrimStatus), maint = env.apb_read(kMaintStatus);
+    if ((trim & 1) || (maint & 1))
+      Log::error("trim_status_rules: %s, TRIM_STATUS 0x%x and MAINT_STATUS 0x%x, expected no trim", grow.name, trim,
+                 maint);
+  }
+
+  // Shrinking write
+  env.apb_write(kMaintStatus, 2);
+  env.apb_write(kRegIrqStatus, 1u << 16);
+  env.apb_write(ways, 0x000F);
+  uint32_t trim = env.apb_read(kRegTrimStatus), maint = env.apb_read(kMaintStatus);
+  if ((trim & 1) == 0 || ((trim >> 4) & 15) != part || (maint & 1) == 0)
+    Log::error("trim_status_rules: after a shrinking write of partition %d, TRIM_STATUS 0x%x and MAINT_STATUS 0x%x",
+               part, trim, maint);
+  if (!env.apb(true, kRegWayDisable, 0x8000).slverr)
+    Log::error("trim_status_rules: WAY_DISABLE write during a trim completed without pslverr");
+  if (env.apb_read(kRegWayDisable) != 0) Log::error("trim_status_rules: a refused WAY_DISABLE write changed it");
+  if (!env.apb(true, kMaintCtrl, 0x80000000u | 3u << 4 | 1u).slverr)
+    Log::error("trim_status_rules: START during a trim completed without pslverr");
+  if (!wait_idle("the trim of the shrinking write")) return;
+  if (env.apb_read(kMaintStatus) & 3) Log::error("trim_status_rules: MAINT_STATUS busy or done after the trim");
+  if (env.apb_read(kRegIrqStatus) & (1u << 16)) Log::error("trim_status_rules: MAINT_DONE raised by a trim");
+}
