@@ -695,6 +695,11 @@ been run on every seed yet.
        other memory ports, must complete while W is still held, and every
        write completes once it is released.
      - written
+   * - ``top_mem_aw_held_other_ports``
+     - The same with ``aw_ready`` held low and 120 evicting writes, and
+       without reads from the writing agent, because the block may send W
+       ahead of its AW.
+     - written
    * - ``top_miss_critical_half``
      - Read misses whose first beat lies in either half of a line: one full
        or narrow beat, a two-beat WRAP, and an INCR burst from half 1 into

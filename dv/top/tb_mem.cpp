@@ -78,6 +78,7 @@ void MemPort::drive() {
   int outstanding = int(reads_.size() + writes_.size() + bq_.size());
   ar_ready_ = !rng_.pct(cfg.ar_stall) && outstanding < cfg.max_outstanding && !((cfg.ar_hold >> index_) & 1);
   aw_ready_ = !rng_.pct(cfg.aw_stall) && outstanding < cfg.max_outstanding;
+  if ((cfg.aw_hold >> index_) & 1) aw_ready_ = false;
 
   // R channel, held stable until accepted
   if (!r_valid_ && !rng_.pct(cfg.r_gap)) {

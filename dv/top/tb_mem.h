@@ -23,6 +23,7 @@ struct MemCfg {
   bool shared_bus = true;   // R and W share 32 bytes per cycle
   int max_outstanding = 256;
   uint32_t ar_hold = 0;     // memory ports that keep ar_ready low, one bit each
+  uint32_t aw_hold = 0;     // memory ports that keep aw_ready low, one bit each
   uint32_t w_hold = 0;      // memory ports that keep w_ready low, one bit each
   int w_period = 0;         // w_ready low for the first w_low cycles of every w_period
   int w_low = 0;

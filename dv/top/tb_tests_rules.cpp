@@ -356,31 +356,35 @@ TOP_TEST(prefetch_controls) {
   env.apb_write(kRegMshrThreshold, threshold_default);
 }
 
-// MEMORY HOLDING W
-// Memory port k keeps w_ready low while one port streams full-line writes
-// into a one-way partition of k's two slices, each evicting a dirty line, so
-// that their write-back buffers fill and the port's W channel stops. Reads,
-// full-line and partial writes of the other three ports, and reads of the
-// stopped port, all to slices of other memory ports, must complete while W
-// is still held. Once memory takes W again every write completes.
-TOP_TEST(mem_w_held_other_ports) {
+// MEMORY HOLDING W OR AW
+// Memory port k keeps w_ready, or aw_ready, low while one port streams
+// full-line writes into a one-way partition of k's two slices, each evicting
+// a dirty line, so that their write-back buffers fill and the port's W
+// channel stops. Reads, full-line and partial writes of the other three
+// ports, and reads of the stopped port, all to slices of other memory ports,
+// must complete while the channel is still held. Once memory takes it again
+// every write completes.
+static void held_memory_channel(Env &env, bool hold_aw, const char *name) {
   if (env.num_mem_ports < 2) {
-    Log::error("mem_w_held_other_ports needs two memory ports, the build has %d", env.num_mem_ports);
+    Log::error("%s needs two memory ports, the build has %d", name, env.num_mem_ports);
     return;
   }
+  const char *channel = hold_aw ? "AW" : "W";
   const int held = int(env.rng.below(uint64_t(env.num_mem_ports)));
   const int writer = int(env.rng.below(uint64_t(env.num_ports)));
   const uint8_t part = 2;
 
-  // Enough writes to fill both write-back buffers and stop the port's W, few
-  // enough that the port keeps room for its reads below 64 bursts
-  const int kEvicting = 80;
+  // Enough writes to fill both write-back buffers and stop the port's W. With
+  // W held, few enough that the port keeps room for its reads below 64
+  // bursts. With AW held the block may send W ahead of AW, so more writes
+  // are sent and the writing port sends no reads.
+  const int kEvicting = hold_aw ? 120 : 80;
   const uint32_t first_set = uint32_t(env.rng.below(8)) * 128;
   const uint32_t tag = 0x1000 + uint32_t(env.rng.below(0x1000));
   env.apb_write(kRegPartWays + 8 * part, 1u << env.rng.below(16));
   env.run(8);
 
-  // Dirty lines in 40 sets of both slices of the held port
+  // Dirty lines in 40 or 60 sets of both slices of the held port
   auto held_line = [&](int n, uint32_t tag_offset) {
     return line_addr(2 * held + (n & 1), first_set + uint32_t(n / 2), tag + tag_offset);
   };
@@ -388,8 +392,9 @@ TOP_TEST(mem_w_held_other_ports) {
     push(env, n % env.num_ports, line_write(env, held_line(n, 0), 0xF, part, uint32_t(n & 15)));
   env.drain();
 
-  // Evicting stream with W held
-  env.mem->cfg.w_hold = 1u << held;
+  // Evicting stream with the channel held
+  if (hold_aw) env.mem->cfg.aw_hold = 1u << held;
+  else env.mem->cfg.w_hold = 1u << held;
   std::vector<TxnPtr> stream;
   for (int n = 0; n < kEvicting; n++) {
     stream.push_back(line_write(env, held_line(n, 1), 0xF, part, uint32_t(n & 15)));
@@ -404,6 +409,7 @@ TOP_TEST(mem_w_held_other_ports) {
     uint64_t addr = base + kLineBytes * env.rng.below(0x2000);
     if (slice_of(addr, env.hash_plain) / 2 == held) continue;
     int port = int(env.rng.below(uint64_t(env.num_ports)));
+    if (hold_aw && port == writer) continue;
     TxnPtr txn;
     if (port == writer || env.rng.pct(40)) txn = line_read(addr, env.rng.pct(50) ? 0xF : 0x2, 0, 0);
     else if (env.rng.pct(50)) txn = line_write(env, addr, env.rng.pct(50) ? 0xF : 0x2, 0, 0);
@@ -414,22 +420,28 @@ TOP_TEST(mem_w_held_other_ports) {
   }
   uint64_t start = env.now();
   uint64_t held_beats = env.mem->write_beats(held);
-  bool done = wait_all(env, others, 20000, "requests of other memory ports while memory port W is held");
+  std::string waiting = std::string("requests of other memory ports while memory port ") + channel + " is held";
+  bool done = wait_all(env, others, 20000, waiting.c_str());
   size_t stream_left = size_t(std::count_if(stream.begin(), stream.end(), [](auto &t) { return t->t_done == kNever; }));
-  Log::info("mem_w_held_other_ports: memory port %d holds W, %zu other requests %s in %llu cycles, %zu of %zu "
-            "evicting writes of port %d still open",
-            held, others.size(), done ? "completed" : "did not complete", (unsigned long long)(env.now() - start),
-            stream_left, stream.size(), writer);
+  Log::info("%s: memory port %d holds %s, %zu other requests %s in %llu cycles, %zu of %zu evicting writes of port %d "
+            "still open",
+            name, held, channel, others.size(), done ? "completed" : "did not complete",
+            (unsigned long long)(env.now() - start), stream_left, stream.size(), writer);
   for (auto &txn : others)
     if (txn->t_done == kNever) Log::info("  open: %s", txn->str().c_str());
-  if (env.mem->write_beats(held) != held_beats)
+  if (!hold_aw && env.mem->write_beats(held) != held_beats)
     Log::error("testbench: memory port %d took W beats while holding w_ready low", held);
   if (stream_left == 0)
-    Log::error("testbench: every evicting write completed with W held, so nothing was blocked");
+    Log::error("testbench: every evicting write completed with %s held, so nothing was blocked", channel);
 
   env.mem->cfg.w_hold = 0;
+  env.mem->cfg.aw_hold = 0;
   env.drain();
 }
+
+TOP_TEST(mem_w_held_other_ports) { held_memory_channel(env, false, "mem_w_held_other_ports"); }
+
+TOP_TEST(mem_aw_held_other_ports) { held_memory_channel(env, true, "mem_aw_held_other_ports"); }
 
 // CRITICAL HALF
 // With the prefetcher off, read misses whose first beat lies in either half

@@ -167,6 +167,7 @@ with separate minimum and maximum delays on every port and the clock at
 - Continuous-assignment-only files (`mxl_ram_1r1w_macro`, `mxl_ram_sp_macro`, `mxl_rst_sync`, `mxl_secded_enc`, `mxl_slice`, `mxl_slice_data`) are not counted by the coverage report, because toggle and expression coverage are not built.
 - The maintenance, trim and way-disable top tests (apart from `top_maint_range_large` and `top_trim_shrink`), the two write-acknowledgement floods and `top_write_starvation` run the same traffic on every seed. The other directed top tests draw ports, IDs, slices, sets, offsets and flipped bits from the seed, and the `perf_*` measurements keep fixed traffic.
 - The layout netlist runs in Icarus from unknown flop state, but the macro models start with random contents. The same testbench runs on the RTL in Verilator (`make test-netlist_tb_rtl`), because Icarus cannot read the package's named assignment patterns.
+- A stream of full-line writes that each evict a dirty line runs at 62.4 B/cycle into the block, because every memory port passes at most one W beat in two cycles (16 B/cycle) even when memory takes W in every cycle (`make test-top_perf_write_bw`, and the same figures with the bench's `+mem_latency=20`). No target covers write bandwidth.
 - The specification's port-to-slice response rate (two responses per five cycles for one pair) was measured before the port-end queue bypass and not again.
 - The write-data slot check in the slice (`WdataPortLines` against the request buffers between the ingress and S0) is met exactly at the layout build's 8 lines, which is why its slices keep the one-entry skid. The full build's input queue of eight takes 15 of its 16 lines.
 - The CI run used 240 CPU-minutes on eight cores, so on two cores it would take about two hours, over the 80-minute budget. The top tests, the four maintenance mutants that each build the top bench, and the slice bench builds take most of it.
