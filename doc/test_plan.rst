@@ -799,6 +799,13 @@ figures stay comparable from one revision to the next.
        512 of every 1,024 cycles. Memory took a beat in 50%, 100% and 50% of
        its W-ready cycles.
      - written
+   * - ``top_perf_port_slice_rate``
+     - The specification's port-to-slice limit, at most 12.8 bytes per
+       cycle of reads for one port and one slice. In plain hash mode one
+       port reads 256 resident lines of one slice four times in single-line
+       bursts.
+     - 10.6
+     - written
    * - ``make synth``
      - 600 MHz, slice cells at most 20% of slice macro area
      - See the synthesis note

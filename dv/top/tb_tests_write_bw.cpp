@@ -167,3 +167,45 @@ TOP_TEST(perf_write_bw) {
   };
   for (auto &phase : phases) write_phase(env, phase);
 }
+
+// PORT-TO-SLICE RATE
+// In plain hash mode a 512-byte stride keeps every line in one slice. One
+// port reads 256 resident lines of slice s in single-line bursts over all
+// IDs, so that only the credits of that port and slice limit it. The read
+// rate must not pass the specification's limit for one pair.
+TOP_TEST(perf_port_slice_rate) {
+  env.apb_write(kRegCtrl, 1);
+  env.hash_plain = true;
+  env.apb_write(kRegPfCtrl, 0);
+  const int port = 1 % env.num_ports;
+  const int slice = 5;
+  const uint64_t base = 0x3F9000000ULL + uint64_t(slice) * kLineBytes;
+  const int lines = 256;
+
+  for (int n = 0; n < lines; n++) {
+    auto write = make_full_line_write(env.rng, line_of(base + uint64_t(n) * 512), uint32_t(n & 15));
+    write->cache = 0xF;
+    push(env, n % env.num_ports, write);
+  }
+  env.drain();
+
+  uint64_t bytes_before = env.agents[size_t(port)]->read_bytes;
+  uint64_t memory_reads = env.mem->read_bursts();
+  std::vector<TxnPtr> reads;
+  for (int round = 0; round < 4; round++) {
+    for (int n = 0; n < lines; n++) {
+      auto read = make_read(base + uint64_t(n) * 512, 1, 5, kIncr, uint32_t(n & 15));
+      push(env, port, read);
+      reads.push_back(read);
+    }
+  }
+  wait_all(env, reads, 400000, "reads of one slice from one port");
+  uint64_t first = reads.front()->t_addr, last = reads.back()->t_done;
+  double rate = double(env.agents[size_t(port)]->read_bytes - bytes_before) / double(last - first + 1);
+  if (env.mem->read_bursts() != memory_reads)
+    Log::error("perf_port_slice_rate: %llu memory reads, the lines should be resident",
+               (unsigned long long)(env.mem->read_bursts() - memory_reads));
+  Log::info("perf_port_slice_rate: %zu reads of slice %d from port %d in %llu cycles", reads.size(), slice, port,
+            (unsigned long long)(last - first + 1));
+  measure("read rate of one port and one slice", rate, "bytes/cycle", "<=", 12.8);
+}

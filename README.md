@@ -104,6 +104,7 @@ target is also in the known-issues list.
 | The same with the prefetcher off | as above | 99.5% under dueling against 83.3% with normal insertion (seeds 1 to 3) | `make test-top_duel_fitting_stream_pf_off` |
 | Bursts held by one port, reads against slow memory, writes with B held, mixed, with exclusives | 64 | 64 in each case, seeds 1 to 3 | `make test-top_outstanding_reads`, `_writes`, `_mixed`, `_exclusive` |
 | Two ports reading a resident set while two stream allocating writes | no target | read 63.8, write 61.6, total 125.4 B/cycle | `make test-top_perf_mixed_rw` |
+| Reads of one port from one slice (plain hash, 512-byte stride, resident lines) | at most 12.8 B/cycle (the specification's port-to-slice limit) | 10.6 B/cycle | `make test-top_perf_port_slice_rate` |
 | Four ports streaming full-line allocating writes, a dirty victim per line | no target | 62.4 B/cycle in, 64.0 B/cycle to memory with W every cycle and with W every other cycle; 31.5 and 32.6 with W off 512 of every 1,024 cycles; 127.0 B/cycle in on stashes without victims and on hits | `make test-top_perf_write_bw` |
 | Slice non-macro cell area against its macro area | at most 20% | 6.7% (27,540 of 412,002 um2, before placement) | `make synth-slice` |
 | Slice setup slack at 600 MHz, slow corner | 0 ps or more | -145.5 ps, from `req_i` under the 500 ps input budget through the input queue and S0 into the scrubber (missed); register to register +107.7 ps, worst from S4 into the data-store queue count in 30 levels; 205,161 cells | `make synth-slice` |
@@ -168,7 +169,6 @@ with separate minimum and maximum delays on every port and the clock at
 - The maintenance, trim and way-disable top tests (apart from `top_maint_range_large` and `top_trim_shrink`), the two write-acknowledgement floods and `top_write_starvation` run the same traffic on every seed. The other directed top tests draw ports, IDs, slices, sets, offsets and flipped bits from the seed, and the `perf_*` measurements keep fixed traffic.
 - The layout netlist runs in Icarus from unknown flop state, but the macro models start with random contents. The same testbench runs on the RTL in Verilator (`make test-netlist_tb_rtl`), because Icarus cannot read the package's named assignment patterns.
 - A stream of full-line writes that each evict a dirty line runs at 62.4 B/cycle into the block, because every memory port passes at most one W beat in two cycles (16 B/cycle) even when memory takes W in every cycle (`make test-top_perf_write_bw`, and the same figures with the bench's `+mem_latency=20`). No target covers write bandwidth.
-- The specification's port-to-slice response rate (two responses per five cycles for one pair) was measured before the port-end queue bypass and not again.
 - The write-data slot check in the slice (`WdataPortLines` against the request buffers between the ingress and S0) is met exactly at the layout build's 8 lines, which is why its slices keep the one-entry skid. The full build's input queue of eight takes 15 of its 16 lines.
 - The CI run used 240 CPU-minutes on eight cores, so on two cores it would take about two hours, over the 80-minute budget. The top tests, the four maintenance mutants that each build the top bench, and the slice bench builds take most of it.
 - A clean clone holds about 9 GB of builds and mutant copies after the CI run, and a full disk shows up as mutant rows that do not build.
