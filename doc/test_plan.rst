@@ -730,6 +730,10 @@ been run on every seed yet.
        write and a ``START`` meanwhile are refused with ``pslverr``, and the
        trim ends without ``DONE`` or ``MAINT_DONE``.
      - written
+   * - ``top_counter_wait_states``
+     - Every ``CNT_LO`` and ``CNT_HI`` read of every partition takes exactly
+       two wait states, under random traffic and with the block idle.
+     - written
    * - ``top_range_hold_hits``
      - Memory holds AR on the port of one slice while a read miss of line L
        waits there. A clean by range over L waits for the miss and a read of

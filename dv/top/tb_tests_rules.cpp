@@ -694,3 +694,24 @@ TOP_TEST(trim_status_rules) {
   if (env.apb_read(kMaintStatus) & 3) Log::error("trim_status_rules: MAINT_STATUS busy or done after the trim");
   if (env.apb_read(kRegIrqStatus) & (1u << 16)) Log::error("trim_status_rules: MAINT_DONE raised by a trim");
 }
+
+// COUNTER READ TIMING
+// Every CNT_LO and CNT_HI read of every partition takes exactly two wait
+// states, with traffic running and with the block idle.
+TOP_TEST(counter_wait_states) {
+  random_traffic(env, 200, 0x3FA000000ULL, 0x40000, 16);
+  for (int pass = 0; pass < 2; pass++) {
+    for (uint32_t part = 0; part < 16; part++) {
+      for (uint32_t kind = 0; kind < uint32_t(kCntKinds); kind++) {
+        for (uint32_t high = 0; high < 2; high++) {
+          uint32_t addr = kRegCnt + 0x40 * part + 8 * kind + 4 * high;
+          auto result = env.apb(false, addr);
+          if (result.slverr || result.wait_states != 2)
+            Log::error("counter_wait_states: %s read of 0x%03x took %d wait states, pslverr %d", pass ? "idle" : "busy",
+                       addr, result.wait_states, result.slverr);
+        }
+      }
+    }
+    env.drain();
+  }
+}
