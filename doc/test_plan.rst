@@ -687,6 +687,12 @@ been run on every seed yet.
        beyond its last demand line. Write streams, and a stream split over
        two ports that each step two lines, fetch nothing beyond their demand.
      - written
+   * - ``top_prefetch_stream_steps``
+     - A stream confirmed by lines L and L + 1 with a ``DISTANCE`` of 4
+       fetches L + 2 to L + 5. Reading L + 1 again and then L fetches
+       nothing, and L + 2 then fetches L + 6 alone. Ascending and
+       descending.
+     - written
    * - ``top_mem_w_held_other_ports``
      - One memory port holds ``w_ready`` low while one agent sends 80
        full-line writes that evict dirty lines of that port's slices, so

@@ -715,3 +715,49 @@ TOP_TEST(counter_wait_states) {
     env.drain();
   }
 }
+
+// STREAM STEPS
+// A stream confirmed by lines L and L+1 with DISTANCE 4 fetches L+2 to L+5.
+// Reading L+1 again and then L changes nothing and fetches nothing. Reading
+// L+2 then moves the stream on by one line, which fetches L+6 alone. The
+// same runs descending from a line M.
+TOP_TEST(prefetch_stream_steps) {
+  const uint64_t base = (0x3FB000000ULL + 0x100000ULL * env.rng.below(32)) / kLineBytes;
+  env.apb_write(kRegPfCtrl, 1 | 4u << 8);
+  env.run(8);
+  for (int round = 0; round < 2; round++) {
+    const bool up = round == 0;
+    const int64_t step = up ? 1 : -1;
+    const uint64_t first = base + uint64_t(round) * 0x400 + (up ? 0 : 0x100);
+    const int port = int(env.rng.below(env.num_ports));
+    auto at = [&](int64_t n) { return uint64_t(int64_t(first) + step * n); };
+    std::set<uint64_t> fetched;
+    env.mem->on_read = [&](int, uint64_t line, uint64_t) { fetched.insert(line); };
+    auto read = [&](int64_t n) {
+      push(env, port, make_read(at(n) * kLineBytes, 1, 5, kIncr, uint32_t(env.rng.below(16))));
+      env.drain();
+      env.run(1500);
+      env.drain();
+    };
+    auto expect = [&](std::set<uint64_t> lines, const char *what) {
+      if (fetched != lines) {
+        std::string seen;
+        for (uint64_t line : fetched) seen += " " + std::to_string(int64_t(line) - int64_t(first));
+        Log::error("prefetch_stream_steps, %s, %s: fetched line offsets{%s}, expected %zu lines", up ? "ascending" :
+                   "descending", what, seen.c_str(), lines.size());
+      }
+      fetched.clear();
+    };
+
+    read(0);
+    read(1);
+    expect({at(0), at(1), at(2), at(3), at(4), at(5)}, "confirmed by two lines");
+    read(1);
+    expect({}, "last line again");
+    read(0);
+    expect({}, "one line back");
+    read(2);
+    expect({at(6)}, "next line");
+    env.mem->on_read = nullptr;
+  }
+}

@@ -42,7 +42,7 @@ TOP_CHECKS  += set_streams set_pair_idle set_line_two_ports set_exclusive_pairs 
                set_one_port_writes set_writes_slow_memory set_replay_flood
 TOP_CHECKS  += bresp_worst_piece cache_hints prefetch_controls mem_w_held_other_ports mem_aw_held_other_ports \
                miss_critical_half prefetch_streams_dropped maint_operands_copied excl_read_error trim_status_rules \
-               counter_wait_states
+               counter_wait_states prefetch_stream_steps
 TOP_MEASURES := perf_latency perf_hit_bw perf_hit_bw_one perf_miss_bw perf_mixed_rw perf_write_bw \
                 perf_port_slice_rate
 
