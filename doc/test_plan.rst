@@ -175,7 +175,7 @@ been run on every seed yet.
    * - ``top_duel_fitting_stream_pf_off``
      - The same with ``PF_CTRL`` 0, so that every fill of the stream is a
        demand fill that follows the selector.
-     - known failure (margin)
+     - written
    * - ``top_registers``
      - Reset values and read-back of the register map.
      - written
@@ -396,7 +396,7 @@ been run on every seed yet.
        an error, no uncorrectable error is logged, every idle half holds its
        good word again within one pass after the traffic, and a further
        pass logs nothing.
-     - known failure (visit rate)
+     - written
    * - ``top_scrub_double_bit``
      - Double-bit errors found by the scrubber alone. The clean line is
        invalidated and logged once as kind 1. The dirty line stays valid and
@@ -418,17 +418,17 @@ been run on every seed yet.
        memory answers after 3,000 cycles, first spread over every slice and
        then all in one slice. The port holds exactly 64 before the first read
        completes, and every read returns its line's own data.
-     - known failure
+     - written
    * - ``top_outstanding_writes``
      - A random port holds B low and offers 72 writes on random IDs: hits,
        stashes, write-throughs and write-throughs that memory fails. It
        holds exactly 64 and takes all their W beats, and after the release
        each write gets its own response.
-     - known failure
+     - written
    * - ``top_outstanding_mixed``
      - Reads and writes in a random mix on one port, with B held and either
        slow memory or R held on hits. The port holds exactly 64.
-     - known failure
+     - written
    * - ``top_outstanding_exclusive``
      - Sixteen exclusive reads, one per ID, among plain read misses that
        fill the port, then the exclusive writes among plain writes with B
@@ -437,7 +437,7 @@ been run on every seed yet.
        OKAY then. The port holds exactly 64 in both halves. Every test
        of this group checks ``ar_ready`` and ``aw_ready`` in every cycle
        against the specification's table of bursts outstanding.
-     - known failure
+     - written
    * - ``top_fill_half_error``
      - Memory fails one beat of an allocating fill with SLVERR or DECERR.
        That half's beats get the response, the other half reads good data
@@ -517,7 +517,7 @@ been run on every seed yet.
        the partition that a damaged partition field names gains none. After
        two scrub passes the partition fills all 8. The array invariants are
        required.
-     - known failure
+     - written
    * - ``top_trim_shrink``
      - A partition that fills every way of three sets shrinks its mask under
        its own traffic. New lines follow the new mask, and the end-of-test
@@ -552,7 +552,7 @@ been run on every seed yet.
        edges. Lines of the range that no request touched are in memory and
        clean, or invalid, at ``DONE``, and lines outside stay dirty. The
        invalidate writes nothing back and its lines read what memory held.
-     - known failure
+     - written
    * - ``top_maint_set_way_reserved``
      - Clean and invalidate of every way of a set in turn while reads miss
        in that set with 600 cycles of memory latency.
@@ -698,6 +698,85 @@ been run on every seed yet.
        replay behind them and the replay and input queues fill. Three
        rounds, and every line is read back.
      - written
+   * - ``top_bresp_worst_piece``
+     - A four-line write burst without the allocate hint, whose pieces are
+       write-throughs that memory answers with OKAY, SLVERR or DECERR,
+       pieces with no strobe set and hits, over lines whose memory writes
+       would fail. The B is the worst response of the pieces sent, pieces
+       with no strobe and hits reach no memory, every other piece leaves in
+       one write-through of exactly its strobes, and ``ERR_COUNT[7]`` rises
+       by the failed write-throughs.
+     - written
+   * - ``top_cache_hints``
+     - Every AxCACHE value on a read miss, a full-line write miss and a
+       partial write miss, with random ``prot`` and the prefetcher off. The
+       line is allocated exactly when the hint rule holds, a partial write
+       miss never allocates, and a write that does not allocate reaches
+       memory at once. Hits from four other partitions keep the line's
+       partition, and partitions with a way mask of 0 or a quota of 0 cache
+       neither reads nor full-line writes.
+     - written
+   * - ``top_prefetch_controls``
+     - Ascending streams of 24 fresh lines read one at a time. With
+       ``PF_CTRL.ENABLE`` 0, ``DISTANCE`` 0 or ``MSHR_THRESHOLD`` 0 memory
+       reads exactly the demand lines and ``PREFETCH`` stays 0. With a
+       ``DISTANCE`` of 3 to 8 the stream fetches exactly that many lines
+       beyond its last demand line. Write streams, and a stream split over
+       two ports that each step two lines, fetch nothing beyond their demand.
+     - written
+   * - ``top_prefetch_stream_steps``
+     - A stream confirmed by lines L and L + 1 with a ``DISTANCE`` of 4
+       fetches L + 2 to L + 5. Reading L + 1 again and then L fetches
+       nothing, and L + 2 then fetches L + 6 alone. Ascending and
+       descending.
+     - written
+   * - ``top_mem_w_held_other_ports``
+     - One memory port holds ``w_ready`` low while one agent sends 80
+       full-line writes that evict dirty lines of that port's slices, so
+       that its writes stop with fewer than 64 bursts outstanding. Reads of
+       that agent and reads and writes of the others, all to slices of the
+       other memory ports, must complete while W is still held, and every
+       write completes once it is released.
+     - written
+   * - ``top_mem_aw_held_other_ports``
+     - The same with ``aw_ready`` held low and 120 evicting writes, and
+       without reads from the writing agent, because the block may send W
+       ahead of its AW.
+     - written
+   * - ``top_miss_critical_half``
+     - Read misses whose first beat lies in either half of a line: one full
+       or narrow beat, a two-beat WRAP, and an INCR burst from half 1 into
+       the next line. Each line is read from memory once, starting at the
+       half of its piece's first beat. The prefetcher is off.
+     - written
+   * - ``top_prefetch_streams_dropped``
+     - A stream confirmed by two lines prefetches four more. After
+       ``PF_CTRL.ENABLE`` falls and rises, and after a reset, the stream's
+       next line read alone fetches nothing beyond itself.
+     - written
+   * - ``top_maint_operands_copied``
+     - A clean by range over 64 dirty lines, with the range registers and
+       ``MAINT_PART`` rewritten to 64 other dirty lines right after
+       ``START``. The first range is written back and clean at ``DONE``, the
+       second is still dirty and was not written back.
+     - written
+   * - ``top_excl_read_error``
+     - An exclusive read of one piece whose fill memory fails with SLVERR or
+       DECERR. Its beats carry the error, and the matching exclusive write
+       gets EXOKAY, or OKAY when a plain write of another port to the line
+       completed in between.
+     - written
+   * - ``top_trim_status_rules``
+     - Writes that only grow a partition's way mask or quota, or change only
+       ``INSERT``, start no trim. A shrinking write sets ``TRIM_STATUS`` with
+       its partition and ``MAINT_STATUS.BUSY`` at once, a ``WAY_DISABLE``
+       write and a ``START`` meanwhile are refused with ``pslverr``, and the
+       trim ends without ``DONE`` or ``MAINT_DONE``.
+     - written
+   * - ``top_counter_wait_states``
+     - Every ``CNT_LO`` and ``CNT_HI`` read of every partition takes exactly
+       two wait states, under random traffic and with the block idle.
+     - written
    * - ``top_range_hold_hits``
      - Memory holds AR on the port of one slice while a read miss of line L
        waits there. A clean by range over L waits for the miss and a read of
@@ -750,6 +829,29 @@ figures stay comparable from one revision to the next.
        stream full-line allocating writes. Read, write and total bytes per
        cycle are printed, and only a data or protocol error fails it.
      - 63.6 read, 61.6 write, 125.2 in total
+     - written
+   * - ``top_perf_write_bw``
+     - None. All four ports stream 64-beat full-line allocating writes over
+       a one-way partition, 512 KB per phase. The first phase fills the way,
+       and each later one evicts a dirty line per line written, with memory
+       taking W every cycle, every other cycle, and for 512 of every 1,024
+       cycles. The last phase writes the resident lines again, so every
+       write hits. Ingress and memory bytes per cycle are printed, with the
+       share of W-ready cycles in which memory took a beat. The test fails
+       on a wrong response, any memory read, or a memory write that is not
+       one write-back of a victim carrying its model data.
+     - 127.0 ingress while stashing into empty ways and on hits. With a
+       dirty victim per line, 62.4 ingress and 64.0 at memory with W every
+       cycle and with W every other cycle, and 31.5 and 32.6 with W off for
+       512 of every 1,024 cycles. Memory took a beat in 50%, 100% and 50% of
+       its W-ready cycles.
+     - written
+   * - ``top_perf_port_slice_rate``
+     - The specification's port-to-slice limit, at most 12.8 bytes per
+       cycle of reads for one port and one slice. In plain hash mode one
+       port reads 256 resident lines of one slice four times in single-line
+       bursts.
+     - 10.6
      - written
    * - ``make synth``
      - 600 MHz, slice cells at most 20% of slice macro area

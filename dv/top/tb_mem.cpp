@@ -45,7 +45,7 @@ class MemPort {
               index_, reads_.size(), writes_.size(), w_only_.size(), bq_.size());
   }
 
-  uint64_t busy = 0, rbeats = 0, wbeats = 0, rbursts = 0, wbursts = 0;
+  uint64_t busy = 0, rbeats = 0, wbeats = 0, rbursts = 0, wbursts = 0, w_open = 0;
 
  private:
   Resp pick_resp(uint64_t addr, int bytes, bool write);
@@ -80,6 +80,7 @@ void MemPort::drive() {
   int outstanding = int(reads_.size() + writes_.size() + bq_.size());
   ar_ready_ = !rng_.pct(cfg.ar_stall) && outstanding < cfg.max_outstanding && !((cfg.ar_hold >> index_) & 1);
   aw_ready_ = !rng_.pct(cfg.aw_stall) && outstanding < cfg.max_outstanding;
+  if ((cfg.aw_hold >> index_) & 1) aw_ready_ = false;
 
   // R channel, held stable until accepted
   // A hold is tested after the gap draw, so that the random stream of every
@@ -130,6 +131,8 @@ void MemPort::drive() {
   top_->m_r_valid[index_] = r_valid_;
 
   w_ready_ = !rng_.pct(cfg.w_stall) && !(cfg.shared_bus && r_valid_);
+  if ((cfg.w_hold >> index_) & 1) w_ready_ = false;
+  if (cfg.w_period > 0 && int(Log::now % uint64_t(cfg.w_period)) < cfg.w_low) w_ready_ = false;
 
   // B channel, per-ID order
   if (!b_cur_ && !rng_.pct(cfg.b_gap) && !((cfg.b_hold >> index_) & 1)) {
@@ -226,6 +229,7 @@ void MemPort::sample(uint64_t now, bool in_reset) {
     }
     for (uint64_t line : lines)
       if (sys_.on_read) sys_.on_read(i, line, now);
+    if (sys_.on_read_addr) sys_.on_read_addr(i, read.addr, now);
     if (Log::verbose)
       Log::info("mem%d AR id 0x%02x addr 0x%llx len %d size %d burst %d @%llu", i, read.id,
                 (unsigned long long)read.addr, read.len + 1, read.size, read.burst, (unsigned long long)now);
@@ -282,6 +286,8 @@ void MemPort::sample(uint64_t now, bool in_reset) {
     wbursts++;
   }
 
+  if (w_ready_) w_open++;
+
   // W, matched to AWs in order
   if (top->m_w_valid[i] && w_ready_) {
     data_moved = true;
@@ -323,6 +329,7 @@ void MemPort::sample(uint64_t now, bool in_reset) {
     writes_.pop_front();
     write.ready_at = now + sys_.cfg.latency + rng_.below(sys_.cfg.latency_jitter + 1);
     if (sys_.on_write) sys_.on_write(i, write.id, write.addr, write.strb, now);
+    if (sys_.on_write_data) sys_.on_write_data(i, write.id, write.addr, write.data, write.strb, now);
 
     // A write-through (source bit clear) carries only bytes that write
     // pieces of agents wrote, so a strobed byte with any other value is stale
@@ -431,6 +438,7 @@ bool MemSystem::error_seen(uint64_t line, bool write, Resp resp, uint64_t from, 
 uint64_t MemSystem::busy_cycles(int port) const { return ports_[port]->busy; }
 uint64_t MemSystem::read_beats(int port) const { return ports_[port]->rbeats; }
 uint64_t MemSystem::write_beats(int port) const { return ports_[port]->wbeats; }
+uint64_t MemSystem::w_open_cycles(int port) const { return ports_[port]->w_open; }
 
 size_t MemSystem::reads_waiting(int port) const { return ports_[port]->reads_waiting(); }
 size_t MemSystem::responses_waiting(int port) const { return ports_[port]->responses_waiting(); }
@@ -448,5 +456,5 @@ uint64_t MemSystem::write_bursts() const {
 }
 
 void MemSystem::clear_stats() {
-  for (auto *port : ports_) port->busy = port->rbeats = port->wbeats = port->rbursts = port->wbursts = 0;
+  for (auto *port : ports_) port->busy = port->rbeats = port->wbeats = port->rbursts = port->wbursts = port->w_open = 0;
 }

@@ -25,6 +25,10 @@ struct MemCfg {
   uint32_t ar_hold = 0;     // memory ports that keep ar_ready low, one bit each
   uint32_t r_hold = 0;      // memory ports that offer no new R beat
   uint32_t b_hold = 0;      // memory ports that offer no new B
+  uint32_t aw_hold = 0;     // memory ports that keep aw_ready low, one bit each
+  uint32_t w_hold = 0;      // memory ports that keep w_ready low, one bit each
+  int w_period = 0;         // w_ready low for the first w_low cycles of every w_period
+  int w_low = 0;
   int read_err_per_10k = 0;
   int write_err_per_10k = 0;
   Resp rate_err = kSlverr;
@@ -79,9 +83,16 @@ class MemSystem {
 
   // Lines whose AR handshakes were seen, for prefetch and miss counting
   std::function<void(int port, uint64_t line, uint64_t now)> on_read;
+  std::function<void(int port, uint64_t addr, uint64_t now)> on_read_addr;
 
   // Write bursts once all their beats are in
   std::function<void(int port, uint32_t id, uint64_t addr, const std::vector<uint32_t> &strb, uint64_t now)> on_write;
+  std::function<void(int port, uint32_t id, uint64_t addr, const std::vector<BusData> &data,
+                     const std::vector<uint32_t> &strb, uint64_t now)>
+      on_write_data;
+
+  // Cycles in which w_ready was high, out of reset
+  uint64_t w_open_cycles(int port) const;
 
   MemImage &image;
   RefModel &model;
