@@ -16,14 +16,14 @@
 namespace {
 
 constexpr unsigned kNumSp = 5;
-constexpr unsigned kNumRf = 7;
+constexpr unsigned kNumRf = 9;
 constexpr unsigned kSlotWords = 20;
 constexpr std::array<unsigned, kNumSp> kSpDepth = {16384, 1024, 64, 600, 16384};
 constexpr std::array<unsigned, kNumSp> kSpWidth = {266, 448, 32, 70, 266};
 constexpr std::array<bool, kNumSp> kSpCmdReg = {false, false, false, false, true};
-constexpr std::array<unsigned, kNumRf> kRfDepth = {48, 1024, 16, 64, 32, 48, 1024};
-constexpr std::array<unsigned, kNumRf> kRfWidth = {576, 16, 580, 256, 100, 576, 16};
-constexpr std::array<bool, kNumRf> kRfCmdReg = {false, false, false, false, false, true, true};
+constexpr std::array<unsigned, kNumRf> kRfDepth = {48, 1024, 16, 64, 32, 48, 1024, 64, 256};
+constexpr std::array<unsigned, kNumRf> kRfWidth = {576, 16, 580, 256, 100, 576, 16, 256, 100};
+constexpr std::array<bool, kNumRf> kRfCmdReg = {false, false, false, false, false, true, true, true, true};
 constexpr unsigned kReadLatency = 2;
 
 using Word = std::vector<uint32_t>;
@@ -34,12 +34,13 @@ struct Phase {
   double hot_probability;  // address drawn from a small window
 };
 
-constexpr std::array<Phase, 5> kPhases = {{
+constexpr std::array<Phase, 6> kPhases = {{
     {0.5, 0.5, 0.8},
     {0.9, 0.3, 0.5},
     {0.3, 0.9, 0.2},
     {1.0, 1.0, 0.9},
     {0.6, 0.6, 0.0},
+    {0.03, 0.5, 0.9},  // sparse reads, so the output is held for tens of cycles
 }};
 constexpr uint64_t kPhaseCycles = 5000;
 

@@ -1,7 +1,7 @@
 // Testbench top with RAM wrappers of the shapes the design uses, each in a slot of the port vectors.
 module tb_ram #(
     localparam int unsigned NumSp = 5,
-    localparam int unsigned NumRf = 7,
+    localparam int unsigned NumRf = 9,
     localparam int unsigned SlotWidth = 640
 ) (
     input  logic                            clk_i,
@@ -26,10 +26,12 @@ module tb_ram #(
   localparam bit SpCmdReg[NumSp] = '{1'b0, 1'b0, 1'b0, 1'b0, 1'b1};
 
   // MSHR merge buffer, NRU bits, write-back data, reorder data, a flop array,
-  // and the first two again with their commands registered at the macros
-  localparam int unsigned RfDepth[NumRf] = '{48, 1024, 16, 64, 32, 48, 1024};
-  localparam int unsigned RfWidth[NumRf] = '{576, 16, 580, 256, 100, 576, 16};
-  localparam bit RfCmdReg[NumRf] = '{1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b1};
+  // the first two again with their commands registered at the macros, then
+  // the reorder data and an array of two rows and two columns registered the
+  // same way
+  localparam int unsigned RfDepth[NumRf] = '{48, 1024, 16, 64, 32, 48, 1024, 64, 256};
+  localparam int unsigned RfWidth[NumRf] = '{576, 16, 580, 256, 100, 576, 16, 256, 100};
+  localparam bit RfCmdReg[NumRf] = '{1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b1};
 
   for (genvar i = 0; i < NumSp; i++) begin : g_sp
     localparam int unsigned Depth = SpDepth[i];
