@@ -6,11 +6,12 @@ set block [ord::get_db_block]
 
 # CELL KINDS
 # Buffers and inverters are passed through, so a register may reach its
-# macros through a buffer tree. Any other cell between them is reported.
+# macros through a buffer tree. Any other cell between them is reported, and
+# so is a latch. A clock pin may also come from the clock port or a clock gate.
 proc cell_kind { master } {
   set name [$master getName]
   if { [regexp {^(BUF|INV|HB[0-9])} $name] } { return pass }
-  if { [regexp {^(DFF|SDF|ASYNC_DFF|DHL|DLL)} $name] } { return register }
+  if { [regexp {^(DFF|SDF|ASYNC_DFF)} $name] } { return register }
   if { [regexp {^TIE(HI|LO)} $name] } { return constant }
   if { [regexp {^ICG} $name] } { return clock_gate }
   return logic
@@ -85,9 +86,13 @@ foreach inst [$block getInsts] {
     if { ![$iterm isInputSignal] } { continue }
     incr inputs
     lassign [source_of $iterm] kind driver
+    set pin [[$iterm getMTerm] getName]
+    set clock_pin [regexp {clk} $pin]
     set is_clock [expr { $kind eq "port" && [lsearch -exact $clock_ports $driver] >= 0 }]
-    if { $kind in {register constant clock_gate} || $is_clock } { continue }
-    set key [list [ram_name $inst] [pin_base [[$iterm getMTerm] getName]] $kind]
+    if { $kind in {register constant} || ($clock_pin && ($is_clock || $kind eq "clock_gate")) } {
+      continue
+    }
+    set key [list [ram_name $inst] [pin_base $pin] $kind]
     if { ![dict exists $rows $key] } {
       dict set rows $key [list 0 0 $driver]
     }
