@@ -597,6 +597,101 @@ void write_merge_after_install(Bench& bench) {
   }
 }
 
+// WRITES AROUND THE FILL BEATS
+// The memory return is held and the test releases the fill's two beats
+// itself, with a chosen gap between them. Writes reach the slice input at
+// every offset from 16 cycles before to 20 after the first beat, in five
+// shapes, and then with the fill of one half failing. Every read is checked
+// against the reference versions, and a good fill must leave the line read
+// from memory once and never written.
+void writes_around_fill_beats(Bench& bench) {
+  const int latency = 30;
+  fixed_memory(bench, latency, 20);
+  int iteration = 0;
+  auto trial = [&](int gap, int offset, int shape, int bad_half) {
+    uint64_t line = bench.make_line(iteration % kSets, 0x150 + static_cast<uint64_t>(iteration / kSets));
+    iteration++;
+    LineState& entry = bench.state(line);
+    const int crit = bench.rand_range(0, 1);
+    const int writer = offset % 2 ? 0 : 1;
+    if (bad_half >= 0) bench.read_error_half_lines[line] = bad_half;
+    bench.knobs.rsp_rate = 0;
+    bench.issue(bench.read_mask(line, 0, full_mask(), crit));
+    bench.run_until([&] { return entry.mem_reads > 0; }, 2000, "the fill's memory read");
+    bench.read_error_half_lines.erase(line);
+
+    // WRITES
+    std::vector<std::pair<uint64_t, ReqPtr>> plan;
+    const uint64_t release = entry.last_read_req_cycle + latency;
+    const uint64_t offer = release + static_cast<uint64_t>(offset);
+    uint64_t crit_part = (bench.rng() & half_mask(crit) & 0x00ff00ff00ff00ffull) | (uint64_t{1} << (32 * crit));
+    uint64_t other_part = (bench.rng() & half_mask(crit ^ 1) & 0xff00ff00ff00ff00ull) |
+                          (uint64_t{1} << (32 * (crit ^ 1) + 31));
+    switch (shape) {
+      case 0: plan.emplace_back(offer, bench.write(line, writer, crit_part)); break;
+      case 1: plan.emplace_back(offer, bench.write(line, writer, other_part)); break;
+      case 2: plan.emplace_back(offer, bench.write(line, writer, split_mask(bench))); break;
+      case 3: plan.emplace_back(offer, bench.write(line, writer, full_mask(), 0, bench.chance(50))); break;
+      default:
+        plan.emplace_back(offer, bench.write(line, writer, crit_part));
+        plan.emplace_back(offer + static_cast<uint64_t>(bench.rand_range(0, 3)), bench.write(line, 2, other_part));
+        break;
+    }
+    plan.emplace_back(offer + static_cast<uint64_t>(bench.rand_range(0, 4)), bench.read(line, 3));
+
+    // BEATS
+    // Only the fill is outstanding, so the return carries its beats alone
+    // and each goes in the first cycle that rsp_rate allows.
+    uint64_t first_beat = 0;
+    bool first = false;
+    size_t issued = 0;
+    while (entry.mem_busy || issued < plan.size()) {
+      for (auto& [when, req] : plan) {
+        if (when == bench.cycle) {
+          must_issue(bench, req);
+          issued++;
+        }
+      }
+      bool open = first ? bench.cycle >= first_beat + 1 + static_cast<uint64_t>(gap) : bench.cycle >= release;
+      bench.knobs.rsp_rate = open || !entry.mem_busy ? 100 : 0;
+      bench.tick();
+      if (!first && entry.last_fill_cycle >= release) {
+        first = true;
+        first_beat = entry.last_fill_cycle;
+      }
+    }
+    bench.knobs.rsp_rate = 100;
+    if (first_beat != release) {
+      bench.fail("line " + hex(line) + ": first fill beat at cycle " + std::to_string(first_beat) +
+                 ", the test released it at " + std::to_string(release));
+    }
+    bench.drain();
+
+    // READS AFTERWARDS
+    read_okay(bench, line, 2);
+    read_okay(bench, line, 3, 0, false);
+    bench.drain();
+    if (bad_half < 0 && (entry.mem_reads != 1 || entry.mem_writes != 0)) {
+      bench.fail("line " + hex(line) + " with a write offered " + std::to_string(offset) +
+                 " cycles from the first fill beat (gap " + std::to_string(gap) + ", shape " +
+                 std::to_string(shape) + "): " + std::to_string(entry.mem_reads) + " memory reads and " +
+                 std::to_string(entry.mem_writes) + " memory writes, expected the fill alone");
+    }
+  };
+
+  for (int gap : {0, 1, 3, 8}) {
+    for (int offset = -16; offset <= 20; offset++) {
+      for (int shape = 0; shape < 5; shape++) trial(gap, offset, shape, -1);
+    }
+  }
+  for (int gap : {0, 4}) {
+    for (int offset = -16; offset <= 20; offset++) {
+      for (int shape = 0; shape < 2; shape++) trial(gap, offset, shape, bench.rand_range(0, 1));
+    }
+  }
+  std::printf("writes_around_fill_beats: %d trials\n", iteration);
+}
+
 // The write-back's B arrives a fixed time after its last W beat, so requests
 // can be placed on either side of it.
 void write_pending_b_during_lookup(Bench& bench) {
@@ -2503,6 +2598,7 @@ const TestCase kTests[] = {
     {"victim_read_after_partial_write", victim_read_after_partial_write, false},
     {"victim_read_after_fill", victim_read_after_fill, false},
     {"write_merge_after_install", write_merge_after_install, false},
+    {"writes_around_fill_beats", writes_around_fill_beats, false},
     {"write_pending_b_during_lookup", write_pending_b_during_lookup, false},
     {"partial_write_merged_into_fill_that_returns_slverr",
      partial_write_merged_into_fill_that_returns_slverr, false},
