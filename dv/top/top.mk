@@ -40,6 +40,7 @@ TOP_CHECKS  += outstanding_reads outstanding_writes outstanding_mixed outstandin
 TOP_CHECKS  += set_streams set_pair_idle set_line_two_ports set_exclusive_pairs set_queue_full_late_data \
                set_backpressure range_hold_hits set_reset_full_queue \
                set_one_port_writes set_writes_slow_memory set_replay_flood
+TOP_CHECKS  += fill_race_partial fill_race_full fill_race_halves fill_race_backpressure fill_race_errors
 TOP_MEASURES := perf_latency perf_hit_bw perf_hit_bw_one perf_miss_bw perf_mixed_rw
 
 TOP_SV      := $(TOP_TB)/mxl_tb.sv
