@@ -43,6 +43,7 @@ struct Sweep {
   int b_min = 1 << 30, b_max = -(1 << 30);             // B from the second R beat
   int flips = 0;
   int merged = 0, hits = 0;
+  int split = 0;   // one write of a pair merged and the other waited for the install
   int merged_latest = -(1 << 30), hit_earliest = 1 << 30;   // last W beat of the first write
   uint32_t set = 0;
 
@@ -71,8 +72,8 @@ struct Sweep {
               "second, %d bits flipped",
               name, what, trials, last_w_min, last_w_max, b_min, b_max, flips);
     Log::info("%s %s: first write counted as a miss %d times (last W at most %+d), as a hit %d times (last W at "
-              "least %+d)",
-              name, what, merged, merged_latest, hits, hit_earliest);
+              "least %+d), pairs split %d times",
+              name, what, merged, merged_latest, hits, hit_earliest, split);
     Sweep next{name};
     next.set = set;
     *this = next;
@@ -275,6 +276,7 @@ void run_race(Env &env, Sweep &sweep, const Race &race) {
   // Every piece adds exactly one to HIT or MISS. A write that merged into
   // the fill is a miss and one that waited for the install is a hit.
   const std::vector<uint32_t> after_counts = counters(env);
+  int write_hits = 0;
   for (size_t n = 0; n < 3; n++) {
     uint32_t hits = after_counts[2 * n] - before[2 * n];
     uint32_t misses = after_counts[2 * n + 1] - before[2 * n + 1];
@@ -284,7 +286,9 @@ void run_race(Env &env, Sweep &sweep, const Race &race) {
                  n < 2 ? kWritePart + int(n) : kRacingPart, hits, misses, expected);
     if (n == 0 && hits + misses == 1 && race.bad_half < 0)
       sweep.classify(hits == 1, int(int64_t(writes[0]->t_last_w) - int64_t(beat_at[0])));
+    if (n < writes.size()) write_hits += int(hits);
   }
+  if (writes.size() == 2 && race.bad_half < 0 && write_hits == 1) sweep.split++;
   sweep.trials++;
 }
 
