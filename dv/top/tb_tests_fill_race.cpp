@@ -71,9 +71,10 @@ struct Sweep {
     Log::info("%s %s: %d trials, last W beat %+d to %+d cycles from the first R beat, B %+d to %+d cycles from the "
               "second, %d bits flipped",
               name, what, trials, last_w_min, last_w_max, b_min, b_max, flips);
-    Log::info("%s %s: first write counted as a miss %d times (last W at most %+d), as a hit %d times (last W at "
-              "least %+d), pairs split %d times",
-              name, what, merged, merged_latest, hits, hit_earliest, split);
+    if (merged + hits)
+      Log::info("%s %s: first write counted as a miss %d times (last W at most %+d), as a hit %d times (last W at "
+                "least %+d), pairs split %d times",
+                name, what, merged, merged_latest, hits, hit_earliest, split);
     Sweep next{name};
     next.set = set;
     *this = next;
@@ -367,11 +368,14 @@ TOP_TEST(fill_race_errors) {
   env.apb_write(kRegPfCtrl, kPfOff);
   Sweep flips{"fill_race_errors"};
   flips.set = 0x380;
+  const uint32_t corrected = env.apb_read(kRegErrCount) & 0xFFFF;
   sweep_offsets(env, flips, {0, 4}, {Shape::kBothHalves},
                 [&](Race &race) {
                   race.flip_half = int(env.rng.below(2));
                   race.flip_delay = int(env.rng.below(8));
                 });
+  Log::info("fill_race_errors: ERR_COUNT[0] rose by %u during the sweep with flipped bits",
+            (env.apb_read(kRegErrCount) & 0xFFFF) - corrected);
   Sweep errors{"fill_race_errors"};
   errors.set = 0x3C0;
   sweep_offsets(env, errors, {0, 4}, {Shape::kCritHalf, Shape::kOtherHalf},
