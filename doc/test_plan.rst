@@ -289,6 +289,37 @@ been run on every seed yet.
        per failed write-through, and kind 6 twice, once for each failed fill
        beat.
      - written
+   * - ``top_fill_race_partial``
+     - A read miss of a fresh line has its two R beats held and released by
+       the test, with 0, 2 or 9 idle cycles between them. A partial write to
+       the critical or the other half is offered at every cycle from 40
+       before to 40 after the first beat, from the reader's port or another.
+       A read of a third port races it, and three reads follow the B. Every
+       read is checked by the reference model. Every B follows the second
+       beat, the line is read from memory once and not written, and each
+       piece adds exactly one to ``HIT`` or ``MISS`` of its own partition.
+     - written
+   * - ``top_fill_race_full``
+     - As ``top_fill_race_partial`` with full-line writes, with and without
+       the allocate hint, at beat gaps of 0 and 5.
+     - written
+   * - ``top_fill_race_halves``
+     - As ``top_fill_race_partial`` with two partial writes, one to each
+       half, from two ports up to three cycles apart, at beat gaps of 0, 1
+       and 6.
+     - written
+   * - ``top_fill_race_backpressure``
+     - As ``top_fill_race_partial`` with partial and full-line writes while
+       the reader's port holds ``r_ready`` low in all or most cycles, the
+       writers' ports stall B, and W beats start late and have gaps.
+     - written
+   * - ``top_fill_race_errors``
+     - The sweep of ``top_fill_race_halves`` with one flipped bit in a half
+       of the line a few cycles after its tag turns valid, then the sweep of
+       ``top_fill_race_partial`` with SLVERR on the fill beat of one half.
+       The failed half reaches only the readers that waited on the fill,
+       every write gets OKAY, and later reads see every written byte.
+     - written
    * - ``top_errlog_latency``
      - Kinds 0, 1, 2, 3, 5, 6, 7 and 8 raised alone. ``IRQ_STATUS``,
        ``ERR_COUNT`` and the first-error record are each polled from the R
@@ -861,6 +892,15 @@ bench.
        ``slice_write_pending_b_during_lookup``
      - The counterexamples of the ordering models, as given in the
        ordering-model note
+     - written
+   * - ``slice_writes_around_fill_beats``
+     - The memory return is held and the test releases the fill's two
+       beats, 0, 1, 3 or 8 cycles apart. Writes reach the slice input at
+       every offset from 16 cycles before to 20 after the first beat: a
+       partial write to either half, one to both halves, a full-line write,
+       and two writes to the two halves from two ports. Then the same with
+       SLVERR on one half of the fill. Reads are checked exactly, and a good
+       fill leaves one memory read and no memory write of the line.
      - written
    * - ``slice_partial_write_merged_into_fill_that_returns_slverr``
      - The requirements' merged-write case at the slice
