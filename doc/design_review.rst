@@ -653,8 +653,52 @@ checks an install as if it merged written bytes because a write may merge
 into its half while the install waits. We could not tell from the notes
 which one holds, so we did not settle whether a write decided in S4 in the
 cycle that the install first reads the merge buffer can lose its bytes.
-The registered fill ready lets an install wait longer than before, and no
-test of the test plan aims at that cycle.
+The registered fill ready lets an install wait longer than before.
+
+We then settled it by test, without the RTL. The fill race tests hold the
+two R beats of a read miss and release them at cycles of their own choice,
+with 0 to 9 idle cycles between the beats. They offer writes to the line at
+every cycle from 40 before to 40 after the first beat: partial writes to
+either half, full-line writes, and pairs of partial writes to the two halves
+from two ports. Further runs add ``r_ready`` and B backpressure with late W
+beats, a flipped bit in the line 0 to 15 cycles after its tag turns valid,
+and SLVERR on the fill beat of one half. A read of another port races every
+write, three reads follow its B, and the reference model checks every read.
+``slice_writes_around_fill_beats`` does the same at the slice input, from 16
+cycles before to 20 after the first beat, with beat gaps of 0, 1, 3 and 8
+cycles.
+
+We ran ``make test-top_fill_race_partial``, the four other top-level
+targets and ``make test-slice_writes_around_fill_beats`` on seeds 1 to 3
+(1,701 top-level and 888 slice cases per seed), and every run passed:
+
+- No write lost a byte and no later read returned stale data.
+- The B of every write followed the second fill beat.
+- With a good fill, every line was read from memory once and not written
+  before the final clean.
+- Each write added one to ``HIT`` or ``MISS`` of its own partition.
+
+The ``HIT`` and ``MISS`` counts show on which side of the first fill beat
+each write reached the slice. A single write whose last W beat was accepted
+14 or more cycles before the first R beat was always counted as a miss, so
+it merged, and one accepted 7 or fewer cycles before, or later, was always
+counted as a hit, so it waited for the install. Both were seen in between,
+depending on the ports and the slice. One write of a pair was counted as a
+hit from as early as 23 cycles before. Pieces of different ports reach a
+slice in a free order, so we take this to be the other write or the racing
+read going first, and did not look further. In 28 to 37 pairs per seed of
+``top_fill_race_halves`` one write merged while the other waited.
+
+The sweeps therefore cross the point at which the MSHR closes to merging,
+one cycle at a time, and the question has no failing case at the ports on
+this revision. They cover every arrival cycle in an idle slice. Under other
+traffic the same cycle is met only by chance, in the random tests.
+
+Of the 162 bits flipped on each seed, ``ERR_COUNT[0]`` counted 142, 148 and
+150 as corrected on seeds 1 to 3. A first run with the flip at most 7
+cycles after the tag turned valid counted 27 on seed 2, presumably because
+most bits were overwritten before any read, so we widened the window to 15
+cycles.
 
 A withdrawn beat-queue offer never reaches ``w_valid``. The memory port
 takes a beat only with its own ready, and ``make io-paths-mem_port`` lists

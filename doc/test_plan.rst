@@ -315,7 +315,7 @@ been run on every seed yet.
      - written
    * - ``top_fill_race_errors``
      - The sweep of ``top_fill_race_halves`` with one flipped bit in a half
-       of the line a few cycles after its tag turns valid, then the sweep of
+       of the line 0 to 15 cycles after its tag turns valid, then the sweep of
        ``top_fill_race_partial`` with SLVERR on the fill beat of one half.
        The failed half reaches only the readers that waited on the fill,
        every write gets OKAY, and later reads see every written byte.

@@ -372,7 +372,7 @@ TOP_TEST(fill_race_errors) {
   sweep_offsets(env, flips, {0, 4}, {Shape::kBothHalves},
                 [&](Race &race) {
                   race.flip_half = int(env.rng.below(2));
-                  race.flip_delay = int(env.rng.below(8));
+                  race.flip_delay = int(env.rng.below(16));
                 });
   Log::info("fill_race_errors: ERR_COUNT[0] rose by %u during the sweep with flipped bits",
             (env.apb_read(kRegErrCount) & 0xFFFF) - corrected);
