@@ -70,14 +70,15 @@ include $(wildcard model/model.mk)
 include $(wildcard syn/syn.mk)
 include $(wildcard scripts/mutants.mk)
 include $(wildcard dv/formal/formal.mk)
-include $(wildcard dv/coverage/coverage.mk)
 include $(wildcard dv/netlist/netlist.mk)
+include $(wildcard dv/coverage/coverage.mk)
 
 # The CI command. Every check runs under the caller's job server, with the
-# top and slice benches first because the longest runs wait on them. The
-# coverage of the slice and unit benches and the proofs follow, then the
-# mutant rows of those benches and the long top-level runs.
-ci: $(TOP_BIN) lint-verilator-full elab-full $(SLICE_BIN) coverage-ci formal mutants-check mutants $(TOP_LONG) test lint elab
+# two top builds and the slice bench first because the longest runs wait on
+# them. The proofs and the mutant rows follow, then the long top-level runs.
+# Coverage is merged from the runs of make test, so it adds only its report.
+ci: $(TOP_BIN) $(TOP_COV_BIN) $(SLICE_BIN) lint-verilator-full elab-full formal mutants-check mutants $(TOP_LONG) \
+    test coverage lint elab
 
 # LINT
 # Each build is its own target, so that the four checks run side by side.

@@ -129,7 +129,10 @@ TIMEOUT_MARK = "wall-clock time-out"
 def make(work, target, log, limit, extra=(), build="build"):
     """Runs one make target in a mutant copy, its output appended to the row's log."""
     env = dict(os.environ, FAIL_FAST="1")
-    command = ["make", "--no-print-directory", "--no-keep-going", *extra, target, "BUILD=" + build]
+    # Every seed runs on the plain build of its bench, whose objects the copy
+    # shares, so the copy never builds the coverage bench of the top.
+    command = ["make", "--no-print-directory", "--no-keep-going", *extra, target, "BUILD=" + build,
+               "COV_SEEDS="]
     with open(log, "a") as handle:
         handle.write("$ " + " ".join(command) + "\n")
         handle.flush()

@@ -1,3 +1,4 @@
+#include <sys/stat.h>
 #include <unistd.h>
 
 #include <climits>
@@ -9,11 +10,15 @@
 #include "verilated_cov.h"
 
 // Names the file after the bench, the test and the seed, so that runs side by
-// side never share a file. The bench is the binary's folder under the
-// coverage build (top, slice, ctrl_full), one level above the data folder.
+// side never share a file. The bench is the binary's folder under the build
+// folder that holds the data folder, less its coverage and unit parts (top,
+// slice, ctrl_full).
 extern "C" void mxl_cov_write() {
+  // A bench run by hand, outside make, leaves no data file
   const char* env = std::getenv("MXL_COVERAGE_DIR");
-  const std::string folder = env ? env : ".";
+  if (!env) return;
+  const std::string folder = env;
+  mkdir(folder.c_str(), 0777);
 
   std::string bench = "bench";
   char path[PATH_MAX] = {};
@@ -28,6 +33,7 @@ extern "C" void mxl_cov_write() {
     } else {
       dir = dir.substr(dir.rfind('/') + 1);
     }
+    if (dir.compare(0, 9, "coverage/") == 0) dir = dir.substr(9);
     if (dir.compare(0, 5, "unit/") == 0) dir = dir.substr(5);
     for (char& letter : dir) {
       if (letter == '/') letter = '_';

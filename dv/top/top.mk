@@ -3,6 +3,8 @@
 TOP_TB      := dv/top
 TOP_DIR     := $(BUILD)/top
 TOP_BIN     := $(TOP_DIR)/Vmxl_tb
+TOP_COV_DIR := $(BUILD)/coverage/top
+TOP_COV_BIN := $(TOP_COV_DIR)/Vmxl_tb
 TOP_KNOWN   := $(TOP_TB)/known_failures.txt
 TOP_SEEDS   := 1 2 3
 TOP_RUN     := sh $(TOP_TB)/run_test.sh
@@ -56,10 +58,16 @@ TOP_TESTS += $(addprefix top_,$(TOP_CHECKS) $(TOP_MEASURES))
 
 .PHONY: $(addprefix test-top_,$(TOP_CHECKS) $(TOP_MEASURES)) top-harness
 
-$(TOP_BIN): $(shell sed -n 's/^\([^+].*\.sv\)$$/\1/p' $(FULL_F) 2>/dev/null) $(TOP_MODELS) $(TOP_BINDS) $(TOP_SV) \
-            $(TOP_CPP) $(TOP_HDR)
-	mkdir -p $(TOP_DIR)
-	$(VERILATOR) $(VFLAGS_TB) $(TOP_DIR) --top-module mxl_tb $(TOP_CFLAGS) \
+TOP_SRC := $(shell sed -n 's/^\([^+].*\.sv\)$$/\1/p' $(FULL_F) 2>/dev/null) $(TOP_MODELS) $(TOP_BINDS) $(TOP_SV) \
+           $(TOP_CPP) $(TOP_HDR)
+
+# Two builds of one bench. The runs of the seeds in COV_SEEDS take the build
+# with coverage counters, which is about 1.7 times slower, and the other seeds
+# and the mutant copies take the plain build.
+$(TOP_BIN): VFLAGS_TB := $(VFLAGS_PLAIN)
+$(TOP_BIN) $(TOP_COV_BIN): $(TOP_SRC)
+	mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS_TB) $(@D) --top-module mxl_tb $(TOP_CFLAGS) \
 	  -f $(FULL_F) $(TOP_MODELS) $(TOP_BINDS) $(TOP_SV) $(TOP_CPP) -o Vmxl_tb
 
 # Every top-level test, and any group of them, runs on the one bench. These
@@ -71,16 +79,21 @@ $(addprefix bench-top_,$(TOP_CHECKS) $(TOP_MEASURES) maint_all): $(TOP_BIN)
 # Checks run on every seed of TOP_SEEDS from random initial state. Each seed
 # is a job of its own, so that the seeds of a long test run side by side.
 TOP_SEED_RUNS := $(foreach test,$(TOP_CHECKS),$(addprefix seed-top_$(test).,$(TOP_SEEDS)))
+TOP_COV_RUNS  := $(foreach test,$(TOP_CHECKS),$(addprefix seed-top_$(test).,$(filter $(COV_SEEDS),$(TOP_SEEDS))))
 .PHONY: $(TOP_SEED_RUNS)
 
-$(TOP_SEED_RUNS): seed-top_%: $(TOP_BIN)
+$(TOP_COV_RUNS): seed-top_%: $(TOP_COV_BIN)
+	$(TOP_RUN) $(TOP_COV_BIN) $(basename $*) $(subst .,,$(suffix $*)) $(TOP_KNOWN) $(TOP_DIR)/logs
+
+$(filter-out $(TOP_COV_RUNS),$(TOP_SEED_RUNS)): seed-top_%: $(TOP_BIN)
 	$(TOP_RUN) $(TOP_BIN) $(basename $*) $(subst .,,$(suffix $*)) $(TOP_KNOWN) $(TOP_DIR)/logs
 
 $(addprefix test-top_,$(TOP_CHECKS)): test-top_%: $(addprefix seed-top_%.,$(TOP_SEEDS))
 
 # Measurements run once and print their figures against the targets
-$(addprefix test-top_,$(TOP_MEASURES)): test-top_%: $(TOP_BIN)
-	$(TOP_RUN) $(TOP_BIN) $* 1 $(TOP_KNOWN) $(TOP_DIR)/logs measure
+TOP_MEASURE_BIN := $(if $(filter 1,$(COV_SEEDS)),$(TOP_COV_BIN),$(TOP_BIN))
+$(addprefix test-top_,$(TOP_MEASURES)): test-top_%: $(TOP_MEASURE_BIN)
+	$(TOP_RUN) $(TOP_MEASURE_BIN) $* 1 $(TOP_KNOWN) $(TOP_DIR)/logs measure
 
 # Runs of a minute or more, which the CI command starts ahead of the others
 TOP_LONG := $(addprefix seed-top_duel_fitting_stream.,$(TOP_SEEDS)) \
