@@ -1256,20 +1256,29 @@ each is sampled.
 Coverage
 --------
 
-``make coverage`` builds every bench a second time, into ``build/coverage``,
-with Verilator's line and branch counters (``--coverage-line``) and the cover
-properties of ``dv/coverage`` (``--coverage-user``). It runs on seed 1 the
-top-level list of ``make test`` with the measurements, the slice tests with
-the extra seeds that their list keeps, the control tests of the full build,
-and the unit benches ``secded``, ``fifo``, ``skid``, ``arb``, ``rst_sync``,
-``ram``, ``ram_tiled``, ``excl``, ``burst_split``, ``ingress``, ``mem_port``,
-``prefetch``, ``rob`` and ``xbar`` on their own seeds. The sub-make takes its
-jobs from the caller's job server, or two without one (``COV_JOBS``).
-``make ci`` runs the part without the top bench, as the figures below say.
+The benches that coverage measures are built with Verilator's line and
+branch counters (``--coverage-line``) and the cover properties of
+``dv/coverage`` (``--coverage-user``), and their runs in ``make test`` write
+the coverage data. ``make coverage`` therefore needs no build or run of its
+own. It makes the tests that it measures, which ``make test`` has already
+made in CI, and merges the data of seed 1 of each: the top-level list of
+``make test`` with the measurements, the slice tests with the extra seeds
+that their list keeps, the control tests of the full build, and the unit
+benches ``secded``, ``fifo``, ``skid``, ``arb``, ``rst_sync``, ``ram``,
+``ram_tiled``, ``excl``, ``burst_split``, ``ingress``, ``mem_port``,
+``prefetch``, ``rob`` and ``xbar`` on their own seeds.
 
-Every run writes one data file, named after the bench, the test and the seed.
-The top and slice benches write it from the model's ``final``, and the unit
-benches when their harness finishes. The files are merged with
+The top bench is built twice. Its runs with the counters take about 2.6
+times as long as without them, so only the seeds in ``COV_SEEDS`` (seed 1)
+and the measurements run on the coverage build (``build/coverage/top``), and
+seeds 2 and 3 run on the plain build (``build/top``). The mutant copies use
+the plain build with ``COV_SEEDS`` empty. Every other measured bench has one
+build, with the counters.
+
+Every run writes one data file into ``build/dat``, named after the bench, the
+test and the seed. The top and slice benches write it from the model's
+``final``, and the unit benches when their harness finishes. A bench run by
+hand outside make writes none. The files are merged with
 ``verilator_coverage``, and ``dv/coverage/cov_report.py`` writes
 ``build/coverage/report.txt``: lines and branches per unit and per file, the
 files under 90%, the count of every event of every cover point, and the
@@ -1281,12 +1290,13 @@ of an ``if`` or ``case``. A continuous assignment has no point, and toggle
 and expression points are not built, because they would multiply the size of
 the top model. A module written only with assignments is therefore not
 counted, and the report lists it by name under "not counted". The layout
-variants of the unit benches and ``slice_smoke`` are not run, because the
+variants of the unit benches and ``slice_smoke`` are not merged, because the
 first measure the layout build and the second has no checks that the slice
-tests lack.
+tests lack. The layout slice and control benches, ``slice_smoke`` and the
+harness double are built without counters.
 
-The coverage build differs from the test build in three ways, none of which
-changes a cycle of the model:
+A bench with counters differs from a plain build in three ways, none of
+which changes a cycle of the model:
 
 - The slow path is compiled at ``-O0`` and split into functions of at most
   4,000 statements. At ``-O1`` gcc did not finish the two functions that
@@ -1331,107 +1341,83 @@ a note:
   once each, and a walk pass that finds its line in an MSHR or a way
   reserved by one.
 
-CI runs ``make coverage-ci``, which is ``make coverage`` without the top
-bench (``COV_TOP=``). The top bench's coverage build alone takes about 31
-CPU-minutes, more than the 25 that the CI time budget leaves for coverage,
-so the whole-RTL figure is taken by ``make coverage`` outside CI. Without
-the top bench, the report lists as not measured the two files that only the
-top bench elaborates (``mxl_top.sv`` and ``mxl_maint.sv``) and these cover
-points, and checks everything else as above:
+CI runs ``make coverage`` with the top bench. Because the runs are those of
+``make test``, coverage adds to CI the coverage build of the top bench, the
+slower seed-1 runs of that bench, and the slower runs of the slice, control
+and unit benches, whose plain builds are gone. ``make coverage TOP_SEEDS=1
+SEEDS=1`` makes only the runs that the report merges.
 
-- ``cp_maint_each_scope`` and ``cp_pwr_down``, because only the top bench
-  has a maintenance engine;
-- ``cp_txn_limit`` and ``cp_xbar_aged``, because no unit bench reaches 64
-  outstanding bursts or an aged crossbar grant;
-- ``cp_same_set_interlock`` and ``cp_replay_full``, because the slice bench
-  never holds a request in S0 for either reason, although
-  ``stress_replay_full`` is meant to.
-
-CPU time of each step, measured with ``/usr/bin/time`` on a machine shared
-with other jobs (load about 35 on eight cores):
+CPU time of the steps that changed, measured with ``/usr/bin/time`` around
+each recipe at ``-j2`` on a clean clone with an empty object cache, on a
+machine shared with other jobs (load about 27 on eight cores):
 
 .. list-table::
    :header-rows: 1
-   :widths: 60 20 20
+   :widths: 46 22 16 16
 
    * - Step
      - CPU time
-     - In CI
+     - Before
+     - Now
+   * - Plain build of the top bench
+     - 30.9 min
+     - in CI
+     - in CI
    * - Coverage build of the top bench
-     - 31.2 min
-     - no
-   * - Coverage build of the slice bench
-     - 3.8 min
-     - yes
-   * - Coverage builds of the unit benches and the control bench
-     - 13.1 min
-     - yes
-   * - Slice runs (54) and unit runs (40)
-     - 2.2 min
-     - yes
-   * - Top-level runs
-     - 38.0 min for 63 of the 105 runs and those under way when stopped
-     - no
+     - 32.0 min
+     - outside CI
+     - in CI
+   * - Plain build of the slice bench
+     - 2.7 min
+     - in CI
+     - gone
+   * - Slice bench with counters
+     - 3.9 min
+     - in CI
+     - in CI
+   * - Plain builds of the unit and control benches (20)
+     - 8.6 min
+     - in CI
+     - gone, but for the layout control bench
+   * - Unit benches and the full control bench with counters
+     - 13.1 min (load 35)
+     - in CI
+     - in CI
+   * - Slice runs, every seed, plain
+     - 2.8 min
+     - in CI
+     - with counters, about 1.7 times
+   * - Top-level run, plain, seed 1 of the first ten checks
+     - 32 s each on average (12 to 75 s)
+     - every seed
+     - seeds 2 and 3
+   * - Maintenance mutant's top bench in its copy, from the cache
+     - 2.3 min (M35)
+     - in CI
+     - in CI
 
-The CI part therefore costs about 19 CPU-minutes. ``make coverage-ci`` gave
-these figures on the revision that added it:
+Runs with counters take longer than plain runs, about 1.7 times on the
+slice bench (two tests, 8.7 s against 5.0 s and 7.2 s against 4.2 s) and
+about 2.6 times on the top bench (seed 1 of ``smoke``, ``single_miss``,
+``bursts`` and ``wrap_midline``, 203 s against 78 s). The top-level runs
+dominate the CI time, 124 checks on three seeds at tens of CPU-seconds each,
+so they, not the builds or the mutant copies, decide whether CI fits two
+cores, and the seed-1 runs with counters make CI heavier than it was with
+``make coverage-ci``. The first clean two-core run of ``bash .ci/run`` was
+stopped at the deadline after the two top builds, the slice bench, lint and
+elab, so the runs, the mutant rows, the proofs and the report were not timed
+in it.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 20 40 40
-
-   * - Unit
-     - Lines
-     - Branches
-   * - common
-     - 66 of 66 (100%)
-     - 70 of 70 (100%)
-   * - ctrl
-     - 276 of 276 (100%)
-     - 103 of 104 (99.0%)
-   * - excl
-     - 32 of 32 (100%)
-     - 20 of 20 (100%)
-   * - ingress
-     - 200 of 200 (100%)
-     - 153 of 154 (99.4%)
-   * - mem
-     - 63 of 63 (100%)
-     - 26 of 26 (100%)
-   * - prefetch
-     - 68 of 68 (100%)
-     - 48 of 48 (100%)
-   * - slice
-     - 1,080 of 1,111 (97.2%)
-     - 624 of 660 (94.5%)
-   * - xbar
-     - 15 of 15 (100%)
-     - 32 of 32 (100%)
-   * - Total
-     - 1,800 of 1,831 (98.3%)
-     - 1,076 of 1,114 (96.6%)
-
-All 94 runs left data and every cover point that the CI part measures was
-hit, ``cp_victim_after_write`` 40 times. Three files are under 90%:
-``mxl_slice_walk.sv`` (39.6% of lines, 47.2% of branches),
-``mxl_slice_walk_decide.sv`` (57.1% of branches) and ``mxl_slice_pipe.sv``
-(84.2% of branches). The slice bench drives no maintenance walk, which the
-top bench's maintenance tests drive.
-
-``make coverage`` has not been run to its end. Its top-level runs were
-stopped after 63 of the 105 had passed (32.5 minutes on a loaded machine),
-and the report was written from those runs with the 94 runs of the CI part
-(``make coverage-report COV_TOP=`` with the 63 names). That gave 1,904 of
-1,904 lines (100%) and 1,142 of 1,148 branches (99.5%), with no file under
-90%. The lowest files were ``mxl_maint.sv`` (93.3% of branches),
-``mxl_data_hazard.sv`` (91.7%), ``mxl_ecc_retry.sv`` (92.9%),
-``mxl_ctrl_regs.sv`` (94.4%) and ``mxl_slice_walk.sv`` (97.2%). Every cover
-point was hit except ``cp_maint_each_scope``, whose events
-``clean_invalidate_all``, ``clean_invalidate_partition``, ``clean_set_way``,
-``invalidate_all``, ``invalidate_line``, ``invalidate_partition`` and
-``invalidate_set_way`` were not seen in those 63 runs. The runs not made
-include ``maint_invalidate`` and most other maintenance tests, the long runs
-and the measurements, so the target stays unmet until a whole run is made.
+``make coverage`` with the top bench has not yet been run to its end, so no
+whole-RTL figure is recorded. Two earlier runs give partial figures. Before
+the top bench joined, ``make coverage-ci`` on revision e166b65 gave 98.1% of
+lines (1,949 of 1,987) and 97.2% of branches (1,272 of 1,308) over the slice
+and unit benches, with ``mxl_slice_walk.sv``, ``mxl_slice_walk_decide.sv``
+and ``mxl_nru.sv`` under 90% because the slice bench drives no walk. A run of
+63 of the then 105 top-level tests, merged with the slice and unit runs on an
+earlier revision, gave 1,904 of 1,904 lines and 1,142 of 1,148 branches, with
+no file under 90% and every cover point hit except seven events of
+``cp_maint_each_scope``, whose maintenance tests were among those not run.
 
 Other runs
 ----------

@@ -58,9 +58,9 @@ Each register's build state is given in `doc/interface.rst`.
 
 | command | what it does |
 |---|---|
-| `make ci` | the test command: `lint`, `test`, `elab`, `coverage-ci`, `formal`, `mutants-check` and `mutants`, run side by side under one job server |
+| `make ci` | the test command: `lint`, `test`, `elab`, `coverage`, `formal`, `mutants-check` and `mutants`, run side by side under one job server |
 | `make lint` | Verilator `-Wall` and slang on the full and the layout builds |
-| `make test` | unit, slice and top-level tests on fixed seeds, with the target measurements |
+| `make test` | unit, slice and top-level tests on fixed seeds, with the target measurements; the measured benches carry coverage counters, and the runs leave their data in `build/dat` |
 | `make elab` | Yosys reads each build and fails on latches, loops, undriven or multiply driven nets |
 | `make mutants` | runs the mutant table, `dv/mutants/mutants.tsv` (deliberate test bugs applied to copies); each row builds its bench in a copy and runs its test to the first failure, and `-jN` runs rows in parallel |
 | `make model` | Murphi ordering models of the slice (rumur; outside CI, about 9 minutes) |
@@ -74,8 +74,7 @@ Each register's build state is given in `doc/interface.rst`.
 | `make netlist-sim` | the layout build's synthesized netlist in Icarus from unknown state, through one top-level test (outside CI; synthesizes first when the netlist is missing or older than the RTL); `make test-netlist_tb_rtl` runs the same testbench on the RTL in Verilator |
 | `make formal` | every SymbiYosys proof in `dv/formal`, one `make formal-NAME` each (in CI) |
 | `make mutants-check` | fails when a mutant row's old text is not on its recorded file and line |
-| `make coverage` | line, branch and cover-point coverage of the top, slice and unit benches, merged, against 90% (outside CI; the top bench's coverage build alone is about 31 CPU-minutes) |
-| `make coverage-ci` | the same without the top bench, in CI; the files and cover points that only the top bench reaches are listed as not measured |
+| `make coverage` | line, branch and cover-point coverage of the top, slice and unit benches against 90%, merged from seed 1 of the `make test` runs that it measures (in CI) |
 
 `bash .ci/run` installs what the checks use (ccache among them) and runs `make ci`
 with one job per core. Sources are
@@ -118,10 +117,10 @@ target is also in the known-issues list.
 | Control hard block at layout sizes | as above | routed with 0 DRC, then stopped at the power connectivity check (its register-file macro was not on the block grid, fixed in `syn/block_pdn.tcl` and not run again); no sign-off figures | `make pnr-ctrl` |
 | The other eleven hard blocks and the top | as above | not run | `make pnr`, `make pnr-top` |
 | Layout netlist, one top-level test from unknown state in Icarus | passes, every control output known after reset | passes: 1,182 cycles, 174 bursts, 199 R beats and 79 B checked, control outputs known in every cycle | `make netlist-sim` |
-| Line and branch coverage of the slice and unit benches | 90% each, every cover point hit | 98.1% of lines (1,949 of 1,987) and 97.2% of branches (1,272 of 1,308), every cover point it reaches hit; `mxl_slice_walk.sv`, `mxl_slice_walk_decide.sv` and `mxl_nru.sv` are under 90% alone | `make coverage-ci` |
-| Line and branch coverage of the whole RTL with the top bench | 90% each, every cover point hit | not run to its end; a run on revision 192a974 stopped without a report (see the known issues) | `make coverage` |
-| CI run on a clean clone, eight cores | aim at 30 minutes | 33 min 31 s on revision e1e527e, every check passing (240 CPU-minutes) | `bash .ci/run` |
-| CI run on a clean clone, two cores | under 80 minutes | not timed; at 240 CPU-minutes it would take about two hours (missed, see the known issues) | `taskset -c 0,1 bash .ci/run` |
+| Line and branch coverage of the slice and unit benches | 90% each, every cover point hit | 98.1% of lines (1,949 of 1,987) and 97.2% of branches (1,272 of 1,308) on revision e166b65, every cover point it reaches hit; `mxl_slice_walk.sv`, `mxl_slice_walk_decide.sv` and `mxl_nru.sv` are under 90% alone | `make coverage-ci`, now part of `make coverage` |
+| Line and branch coverage of the whole RTL with the top bench | 90% each, every cover point hit | not run to its end on this revision (see the known issues) | `make coverage` |
+| CI run on a clean clone, eight cores | aim at 30 minutes | 33 min 31 s on revision e1e527e with `make coverage-ci`, every check passing (240 CPU-minutes); not run with `make coverage` | `bash .ci/run` |
+| CI run on a clean clone, two cores | under 80 minutes | not measured: the run of this revision on two cores was stopped at the deadline after 95 minutes, on a machine at a load of about 27, with the two top builds (30.9 and 32.0 CPU-minutes) and lint done (missed, see the known issues) | `taskset -c 6,7 bash .ci/run` |
 
 The synthesis figures are from OpenROAD-flow-scripts on ASAP7 before
 placement, with 500 ps input and output budgets on every port of a unit
@@ -162,13 +161,13 @@ with separate minimum and maximum delays on every port and the clock at
 - At layout sizes, the slice tests `replay_full_behind_ecc_retry` and `wbb_freed_at_w_accept` fail since the counts were cut (the first needs more read tags than a layout port has), and `victim_read_after_partial_write`, `write_pending_b_during_lookup`, `error_flood` and `error_log_two_bad_tags` fail with any layout counts, the last because it uses sets past 64. None of them is in the layout test list; all pass at full size.
 - The harness checks the exact strobes of a write-through only in directed tests, and its random memory errors fail whole bursts, never one beat.
 - The hardware does not check that the block is empty when the hash mode changes; the specification leaves that to software.
-- `make coverage` (the whole RTL with the top bench) has not been run to its end. A run on revision 192a974 under a load of about 30 on eight cores built the top bench in 73 minutes, and two top runs then hit the 1,800 s wall-clock limit, so it gave no figure. CI runs `make coverage-ci`, which measures neither `mxl_top.sv` and `mxl_maint.sv` nor six cover points (`cp_maint_each_scope`, `cp_pwr_down`, `cp_txn_limit`, `cp_xbar_aged`, `cp_same_set_interlock`, `cp_replay_full`), and in which `mxl_slice_walk.sv` (40.7% of lines), `mxl_slice_walk_decide.sv` and `mxl_nru.sv` (branches) are under 90%, because the slice bench drives no walk. Until this revision the points `cp_same_set_interlock` and `cp_replay_full` read a signal that the slice's source unit does not have, so earlier reports of them were void. The one-entry input skid is elaborated only by the layout build and is not measured.
+- `make coverage` (the whole RTL with the top bench) now runs in `make ci` and takes its data from the runs of `make test`, but it has not been run to its end on this revision, so there is no whole-RTL figure. Until it is, `mxl_top.sv`, `mxl_maint.sv` and six cover points (`cp_maint_each_scope`, `cp_pwr_down`, `cp_txn_limit`, `cp_xbar_aged`, `cp_same_set_interlock`, `cp_replay_full`) have no measured figure, and the slice and unit benches alone left `mxl_slice_walk.sv` (40.7% of lines), `mxl_slice_walk_decide.sv` and `mxl_nru.sv` (branches) under 90%, because the slice bench drives no walk. The one-entry input skid is elaborated only by the layout build and is not measured.
 - Continuous-assignment-only files (`mxl_ram_1r1w_macro`, `mxl_ram_sp_macro`, `mxl_rst_sync`, `mxl_secded_enc`, `mxl_slice`, `mxl_slice_data`) are not counted by the coverage report, because toggle and expression coverage are not built.
 - The maintenance, trim and way-disable top tests (apart from `top_maint_range_large` and `top_trim_shrink`), the two write-acknowledgement floods and `top_write_starvation` run the same traffic on every seed. The other directed top tests draw ports, IDs, slices, sets, offsets and flipped bits from the seed, and the `perf_*` measurements keep fixed traffic.
 - The layout netlist runs in Icarus from unknown flop state, but the macro models start with random contents. The same testbench runs on the RTL in Verilator (`make test-netlist_tb_rtl`), because Icarus cannot read the package's named assignment patterns.
 - The specification's port-to-slice response rate (two responses per five cycles for one pair) was measured before the port-end queue bypass and not again.
 - The write-data slot check in the slice (`WdataPortLines` against the request buffers between the ingress and S0) is met exactly at the layout build's 8 lines, which is why its slices keep the one-entry skid. The full build's input queue of eight takes 15 of its 16 lines.
-- The CI run used 240 CPU-minutes on eight cores, so on two cores it would take about two hours, over the 80-minute budget. The top tests, the four maintenance mutants that each build the top bench, and the slice bench builds take most of it.
+- The CI run is over its two-core budget. The eight-core run with `make coverage-ci` used 240 CPU-minutes, about two hours on two cores. `make coverage` with the top bench adds the top bench's coverage build (32.0 CPU-minutes on a clean clone) and runs seed 1 of every top-level check on it at about 2.6 times the plain run time, while it removes the second builds and runs of the slice, control and unit benches. The top-level runs take most of the time (124 checks on three seeds, 32 CPU-seconds each on average for the first ten plain). A maintenance mutant's top bench costs 2.3 CPU-minutes, because its copy reuses the cached objects. The two-core run of this revision was stopped at the deadline (see the results table).
 - A clean clone holds about 9 GB of builds and mutant copies after the CI run, and a full disk shows up as mutant rows that do not build.
 - The idle read hit measures 14 cycles at best and 16 at worst (`make test-top_perf_latency`), so it meets its 16 cycles with no margin. With the prefetcher off every read takes 14. A read that meets prefetches of its own stream waits behind them, and with the ingress's prefetch register a demand request can wait three cycles behind prefetches where the specification allows two (review case H5).
 - The slice's input queue has no aging. A head that gives way to younger requests of other sets and ports can be passed again whenever its set is held, and the formal progress bound (13 cycles, `make formal-slice_inq`) holds only when a set is held for at most two cycles at a time. With one quiet cycle between holds the proof finds a request waiting 29 cycles.
