@@ -1268,7 +1268,7 @@ benches ``secded``, ``fifo``, ``skid``, ``arb``, ``rst_sync``, ``ram``,
 ``ram_tiled``, ``excl``, ``burst_split``, ``ingress``, ``mem_port``,
 ``prefetch``, ``rob`` and ``xbar`` on their own seeds.
 
-The top bench is built twice. Its runs with the counters take about 2.6
+The top bench is built twice. Its runs with the counters take about 1.8
 times as long as without them, so only the seeds in ``COV_SEEDS`` (seed 1)
 and the measurements run on the coverage build (``build/coverage/top``), and
 seeds 2 and 3 run on the plain build (``build/top``). The mutant copies use
@@ -1348,7 +1348,7 @@ and unit benches, whose plain builds are gone. ``make coverage TOP_SEEDS=1
 SEEDS=1`` makes only the runs that the report merges.
 
 CPU time of the steps that changed, measured with ``/usr/bin/time`` around
-each recipe at ``-j2`` on a clean clone with an empty object cache, on a
+each recipe at ``-j1`` or ``-j2`` on a clean clone with an empty object cache, on a
 machine shared with other jobs (load about 27 on eight cores):
 
 .. list-table::
@@ -1398,8 +1398,10 @@ machine shared with other jobs (load about 27 on eight cores):
 
 Runs with counters take longer than plain runs, about 1.7 times on the
 slice bench (two tests, 8.7 s against 5.0 s and 7.2 s against 4.2 s) and
-about 2.6 times on the top bench (seed 1 of ``smoke``, ``single_miss``,
-``bursts`` and ``wrap_midline``, 203 s against 78 s). The top-level runs
+about 1.8 times on the top bench (seed 1 of the first ten checks, 574 s
+against 320 s). A short top-level run pays a start-up cost of about 20 s
+with counters, so ``smoke`` takes 2.8 times as long and ``collide`` 1.4
+times. The top-level runs
 dominate the CI time, 124 checks on three seeds at tens of CPU-seconds each,
 so they, not the builds or the mutant copies, decide whether CI fits two
 cores, and the seed-1 runs with counters make CI heavier than it was with

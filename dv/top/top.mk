@@ -62,7 +62,7 @@ TOP_SRC := $(shell sed -n 's/^\([^+].*\.sv\)$$/\1/p' $(FULL_F) 2>/dev/null) $(TO
            $(TOP_CPP) $(TOP_HDR)
 
 # Two builds of one bench. The runs of the seeds in COV_SEEDS take the build
-# with coverage counters, which is about 2.6 times slower, and the other seeds
+# with coverage counters, which is about 1.8 times slower, and the other seeds
 # and the mutant copies take the plain build.
 $(TOP_BIN): VFLAGS_TB := $(VFLAGS_PLAIN)
 $(TOP_BIN) $(TOP_COV_BIN): $(TOP_SRC)

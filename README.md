@@ -120,7 +120,7 @@ target is also in the known-issues list.
 | Line and branch coverage of the slice and unit benches | 90% each, every cover point hit | 98.1% of lines (1,949 of 1,987) and 97.2% of branches (1,272 of 1,308) on revision e166b65, every cover point it reaches hit; `mxl_slice_walk.sv`, `mxl_slice_walk_decide.sv` and `mxl_nru.sv` are under 90% alone | `make coverage-ci`, now part of `make coverage` |
 | Line and branch coverage of the whole RTL with the top bench | 90% each, every cover point hit | not run to its end on this revision (see the known issues) | `make coverage` |
 | CI run on a clean clone, eight cores | aim at 30 minutes | 33 min 31 s on revision e1e527e with `make coverage-ci`, every check passing (240 CPU-minutes); not run with `make coverage` | `bash .ci/run` |
-| CI run on a clean clone, two cores | under 80 minutes | not measured: the run of this revision on two cores was stopped at the deadline after 95 minutes, on a machine at a load of about 27, with the two top builds (30.9 and 32.0 CPU-minutes) and lint done (missed, see the known issues) | `taskset -c 6,7 bash .ci/run` |
+| CI run on a clean clone, two cores | under 80 minutes | not measured: the run of this revision on two cores was stopped at the deadline after 95 minutes, on a machine at a load of about 27, with the two top builds (30.9 and 32.0 CPU-minutes), the slice bench, lint, elab and part of the proofs done (missed, see the known issues) | `taskset -c 6,7 bash .ci/run` |
 
 The synthesis figures are from OpenROAD-flow-scripts on ASAP7 before
 placement, with 500 ps input and output budgets on every port of a unit
@@ -167,7 +167,7 @@ with separate minimum and maximum delays on every port and the clock at
 - The layout netlist runs in Icarus from unknown flop state, but the macro models start with random contents. The same testbench runs on the RTL in Verilator (`make test-netlist_tb_rtl`), because Icarus cannot read the package's named assignment patterns.
 - The specification's port-to-slice response rate (two responses per five cycles for one pair) was measured before the port-end queue bypass and not again.
 - The write-data slot check in the slice (`WdataPortLines` against the request buffers between the ingress and S0) is met exactly at the layout build's 8 lines, which is why its slices keep the one-entry skid. The full build's input queue of eight takes 15 of its 16 lines.
-- The CI run is over its two-core budget. The eight-core run with `make coverage-ci` used 240 CPU-minutes, about two hours on two cores. `make coverage` with the top bench adds the top bench's coverage build (32.0 CPU-minutes on a clean clone) and runs seed 1 of every top-level check on it at about 2.6 times the plain run time, while it removes the second builds and runs of the slice, control and unit benches. The top-level runs take most of the time (124 checks on three seeds, 32 CPU-seconds each on average for the first ten plain). A maintenance mutant's top bench costs 2.3 CPU-minutes, because its copy reuses the cached objects. The two-core run of this revision was stopped at the deadline (see the results table).
+- The CI run is over its two-core budget. The eight-core run with `make coverage-ci` used 240 CPU-minutes, about two hours on two cores. `make coverage` with the top bench adds the top bench's coverage build (32.0 CPU-minutes on a clean clone) and runs seed 1 of every top-level check on it at about 1.8 times the plain run time, while it removes the second builds and runs of the slice, control and unit benches. The top-level runs take most of the time (124 checks on three seeds, 32 CPU-seconds each on average for the first ten plain). A maintenance mutant's top bench costs 2.3 CPU-minutes, because its copy reuses the cached objects. The two-core run of this revision was stopped at the deadline (see the results table).
 - A clean clone holds about 9 GB of builds and mutant copies after the CI run, and a full disk shows up as mutant rows that do not build.
 - The idle read hit measures 14 cycles at best and 16 at worst (`make test-top_perf_latency`), so it meets its 16 cycles with no margin. With the prefetcher off every read takes 14. A read that meets prefetches of its own stream waits behind them, and with the ingress's prefetch register a demand request can wait three cycles behind prefetches where the specification allows two (review case H5).
 - The slice's input queue has no aging. A head that gives way to younger requests of other sets and ports can be passed again whenever its set is held, and the formal progress bound (13 cycles, `make formal-slice_inq`) holds only when a set is held for at most two cycles at a time. With one quiet cycle between holds the proof finds a request waiting 29 cycles.
