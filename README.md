@@ -120,7 +120,7 @@ target is also in the known-issues list.
 | Line and branch coverage of the slice and unit benches | 90% each, every cover point hit | 98.1% of lines (1,949 of 1,987) and 97.2% of branches (1,272 of 1,308) on revision e166b65, every cover point it reaches hit; `mxl_slice_walk.sv`, `mxl_slice_walk_decide.sv` and `mxl_nru.sv` are under 90% alone | `make coverage-ci`, now part of `make coverage` |
 | Line and branch coverage of the whole RTL with the top bench | 90% each, every cover point hit | not run to its end on this revision (see the known issues) | `make coverage` |
 | CI run on a clean clone, eight cores | aim at 30 minutes | 33 min 31 s on revision e1e527e with `make coverage-ci`, every check passing (240 CPU-minutes); not run with `make coverage` | `bash .ci/run` |
-| CI run on a clean clone, two cores | under 80 minutes | not measured: the run of this revision on two cores was stopped at the deadline after 95 minutes, on a machine at a load of about 27, with the two top builds (30.9 and 32.0 CPU-minutes), the slice bench, lint, elab and part of the proofs done (missed, see the known issues) | `taskset -c 6,7 bash .ci/run` |
+| CI run on a clean clone, two cores | under 80 minutes | not measured: the run of this revision on two cores was stopped at the deadline after 91 minutes, on a machine at a load of about 27, with the two top builds (30.9 and 32.0 CPU-minutes), the slice bench, lint, elab and part of the proofs done (missed, see the known issues) | `taskset -c 6,7 bash .ci/run` |
 
 The synthesis figures are from OpenROAD-flow-scripts on ASAP7 before
 placement, with 500 ps input and output budgets on every port of a unit
