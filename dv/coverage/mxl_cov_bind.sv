@@ -66,7 +66,7 @@ bind mxl_slice_source mxl_cov_events u_cov_events (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
     .event_i('{
-        same_set_interlock: head_valid_i && s0_open && !older_ok && fresh_room && set_busy(query_set_o[1]),
+        same_set_interlock: head_valid_i && s0_open && !older_ok && fresh_room && set_busy(ecc_query_set_o[1]),
         replay_full: head_valid_i && s0_open && !older_ok && !fresh_room,
         default: 1'b0
     })

@@ -6,33 +6,33 @@ module mxl_data_queue #(
     localparam int unsigned WayW = $clog2(Cfg.NumWays),
     localparam int unsigned QueueDepth = mxl_slice_pkg::OpQueueDepth,
     localparam int unsigned RoomW = $clog2(QueueDepth + 1),
-    localparam int unsigned OpIdW = mxl_slice_pkg::OpIdW
+    localparam int unsigned OpIdW = mxl_slice_pkg::OpIdW,
+    localparam int unsigned GroupNum = mxl_slice_pkg::QueryGroups
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
+    input  logic                clk_i,
+    input  logic                rst_ni,
     // BOOKING
-    input  logic                       op_valid_i,
-    input  op_t                        op_i,
-    output logic [RoomW-1:0]           op_room_o,
+    input  logic                op_valid_i,
+    input  op_t                 op_i,
+    output logic [   RoomW-1:0] op_room_o,
     // HEAD AND THE OP BEHIND IT
-    output logic                       head_valid_o,
-    output logic                       head_bypass_o,       // head is the booking of this cycle
-    output op_t                        head_op_o,
-    output logic [OpIdW-1:0]           head_id_o,
-    input  logic                       head_take_i,
-    input  logic                       second_take_i,       // finished, leaves with the head
-    output logic                       pop_o,
-    output logic                       second_valid_o,
-    output op_t                        second_op_o,
-    output logic [OpIdW-1:0]           second_id_o,
+    output logic                head_valid_o,
+    output logic                head_bypass_o,       // head is the booking of this cycle
+    output op_t                 head_op_o,
+    output logic [   OpIdW-1:0] head_id_o,
+    input  logic                head_take_i,
+    input  logic                second_take_i,       // finished, leaves with the head
+    output logic                pop_o,
+    output logic                second_valid_o,
+    output op_t                 second_op_o,
+    output logic [   OpIdW-1:0] second_id_o,
     // SEARCHES
-    input  logic [      1:0][SetW-1:0] query_set_i,
-    output logic [      1:0]           query_hit_o,
-    output logic [      1:0]           query_all_o,
-    input  logic [ SetW-1:0]           fill_set_i,
-    input  logic [ WayW-1:0]           fill_way_i,
-    output logic                       fill_conflict_o,
-    output logic                       fill_any_conflict_o  // on any set and way
+    output logic [GroupNum-1:0] query_hit_o,         // registered, by query group
+    output logic [GroupNum-1:0] query_all_o,
+    input  logic [    SetW-1:0] fill_set_i,
+    input  logic [    WayW-1:0] fill_way_i,
+    output logic                fill_conflict_o,
+    output logic                fill_any_conflict_o  // on any set and way
 );
 
   import mxl_slice_pkg::*;
@@ -122,27 +122,55 @@ module mxl_data_queue #(
     return kind == OpWrite && !dirty && (halves & ~full) != '0;
   endfunction
 
+  function automatic logic holds_writes(op_e kind);
+    return kind == OpRead || kind == OpScrub;
+  endfunction
+
+  logic [GroupNum-1:0] queued_hit;
+  logic [GroupNum-1:0] queued_all;
+  logic [GroupNum-1:0] query_hit_q;
+  logic [GroupNum-1:0] query_all_q;
+
   always_comb begin
-    for (int unsigned port = 0; port < 2; port++) begin
-      query_hit_o[port] = 1'b0;
-      query_all_o[port] = 1'b0;
-      for (int unsigned slot = 0; slot < QueueDepth; slot++) begin
-        if (queue_valid_q[slot] && queue_q[slot].op.set == query_set_i[port]) begin
-          if (queue_q[slot].op.kind == OpRead || queue_q[slot].op.kind == OpScrub) begin
-            query_hit_o[port] = 1'b1;
-          end
-          if (clean_rmw(
-                  queue_q[slot].op.kind,
-                  queue_q[slot].op.dirty,
-                  queue_q[slot].op.halves,
-                  queue_q[slot].op.full
-              )) begin
-            query_all_o[port] = 1'b1;
-          end
-        end
+    queued_hit = '0;
+    queued_all = '0;
+    for (int unsigned slot = 0; slot < QueueDepth; slot++) begin
+      if (queue_valid_q[slot] && holds_writes(queue_q[slot].op.kind)) begin
+        queued_hit[query_group(queue_q[slot].op.set)] = 1'b1;
+      end
+      if (queue_valid_q[slot] && clean_rmw(
+              queue_q[slot].op.kind,
+              queue_q[slot].op.dirty,
+              queue_q[slot].op.halves,
+              queue_q[slot].op.full
+          )) begin
+        queued_all[query_group(queue_q[slot].op.set)] = 1'b1;
       end
     end
   end
+
+  // The answer of the next cycle is registered, with the booking of this
+  // cycle added. An op that leaves now is still counted for a cycle, which
+  // only makes a request wait. It then is in D0, where the scheduler counts
+  // it again.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      query_hit_q <= '0;
+      query_all_q <= '0;
+    end else begin
+      query_hit_q <= queued_hit;
+      query_all_q <= queued_all;
+      if (op_valid_i && holds_writes(op_i.kind)) begin
+        query_hit_q[query_group(op_i.set)] <= 1'b1;
+      end
+      if (op_valid_i && clean_rmw(op_i.kind, op_i.dirty, op_i.halves, op_i.full)) begin
+        query_all_q[query_group(op_i.set)] <= 1'b1;
+      end
+    end
+  end
+
+  assign query_hit_o = query_hit_q;
+  assign query_all_o = query_all_q;
 
   // FILL ORDER
   function automatic logic fill_waits(op_e kind, logic victim);
@@ -176,6 +204,8 @@ module mxl_data_queue #(
   assert property (op_valid_i |-> count_q < RoomW'(QueueDepth) || pop_o);
   a_count_matches :
   assert property (count_q == RoomW'(unsigned'($countones(queue_valid_q))));
+  a_query_covers_queue :
+  assert property ((queued_hit & ~query_hit_q) == '0 && (queued_all & ~query_all_q) == '0);
 `endif
 
 endmodule

@@ -18,7 +18,8 @@ module mxl_data_sched #(
     localparam int unsigned QueueDepth = mxl_slice_pkg::OpQueueDepth,
     localparam int unsigned RoomW = $clog2(QueueDepth + 1),
     localparam int unsigned PortW = mxl_pkg::PortW,
-    localparam int unsigned LineW = Cfg.AddrWidth - unsigned'($clog2(Cfg.LineBytes))
+    localparam int unsigned LineW = Cfg.AddrWidth - unsigned'($clog2(Cfg.LineBytes)),
+    localparam int unsigned GroupNum = mxl_slice_pkg::QueryGroups
 ) (
     input  logic                                           clk_i,
     input  logic                                           rst_ni,
@@ -26,10 +27,9 @@ module mxl_data_sched #(
     input  logic                                           op_valid_i,
     input  op_t                                            op_i,
     output logic           [       RoomW-1:0]              op_room_o,
-    // READS STILL TO BE CHECKED, PER SET
-    input  logic           [             1:0][   SetW-1:0] query_set_i,
-    output logic           [             1:0]              query_hit_o,
-    output logic           [             1:0]              query_all_o,
+    // READS STILL TO BE CHECKED, PER QUERY GROUP
+    output logic           [    GroupNum-1:0]              query_hit_o,
+    output logic           [    GroupNum-1:0]              query_all_o,
     // FILL WORK, AHEAD OF BOOKED WORK
     input  logic                                           fill_valid_i,
     input  micro_t                                         fill_micro_i,
@@ -116,26 +116,26 @@ module mxl_data_sched #(
   // of the last cycle tells which set, way and merge buffer the fill of this
   // cycle needs. The fill window is then decided from registers alone, and
   // no path runs from the fill input to its ready.
-  logic               fill_seen_valid_q;
-  micro_t             fill_seen_q;
+  logic                  fill_seen_valid_q;
+  micro_t                fill_seen_q;
 
   // OP QUEUE
-  logic               head_valid;
-  logic               bypass;
-  op_t                head_op;
-  logic   [OpIdW-1:0] head_id;
-  entry_t             head;
-  logic               head_take;
-  logic               second_take;
-  logic               pop;
-  logic               second_valid;
-  op_t                second_op;
-  logic   [OpIdW-1:0] second_id;
-  logic   [      1:0] queue_hit;
-  logic   [      1:0] queue_all;
-  logic               queue_fill_conflict;
-  logic               queue_fill_any_conflict;
-  logic   [      3:0] done_steps_q;  // steps of the head already issued
+  logic                  head_valid;
+  logic                  bypass;
+  op_t                   head_op;
+  logic   [   OpIdW-1:0] head_id;
+  entry_t                head;
+  logic                  head_take;
+  logic                  second_take;
+  logic                  pop;
+  logic                  second_valid;
+  op_t                   second_op;
+  logic   [   OpIdW-1:0] second_id;
+  logic   [GroupNum-1:0] queue_hit;
+  logic   [GroupNum-1:0] queue_all;
+  logic                  queue_fill_conflict;
+  logic                  queue_fill_any_conflict;
+  logic   [         3:0] done_steps_q;  // steps of the head already issued
 
   mxl_data_queue #(
       .Cfg (Cfg),
@@ -156,7 +156,6 @@ module mxl_data_sched #(
       .second_valid_o     (second_valid),
       .second_op_o        (second_op),
       .second_id_o        (second_id),
-      .query_set_i        (query_set_i),
       .query_hit_o        (queue_hit),
       .query_all_o        (queue_all),
       .fill_set_i         (fill_seen_q.op.set),
@@ -466,22 +465,33 @@ module mxl_data_sched #(
 
   // QUERY
   // A younger write to a set waits while a read of that set has not left D2.
-  always_comb begin
-    for (int unsigned port = 0; port < 2; port++) begin
-      query_hit_o[port] = queue_hit[port];
-      query_all_o[port] = queue_all[port];
-      for (int unsigned stage = 0; stage < 3; stage++) begin
-        if (stage_valid_q[stage] && stage_q[stage].op.set == query_set_i[port]) begin
-          if (stage_q[stage].kind == MicroDsRead || stage_q[stage].kind == MicroScrub) begin
-            query_hit_o[port] = 1'b1;
-          end
-          if (stage_q[stage].kind == MicroDsRmw && !stage_q[stage].op.dirty) begin
-            query_all_o[port] = 1'b1;
-          end
+  // The stages are counted a cycle ahead, as D0 and D1 move on to D1 and D2.
+  // The access issued now is counted by the queue, which still holds it or
+  // takes it as the booking of this cycle.
+  logic [GroupNum-1:0] staged_hit_q;
+  logic [GroupNum-1:0] staged_all_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      staged_hit_q <= '0;
+      staged_all_q <= '0;
+    end else begin
+      staged_hit_q <= '0;
+      staged_all_q <= '0;
+      for (int unsigned stage = 0; stage < 2; stage++) begin
+        if (stage_valid_q[stage] && (stage_q[stage].kind == MicroDsRead ||
+                                     stage_q[stage].kind == MicroScrub)) begin
+          staged_hit_q[query_group(stage_q[stage].op.set)] <= 1'b1;
+        end
+        if (stage_valid_q[stage] && stage_q[stage].kind == MicroDsRmw && !stage_q[stage].op.dirty) begin
+          staged_all_q[query_group(stage_q[stage].op.set)] <= 1'b1;
         end
       end
     end
   end
+
+  assign query_hit_o = queue_hit | staged_hit_q;
+  assign query_all_o = queue_all | staged_all_q;
 
   // D2
   micro_t d2;
@@ -680,6 +690,14 @@ module mxl_data_sched #(
   assert property (side_issue |-> side_micro.kind == MicroDsWrite || side_micro.kind == MicroFill);
   a_one_writer :
   assert property (side_d2_valid |-> !(d2_valid && micro_wr_loc(d2).space == LocDs));
+  for (genvar stage = 0; stage < 3; stage++) begin : g_query_covers
+    a_query_covers_stage :
+    assert property (stage_valid_q[stage] |-> (query_hit_o[query_group(
+        stage_q[stage].op.set
+    )] || !(stage_q[stage].kind inside {MicroDsRead, MicroScrub})) && (query_all_o[query_group(
+        stage_q[stage].op.set
+    )] || !(stage_q[stage].kind == MicroDsRmw && !stage_q[stage].op.dirty)));
+  end
   a_done_second_waits :
   assert property (second_done_q |-> second_valid);
   a_one_book :

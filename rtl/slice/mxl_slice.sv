@@ -156,9 +156,8 @@ module mxl_slice #(
   logic                                     op_valid;
   op_t                                      op;
   logic       [       RoomW-1:0]            op_room;
-  logic       [             1:0][ SetW-1:0] query_set;
-  logic       [             1:0]            query_hit;
-  logic       [             1:0]            query_all;
+  logic       [ QueryGroups-1:0]            query_hit;
+  logic       [ QueryGroups-1:0]            query_all;
   logic                                     ecc_retry;
   line_req_t                                ecc_retry_req;
   way_t                                     ecc_retry_way;
@@ -295,7 +294,6 @@ module mxl_slice #(
       .op_valid_o               (op_valid),
       .op_o                     (op),
       .op_room_i                (op_room),
-      .query_set_o              (query_set),
       .query_hit_i              (query_hit),
       .query_all_i              (query_all),
       .ecc_retry_i              (ecc_retry),
@@ -342,7 +340,6 @@ module mxl_slice #(
       .op_valid_i       (op_valid),
       .op_i             (op),
       .op_room_o        (op_room),
-      .query_set_i      (query_set),
       .query_hit_o      (query_hit),
       .query_all_o      (query_all),
       .ecc_room_i       (ecc_room),

@@ -18,7 +18,8 @@ module mxl_slice_intake #(
     localparam int unsigned SlotW = mxl_slice_pkg::WslotW,
     localparam int unsigned VerdictW = mxl_slice_pkg::VerdictW,
     localparam int unsigned NumVerdicts = mxl_slice_pkg::NumVerdicts,
-    localparam int unsigned RoomW = $clog2(mxl_slice_pkg::OpQueueDepth + 1)
+    localparam int unsigned RoomW = $clog2(mxl_slice_pkg::OpQueueDepth + 1),
+    localparam int unsigned GroupNum = mxl_slice_pkg::QueryGroups
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -72,9 +73,8 @@ module mxl_slice_intake #(
     input logic [NumWpt-1:0] wpt_free_i,
     input logic mem_wait_i,  // an entry waits on memory
     // DATA-STORE QUERIES AND ECC RETRIES
-    output logic [1:0][SetW-1:0] query_set_o,
-    input logic [1:0] query_hit_i,
-    input logic [1:0] query_all_i,
+    input logic [GroupNum-1:0] query_hit_i,
+    input logic [GroupNum-1:0] query_all_i,
     input logic ecc_retry_i,
     input line_req_t ecc_retry_req_i,
     input logic [WayW-1:0] ecc_retry_way_i,
@@ -367,7 +367,6 @@ module mxl_slice_intake #(
       .recount_row_o     (recount_row_o),
       .recount_counted_o (recount_counted_o),
       .recount_end_o     (recount_end_o),
-      .query_set_o       (query_set_o),
       .query_hit_i       (query_hit_i),
       .query_all_i       (query_all_i),
       .go_o              (go_o),

@@ -21,7 +21,8 @@ module mxl_slice_pipe #(
     localparam int unsigned WayW = $clog2(Cfg.NumWays),
     localparam int unsigned SlotW = mxl_slice_pkg::WslotW,
     localparam int unsigned MshrCountW = $clog2(Cfg.NumMshrs + 1),
-    localparam int unsigned RoomW = $clog2(mxl_slice_pkg::OpQueueDepth + 1)
+    localparam int unsigned RoomW = $clog2(mxl_slice_pkg::OpQueueDepth + 1),
+    localparam int unsigned GroupNum = mxl_slice_pkg::QueryGroups
 ) (
     input  logic                                                    clk_i,
     input  logic                                                    rst_ni,
@@ -97,9 +98,8 @@ module mxl_slice_pipe #(
     output logic                                                    op_valid_o,
     output op_t                                                     op_o,
     input  logic                      [       RoomW-1:0]            op_room_i,
-    output logic                      [             1:0][ SetW-1:0] query_set_o,
-    input  logic                      [             1:0]            query_hit_i,
-    input  logic                      [             1:0]            query_all_i,
+    input  logic                      [    GroupNum-1:0]            query_hit_i,
+    input  logic                      [    GroupNum-1:0]            query_all_i,
     input  logic                                                    ecc_retry_i,
     input  line_req_t                                               ecc_retry_req_i,
     input  logic                      [        WayW-1:0]            ecc_retry_way_i,
@@ -365,7 +365,6 @@ module mxl_slice_pipe #(
       .wbb_free_i         (wbb_free_i),
       .wpt_free_i         (wpt_free_i),
       .mem_wait_i         ((|mshr_busy_i) || (|wbb_busy_i)),
-      .query_set_o        (query_set_o),
       .query_hit_i        (query_hit_i),
       .query_all_i        (query_all_i),
       .ecc_retry_i        (ecc_retry_i),

@@ -13,6 +13,10 @@ package mxl_slice_pkg;
   localparam int unsigned NumReadTargets = 4;  // per MSHR
   localparam int unsigned NumMergeTargets = 2 * MxlCfg.NumMshrs;  // merged writes past each MSHR's first
   localparam int unsigned OpQueueDepth = 8;
+  // The data store answers its set queries per group of sets, one set per
+  // group in the layout build.
+  localparam int unsigned QueryGroups = (MxlCfg.NumSets < 64) ? MxlCfg.NumSets : 64;
+  localparam int unsigned QueryGroupW = $clog2(QueryGroups);
   // Requests taken from the crossbar before S0. With more than one source
   // port the input queue lets requests of a free set pass a request held by
   // the same-set interlock. Its depth is bounded by the write-data lines per
@@ -345,6 +349,17 @@ package mxl_slice_pkg;
   // Every check of a clean line in flight may need an error-retry slot.
   function automatic logic micro_may_retry(micro_e kind, logic dirty);
     return kind == MicroDsRead || ((kind == MicroDsRmw || kind == MicroScrub) && !dirty);
+  endfunction
+
+  // Query group of a set. The upper set bits are folded in, so that sets a
+  // power of two apart mostly fall into different groups.
+  function automatic logic [QueryGroupW-1:0] query_group(set_t set);
+    logic [QueryGroupW-1:0] group;
+    group = '0;
+    for (int unsigned bit_idx = 0; bit_idx < SetW; bit_idx++) begin
+      group[bit_idx%QueryGroupW] ^= set[bit_idx];
+    end
+    return group;
   endfunction
 
   // ERROR SOURCES

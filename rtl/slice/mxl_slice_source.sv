@@ -14,7 +14,8 @@ module mxl_slice_source #(
     localparam int unsigned RqSlotW = mxl_slice_pkg::RqW,
     localparam int unsigned VerdictW = mxl_slice_pkg::VerdictW,
     localparam int unsigned RoomW = $clog2(mxl_slice_pkg::OpQueueDepth + 1),
-    localparam int unsigned RqCountW = $clog2(Cfg.ReplayDepth + 1)
+    localparam int unsigned RqCountW = $clog2(Cfg.ReplayDepth + 1),
+    localparam int unsigned GroupNum = mxl_slice_pkg::QueryGroups
 ) (
     input  logic                                              clk_i,
     input  logic                                              rst_ni,
@@ -80,9 +81,8 @@ module mxl_slice_source #(
     output logic                                              recount_counted_o,
     output logic                                              recount_end_o,
     // DATA-STORE QUERIES
-    output logic                [             1:0][ SetW-1:0] query_set_o,
-    input  logic                [             1:0]            query_hit_i,
-    input  logic                [             1:0]            query_all_i,
+    input  logic                [    GroupNum-1:0]            query_hit_i,
+    input  logic                [    GroupNum-1:0]            query_all_i,
     // LOOKUP
     output logic                                              go_o,
     output logic                [       LineW-1:0]            line_o,
@@ -180,21 +180,36 @@ module mxl_slice_source #(
   logic       go;
   line_addr_t scrub_line;
 
-  assign rq_write = rq_sreq_i.req.op == ReqWrite;
-  assign new_write = head_i.op == ReqWrite;
+  assign rq_write   = rq_sreq_i.req.op == ReqWrite;
+  assign new_write  = head_i.op == ReqWrite;
 
   // A visit names its set through a line with tag 0, and its first way.
   assign scrub_line = LineW'(scrub_set) << NumSliceBits;
 
-  assign query_set_o[0] = set_of(rq_sreq_i.req.line);
-  // The scrubber shares the new request's query, so it goes only while no
-  // new request waits, unless its visit has waited an interval. The
-  // request's valid stays the last select, because it arrives late.
-  set_t ahead_set;  // the set that goes first while a request waits
+  // DATA-STORE QUERIES
+  // The data store answers from registers for every query group, so each
+  // source reads the answer for its own set.
+  set_t rq_set;
+  set_t new_set;
+  logic rq_hit;
+  logic rq_all;
+  logic new_hit;
+  logic new_all;
+  logic scrub_hit;
+  logic scrub_all;
 
+  assign rq_set = set_of(rq_sreq_i.req.line);
+  assign new_set = set_of(head_i.line);
+  assign rq_hit = query_hit_i[query_group(rq_set)];
+  assign rq_all = query_all_i[query_group(rq_set)];
+  assign new_hit = query_hit_i[query_group(new_set)];
+  assign new_all = query_all_i[query_group(new_set)];
+  assign scrub_hit = query_hit_i[query_group(scrub_set)];
+  assign scrub_all = query_all_i[query_group(scrub_set)];
+
+  // A visit goes only while no new request waits, unless it has waited an
+  // interval.
   assign head_first = head_valid_i && !scrub_urgent;
-  assign ahead_set = scrub_urgent ? scrub_set : set_of(head_i.line);
-  assign query_set_o[1] = head_valid_i ? ahead_set : scrub_set;
 
   assign done_ok = done_valid_i && !set_busy(set_of(done_line_i));
   // A retry that cannot finish stays at the head of the retry queue and goes
@@ -202,15 +217,14 @@ module mxl_slice_source #(
   // for it, so a retry waiting for replay room could deadlock a full queue.
   assign ecc_ok = ecc_valid_i && !set_busy(set_of(ecc_head_i.line));
   assign rq_ok = rq_valid_i && !set_busy(
-      query_set_o[0]
-  ) && !query_all_i[0] && !(rq_write && query_hit_i[0]) && !ecc_busy_i[0];
+      rq_set
+  ) && !rq_all && !(rq_write && rq_hit) && !ecc_busy_i[0];
   assign maint_ok = walk_valid_i && !set_busy(set_of(walk_pass_i.line)) && !ecc_busy_i[2];
   // A range line that is waiting holds back new requests to its line.
   assign new_ok = head_first && fresh_room &&
       !(walk_pass_i.hold_line && head_i.line == walk_pass_i.line) && !set_busy(
-      query_set_o[1]
-  ) && !query_all_i[1] && !(new_write && (query_hit_i[1] || !wdata_line_ready_i[head_i.port])) &&
-      !ecc_busy_i[1];
+      new_set
+  ) && !new_all && !(new_write && (new_hit || !wdata_line_ready_i[head_i.port])) && !ecc_busy_i[1];
 
   // Holds that outlast the interlock, for the input queue's choice of head
   assign head_hold_o = (walk_pass_i.hold_line && head_i.line == walk_pass_i.line) ||
@@ -218,7 +232,7 @@ module mxl_slice_source #(
 
   assign scrub_ok = scrub_valid && !head_first && !set_busy(
       scrub_set
-  ) && !query_all_i[1] && !query_hit_i[1] && !ecc_busy_i[1];
+  ) && !scrub_all && !scrub_hit && !ecc_busy_i[1];
 
   assign older_ok = done_ok || ecc_ok || rq_ok || maint_ok;
   assign go = s0_open && (older_ok || new_ok || scrub_ok);
@@ -310,7 +324,7 @@ module mxl_slice_source #(
   // RETRY QUERIES
   // The scrubber uses query 1 unless a new request goes first. It and the
   // maintenance pass are ordered as writes.
-  assign ecc_query_set_o   = {set_of(walk_pass_i.line), query_set_o[1], query_set_o[0]};
+  assign ecc_query_set_o   = {set_of(walk_pass_i.line), head_first ? new_set : scrub_set, rq_set};
   assign ecc_query_write_o = {1'b1, head_first ? new_write : 1'b1, rq_write};
 
   // ASSERTIONS
