@@ -412,7 +412,7 @@ module mxl_data_sched #(
   assign second_go = head_go && head_reads && !fill_beside && !own_ready && second_ready;
   assign head_done = head_go && ((head_left & ~step_onehot & ~(own_go ? own_onehot : 4'b0)) == '0);
 
-  assign fill_ready_o = fill_go;
+  assign fill_ready_o = fill_open;
   assign issue = fill_go || head_go;
   assign issue_micro = (fill_ok && !fill_beside) ? fill_micro_i : head_micro;
   assign side_issue = fill_beside || own_go || second_go;
@@ -672,8 +672,9 @@ module mxl_data_sched #(
   assert property ((rd_next & wr_next) == '0);
   a_one_read :
   assert property (!(&rd_next));
-  a_fill_hazard_free :
-  assert property (fill_ready_o |-> fill_valid_i);
+  a_fill_unseen_safe :
+  assert property (fill_go && !fill_seen_valid_q |->
+                   !queue_fill_any_conflict && !merge_in_flight && (&rsp_room_i));
   a_fill_seen_held :
   assert property (fill_seen_valid_q |-> fill_valid_i && fill_micro_i.kind == fill_seen_q.kind &&
                    fill_micro_i.half == fill_seen_q.half && fill_micro_i.rsp == fill_seen_q.rsp &&

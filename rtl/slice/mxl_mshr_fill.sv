@@ -256,8 +256,23 @@ module mxl_mshr_fill #(
 
   a_events_room :
   assert property (event_valid_i |-> event_in_ready);
-  a_fill_taken_when_offered :
-  assert property (fill_ready_i |-> fill_valid_o);
+  // The data side checks the offer of the last cycle in place of this one.
+  a_fill_held_until_taken :
+  assert property (fill_valid_o && !fill_ready_i |=> fill_valid_o && fill_micro_o.kind == $past(
+      fill_micro_o.kind
+  ) && fill_micro_o.half == $past(
+      fill_micro_o.half
+  ) && fill_micro_o.rsp == $past(
+      fill_micro_o.rsp
+  ) && fill_micro_o.op.set == $past(
+      fill_micro_o.op.set
+  ) && fill_micro_o.op.way == $past(
+      fill_micro_o.op.way
+  ) && fill_micro_o.op.port == $past(
+      fill_micro_o.op.port
+  ) && fill_micro_o.op.mshr_idx == $past(
+      fill_micro_o.op.mshr_idx
+  ));
   a_ack_has_target :
   assert property (fill_valid_o && step_onehot[AckStep] |-> cur_view_i.ack_pending);
 
