@@ -140,7 +140,9 @@ module mxl_scrub #(
 
   // NEXT STATE
   logic [Slots-1:0]           live_d;
+  logic [Slots-1:0]           flight_kept;  // when the offer is not taken
   logic [Slots-1:0]           flight_d;
+  logic [Slots-1:0]           offered;
   logic [Slots-1:0]           first_d;
   logic [Slots-1:0][SetW-1:0] set_d;
   logic [Slots-1:0][WayW-1:0] way_d;
@@ -149,17 +151,14 @@ module mxl_scrub #(
   assign hand_slot = (done && finish) ? done_slot : refill_slot;
 
   always_comb begin
-    live_d   = live_q;
-    flight_d = flight_q;
-    first_d  = first_q;
-    set_d    = set_q;
-    way_d    = way_q;
-    if (take_i) begin
-      flight_d[offer_slot_q] = 1'b1;
-    end
+    live_d      = live_q;
+    flight_kept = flight_q;
+    first_d     = first_q;
+    set_d       = set_q;
+    way_d       = way_q;
     if (done) begin
-      flight_d[done_slot] = 1'b0;
-      first_d[done_slot]  = 1'b0;
+      flight_kept[done_slot] = 1'b0;
+      first_d[done_slot] = 1'b0;
       if (finish) begin
         live_d[done_slot] = 1'b0;
       end else begin
@@ -174,29 +173,47 @@ module mxl_scrub #(
     end
   end
 
+  always_comb begin
+    offered               = '0;
+    offered[offer_slot_q] = 1'b1;
+  end
+
+  assign flight_d = flight_kept | (take_i ? offered : '0);
+
   // OFFER
   // The next visit is chosen a cycle ahead, so that S0 sees it from
-  // registers. Slots go in turn from the one after the last taken.
-  logic [Slots-1:0] ready;
-  logic             pick_valid;
-  logic [SlotW-1:0] pick;
-  logic [SlotW-1:0] turn;
+  // registers. Slots go in turn from the one after the last taken. The take
+  // comes late from S0, so the choice is made for both outcomes and the take
+  // only selects one of them.
+  typedef struct packed {
+    logic             valid;
+    logic [SlotW-1:0] slot;
+    logic [SlotW-1:0] next;   // offer slot register, also with nothing ready
+  } pick_t;
 
-  assign turn = take_i ? offer_slot_q : offer_slot_q - 1'b1;
-
-  always_comb begin
-    ready      = live_d & ~flight_d;
-    pick_valid = 1'b0;
-    pick       = '0;
+  function automatic pick_t pick_from(logic [Slots-1:0] ready, logic [SlotW-1:0] turn);
+    pick_t result;
+    result.valid = 1'b0;
+    result.slot  = '0;
     for (int unsigned step = Slots; step >= 1; step--) begin
       logic [SlotW-1:0] slot;
       slot = turn + SlotW'(step);
       if (ready[slot]) begin
-        pick_valid = 1'b1;
-        pick       = slot;
+        result.valid = 1'b1;
+        result.slot  = slot;
       end
     end
-  end
+    result.next = result.valid ? result.slot : turn + 1'b1;
+    return result;
+  endfunction
+
+  logic  [Slots-1:0] ready_kept;
+  pick_t             pick_kept;
+  pick_t             pick_taken;
+
+  assign ready_kept = live_d & ~flight_kept;
+  assign pick_kept  = pick_from(ready_kept, offer_slot_q - 1'b1);
+  assign pick_taken = pick_from(ready_kept & ~offered, offer_slot_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -217,8 +234,8 @@ module mxl_scrub #(
       first_q       <= first_d;
       set_q         <= set_d;
       way_q         <= way_d;
-      offer_valid_q <= pick_valid;
-      offer_slot_q  <= pick_valid ? pick : turn + 1'b1;
+      offer_valid_q <= take_i ? pick_taken.valid : pick_kept.valid;
+      offer_slot_q  <= take_i ? pick_taken.next : pick_kept.next;
       if (hand) begin
         next_set_q <= next_set_q + 1'b1;
         if (next_set_q == LastSet) begin
@@ -232,8 +249,8 @@ module mxl_scrub #(
   end
 
   always_ff @(posedge clk_i) begin
-    offer_set_q <= set_d[pick];
-    offer_way_q <= way_d[pick];
+    offer_set_q <= take_i ? set_d[pick_taken.slot] : set_d[pick_kept.slot];
+    offer_way_q <= take_i ? way_d[pick_taken.slot] : way_d[pick_kept.slot];
   end
 
   assign visit_valid_o  = credit_q != '0 && offer_valid_q;

@@ -304,15 +304,17 @@ module mxl_slice_source #(
   logic rq_take;
   logic ecc_take;
 
-  assign mshr_done_take_o = go && s0.src == SrcDone;
-  assign rq_take          = go && s0.src == SrcReplay;
-  assign walk_take_o      = go && s0.src == SrcMaint;
-  assign head_take_o      = s0_open && !older_ok && new_ok;
-  assign scrub_take       = go && s0.src == SrcScrub;
-  assign ecc_take         = go && (s0.src == SrcEccInval || s0.src == SrcEccRetry);
+  // Each take is decoded from its own source's checks rather than from go,
+  // which waits on the new request's checks.
+  assign mshr_done_take_o = s0_open && older_ok && older.src == SrcDone;
+  assign rq_take = s0_open && older_ok && older.src == SrcReplay;
+  assign walk_take_o = s0_open && older_ok && older.src == SrcMaint;
+  assign head_take_o = s0_open && !older_ok && new_ok;
+  assign scrub_take = s0_open && !older_ok && scrub_ok;
+  assign ecc_take = s0_open && older_ok && (older.src == SrcEccInval || older.src == SrcEccRetry);
 
-  assign rq_take_o        = rq_take;
-  assign ecc_take_o       = ecc_take;
+  assign rq_take_o = rq_take;
+  assign ecc_take_o = ecc_take;
 
   always_comb begin
     wdata_line_take_o = '0;
@@ -341,6 +343,12 @@ module mxl_slice_source #(
   assert property (go && s0.src == SrcNew |-> new_ok);
   a_scrub_ok :
   assert property (go && s0.src == SrcScrub |-> scrub_ok);
+  a_takes_of_stage :
+  assert property (scrub_take == (go && s0.src == SrcScrub) &&
+                   rq_take == (go && s0.src == SrcReplay) &&
+                   mshr_done_take_o == (go && s0.src == SrcDone) &&
+                   walk_take_o == (go && s0.src == SrcMaint) &&
+                   ecc_take == (go && s0.src inside {SrcEccInval, SrcEccRetry}));
   a_set_interlock :
   assert property (go |-> !set_busy(set_of(line_o)));
 `endif
