@@ -425,6 +425,24 @@ loop from S4 back into S3 in the same cycle. We keep that with these rules:
   overtake an older read-modify-write or fill and send wrong data to memory.
   Accesses to other sets are not ordered by this rule.
 
+S0 checks the two data-store rules against two maps that the data side
+registers, with one bit per query group of sets. One map marks the groups
+with a read or scrub queued or in D0 to D2, and the other those with an
+unchecked partial write to a clean line. A set's group is its number with
+the upper bits folded into the low six by exclusive or, so the layout build
+has one set per group and the full build 16. The data side computes each
+map a cycle ahead from its op queue, the booking of that cycle and the
+accesses in D0 and D1, which move on to D1 and D2. An access issued in that
+cycle is counted through its op, which is still queued or is the booking.
+Every source in S0 reads the bits of its own set, and no set is sent to the
+data side, so the data block has no path from an input to an output.
+
+A bit may be set while no access of its set is pending, but never the
+reverse. An op that leaves the queue still counts for one cycle, and the
+sets of one group hold each other. Either only makes a request wait. Reads
+and scrub visits wait only for partial writes, so a stream of reads is
+never held by the maps.
+
 Replay queue
 ~~~~~~~~~~~~
 
@@ -569,15 +587,17 @@ array.
 The miss side offers one fill access at a time and moves on only when the
 data side takes it, and the data side takes a fill only in the cycle it
 issues it. The data side is a hard block of the layout, so its fill ready is
-decided from registers and not from the offer:
+decided from registers alone. It does not wait for an offer, and a fill is
+taken in a cycle in which valid and ready are both asserted:
 
 - An offer that was not taken stays offered, so the fill of the last cycle
   names the set, way, merge buffer and port of this cycle's fill. The ready
-  then applies the checks of the issue rules to it.
-- A fill that was not offered in the last cycle can be any fill. It is taken
-  only while the op queue holds no read, write, scrub or victim move, no
-  merge write is in D0 to D2 and every port has response room. Otherwise it
-  is checked exactly one cycle later.
+  then applies the checks of the issue rules to it. The miss side asserts
+  that it holds such an offer (``a_fill_held_until_taken``).
+- After a cycle without a refused offer, the next offer can be any fill. The
+  ready is then asserted only while the op queue holds no read, write, scrub
+  or victim move, no merge write is in D0 to D2 and every port has response
+  room. Otherwise a new fill is checked exactly one cycle later.
 - An install is checked as if it merged written bytes, because a write may
   merge into its half while it waits.
 
@@ -787,8 +807,7 @@ registers.
 
 Visits fall due through a credit count of at most two. The second credit
 means a visit has waited a whole interval, and such a visit takes the new
-request's place in S0, but not in two cycles running. It shares the new
-request's data-store query, which then carries the scrubber's set.
+request's place in S0, but not in two cycles running.
 
 Each scrub pass also recounts the quota counts. The first visit of a set in
 a pass adds the set's valid entries per partition to a shadow count, and

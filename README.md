@@ -136,7 +136,7 @@ with separate minimum and maximum delays on every port and the clock at
 ## Known issues
 
 - The slice misses 600 MHz after two attempts at its clock. With the registered source stage and the input queue, `make synth-slice` gave -115.9 ps with register to register +85.5 ps (revision 994a42d, 213,415 cells), and -178.8 ps with +32.8 ps on 26e473a. The failing paths start at `req_i` under the 500 ps input budget and run through the input queue's bypass and the new request's data-store query in S0 into the scrubber's offer registers. The stage without the queue had +18.4 ps. Register-to-register paths from S4 into the data-store queue, the response-queue space and the merged-write lists still reach 29 to 30 levels against the aim of about 25, and no run reached the aim of 167 ps. On this revision `make synth-slice` gives -145.5 ps with register to register +107.7 ps, and `make synth` was not run.
-- `make pnr` has laid out two of the layout build's 13 hard blocks, the memory port (`make pnr-mem_port`, before its request ready was registered) and the control unit (`make pnr-ctrl`, see the results table). The other blocks and the top assembly (`make pnr-top`) have not been run. Two blocks keep paths from an input to an output: the pipeline (new requests, data-store answers and write-data ready reach the S0 CAM lines and takes; the MSHR view reaches the S4 outputs with +396 ps) and the data side (`query_set_i` to `query_hit_o` and `query_all_o`, +302.7 ps, and one AND gate from `fill_valid_i` to `fill_ready_o`, which the miss side's assertion that a fill is taken only when offered still needs) (`make io-paths-UNIT`). The MSHR fields read only by index and the quota counts and dueling selectors stay in flops, because at every size they are under the RAM wrappers' flop limit, so a wrapper would build the same flops (`doc/synthesis.rst`).
+- `make pnr` has laid out two of the layout build's 13 hard blocks, the memory port (`make pnr-mem_port`, before its request ready was registered) and the control unit (`make pnr-ctrl`, see the results table). The other blocks and the top assembly (`make pnr-top`) have not been run. The pipeline keeps paths from an input to an output (new requests, data-store answers and write-data ready reach the S0 CAM lines and takes; the MSHR view reaches the S4 outputs with +396 ps) (`make io-paths-pipe`). The data side has none (`make io-paths-data`), but its error record misses the output budget by 45.6 ps from the data macros through the SECDED check (`make synth-layout-data`, -26.8 ps before the query change). The MSHR fields read only by index and the quota counts and dueling selectors stay in flops, because at every size they are under the RAM wrappers' flop limit, so a wrapper would build the same flops (`doc/synthesis.rst`).
 - The minimum input delay at hard-block ports is 200 ps. At 40 ps, clock-tree synthesis of the memory port block stopped at the resizer's buffer limit while fixing hold. The value is optimistic at the fast corner, so hold between blocks must be checked in `make pnr-top`.
 - The whole block misses 600 MHz by 45.3 ps in `make synth` on revision 4299fee, from the crossbar's request output register into the slice's `req_valid_i`, whose timing model carries the slice's own path to its tag macros. It was not run again on this revision. The reorder buffer alone now has +240.7 ps (`make synth-rob`). The slice model hides the slice's own register-to-register failures from the block run.
 - `make synth` times the block with the slice as a slow-corner timing model, so hold between units is not checked before layout. Every `make synth` synthesizes the slice again.
