@@ -104,8 +104,8 @@ target is also in the known-issues list.
 | The same with the prefetcher off | as above | 99.5% under dueling against 83.3% with normal insertion (seeds 1 to 3) | `make test-top_duel_fitting_stream_pf_off` |
 | Bursts held by one port, reads against slow memory, writes with B held, mixed, with exclusives | 64 | 64 in each case, seeds 1 to 3 | `make test-top_outstanding_reads`, `_writes`, `_mixed`, `_exclusive` |
 | Two ports reading a resident set while two stream allocating writes | no target | read 63.8, write 61.6, total 125.4 B/cycle | `make test-top_perf_mixed_rw` |
-| Slice non-macro cell area against its macro area | at most 20% | 6.7% (27,540 of 412,002 um2, before placement) | `make synth-slice` |
-| Slice setup slack at 600 MHz, slow corner | 0 ps or more | -145.5 ps, from `req_i` under the 500 ps input budget through the input queue and S0 into the scrubber (missed); register to register +107.7 ps, worst from S4 into the data-store queue count in 30 levels; 205,161 cells | `make synth-slice` |
+| Slice non-macro cell area against its macro area | at most 20% | 6.8% (27,941 of 412,002 um2, before placement) | `make synth-slice` |
+| Slice setup slack at 600 MHz, slow corner | 0 ps or more | +41.6 ps, from `req_i` under the 500 ps input budget through the input queue's bypass and S0 into the queue's head register in 28 levels; register to register +204.6 ps, from S4 into the response-queue space; 208,679 cells | `make synth-slice` |
 | Whole 8 MB block with the slices as their timing model, setup slack | 0 ps or more | -45.3 ps on revision 4299fee, from the crossbar's output register into the slice's `req_valid_i` (missed); not run again | `make synth` |
 | Crossbar at full size | fits the slice's cell budget | 263,416 cells, +226.1 ps | `make synth-xbar` |
 | Control with counters, setup slack | 0 ps or more | +281.5 ps, 22,119 cells (an earlier revision) | `make synth-ctrl` |
@@ -135,7 +135,7 @@ with separate minimum and maximum delays on every port and the clock at
 
 ## Known issues
 
-- The slice misses 600 MHz after two attempts at its clock. With the registered source stage and the input queue, `make synth-slice` gave -115.9 ps with register to register +85.5 ps (revision 994a42d, 213,415 cells), and -178.8 ps with +32.8 ps on 26e473a. The failing paths start at `req_i` under the 500 ps input budget and run through the input queue's bypass and the new request's data-store query in S0 into the scrubber's offer registers. The stage without the queue had +18.4 ps. Register-to-register paths from S4 into the data-store queue, the response-queue space and the merged-write lists still reach 29 to 30 levels against the aim of about 25, and no run reached the aim of 167 ps. On this revision `make synth-slice` gives -145.5 ps with register to register +107.7 ps, and `make synth` was not run.
+- The slice meets 600 MHz before placement with a thin margin. `make synth-slice` gives +41.6 ps with register to register +204.6 ps, on paths from `req_i` under the 500 ps input budget through the input queue's bypass and S0 into the queue's head register. Earlier revisions gave between -178.8 ps and -115.9 ps on the same stage, and the figure moves by tens of picoseconds with small RTL changes. Register to register now clears the aim of 167 ps, the input-queue path does not, and `make synth` was not run on this revision.
 - `make pnr` has laid out two of the layout build's 13 hard blocks, the memory port (`make pnr-mem_port`, before its request ready was registered) and the control unit (`make pnr-ctrl`, see the results table). The other blocks and the top assembly (`make pnr-top`) have not been run. The pipeline keeps paths from an input to an output (new requests, data-store answers and write-data ready reach the S0 CAM lines and takes; the MSHR view reaches the S4 outputs with +396 ps) (`make io-paths-pipe`). The data side has none (`make io-paths-data`), but its error record misses the output budget by 45.6 ps from the data macros through the SECDED check (`make synth-layout-data`, -26.8 ps before the query change). The MSHR fields read only by index and the quota counts and dueling selectors stay in flops, because at every size they are under the RAM wrappers' flop limit, so a wrapper would build the same flops (`doc/synthesis.rst`).
 - The minimum input delay at hard-block ports is 200 ps. At 40 ps, clock-tree synthesis of the memory port block stopped at the resizer's buffer limit while fixing hold. The value is optimistic at the fast corner, so hold between blocks must be checked in `make pnr-top`.
 - The whole block misses 600 MHz by 45.3 ps in `make synth` on revision 4299fee, from the crossbar's request output register into the slice's `req_valid_i`, whose timing model carries the slice's own path to its tag macros. It was not run again on this revision. The reorder buffer alone now has +240.7 ps (`make synth-rob`). The slice model hides the slice's own register-to-register failures from the block run.
