@@ -440,8 +440,8 @@ data side, so the data block has no path from an input to an output.
 A bit may be set while no access of its set is pending, but never the
 reverse. An op that leaves the queue still counts for one cycle, and the
 sets of one group hold each other. Either only makes a request wait. Reads
-and scrub visits wait only for partial writes, so a stream of reads is
-never held by the maps.
+wait only for partial writes, so a stream of reads is never held by the
+maps.
 
 Replay queue
 ~~~~~~~~~~~~
