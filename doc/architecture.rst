@@ -262,15 +262,16 @@ Pipeline
      - Work
    * - S0
      - Source arbitration, same-set interlock, CAM of the poison table and
-       replay queue. The line goes to the miss side, which searches the
-       MSHRs, write-back buffer and write-pending table. The chosen set is
-       registered as the tag and NRU command.
+       replay queue. The chosen set is registered as the tag and NRU
+       command.
    * - S1
-     - Tag and NRU macro access from the registered command. The stage is
-       merged from the registered older-source and younger-source candidates
-       and takes the miss side's registered search results.
+     - Tag and NRU macro access from the registered command. The registered
+       line goes to the miss side, which searches the MSHRs, write-back
+       buffer and write-pending table. The stage is merged from the
+       registered older-source and younger-source candidates.
    * - S2
-     - Second cycle of the tag and NRU RAMs.
+     - Second cycle of the tag and NRU RAMs. The stage takes the miss side's
+       registered search results.
    * - S3
      - Parity check, tag compare, hit way, hazard result, victim choice, and
        the checks that need only the row and registered configuration: way
@@ -323,18 +324,23 @@ S5.
 The maintenance pass and the next MSHR completion are offered to S0 from
 registers in the pipeline, a cycle after their sources offer them, and S0
 reads the data-store queue's room of the previous cycle less the op booked in
-that cycle, which is never more than the room it has. None of these inputs
-then reaches the CAM lines or the takes of S0 in the same cycle. Both
-sources hold an offer until it is taken, and the registered copy is cleared
-in the cycle it is taken, so a take always names the offer its source still
-holds. Each pass and completion costs one cycle more, and a completion
-behind another waits one cycle between them.
+that cycle, which is never more than the room it has. The takes of the pass,
+the completion and a port's write data leave from registers a cycle after S0
+takes them. Each source holds its offer until it sees the take, and the
+registered copy is cleared in the cycle of the take and in the next, so S0
+never takes an offer twice. A pass or completion costs two cycles more than
+it would with a direct offer and take, and a completion behind another
+waits two cycles between them.
 
 New requests enter through an input queue at the slice input. Its ready is
 asserted while it has a free entry, the arrays are initialized and the
 verdict table has a free number, which are all registered state, so the
 crossbar never waits on the S0 choice. While the queue is empty S0 takes the
-request straight from the crossbar, and an idle request loses no cycle.
+request straight from the crossbar, and an idle request loses no cycle. The
+request then reaches registers only: the tag and NRU commands, the S1
+registers and, through the CAMs of the poison table and the replay queue,
+the S1 stage. The miss side's search and every take of S0 leave from
+registers.
 
 The queue offers S0 one request from a head register. Requests of one port
 keep their order, because a port's write data is consumed in order, and
@@ -362,6 +368,45 @@ waits in the queue. Numbers are handed out in order, like the verdicts, but
 are used out of order, so the queue takes no request while the next number
 is still held by its exclusive write, even if other numbers are free.
 
+Pipeline blocks
+~~~~~~~~~~~~~~~
+
+The pipeline (``mxl_slice_pipe``) only connects two units, and each of them
+is a hard block of the layout build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Unit
+     - Contents
+   * - ``mxl_slice_intake``
+     - S0 with the input queue, the replay queue, the ECC retry queue, the
+       poison table and the scrubber, the S1 registers, the tag and NRU
+       arrays, the exclusive verdict table and the quota counts
+   * - ``mxl_slice_back``
+     - The S1 merge, the S2 to S4 registers, the S3 lookup with the dueling
+       selectors, the S4 decision, and the maintenance pass decision with
+       its S5 registers
+
+The tag and NRU arrays sit with S0 because their single command register
+takes both the S0 read and the S4 or S5 write. The new request then reaches
+only registers of its own block, and the decisions of the back end reach the
+arrays' write registers. The quota counts sit there too, because the
+scrubber's recount reaches them in the cycle of the S4 visit.
+
+Every signal from the intake to the back end leaves a register: the S1
+stage, the arrays' output registers (the tag parity is taken after the
+output register), the verdict and the quota answer for the request in S3,
+and the trim check. The intake follows the verdict number of a request
+through S1 to S3 itself. A verdict that arrives while its write is in S3 is
+no longer counted in that cycle, and the write replays until the verdict
+table shows it. The back end returns the stage registers of S2 to S4 and the
+S4 and S5 decisions, which end in registers of the intake. The back end
+keeps the paths from the MSHR view to its outputs, because S4 must read the
+view in the cycle it arrives (see Paths through the pipeline block in the
+synthesis notes).
+
 Write data
 ~~~~~~~~~~
 
@@ -371,7 +416,9 @@ The buffer gives every source port its own ``WdataPortLines`` line slots
 the ingress and S0: the ingress's two-entry request queue and output skid,
 the crossbar's request credits and output register, and the slice's input
 queue of eight, 14 in all. An elaboration check holds the count within the
-slots. A flit that finds no free slot of its port is refused, and it can only
+slots. The pipeline reads each port's line-ready flag from a register, so S0
+takes a port's complete lines at most every third cycle, while the flits of
+a line take two. A flit that finds no free slot of its port is refused, and it can only
 be waiting for slots held by requests the slice has already taken from that
 port. One port's data therefore never waits behind another's, and the ports
 cannot deadlock through the buffer.
@@ -392,17 +439,19 @@ loop from S4 back into S3 in the same cycle. We keep that with these rules:
   cycle that request is in S4 or a maintenance pass is in S5. The write
   reaches the macros a cycle after S4, and the next lookup of the set reads
   them a cycle after that.
-- A request takes its CAM result in the cycle it leaves S0. The miss side
-  registers the result of its three tables, so the pipeline reads it in S1,
-  but it is the state of the S0 cycle. S4 acts on that result and on the
-  state the matched entry has in S4.
+- A request searches the miss side's three tables in S1, with the line of
+  its S1 register. The miss side registers the result, so the pipeline reads
+  it in S2, but it is the state of the S1 cycle. No older request to the set
+  acts in S4 or S5 after the request has left S0, so the search sees the
+  same entries of its line as a search in S0 would. S4 acts on that result
+  and on the state the matched entry has in S4.
 - An MSHR, write-back or write-pending entry matched by a request in S0 to
   S4 is not freed or reused until that request leaves S4. A write-pending
   entry whose B has come back is released at the end of the cycle in which
   the last request that matched it leaves S4. That request, if it replays to
   wait for the B, is woken by the release instead of waiting for a B that
-  has already come. The miss side pins the entry of the request in S1 from
-  its own registered result, and the pipeline pins those of S2 to S4. A
+  has already come. The miss side pins the entry of the request in S2 from
+  its own registered result, and the pipeline pins those of S3 and S4. A
   release reaches the replay queue one cycle after the entry is freed.
 - An MSHR closes to merging when the first fill beat arrives, which is
   when its merge buffer is first read for the install. A read or write
@@ -728,8 +777,8 @@ memory requests and maintenance outputs were registered already.
    * - ``mshr_cam_hit_o``, ``mshr_cam_idx_o``, ``mshr_reserved_o``,
        ``wbb_cam_hit_o``, ``wbb_cam_idx_o``, ``wpt_cam_hit_o``,
        ``wpt_cam_idx_o``
-     - Search of the S0 line (``cam_valid_i`` marks a request that goes)
-     - S1
+     - Search of the S1 line (``cam_valid_i`` marks a request in S1)
+     - S2
    * - ``mshr_free_o``, ``wbb_free_o``, ``wpt_free_o``
      - Entries freed in the cycle before
      - Replay queue
@@ -748,7 +797,7 @@ memory requests and maintenance outputs were registered already.
      - Output register of the beat queue RAM
      - Memory port
 
-The search reads the S0 line and the pins of S2 and S3 in the same cycle,
+The search reads the S1 line and the pipeline's pins in the same cycle,
 which leaves an input-to-register path in the block. None of these changes
 adds a cycle to a read hit.
 

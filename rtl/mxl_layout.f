@@ -55,6 +55,7 @@ rtl/slice/mxl_slice_events.sv
 rtl/slice/mxl_slice_lookup.sv
 rtl/slice/mxl_slice_mem.sv
 rtl/slice/mxl_slice_miss.sv
+rtl/slice/mxl_slice_back.sv
 rtl/slice/mxl_slice_pipe.sv
 rtl/slice/mxl_slice_source.sv
 rtl/slice/mxl_slice_intake.sv

@@ -82,8 +82,8 @@ $(addprefix synth-,$(syn_variants)): synth-%:
 # Past the flow's cell limit the layout is taken unit by unit, so every unit,
 # and each part of the slice, can be synthesized alone at the layout build's
 # sizes (make synth-layout-UNIT).
-SYN_LAYOUT_UNITS := $(SYN_UNITS) pipe:mxl_slice_pipe miss:mxl_slice_miss data:mxl_slice_data \
-                    err_log:mxl_slice_err_log maint:mxl_maint
+SYN_LAYOUT_UNITS := $(SYN_UNITS) pipe:mxl_slice_pipe intake:mxl_slice_intake back:mxl_slice_back \
+                    miss:mxl_slice_miss data:mxl_slice_data err_log:mxl_slice_err_log maint:mxl_maint
 
 syn_layout_variants = $(foreach unit,$(SYN_LAYOUT_UNITS),$(firstword $(subst :, ,$(unit))))
 syn_layout_field    = $(word $(2),$(subst :, ,$(filter $(1):%,$(SYN_LAYOUT_UNITS))))
@@ -129,8 +129,8 @@ synth-layout:
 # them through the flow's BLOCKS. Blocks are listed as
 # name:module[:parameter=value], and a unit with two blocks tells them apart by
 # the parameter.
-PNR_BLOCKS := pipe0:mxl_slice_pipe:SliceIdx=0 pipe1:mxl_slice_pipe:SliceIdx=1 \
-              miss0:mxl_slice_miss:SliceIdx=0 miss1:mxl_slice_miss:SliceIdx=1 \
+PNR_BLOCKS := intake:mxl_slice_intake back0:mxl_slice_back:SliceIdx=0 \
+              back1:mxl_slice_back:SliceIdx=1 miss0:mxl_slice_miss:SliceIdx=0 miss1:mxl_slice_miss:SliceIdx=1 \
               data:mxl_slice_data err_log:mxl_slice_err_log ingress:mxl_ingress \
               prefetch:mxl_prefetch xbar:mxl_xbar mem_port:mxl_mem_port ctrl:mxl_ctrl \
               excl:mxl_excl_monitor maint:mxl_maint

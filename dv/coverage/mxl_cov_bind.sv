@@ -117,7 +117,7 @@ bind mxl_wpt mxl_cov_events u_cov_events (
 // S3 DECISIONS AND WALK
 // The decision logic has no clock, so its points sit in the pipeline and read
 // the decision through its outputs.
-bind mxl_slice_pipe mxl_cov_events u_cov_events (
+bind mxl_slice_back mxl_cov_events u_cov_events (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
     .event_i('{

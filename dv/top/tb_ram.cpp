@@ -44,7 +44,7 @@ Arrays find_arrays() {
   Arrays arrays;
   for (int slice = 0; slice < kSlices; slice++) {
     std::string base = "u_dut.g_slice[" + std::to_string(slice) + "].u_slice.";
-    if (auto *tags = array_at(base + "u_pipe.u_tags.u_ram", &arrays.problem)) {
+    if (auto *tags = array_at(base + "u_pipe.u_intake.u_tags.u_ram", &arrays.problem)) {
       if (tags->depth != unsigned(kSets) || tags->width != unsigned(kWays * kEntryBits))
         arrays.problem = tags->name + " is " + std::to_string(tags->depth) + " by " + std::to_string(tags->width) +
                          " bits, expected 1024 by 448";
@@ -88,7 +88,7 @@ Placement find_line(Env &env, uint64_t addr) {
   int slice = slice_of(addr, env.hash_plain);
   place.set = uint32_t(addr >> 9) & (kSets - 1);
   uint32_t tag = uint32_t(addr >> 19) & 0x1FFFFF;
-  std::string path = "u_dut.g_slice[" + std::to_string(slice) + "].u_slice.u_pipe.u_tags.u_ram";
+  std::string path = "u_dut.g_slice[" + std::to_string(slice) + "].u_slice.u_pipe.u_intake.u_tags.u_ram";
   for (auto &candidate : mxl::ram_list())
     if (candidate.name.find(path) != std::string::npos && candidate.depth == unsigned(kSets)) place.ram = &candidate;
   if (!place.ram) {

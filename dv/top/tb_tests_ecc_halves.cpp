@@ -25,7 +25,7 @@ struct EccArrays {
     for (auto &ram : mxl::ram_list()) {
       for (int slice = 0; slice < 8; slice++) {
         std::string base = "u_dut.g_slice[" + std::to_string(slice) + "].u_slice.";
-        if (ram.name.find(base + "u_pipe.u_tags.u_ram") != std::string::npos && ram.depth == 1024)
+        if (ram.name.find(base + "u_pipe.u_intake.u_tags.u_ram") != std::string::npos && ram.depth == 1024)
           tags[slice] = &ram;
         // The data side may sit one level further down, so only its own
         // instance names are matched below the slice

@@ -1,7 +1,8 @@
-// S0 of the slice pipeline with the request queues it chooses from.
+// Front of the slice pipeline: S0 with its request queues, the tag and NRU arrays and the quota counts.
 module mxl_slice_intake #(
     parameter mxl_pkg::mxl_cfg_t Cfg = mxl_pkg::MxlCfg,
     parameter type line_req_t = mxl_pkg::line_req_t,
+    parameter type excl_verdict_t = mxl_pkg::excl_verdict_t,
     parameter type cfg_bcast_t = mxl_pkg::cfg_bcast_t,
     parameter type err_t = mxl_pkg::err_t,
     parameter type sreq_t = mxl_slice_pkg::sreq_t,
@@ -15,15 +16,14 @@ module mxl_slice_intake #(
     localparam int unsigned LineW = Cfg.AddrWidth - unsigned'($clog2(Cfg.LineBytes)),
     localparam int unsigned SetW = $clog2(Cfg.NumSets),
     localparam int unsigned WayW = $clog2(Cfg.NumWays),
+    localparam int unsigned PartW = $clog2(Cfg.NumPartitions),
     localparam int unsigned SlotW = mxl_slice_pkg::WslotW,
-    localparam int unsigned VerdictW = mxl_slice_pkg::VerdictW,
-    localparam int unsigned NumVerdicts = mxl_slice_pkg::NumVerdicts,
     localparam int unsigned RoomW = $clog2(mxl_slice_pkg::OpQueueDepth + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
     input cfg_bcast_t cfg_i,
-    input logic init_done_i,
+    output logic init_done_o,
     // NEW REQUESTS
     input logic req_valid_i,
     input line_req_t req_i,
@@ -31,38 +31,12 @@ module mxl_slice_intake #(
     input logic [Cfg.NumPorts-1:0] wdata_line_ready_i,
     input logic [Cfg.NumPorts-1:0][SlotW-1:0] wdata_line_slot_i,
     output logic [Cfg.NumPorts-1:0] wdata_line_take_o,
-    input logic [VerdictW-1:0] verdict_next_i,
-    input logic verdict_full_i,
-    output logic verdict_admit_o,
-    input logic [NumVerdicts-1:0] verdict_valid_i,
-    // STAGES S1 TO S4
-    input logic s1_valid_i,
-    input logic s2_valid_i,
-    input logic s3_valid_i,
-    input logic s4_valid_i,
-    input stage_t s1_i,
-    input stage_t s2_i,
-    input stage_t s3_i,
-    input stage_t s4_i,
-    input logic s4_tag_write_i,  // S4 or S5 keeps the next tag cycle for a write
-    input logic walk_s5_i,
-    input logic [SetW-1:0] walk_s5_set_i,
-    input logic [RoomW-1:0] op_room_i,
-    // S4 DECISION
-    input logic rq_insert_i,
-    input logic rq_requeue_i,
-    input wait_t rq_wait_i,
-    input logic rq_ready_now_i,
-    input logic rq_retire_i,
-    input logic ecc_keep_i,
-    input logic poison_clr_i,
-    input logic [1:0] poison_clr_halves_i,
-    input logic scrub_found_i,
-    input logic [WayW-1:0] scrub_found_way_i,
-    output logic recount_row_o,
-    output logic recount_counted_o,
-    output logic recount_end_o,
-    // MSHR FILE, WRITE-BACK BUFFER AND WRITE-PENDING TABLE
+    input logic excl_verdict_valid_i,
+    input excl_verdict_t excl_verdict_i,
+    // MISS SIDE
+    output logic cam_valid_o,
+    output logic [LineW-1:0] cam_line_o,
+    output logic [SetW-1:0] cam_set_o,
     input logic mshr_done_valid_i,
     input logic [MshrIdxW-1:0] mshr_done_idx_i,
     input logic [LineW-1:0] mshr_done_line_i,
@@ -70,8 +44,11 @@ module mxl_slice_intake #(
     input logic [NumMshrs-1:0] mshr_free_i,
     input logic [NumWbb-1:0] wbb_free_i,
     input logic [NumWpt-1:0] wpt_free_i,
-    input logic mem_wait_i,  // an entry waits on memory
-    // DATA-STORE QUERIES AND ECC RETRIES
+    input logic [NumMshrs-1:0] mshr_busy_i,
+    input logic [NumWbb-1:0] wbb_busy_i,
+    // DATA STORE
+    input logic [RoomW-1:0] op_room_i,
+    input logic op_booked_i,  // an op is booked in this cycle
     output logic [1:0][SetW-1:0] query_set_o,
     input logic [1:0] query_hit_i,
     input logic [1:0] query_all_i,
@@ -81,7 +58,6 @@ module mxl_slice_intake #(
     input logic [SlotW-1:0] ecc_retry_wslot_i,
     input logic ecc_retry_scrub_i,
     output logic [2:0] ecc_room_o,
-    // POISON TABLE
     input logic poison_ins_i,
     input logic [LineW-1:0] poison_ins_line_i,
     input logic poison_ins_half_i,
@@ -91,13 +67,56 @@ module mxl_slice_intake #(
     input logic walk_valid_i,
     input walk_pass_t walk_pass_i,
     output logic walk_take_o,
-    // LOOKUP
-    output logic go_o,
-    output logic [LineW-1:0] line_o,
-    output mxl_slice_pkg::src_e src_o,
-    output logic pick_older_o,  // older_o goes, else young_o
-    output stage_t older_o,
-    output stage_t young_o
+    output walk_pass_t walk_pass_o,  // registered offer
+    // S1 TO THE BACK END
+    output logic s1_valid_o,
+    output logic s1_older_o,  // s1_older_stage_o goes on
+    output stage_t s1_older_stage_o,
+    output stage_t s1_young_stage_o,
+    output logic [LineW-1:0] s1_line_o,
+    output mxl_slice_pkg::src_e s1_src_o,
+    output mxl_slice_pkg::tag_row_t tag_row_o,
+    output logic [Cfg.NumWays-1:0] tag_parity_err_o,
+    output mxl_slice_pkg::nru_row_t nru_row_o,
+    output logic verdict_valid_o,  // of the request in S3
+    output logic verdict_pass_o,
+    output logic at_quota_o,  // of the request in S3
+    output logic quota_over_o,
+    // STAGES OF THE BACK END
+    input logic s2_valid_i,
+    input logic s3_valid_i,
+    input logic s4_valid_i,
+    input logic [LineW-1:0] s2_line_i,
+    input logic [LineW-1:0] s3_line_i,
+    input mxl_slice_pkg::src_e s2_src_i,
+    input mxl_slice_pkg::src_e s3_src_i,
+    input logic [PartW-1:0] s2_part_i,
+    input logic [PartW-1:0] s3_part_i,
+    input stage_t s4_i,
+    input logic tag_write_slot_i,  // S4 or S5 keeps the next tag cycle
+    input logic walk_s5_i,
+    input logic [SetW-1:0] walk_s5_set_i,
+    // S4 AND S5 DECISIONS
+    input logic tag_wr_i,
+    input logic [SetW-1:0] tag_wr_set_i,
+    input mxl_slice_pkg::tag_row_t tag_wr_row_i,
+    input logic nru_wr_i,
+    input mxl_slice_pkg::nru_row_t nru_wr_row_i,
+    input logic rq_insert_i,
+    input logic rq_requeue_i,
+    input wait_t rq_wait_i,
+    input logic rq_retire_i,
+    input logic ecc_keep_i,
+    input logic poison_clr_i,
+    input logic [1:0] poison_clr_halves_i,
+    input logic scrub_found_i,
+    input logic [WayW-1:0] scrub_found_way_i,
+    input logic verdict_consume_i,
+    input logic quota_add_i,
+    input logic [Cfg.NumWays-1:0] quota_remove_i,
+    input logic [Cfg.NumWays-1:0][PartW-1:0] quota_remove_part_i,
+    input logic [Cfg.NumWays-1:0] quota_row_valid_i,
+    input logic [Cfg.NumWays-1:0] quota_bad_i
 );
 
   import mxl_pkg::*;
@@ -113,6 +132,175 @@ module mxl_slice_intake #(
     return line[NumSliceBits+:SetW];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // STAGES S1 TO S4 AS S0 SEES THEM
+  // S0 reads only the line and the source of each stage.
+  logic       go;
+  line_addr_t s0_line;
+  src_e       s0_src;
+  logic       s0_older;
+  stage_t     s0_older_stage;
+  stage_t     s0_young_stage;
+  logic       s1_valid_q;
+  logic       s1_older_q;
+  stage_t     s1_older_stage_q;
+  stage_t     s1_young_stage_q;
+  line_addr_t s1_line_q;
+  src_e       s1_src_q;
+  stage_t     s1;
+  stage_t     s2;
+  stage_t     s3;
+
+  always_comb begin
+    s1               = '0;
+    s1.src           = s1_src_q;
+    s1.sreq.req.line = s1_line_q;
+    s2               = '0;
+    s2.src           = s2_src_i;
+    s2.sreq.req.line = s2_line_i;
+    s3               = '0;
+    s3.src           = s3_src_i;
+    s3.sreq.req.line = s3_line_i;
+  end
+
+  // TAG AND NRU ARRAYS
+  // The read command comes from S0 and the write command from S4 or S5, and
+  // both are registered inside the arrays, so every macro input leaves a flop
+  // of this block.
+  logic tag_init_done;
+  logic nru_init_done;
+  logic init_done;
+
+  assign init_done   = tag_init_done && nru_init_done;
+  assign init_done_o = init_done;
+
+  mxl_tag_array #(
+      .Cfg      (Cfg),
+      .tag_row_t(tag_row_t)
+  ) u_tags (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .init_done_o    (tag_init_done),
+      .rd_req_i       (go),
+      .rd_set_i       (set_of(s0_line)),
+      .rd_row_o       (tag_row_o),
+      .rd_parity_err_o(tag_parity_err_o),
+      .wr_slot_i      (tag_write_slot_i),
+      .wr_req_i       (tag_wr_i),
+      .wr_set_i       (tag_wr_set_i),
+      .wr_row_i       (tag_wr_row_i)
+  );
+
+  mxl_nru #(
+      .Cfg      (Cfg),
+      .nru_row_t(nru_row_t)
+  ) u_nru (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .init_done_o(nru_init_done),
+      .rd_req_i   (go),
+      .rd_set_i   (set_of(s0_line)),
+      .rd_row_o   (nru_row_o),
+      .wr_req_i   (nru_wr_i),
+      .wr_set_i   (set_of(s4_i.sreq.req.line)),
+      .wr_row_i   (nru_wr_row_i)
+  );
+
+  // REGISTERED OFFERS AND TAKES
+  // The maintenance pass, the MSHR completion and the write data of each port
+  // are offered to S0 from registers of this block, and their takes leave
+  // from registers a cycle after S0 takes them. A copy is therefore dropped
+  // in the cycle S0 takes it and in the next, while its source still offers
+  // what was taken. The write data of a port can then be taken every third
+  // cycle, which is more than the two flits of a line allow.
+  logic                          walk_valid_q;
+  walk_pass_t                    walk_pass_q;
+  logic                          walk_take;
+  logic                          walk_take_q;
+  logic                          done_valid_q;
+  logic       [    MshrIdxW-1:0] done_idx_q;
+  line_addr_t                    done_line_q;
+  logic                          done_take;
+  logic                          done_take_q;
+  logic       [Cfg.NumPorts-1:0] line_ready_q;
+  logic       [Cfg.NumPorts-1:0] line_take;
+  logic       [Cfg.NumPorts-1:0] line_take_q;
+  logic       [       RoomW-1:0] op_room_q;
+  logic                          op_booked_q;
+  logic       [       RoomW-1:0] op_room;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_valid_q <= 1'b0;
+      walk_take_q  <= 1'b0;
+      done_valid_q <= 1'b0;
+      done_take_q  <= 1'b0;
+      line_ready_q <= '0;
+      line_take_q  <= '0;
+      op_room_q    <= '0;
+      op_booked_q  <= 1'b0;
+    end else begin
+      walk_valid_q <= walk_valid_i && !walk_take && !walk_take_q;
+      walk_take_q  <= walk_take;
+      done_valid_q <= mshr_done_valid_i && !done_take && !done_take_q;
+      done_take_q  <= done_take;
+      line_ready_q <= wdata_line_ready_i & ~line_take & ~line_take_q;
+      line_take_q  <= line_take;
+      op_room_q    <= op_room_i;
+      op_booked_q  <= op_booked_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    walk_pass_q <= walk_pass_i;
+    done_idx_q  <= mshr_done_idx_i;
+    done_line_q <= mshr_done_line_i;
+  end
+
+  assign walk_take_o       = walk_take_q;
+  assign walk_pass_o       = walk_pass_q;
+  assign mshr_done_take_o  = done_take_q;
+  assign wdata_line_take_o = line_take_q;
+
+  // The data-store queue's room of the last cycle, less the op booked in it,
+  // is never more than its room now, because only a booking takes room.
+  assign op_room           = op_room_q - RoomW'(op_booked_q);
+
+  // EXCLUSIVE VERDICTS
+  // The back end asks for the verdict of the request in S3, whose number
+  // follows S1 and S2 here. A verdict that arrives while the request is in S3
+  // is left to its replay, so that the monitor's input reaches no output.
+  logic                   verdict_admit;
+  logic [   VerdictW-1:0] verdict_next;
+  logic                   verdict_full;
+  logic [NumVerdicts-1:0] verdict_valid;
+  logic [NumVerdicts-1:0] verdict_pass;
+  logic [   VerdictW-1:0] verdict_s2_q;
+  logic [   VerdictW-1:0] verdict_s3_q;
+
+  always_ff @(posedge clk_i) begin
+    verdict_s2_q <= s1_older_q ? s1_older_stage_q.sreq.verdict : s1_young_stage_q.sreq.verdict;
+    verdict_s3_q <= verdict_s2_q;
+  end
+
+  mxl_verdicts #(
+      .excl_verdict_t(excl_verdict_t)
+  ) u_verdicts (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .in_valid_i   (excl_verdict_valid_i),
+      .in_i         (excl_verdict_i),
+      .admit_i      (verdict_admit),
+      .admit_idx_o  (verdict_next),
+      .full_o       (verdict_full),
+      .consume_i    (verdict_consume_i),
+      .consume_idx_i(s4_i.sreq.verdict),
+      .query_idx_i  (verdict_s3_q),
+      .query_valid_o(verdict_valid_o),
+      .query_pass_o (verdict_pass_o),
+      .valid_o      (verdict_valid),
+      .pass_o       (verdict_pass)
+  );
 
   // INPUT QUEUE
   // The ready comes from registered state alone, so the crossbar's arbiter
@@ -134,10 +322,10 @@ module mxl_slice_intake #(
     ) u_skid (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
-        .open_i       (init_done_i && !verdict_full_i),
+        .open_i       (init_done && !verdict_full),
         .in_valid_i   (req_valid_i),
         .in_i         (req_i),
-        .in_verdict_i (verdict_next_i),
+        .in_verdict_i (verdict_next),
         .in_ready_o   (req_ready_o),
         .out_valid_o  (head_valid),
         .out_o        (head),
@@ -150,12 +338,9 @@ module mxl_slice_intake #(
     logic [3:0]           busy_valid;
     logic [3:0][SetW-1:0] busy_set;
 
-    assign busy_valid = {s4_valid_i && s4_i.src == SrcMaint, s3_valid_i, s2_valid_i, s1_valid_i};
+    assign busy_valid = {s4_valid_i && s4_i.src == SrcMaint, s3_valid_i, s2_valid_i, s1_valid_q};
     assign busy_set = {
-      set_of(s4_i.sreq.req.line),
-      set_of(s3_i.sreq.req.line),
-      set_of(s2_i.sreq.req.line),
-      set_of(s1_i.sreq.req.line)
+      set_of(s4_i.sreq.req.line), set_of(s3_line_i), set_of(s2_line_i), set_of(s1_line_q)
     };
 
     mxl_slice_inq #(
@@ -165,13 +350,13 @@ module mxl_slice_intake #(
     ) u_inq (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
-        .open_i       (init_done_i && !verdict_full_i),
+        .open_i       (init_done && !verdict_full),
         .busy_valid_i (busy_valid),
         .busy_set_i   (busy_set),
         .head_hold_i  (head_hold),
         .in_valid_i   (req_valid_i),
         .in_i         (req_i),
-        .in_verdict_i (verdict_next_i),
+        .in_verdict_i (verdict_next),
         .in_ready_o   (req_ready_o),
         .out_valid_o  (head_valid),
         .out_o        (head),
@@ -180,7 +365,7 @@ module mxl_slice_intake #(
     );
   end
 
-  assign verdict_admit_o = req_valid_i && req_ready_o && req_i.op == ReqWrite && req_i.excl;
+  assign verdict_admit = req_valid_i && req_ready_o && req_i.op == ReqWrite && req_i.excl;
 
   // ECC RETRY QUEUE
   logic                            ecc_valid;
@@ -219,13 +404,19 @@ module mxl_slice_intake #(
   );
 
   // REPLAY QUEUE
-  logic       [ RqDepth-1:0] rq_cam;
-  logic       [RqCountW-1:0] rq_free;
-  logic                      rq_out_valid;
-  logic       [     RqW-1:0] rq_out_slot;
-  sreq_t                     rq_out_sreq;
-  logic                      rq_take;
-  line_addr_t                s0_line;
+  // A request that waits for any free MSHR or WBB entry is ready at once
+  // when one is free already.
+  logic rq_ready_now;
+
+  assign rq_ready_now = (rq_wait_i.kind == WaitFreeMshr && !(&mshr_busy_i)) ||
+      (rq_wait_i.kind == WaitFreeWbb && !(&wbb_busy_i));
+
+  logic  [ RqDepth-1:0] rq_cam;
+  logic  [RqCountW-1:0] rq_free;
+  logic                 rq_out_valid;
+  logic  [     RqW-1:0] rq_out_slot;
+  sreq_t                rq_out_sreq;
+  logic                 rq_take;
 
   mxl_replay_queue #(
       .Cfg   (Cfg),
@@ -242,7 +433,7 @@ module mxl_slice_intake #(
       .ins_slot_i     (s4_i.rq_slot),
       .ins_sreq_i     (s4_i.sreq),
       .ins_wait_i     (rq_wait_i),
-      .ins_ready_now_i(rq_ready_now_i),
+      .ins_ready_now_i(rq_ready_now),
       .ins_older_i    (s4_i.rq_match),
       .retire_valid_i (rq_retire_i),
       .retire_slot_i  (s4_i.rq_slot),
@@ -255,7 +446,7 @@ module mxl_slice_intake #(
       .wpt_free_i     (wpt_free_i),
       .any_mshr_free_i(|mshr_free_i),
       .any_wbb_free_i (|wbb_free_i),
-      .verdict_valid_i(verdict_valid_i)
+      .verdict_valid_i(verdict_valid)
   );
 
   // POISON TABLE
@@ -265,16 +456,16 @@ module mxl_slice_intake #(
 
   // An invalidate of one line by maintenance discards the line, so it also
   // discards the record of its lost halves.
-  assign maint_unpoison = s4_valid_i && s4_i.src == SrcMaint && walk_pass_i.line_op &&
-      walk_pass_i.op inside {MaintInvalidate, MaintCleanInvalidate};
+  assign maint_unpoison = s4_valid_i && s4_i.src == SrcMaint && walk_pass_q.line_op &&
+      walk_pass_q.op inside {MaintInvalidate, MaintCleanInvalidate};
 
   // A range walk clears its lines' entries at the pass of its last set.
   logic range_unpoison;
   logic last_set;
 
   assign last_set = set_of(s4_i.sreq.req.line) == SetW'(Cfg.NumSets - 1);
-  assign range_unpoison = s4_valid_i && s4_i.src == SrcMaint && walk_pass_i.range &&
-      walk_pass_i.op inside {MaintInvalidate, MaintCleanInvalidate} && last_set;
+  assign range_unpoison = s4_valid_i && s4_i.src == SrcMaint && walk_pass_q.range &&
+      walk_pass_q.op inside {MaintInvalidate, MaintCleanInvalidate} && last_set;
 
   mxl_poison #(
       .Cfg(Cfg)
@@ -291,23 +482,35 @@ module mxl_slice_intake #(
       .clr_line_i  (s4_i.sreq.req.line),
       .clr_halves_i(maint_unpoison ? 2'b11 : poison_clr_halves_i),
       .clr_range_i (range_unpoison),
-      .clr_first_i (walk_pass_i.first),
-      .clr_last_i  (walk_pass_i.last)
+      .clr_first_i (walk_pass_q.first),
+      .clr_last_i  (walk_pass_q.last)
   );
 
-  always_comb begin
-    poison_err_valid_o = poison_full;
-    poison_err_o       = '0;
-    poison_err_o.kind  = ErrPoisonFull;
-    poison_err_o.line  = poison_ins_line_i;
-    poison_err_o.set   = set_of(poison_ins_line_i);
-    poison_err_o.half  = poison_ins_half_i;
-    poison_err_o.resp  = RespSlverr;
+  // The full table is reported from a register, so that the data store's
+  // insert does not reach the error log in the same cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      poison_err_valid_o <= 1'b0;
+    end else begin
+      poison_err_valid_o <= poison_full;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    poison_err_o      <= '0;
+    poison_err_o.kind <= ErrPoisonFull;
+    poison_err_o.line <= poison_ins_line_i;
+    poison_err_o.set  <= set_of(poison_ins_line_i);
+    poison_err_o.half <= poison_ins_half_i;
+    poison_err_o.resp <= RespSlverr;
   end
 
   // SOURCE CHOICE
   stage_t older;
   stage_t young;
+  logic   recount_row;
+  logic   recount_counted;
+  logic   recount_end;
 
   mxl_slice_source #(
       .Cfg        (Cfg),
@@ -320,32 +523,32 @@ module mxl_slice_intake #(
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .cfg_i             (cfg_i),
-      .init_done_i       (init_done_i),
-      .s1_valid_i        (s1_valid_i),
+      .init_done_i       (init_done),
+      .s1_valid_i        (s1_valid_q),
       .s2_valid_i        (s2_valid_i),
       .s3_valid_i        (s3_valid_i),
       .s4_valid_i        (s4_valid_i),
-      .s1_i              (s1_i),
-      .s2_i              (s2_i),
-      .s3_i              (s3_i),
+      .s1_i              (s1),
+      .s2_i              (s2),
+      .s3_i              (s3),
       .s4_i              (s4_i),
-      .s4_tag_write_i    (s4_tag_write_i),
+      .s4_tag_write_i    (tag_write_slot_i),
       .walk_s5_i         (walk_s5_i),
       .walk_s5_set_i     (walk_s5_set_i),
-      .op_room_i         (op_room_i),
+      .op_room_i         (op_room),
       .rq_free_i         (rq_free),
       .head_valid_i      (head_valid),
       .head_i            (head),
       .head_verdict_i    (head_verdict),
       .head_take_o       (head_take),
       .head_hold_o       (head_hold),
-      .wdata_line_ready_i(wdata_line_ready_i),
+      .wdata_line_ready_i(line_ready_q),
       .wdata_line_slot_i (wdata_line_slot_i),
-      .wdata_line_take_o (wdata_line_take_o),
-      .done_valid_i      (mshr_done_valid_i),
-      .done_idx_i        (mshr_done_idx_i),
-      .done_line_i       (mshr_done_line_i),
-      .mshr_done_take_o  (mshr_done_take_o),
+      .wdata_line_take_o (line_take),
+      .done_valid_i      (done_valid_q),
+      .done_idx_i        (done_idx_q),
+      .done_line_i       (done_line_q),
+      .mshr_done_take_o  (done_take),
       .ecc_valid_i       (ecc_valid),
       .ecc_retry_i       (ecc_retry_pass),
       .ecc_head_i        (ecc_head),
@@ -359,29 +562,27 @@ module mxl_slice_intake #(
       .rq_slot_i         (rq_out_slot),
       .rq_sreq_i         (rq_out_sreq),
       .rq_take_o         (rq_take),
-      .walk_valid_i      (walk_valid_i),
-      .walk_pass_i       (walk_pass_i),
-      .walk_take_o       (walk_take_o),
+      .walk_valid_i      (walk_valid_q),
+      .walk_pass_i       (walk_pass_q),
+      .walk_take_o       (walk_take),
       .scrub_found_i     (scrub_found_i),
       .scrub_found_way_i (scrub_found_way_i),
-      .recount_row_o     (recount_row_o),
-      .recount_counted_o (recount_counted_o),
-      .recount_end_o     (recount_end_o),
+      .recount_row_o     (recount_row),
+      .recount_counted_o (recount_counted),
+      .recount_end_o     (recount_end),
       .query_set_o       (query_set_o),
       .query_hit_i       (query_hit_i),
       .query_all_i       (query_all_i),
-      .go_o              (go_o),
+      .go_o              (go),
       .line_o            (s0_line),
-      .src_o             (src_o),
-      .pick_older_o      (pick_older_o),
+      .src_o             (s0_src),
+      .pick_older_o      (s0_older),
       .older_o           (older),
       .young_o           (young)
   );
 
-  assign line_o = s0_line;
-
   // CAM RESULTS
-  // The miss side answers its own lookups in S1.
+  // The miss side answers its own lookups, from the line in S1.
   function automatic stage_t with_cam(stage_t stage);
     stage_t result;
     result          = stage;
@@ -390,8 +591,71 @@ module mxl_slice_intake #(
     return result;
   endfunction
 
-  assign older_o = with_cam(older);
-  assign young_o = with_cam(young);
+  assign s0_older_stage = with_cam(older);
+  assign s0_young_stage = with_cam(young);
+
+  // S1 REGISTERS
+  // The older and the younger candidate are registered apart and merged by
+  // the back end, so the last select of S0 reaches only the line, the source
+  // and the array commands.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= go;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s1_older_q       <= s0_older;
+    s1_older_stage_q <= s0_older_stage;
+    s1_young_stage_q <= s0_young_stage;
+    s1_line_q        <= s0_line;
+    s1_src_q         <= s0_src;
+  end
+
+  assign s1_valid_o       = s1_valid_q;
+  assign s1_older_o       = s1_older_q;
+  assign s1_older_stage_o = s1_older_stage_q;
+  assign s1_young_stage_o = s1_young_stage_q;
+  assign s1_line_o        = s1_line_q;
+  assign s1_src_o         = s1_src_q;
+
+  // The miss side searches its tables with the line of S1, so that neither a
+  // new request nor the S0 choice reaches its lookup in the same cycle. Its
+  // registered answer joins the request in S2.
+  assign cam_valid_o      = s1_valid_q;
+  assign cam_line_o       = s1_line_q;
+  assign cam_set_o        = set_of(s1_line_q);
+
+  // QUOTAS
+  // The quota unit answers a query a cycle later. It is asked for the request
+  // in S2, and counts the requests in S3 and S4 as allocations.
+  mxl_quota #(
+      .Cfg        (Cfg),
+      .cfg_bcast_t(cfg_bcast_t)
+  ) u_quota (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_i        (cfg_i),
+      .query_part_i (s2_part_i),
+      .s2_valid_i   (s3_valid_i),
+      .s2_part_i    (s3_part_i),
+      .s3_valid_i   (s4_valid_i),
+      .s3_part_i    (s4_i.sreq.req.part),
+      .at_quota_o   (at_quota_o),
+      .add_i        (quota_add_i),
+      .add_part_i   (s4_i.sreq.req.part),
+      .remove_i     (quota_remove_i),
+      .remove_part_i(quota_remove_part_i),
+      .row_valid_i  (quota_row_valid_i),
+      .bad_i        (quota_bad_i),
+      .count_row_i  (recount_row),
+      .counted_i    (recount_counted),
+      .pass_end_i   (recount_end),
+      .over_part_i  (walk_pass_q.part),
+      .over_o       (quota_over_o)
+  );
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -404,17 +668,39 @@ module mxl_slice_intake #(
   a_replay_room :
   assert property (rq_insert_i && !rq_requeue_i |-> rq_free != '0);
   a_no_ready_in_init :
-  assert property (req_ready_o |-> init_done_i);
+  assert property (req_ready_o |-> init_done);
+  a_take_once :
+  assert property (!(walk_take && walk_take_q) && !(done_take && done_take_q) &&
+                   (line_take & line_take_q) == '0);
+  a_line_take_ready :
+  assert property ((wdata_line_take_o & ~wdata_line_ready_i) == '0);
+
+  // A verdict known in S3 is still known in S4, because only S4 consumes it.
+  logic verdict_s4_known_q;
+  logic [VerdictW-1:0] verdict_s4_q;
+
+  always_ff @(posedge clk_i) begin
+    verdict_s4_known_q <= verdict_valid_o;
+    verdict_s4_q       <= verdict_s3_q;
+  end
+
+  a_verdict_kept :
+  assert property (s4_valid_i && s4_i.src != SrcEccRetry && s4_i.sreq.req.op == ReqWrite &&
+                   s4_i.sreq.req.excl && verdict_s4_known_q |->
+                   s4_i.sreq.verdict == verdict_s4_q && verdict_valid[verdict_s4_q] &&
+                   verdict_pass[verdict_s4_q] == $past(
+      verdict_pass_o
+  ));
 
   // An offered replay entry is taken within a bound while no MSHR or WBB entry
-  // waits on memory, because nothing else then holds it back for long.
+  // is busy, because nothing else then holds it back for long.
   localparam int unsigned ReplayBound = 256;
   int unsigned rq_stall_cycles;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rq_stall_cycles <= 0;
-    end else if (!rq_out_valid || rq_take || mem_wait_i) begin
+    end else if (!rq_out_valid || rq_take || (|mshr_busy_i) || (|wbb_busy_i)) begin
       rq_stall_cycles <= 0;
     end else begin
       rq_stall_cycles <= rq_stall_cycles + 1;

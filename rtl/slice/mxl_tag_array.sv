@@ -15,7 +15,7 @@ module mxl_tag_array #(
     input  logic                       wr_slot_i,        // the cycle is kept for a write
     input  logic                       wr_req_i,
     input  logic     [       SetW-1:0] wr_set_i,
-    input  tag_row_t                   wr_row_i
+    input  tag_row_t                   wr_row_i          // registered, zero until the first write
 );
 
   localparam logic [SetW-1:0] LastSet = SetW'(Cfg.NumSets - 1);
@@ -46,10 +46,11 @@ module mxl_tag_array #(
   // PORT
   // The RAM wrapper registers the command once per pair of macros, so the
   // macros see flops. The write row follows its command by a cycle, from a
-  // register of its own. The address follows the registered write slot rather
-  // than the write itself, so the S4 decision reaches only the write enable.
-  logic [RowW-1:0] wdata_q;
-
+  // register of the back end that is loaded in every write slot and cleared
+  // by reset, so initialization writes zero rows. An all-zero entry is
+  // invalid and has even parity. The address follows the registered write
+  // slot rather than the write itself, so the S4 decision reaches only the
+  // write enable.
   always_comb begin
     ram_req  = rd_req_i || wr_req_i;
     ram_we   = wr_req_i;
@@ -61,15 +62,7 @@ module mxl_tag_array #(
     end
   end
 
-  // An all-zero entry is invalid and has even parity. The row is loaded in
-  // every write slot, so the late write decision reaches only the enable.
-  always_ff @(posedge clk_i) begin
-    if (init_q || wr_slot_i) begin
-      wdata_q <= init_q ? '0 : RowW'(wr_row_i);
-    end
-  end
-
-  assign ram_wdata = wdata_q;
+  assign ram_wdata = RowW'(wr_row_i);
 
   mxl_ram_sp #(
       .Depth (Cfg.NumSets),
@@ -110,6 +103,8 @@ module mxl_tag_array #(
   assert property (wr_slot_i |-> !rd_req_i);
   a_idle_in_init :
   assert property (init_q |-> !rd_req_i && !wr_req_i);
+  a_zero_row_in_init :
+  assert property (init_q |-> wr_row_i == '0);
 `endif
 
 endmodule

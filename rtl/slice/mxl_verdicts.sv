@@ -28,7 +28,6 @@ module mxl_verdicts #(
   logic [ IdxW-1:0] in_q;
   logic [ IdxW-1:0] assign_q;
   logic [Count-1:0] open_q;
-  logic             arrives;
 
   // Writes use their numbers out of order, but numbers are handed out and
   // verdicts arrive in order. A number is therefore given again only once its
@@ -38,11 +37,10 @@ module mxl_verdicts #(
   assign valid_o       = valid_q;
   assign pass_o        = pass_q;
 
-  // A verdict arriving in this cycle is counted. No other open exclusive write
-  // holds the same number, so S4 cannot consume it meanwhile.
-  assign arrives       = in_valid_i && in_q == query_idx_i;
-  assign query_valid_o = valid_q[query_idx_i] || arrives;
-  assign query_pass_o  = arrives ? in_i.pass : pass_q[query_idx_i];
+  // The query reads registers only. A verdict that arrives in the cycle of
+  // the query is seen by the write's replay instead.
+  assign query_valid_o = valid_q[query_idx_i];
+  assign query_pass_o  = pass_q[query_idx_i];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -281,11 +281,11 @@ module mxl_slice_tb
 
   always_comb begin
     for (int p = 0; p < MxlCfg.NumPartitions; p++) begin
-      quota_count_o[p*16+:16] = 16'(u_slice.u_pipe.u_quota.count_q[p]);
+      quota_count_o[p*16+:16] = 16'(u_slice.u_pipe.u_intake.u_quota.count_q[p]);
     end
   end
 
-  assign verdict_full_o = u_slice.u_pipe.u_verdicts.full_o;
+  assign verdict_full_o = u_slice.u_pipe.u_intake.u_verdicts.full_o;
 
   // DATA STORE ACTIVITY
   logic [1:0] ds_req;
