@@ -41,14 +41,7 @@ module mxl_slice_back #(
     input  logic                                                   at_quota_i,
     input  logic                                                   quota_over_i,
     input  walk_pass_t                                             walk_pass_i,
-    // STAGES FOR THE INTAKE
-    output logic                                                   s2_valid_o,
-    output logic                                                   s3_valid_o,
-    output logic                                                   s4_valid_o,
-    output logic                      [      LineW-1:0]            s2_line_o,
-    output logic                      [      LineW-1:0]            s3_line_o,
-    output mxl_slice_pkg::src_e                                    s2_src_o,
-    output mxl_slice_pkg::src_e                                    s3_src_o,
+    // STAGES S2 TO S4 FOR THE INTAKE
     output logic                      [      PartW-1:0]            s2_part_o,
     output logic                      [      PartW-1:0]            s3_part_o,
     output stage_t                                                 s4_o,
@@ -227,17 +220,9 @@ module mxl_slice_back #(
     s3_q <= s2;
     s4_q <= s3_q;
   end
-
-  assign s2_valid_o = s2_valid_q;
-  assign s3_valid_o = s3_valid_q;
-  assign s4_valid_o = s4_valid_q;
-  assign s2_line_o  = s2_q.sreq.req.line;
-  assign s3_line_o  = s3_q.sreq.req.line;
-  assign s2_src_o   = s2_q.src;
-  assign s3_src_o   = s3_q.src;
-  assign s2_part_o  = s2_q.sreq.req.part;
-  assign s3_part_o  = s3_q.sreq.req.part;
-  assign s4_o       = s4_q;
+  assign s2_part_o = s2_q.sreq.req.part;
+  assign s3_part_o = s3_q.sreq.req.part;
+  assign s4_o      = s4_q;
 
   // PINS
   // Entries matched in S3 and S4 stay until their request leaves S4. The miss

@@ -83,16 +83,12 @@ module mxl_slice_intake #(
     output logic at_quota_o,  // of the request in S3
     output logic quota_over_o,
     // STAGES OF THE BACK END
-    input logic s2_valid_i,
-    input logic s3_valid_i,
-    input logic s4_valid_i,
-    input logic [LineW-1:0] s2_line_i,
-    input logic [LineW-1:0] s3_line_i,
-    input mxl_slice_pkg::src_e s2_src_i,
-    input mxl_slice_pkg::src_e s3_src_i,
     input logic [PartW-1:0] s2_part_i,
     input logic [PartW-1:0] s3_part_i,
+    // Only the request, the replay fields and the verdict number of S4 are read.
+    /* verilator lint_off UNUSEDSIGNAL */
     input stage_t s4_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic tag_write_slot_i,  // S4 or S5 keeps the next tag cycle
     input logic walk_s5_i,
     input logic [SetW-1:0] walk_s5_set_i,
@@ -134,7 +130,9 @@ module mxl_slice_intake #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // STAGES S1 TO S4 AS S0 SEES THEM
-  // S0 reads only the line and the source of each stage.
+  // S0 reads only the line and the source of each stage. They are followed
+  // here from the S1 registers, as the back end moves them, so that the
+  // interlock starts at flops of this block.
   logic       go;
   line_addr_t s0_line;
   src_e       s0_src;
@@ -147,20 +145,54 @@ module mxl_slice_intake #(
   stage_t     s1_young_stage_q;
   line_addr_t s1_line_q;
   src_e       s1_src_q;
+  logic       s2_valid_q;
+  logic       s3_valid_q;
+  logic       s4_valid_q;
+  line_addr_t s2_line_q;
+  line_addr_t s3_line_q;
+  line_addr_t s4_line_q;
+  src_e       s2_src_q;
+  src_e       s3_src_q;
+  src_e       s4_src_q;
   stage_t     s1;
   stage_t     s2;
   stage_t     s3;
+  stage_t     s4;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+      s3_valid_q <= 1'b0;
+      s4_valid_q <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+      s3_valid_q <= s2_valid_q;
+      s4_valid_q <= s3_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s2_line_q <= s1_line_q;
+    s3_line_q <= s2_line_q;
+    s4_line_q <= s3_line_q;
+    s2_src_q  <= s1_src_q;
+    s3_src_q  <= s2_src_q;
+    s4_src_q  <= s3_src_q;
+  end
 
   always_comb begin
     s1               = '0;
     s1.src           = s1_src_q;
     s1.sreq.req.line = s1_line_q;
     s2               = '0;
-    s2.src           = s2_src_i;
-    s2.sreq.req.line = s2_line_i;
+    s2.src           = s2_src_q;
+    s2.sreq.req.line = s2_line_q;
     s3               = '0;
-    s3.src           = s3_src_i;
-    s3.sreq.req.line = s3_line_i;
+    s3.src           = s3_src_q;
+    s3.sreq.req.line = s3_line_q;
+    s4               = '0;
+    s4.src           = s4_src_q;
+    s4.sreq.req.line = s4_line_q;
   end
 
   // TAG AND NRU ARRAYS
@@ -202,7 +234,7 @@ module mxl_slice_intake #(
       .rd_set_i   (set_of(s0_line)),
       .rd_row_o   (nru_row_o),
       .wr_req_i   (nru_wr_i),
-      .wr_set_i   (set_of(s4_i.sreq.req.line)),
+      .wr_set_i   (set_of(s4_line_q)),
       .wr_row_i   (nru_wr_row_i)
   );
 
@@ -338,10 +370,8 @@ module mxl_slice_intake #(
     logic [3:0]           busy_valid;
     logic [3:0][SetW-1:0] busy_set;
 
-    assign busy_valid = {s4_valid_i && s4_i.src == SrcMaint, s3_valid_i, s2_valid_i, s1_valid_q};
-    assign busy_set = {
-      set_of(s4_i.sreq.req.line), set_of(s3_line_i), set_of(s2_line_i), set_of(s1_line_q)
-    };
+    assign busy_valid = {s4_valid_q && s4_src_q == SrcMaint, s3_valid_q, s2_valid_q, s1_valid_q};
+    assign busy_set = {set_of(s4_line_q), set_of(s3_line_q), set_of(s2_line_q), set_of(s1_line_q)};
 
     mxl_slice_inq #(
         .Cfg       (Cfg),
@@ -396,7 +426,7 @@ module mxl_slice_intake #(
       .head_way_o   (ecc_head_way),
       .head_wslot_o (ecc_head_wslot),
       .take_i       (ecc_take),
-      .done_i       (s4_valid_i && s4_i.src == SrcEccRetry),
+      .done_i       (s4_valid_q && s4_src_q == SrcEccRetry),
       .keep_i       (ecc_keep_i),
       .query_set_i  (ecc_query_set),
       .query_write_i(ecc_query_write),
@@ -456,15 +486,15 @@ module mxl_slice_intake #(
 
   // An invalidate of one line by maintenance discards the line, so it also
   // discards the record of its lost halves.
-  assign maint_unpoison = s4_valid_i && s4_i.src == SrcMaint && walk_pass_q.line_op &&
+  assign maint_unpoison = s4_valid_q && s4_src_q == SrcMaint && walk_pass_q.line_op &&
       walk_pass_q.op inside {MaintInvalidate, MaintCleanInvalidate};
 
   // A range walk clears its lines' entries at the pass of its last set.
   logic range_unpoison;
   logic last_set;
 
-  assign last_set = set_of(s4_i.sreq.req.line) == SetW'(Cfg.NumSets - 1);
-  assign range_unpoison = s4_valid_i && s4_i.src == SrcMaint && walk_pass_q.range &&
+  assign last_set = set_of(s4_line_q) == SetW'(Cfg.NumSets - 1);
+  assign range_unpoison = s4_valid_q && s4_src_q == SrcMaint && walk_pass_q.range &&
       walk_pass_q.op inside {MaintInvalidate, MaintCleanInvalidate} && last_set;
 
   mxl_poison #(
@@ -479,7 +509,7 @@ module mxl_slice_intake #(
       .ins_half_i  (poison_ins_half_i),
       .ins_full_o  (poison_full),
       .clr_valid_i (poison_clr_i || maint_unpoison),
-      .clr_line_i  (s4_i.sreq.req.line),
+      .clr_line_i  (s4_line_q),
       .clr_halves_i(maint_unpoison ? 2'b11 : poison_clr_halves_i),
       .clr_range_i (range_unpoison),
       .clr_first_i (walk_pass_q.first),
@@ -525,13 +555,13 @@ module mxl_slice_intake #(
       .cfg_i             (cfg_i),
       .init_done_i       (init_done),
       .s1_valid_i        (s1_valid_q),
-      .s2_valid_i        (s2_valid_i),
-      .s3_valid_i        (s3_valid_i),
-      .s4_valid_i        (s4_valid_i),
+      .s2_valid_i        (s2_valid_q),
+      .s3_valid_i        (s3_valid_q),
+      .s4_valid_i        (s4_valid_q),
       .s1_i              (s1),
       .s2_i              (s2),
       .s3_i              (s3),
-      .s4_i              (s4_i),
+      .s4_i              (s4),
       .s4_tag_write_i    (tag_write_slot_i),
       .walk_s5_i         (walk_s5_i),
       .walk_s5_set_i     (walk_s5_set_i),
@@ -639,9 +669,9 @@ module mxl_slice_intake #(
       .rst_ni       (rst_ni),
       .cfg_i        (cfg_i),
       .query_part_i (s2_part_i),
-      .s2_valid_i   (s3_valid_i),
+      .s2_valid_i   (s3_valid_q),
       .s2_part_i    (s3_part_i),
-      .s3_valid_i   (s4_valid_i),
+      .s3_valid_i   (s4_valid_q),
       .s3_part_i    (s4_i.sreq.req.part),
       .at_quota_o   (at_quota_o),
       .add_i        (quota_add_i),
@@ -675,6 +705,9 @@ module mxl_slice_intake #(
   a_line_take_ready :
   assert property ((wdata_line_take_o & ~wdata_line_ready_i) == '0);
 
+  a_stage_copy :
+  assert property (s4_valid_q |-> s4_i.src == s4_src_q && s4_i.sreq.req.line == s4_line_q);
+
   // A verdict known in S3 is still known in S4, because only S4 consumes it.
   logic verdict_s4_known_q;
   logic [VerdictW-1:0] verdict_s4_q;
@@ -685,7 +718,7 @@ module mxl_slice_intake #(
   end
 
   a_verdict_kept :
-  assert property (s4_valid_i && s4_i.src != SrcEccRetry && s4_i.sreq.req.op == ReqWrite &&
+  assert property (s4_valid_q && s4_src_q != SrcEccRetry && s4_i.sreq.req.op == ReqWrite &&
                    s4_i.sreq.req.excl && verdict_s4_known_q |->
                    s4_i.sreq.verdict == verdict_s4_q && verdict_valid[verdict_s4_q] &&
                    verdict_pass[verdict_s4_q] == $past(

@@ -145,13 +145,6 @@ module mxl_slice_pipe #(
   line_addr_t                              cam_line;
 
   // BACK END TO INTAKE
-  logic                                    s2_valid;
-  logic                                    s3_valid;
-  logic                                    s4_valid;
-  line_addr_t                              s2_line;
-  line_addr_t                              s3_line;
-  src_e                                    s2_src;
-  src_e                                    s3_src;
   part_t                                   s2_part;
   part_t                                   s3_part;
   stage_t                                  s4;
@@ -251,13 +244,6 @@ module mxl_slice_pipe #(
       .verdict_pass_o      (verdict_pass),
       .at_quota_o          (at_quota),
       .quota_over_o        (quota_over),
-      .s2_valid_i          (s2_valid),
-      .s3_valid_i          (s3_valid),
-      .s4_valid_i          (s4_valid),
-      .s2_line_i           (s2_line),
-      .s3_line_i           (s3_line),
-      .s2_src_i            (s2_src),
-      .s3_src_i            (s3_src),
       .s2_part_i           (s2_part),
       .s3_part_i           (s3_part),
       .s4_i                (s4),
@@ -317,13 +303,6 @@ module mxl_slice_pipe #(
       .at_quota_i               (at_quota),
       .quota_over_i             (quota_over),
       .walk_pass_i              (walk_pass),
-      .s2_valid_o               (s2_valid),
-      .s3_valid_o               (s3_valid),
-      .s4_valid_o               (s4_valid),
-      .s2_line_o                (s2_line),
-      .s3_line_o                (s3_line),
-      .s2_src_o                 (s2_src),
-      .s3_src_o                 (s3_src),
       .s2_part_o                (s2_part),
       .s3_part_o                (s3_part),
       .s4_o                     (s4),

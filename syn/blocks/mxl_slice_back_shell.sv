@@ -29,13 +29,6 @@ module mxl_slice_back #(
     input  logic                                  at_quota_i,
     input  logic                                  quota_over_i,
     input  walk_pass_t                            walk_pass_i,
-    output logic                                  s2_valid_o,
-    output logic                                  s3_valid_o,
-    output logic                                  s4_valid_o,
-    output logic                      [33:0]      s2_line_o,
-    output logic                      [33:0]      s3_line_o,
-    output mxl_slice_pkg::src_e                   s2_src_o,
-    output mxl_slice_pkg::src_e                   s3_src_o,
     output logic                      [ 3:0]      s2_part_o,
     output logic                      [ 3:0]      s3_part_o,
     output stage_t                                s4_o,
@@ -115,10 +108,8 @@ module mxl_slice_back #(
     output err_t                                  err_o
 );
 
-  logic [$bits(mxl_slice_pkg::src_e)-1:0] s2_src_bits;
-  logic [$bits(mxl_slice_pkg::src_e)-1:0] s3_src_bits;
-  logic [$bits(mxl_slice_pkg::tag_row_t)-1:0] tag_wr_row_bits;
-  logic [$bits(mxl_slice_pkg::nru_row_t)-1:0] nru_wr_row_bits;
+  logic [  $bits(mxl_slice_pkg::tag_row_t)-1:0] tag_wr_row_bits;
+  logic [  $bits(mxl_slice_pkg::nru_row_t)-1:0] nru_wr_row_bits;
   logic [$bits(mxl_slice_pkg::mshr_kind_e)-1:0] mshr_alloc_kind_bits;
 
   if (SliceIdx == 0) begin : g_block
@@ -140,13 +131,6 @@ module mxl_slice_back #(
         .at_quota_i               (at_quota_i),
         .quota_over_i             (quota_over_i),
         .walk_pass_i              (walk_pass_i),
-        .s2_valid_o               (s2_valid_o),
-        .s3_valid_o               (s3_valid_o),
-        .s4_valid_o               (s4_valid_o),
-        .s2_line_o                (s2_line_o),
-        .s3_line_o                (s3_line_o),
-        .s2_src_o                 (s2_src_bits),
-        .s3_src_o                 (s3_src_bits),
         .s2_part_o                (s2_part_o),
         .s3_part_o                (s3_part_o),
         .s4_o                     (s4_o),
@@ -244,13 +228,6 @@ module mxl_slice_back #(
         .at_quota_i               (at_quota_i),
         .quota_over_i             (quota_over_i),
         .walk_pass_i              (walk_pass_i),
-        .s2_valid_o               (s2_valid_o),
-        .s3_valid_o               (s3_valid_o),
-        .s4_valid_o               (s4_valid_o),
-        .s2_line_o                (s2_line_o),
-        .s3_line_o                (s3_line_o),
-        .s2_src_o                 (s2_src_bits),
-        .s3_src_o                 (s3_src_bits),
         .s2_part_o                (s2_part_o),
         .s3_part_o                (s3_part_o),
         .s4_o                     (s4_o),
@@ -331,8 +308,6 @@ module mxl_slice_back #(
     );
   end
 
-  assign s2_src_o = mxl_slice_pkg::src_e'(s2_src_bits);
-  assign s3_src_o = mxl_slice_pkg::src_e'(s3_src_bits);
   assign tag_wr_row_o = mxl_slice_pkg::tag_row_t'(tag_wr_row_bits);
   assign nru_wr_row_o = mxl_slice_pkg::nru_row_t'(nru_wr_row_bits);
   assign mshr_alloc_kind_o = mxl_slice_pkg::mshr_kind_e'(mshr_alloc_kind_bits);
