@@ -395,17 +395,21 @@ only registers of its own block, and the decisions of the back end reach the
 arrays' write registers. The quota counts sit there too, because the
 scrubber's recount reaches them in the cycle of the S4 visit.
 
-Every signal from the intake to the back end leaves a register: the S1
-stage, the arrays' output registers (the tag parity is taken after the
-output register), the verdict and the quota answer for the request in S3,
-and the trim check. The intake follows the verdict number of a request
-through S1 to S3 itself. A verdict that arrives while its write is in S3 is
+Every signal from the intake to the back end starts at registers of the
+intake: the S1 stage, the arrays' output registers (the tag parity is taken
+after them), the verdict and the quota answer for the request in S3, and the
+trim check. The intake follows the line, source and valid bit of S2 to S4
+from its own S1 registers for the S0 interlock, and the verdict number of a
+request through S1 to S3. A verdict that arrives while its write is in S3 is
 no longer counted in that cycle, and the write replays until the verdict
-table shows it. The back end returns the stage registers of S2 to S4 and the
-S4 and S5 decisions, which end in registers of the intake. The back end
-keeps the paths from the MSHR view to its outputs, because S4 must read the
-view in the cycle it arrives (see Paths through the pipeline block in the
-synthesis notes).
+table shows it.
+
+The back end returns the partitions of S2 and S3, the S4 stage, and the S4
+and S5 decisions, which end in registers of the intake. The tag row of a
+write is held in a register of the back end, and the tag array writes it
+from there. The back end keeps the paths from the MSHR view to its outputs,
+because S4 must read the view in the cycle it arrives (see Pipeline split in
+the synthesis notes).
 
 Write data
 ~~~~~~~~~~
@@ -1177,7 +1181,7 @@ The target is 16 cycles from AR handshake to first R beat.
      - Input queue bypass, S0 source choice
      - S1 registers (``s1_valid_q``) and the tag and NRU commands
    * - 4
-     - S1, tag and NRU macro access
+     - S1, tag and NRU macro access, search of the miss side's tables
      - S2 register (``s2_valid_q``)
    * - 5
      - S2, second cycle of the macros

@@ -68,7 +68,7 @@ Each register's build state is given in `doc/interface.rst`.
 | `make synth-layout` | synthesis of the layout build with cells and flops per unit; `make synth-layout-UNIT` takes one unit, or one part of the slice, at layout sizes |
 | `make slice-shell` | regenerates `syn/mxl_slice_shell.sv`, the slice's stand-in for the block run, from the slice's ports; `make lint` fails when it is out of date |
 | `make io-paths-UNIT` | every path from an input to an output of a unit's last `make synth-layout-UNIT` netlist, failing if there is one (outside CI) |
-| `make pnr-BLOCK` | one hard block of the layout build (13 blocks, for example `pnr-mem_port`) placed and routed alone to its abstract, then signed off at both corners (outside CI) |
+| `make pnr-BLOCK` | one hard block of the layout build (14 blocks, for example `pnr-mem_port`) placed and routed alone to its abstract, then signed off at both corners (outside CI) |
 | `make pnr` | every block of the layout build, each signed off alone; `make pnr-top` then places the blocks and routes the top with the flow's `BLOCKS` (outside CI) |
 | `make block-views` | regenerates the block tops and unit shells in `syn/blocks` from the elaborated layout build; `make lint` fails when they are out of date |
 | `make netlist-sim` | the layout build's synthesized netlist in Icarus from unknown state, through one top-level test (outside CI; synthesizes first when the netlist is missing or older than the RTL); `make test-netlist_tb_rtl` runs the same testbench on the RTL in Verilator |
@@ -116,7 +116,7 @@ target is also in the known-issues list.
 | Layout build synthesized flat | no limit (layout goes by blocks) | 256,375 cells and 247 macros | `make synth-layout` |
 | Memory port hard block at layout sizes, routed | no DRC, no unrouted net, no negative setup or hold slack at WC and BC | 13,934 cells, 1,961 um2 of cells on a 69.4 um square die; setup +392.4 ps (WC), +590.9 ps (BC); hold +56.7 ps (WC), +45.4 ps (BC); 0 unrouted nets, 0 DRC (before its request ready was registered) | `make pnr-mem_port` |
 | Control hard block at layout sizes | as above | routed with 0 DRC, then stopped at the power connectivity check (its register-file macro was not on the block grid, fixed in `syn/block_pdn.tcl` and not run again); no sign-off figures | `make pnr-ctrl` |
-| The other eleven hard blocks and the top | as above | not run | `make pnr`, `make pnr-top` |
+| The other twelve hard blocks and the top | as above | not run | `make pnr`, `make pnr-top` |
 | Layout netlist, one top-level test from unknown state in Icarus | passes, every control output known after reset | passes: 1,182 cycles, 174 bursts, 199 R beats and 79 B checked, control outputs known in every cycle | `make netlist-sim` |
 | Line and branch coverage of the slice and unit benches | 90% each, every cover point hit | 98.1% of lines (1,949 of 1,987) and 97.2% of branches (1,272 of 1,308), every cover point it reaches hit; `mxl_slice_walk.sv`, `mxl_slice_walk_decide.sv` and `mxl_nru.sv` are under 90% alone | `make coverage-ci` |
 | Line and branch coverage of the whole RTL with the top bench | 90% each, every cover point hit | not run to its end; a run on revision 192a974 stopped without a report (see the known issues) | `make coverage` |
@@ -136,7 +136,7 @@ with separate minimum and maximum delays on every port and the clock at
 ## Known issues
 
 - The slice misses 600 MHz after two attempts at its clock. With the registered source stage and the input queue, `make synth-slice` gave -115.9 ps with register to register +85.5 ps (revision 994a42d, 213,415 cells), and -178.8 ps with +32.8 ps on 26e473a. The failing paths start at `req_i` under the 500 ps input budget and run through the input queue's bypass and the new request's data-store query in S0 into the scrubber's offer registers. The stage without the queue had +18.4 ps. Register-to-register paths from S4 into the data-store queue, the response-queue space and the merged-write lists still reach 29 to 30 levels against the aim of about 25, and no run reached the aim of 167 ps. On this revision `make synth-slice` gives -145.5 ps with register to register +107.7 ps, and `make synth` was not run.
-- `make pnr` has laid out two of the layout build's 13 hard blocks, the memory port (`make pnr-mem_port`, before its request ready was registered) and the control unit (`make pnr-ctrl`, see the results table). The other blocks and the top assembly (`make pnr-top`) have not been run. Two blocks keep paths from an input to an output: the pipeline (new requests, data-store answers and write-data ready reach the S0 CAM lines and takes; the MSHR view reaches the S4 outputs with +396 ps) and the data side (`query_set_i` to `query_hit_o` and `query_all_o`, +302.7 ps, and one AND gate from `fill_valid_i` to `fill_ready_o`, which the miss side's assertion that a fill is taken only when offered still needs) (`make io-paths-UNIT`). The MSHR fields read only by index and the quota counts and dueling selectors stay in flops, because at every size they are under the RAM wrappers' flop limit, so a wrapper would build the same flops (`doc/synthesis.rst`).
+- `make pnr` has laid out two of the layout build's 14 hard blocks, the memory port (`make pnr-mem_port`, before its request ready was registered) and the control unit (`make pnr-ctrl`, see the results table). The other blocks and the top assembly (`make pnr-top`) have not been run. Three blocks keep paths from an input to an output: the pipeline's intake (a new request reaches the data-store query `query_set_o`), its back end (the MSHR view reaches the S4 outputs and the S4 decisions sent to the intake, worst +133.6 ps) and the data side (`query_set_i` to `query_hit_o` and `query_all_o`, +302.7 ps, and one AND gate from `fill_valid_i` to `fill_ready_o`, which the miss side's assertion that a fill is taken only when offered still needs) (`make io-paths-UNIT`). The MSHR fields read only by index and the quota counts and dueling selectors stay in flops, because at every size they are under the RAM wrappers' flop limit, so a wrapper would build the same flops (`doc/synthesis.rst`).
 - The minimum input delay at hard-block ports is 200 ps. At 40 ps, clock-tree synthesis of the memory port block stopped at the resizer's buffer limit while fixing hold. The value is optimistic at the fast corner, so hold between blocks must be checked in `make pnr-top`.
 - The whole block misses 600 MHz by 45.3 ps in `make synth` on revision 4299fee, from the crossbar's request output register into the slice's `req_valid_i`, whose timing model carries the slice's own path to its tag macros. It was not run again on this revision. The reorder buffer alone now has +240.7 ps (`make synth-rob`). The slice model hides the slice's own register-to-register failures from the block run.
 - `make synth` times the block with the slice as a slow-corner timing model, so hold between units is not checked before layout. Every `make synth` synthesizes the slice again.
