@@ -1,5 +1,6 @@
 #!/bin/sh
 # Usage: run_test.sh BINARY TEST "SEEDS" KNOWN_LIST LOG_DIR [measure]
+# TOP_PLUSARGS in the environment is added to every run's command line.
 # A known-failure line is "TEST REASON" for every seed, "TEST seed N REASON"
 # for one seed, or "TEST target REASON" for a measurement whose target is
 # missed. A missed target fails its run unless it is listed, and so does a
@@ -26,7 +27,7 @@ for seed in $seeds; do
   [ -n "$reason" ] || reason=$(grep "^$test " "$known" 2>/dev/null | grep -v "^$test seed \|^$test target " | cut -d' ' -f2-)
   log=$logs/$test.$seed.log
   start=$(date +%s)
-  timeout $limit "$binary" +test="$test" +verilator+rand+reset+2 +verilator+seed+"$seed" >"$log" 2>&1
+  timeout $limit "$binary" +test="$test" +verilator+rand+reset+2 +verilator+seed+"$seed" $TOP_PLUSARGS >"$log" 2>&1
   status=$?
   elapsed=$(($(date +%s) - start))
   if [ -n "$measure" ] && [ "$status" -eq 0 ] && ! grep -q "^MEASURE" "$log"; then

@@ -5,7 +5,10 @@ TOP_DIR     := $(BUILD)/top
 TOP_BIN     := $(TOP_DIR)/Vmxl_tb
 TOP_KNOWN   := $(TOP_TB)/known_failures.txt
 TOP_SEEDS   := 1 2 3
-TOP_RUN     := sh $(TOP_TB)/run_test.sh
+TOP_MEASURE_SEEDS ?= 1
+# Extra plusargs for every run, for example +pf_ctrl=28672
+TOP_PLUSARGS ?=
+TOP_RUN     := TOP_PLUSARGS="$(TOP_PLUSARGS)" sh $(TOP_TB)/run_test.sh
 
 TOP_CHECKS  := smoke single_miss bursts wrap_midline collide rw_same_line victim_read same_set \
                mshr_full_same_id fill_error_merge memory_errors write_starvation backpressure \
@@ -78,9 +81,10 @@ $(TOP_SEED_RUNS): seed-top_%: $(TOP_BIN)
 
 $(addprefix test-top_,$(TOP_CHECKS)): test-top_%: $(addprefix seed-top_%.,$(TOP_SEEDS))
 
-# Measurements run once and print their figures against the targets
+# Measurements run on seed 1 unless TOP_MEASURE_SEEDS lists others, and print
+# their figures against the targets
 $(addprefix test-top_,$(TOP_MEASURES)): test-top_%: $(TOP_BIN)
-	$(TOP_RUN) $(TOP_BIN) $* 1 $(TOP_KNOWN) $(TOP_DIR)/logs measure
+	$(TOP_RUN) $(TOP_BIN) $* "$(TOP_MEASURE_SEEDS)" $(TOP_KNOWN) $(TOP_DIR)/logs measure
 
 # Runs of a minute or more, which the CI command starts ahead of the others
 TOP_LONG := $(addprefix seed-top_duel_fitting_stream.,$(TOP_SEEDS)) \
