@@ -679,7 +679,10 @@ The targets are those of the performance section of the interface
 specification. A measurement runs once, at seed 1, prints its figure and
 fails when the target is missed. Unlike the checks, the measurements keep
 fixed traffic, with only the data drawn from the seed, so that their
-figures stay comparable from one revision to the next.
+figures stay comparable from one revision to the next. Other seeds are run
+with ``TOP_MEASURE_SEEDS`` (for example ``make test-top_perf_latency
+TOP_MEASURE_SEEDS="1 2 3"``), and ``TOP_PLUSARGS`` adds plusargs to every run,
+such as ``+pf_ctrl=28672`` to turn the prefetcher off or ``+mem_latency=N``.
 
 .. list-table::
    :header-rows: 1

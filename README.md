@@ -95,7 +95,7 @@ target is also in the known-issues list.
 
 | target | requirement | measured | make target |
 |---|---|---|---|
-| Idle read hit, AR handshake to first R beat | at most 16 cycles | 14 cycles at best, 16 at worst (a read that meets prefetches of its stream; 14 with the prefetcher off) | `make test-top_perf_latency` |
+| Idle read hit, AR handshake to first R beat | at most 16 cycles | 14 cycles at best, 16 at worst (a read that meets prefetches of its stream; 14 with the prefetcher off), the same on seeds 1 to 20 | `make test-top_perf_latency`, with `TOP_MEASURE_SEEDS` for the other seeds |
 | Hit bandwidth, four ports, 64-beat reads over 4 MB | at least 115 B/cycle | 127.4 B/cycle | `make test-top_perf_hit_bw` |
 | Hit bandwidth, one port | at least 30 B/cycle | 31.8 B/cycle | `make test-top_perf_hit_bw_one` |
 | Miss bandwidth, each memory port busy | at least 85% | 94.9% to 95.1% | `make test-top_perf_miss_bw` |
@@ -170,7 +170,7 @@ with separate minimum and maximum delays on every port and the clock at
 - The write-data slot check in the slice (`WdataPortLines` against the request buffers between the ingress and S0) is met exactly at the layout build's 8 lines, which is why its slices keep the one-entry skid. The full build's input queue of eight takes 15 of its 16 lines.
 - The CI run used 240 CPU-minutes on eight cores, so on two cores it would take about two hours, over the 80-minute budget. The top tests, the four maintenance mutants that each build the top bench, and the slice bench builds take most of it.
 - A clean clone holds about 9 GB of builds and mutant copies after the CI run, and a full disk shows up as mutant rows that do not build.
-- The idle read hit measures 14 cycles at best and 16 at worst (`make test-top_perf_latency`), so it meets its 16 cycles with no margin. With the prefetcher off every read takes 14. A read that meets prefetches of its own stream waits behind them, and with the ingress's prefetch register a demand request can wait three cycles behind prefetches where the specification allows two (review case H5).
+- The idle read hit measures 14 cycles at best and 16 at worst (`make test-top_perf_latency`), so it meets its 16 cycles with no margin. With the prefetcher off every read takes 14. Seeds 1 to 20 give the same latency for every read, because the seed draws only the data of this test, and memory latencies of 145 to 176 cycles (`TOP_PLUSARGS=+mem_latency=N`), which move the prefetches against the reads, also give 16 at worst. A read that meets prefetches of its own stream waits behind them, and with the ingress's prefetch register a demand request can wait three cycles behind prefetches where the specification allows two (review case H5).
 - The slice's input queue has no aging. A head that gives way to younger requests of other sets and ports can be passed again whenever its set is held, and the formal progress bound (13 cycles, `make formal-slice_inq`) holds only when a set is held for at most two cycles at a time. With one quiet cycle between holds the proof finds a request waiting 29 cycles.
 - The miss side's error records (kinds 6 to 8) reach the merger a cycle after their event, so a memory error and a pipeline error detected one cycle apart can be logged in swapped order (review case H1). A write-back B error behind a long run of R beats of its slice can exceed the error log's 32-cycle bound (review case H2, older than the boundary registers).
 - The memory port's ready to a slice comes from both of its queues, so a slice with a full write queue sends no read miss until the writes drain (review case H3). The layout build reaches that with its reset watermarks.
