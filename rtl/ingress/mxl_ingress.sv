@@ -315,13 +315,20 @@ module mxl_ingress #(
   // A prefetch waits here a cycle with its slice, so that pf_ready_o comes
   // from flops only. The prefetcher is a block of its own in the layout.
   // A prefetch taken while the prefetcher is disabled is dropped.
-  logic    pf_valid_q;
-  pf_req_t pf_q;
-  slice_t  pf_slice_q;
-  logic    pf_grant;
+  // The held prefetch also sits out the cycle after two prefetch grants in a
+  // row. The prefetcher's own limit does not cover a prefetch that waited
+  // here for a credit, and the next two would otherwise follow it directly.
+  logic          pf_valid_q;
+  pf_req_t       pf_q;
+  slice_t        pf_slice_q;
+  logic    [1:0] pf_sent_q;  // prefetch grants of the last two cycles
+  logic          pf_pause;
+  logic          pf_grant;
 
-  assign pf_grant   = pf_valid_q && open_q && cfg_i.pf_enable && req_credit_ok[pf_slice_q];
-  assign pf_ready_o = open_q && (!pf_valid_q || req_credit_ok[pf_slice_q]);
+  assign pf_pause = &pf_sent_q;
+
+  assign pf_grant   = pf_valid_q && open_q && cfg_i.pf_enable && req_credit_ok[pf_slice_q] && !pf_pause;
+  assign pf_ready_o = open_q && (!pf_valid_q || (req_credit_ok[pf_slice_q] && !pf_pause));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -330,6 +337,14 @@ module mxl_ingress #(
       pf_valid_q <= 1'b0;
     end else if (pf_ready_o) begin
       pf_valid_q <= pf_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pf_sent_q <= '0;
+    end else begin
+      pf_sent_q <= {pf_sent_q[0], pf_grant};
     end
   end
 
@@ -343,7 +358,7 @@ module mxl_ingress #(
   // REQUEST ISSUE
   // A prefetch goes ahead of demand pieces, because demand of a hitting
   // stream takes every other cycle and a prefetcher that only had the idle
-  // cycles could never gain on it. The prefetcher sends at most two in a row.
+  // cycles could never gain on it. At most two go in a row.
   // Reads and writes take turns when both are ready. A read also needs its
   // ROB slot, which is reserved in the cycle it issues.
   logic      prefer_wr_q;
@@ -516,6 +531,8 @@ module mxl_ingress #(
   assert property (pf_grant |-> !rd_grant && !wr_grant);
   a_pf_held :
   assert property (pf_valid_q && !pf_grant && cfg_i.pf_enable |=> pf_valid_q);
+  a_pf_two_in_row :
+  assert property (pf_grant && $past(pf_grant) |=> !pf_grant);
   a_pf_held_stable :
   assert property (pf_valid_q && !pf_grant && cfg_i.pf_enable |=> $stable({pf_q, pf_slice_q}));
   for (genvar slice = 0; slice < NumSlices; slice++) begin : g_credit

@@ -125,6 +125,7 @@ class IngressBench {
   void phase_stream();
   void phase_bresp();
   void phase_outstanding();
+  void phase_prefetch_wait();
   void push_line_write(unsigned id, uint64_t addr, uint64_t ack_delay);
   void reset_mid_traffic();
 
@@ -151,6 +152,7 @@ class IngressBench {
   double b_ready_rate_ = 0.8;
   double credit_rate_ = 0.5;
   bool hold_reads_ = false;  // slices keep every read response back
+  int hold_slice_ = -1;      // a slice that takes no request from its input queue
 
   // Expected line requests, flits and responses
   std::deque<ExpectReq> exp_rd_;
@@ -189,6 +191,10 @@ class IngressBench {
   uint64_t pf_count_ = 0;
   uint64_t pf_dropped_ = 0;
   uint64_t trains_ = 0;
+  unsigned pf_run_ = 0;  // prefetch requests in the cycles up to this one
+  std::deque<uint64_t> pf_script_;  // directed prefetch lines, offered ahead of random ones
+  std::vector<int> req_log_;  // request opcode of every cycle, -1 for none
+  bool log_reqs_ = false;
 
   // Counts
   uint64_t ar_count_ = 0;
@@ -325,6 +331,7 @@ void IngressBench::on_request() {
   }
   trains_ += train;
   if (dut_->req_op_o == 2) {
+    if (pf_run_ >= 2) error("prefetch requests in three consecutive cycles");
     if (exp_pf_.empty() || !pf_due_) {
       error("unexpected prefetch request");
       return;
@@ -546,7 +553,7 @@ void IngressBench::step() {
       wdata_credit |= 1u << s;
       wdata_credit_due_[s] = 0;
     }
-    if (!req_fifo_[s].empty() && coin() < credit_rate_) {
+    if (!req_fifo_[s].empty() && static_cast<int>(s) != hold_slice_ && coin() < credit_rate_) {
       req_fifo_[s].pop_front();
       req_credit_due_[s] = 1;
     }
@@ -561,6 +568,12 @@ void IngressBench::step() {
   drive_rsp();
 
   // An offered prefetch stays until the port takes it
+  if (!pf_shown_ && !pf_script_.empty()) {
+    pf_shown_ = true;
+    pf_line_ = pf_script_.front();
+    pf_part_ = 3;
+    pf_script_.pop_front();
+  }
   if (pf_on_ && !pf_shown_ && coin() < 0.5) {
     pf_shown_ = true;
     pf_line_ = (uint64_t{rng_()} << 32 | rng_()) & ((uint64_t{1} << kLineBits) - 1);
@@ -651,9 +664,13 @@ void IngressBench::step() {
   if (!dut_->req_valid_o && pf_due_) error("prefetch held with a credit but not sent");
   if (!dut_->req_valid_o && dut_->pf_train_valid_o) error("training without a read request");
   if (dut_->req_valid_o) on_request();
+  const bool pf_request = dut_->req_valid_o && dut_->req_op_o == 2;
+  pf_run_ = pf_request ? pf_run_ + 1 : 0;
+  if (log_reqs_) req_log_.push_back(dut_->req_valid_o ? static_cast<int>(dut_->req_op_o) : -1);
 
   // A prefetch waits a cycle in the port, then goes ahead of demand once its
-  // slice has a credit.
+  // slice has a credit and the port has not sent prefetches in the last two
+  // cycles.
   pf_due_ = false;
   if (!pf_enable_ && !exp_pf_.empty() && pf_taken_cycle_ < cycle_) {
     exp_pf_.pop_back();
@@ -661,7 +678,7 @@ void IngressBench::step() {
   }
   if (!exp_pf_.empty() && pf_taken_cycle_ < cycle_ && open_ && pf_enable_) {
     const unsigned slice = axi::slice_of(exp_pf_.back().first, hash_plain_, kSliceBits, kLineBits);
-    pf_due_ = req_credit_[slice] != 0;
+    pf_due_ = req_credit_[slice] != 0 && pf_run_ < 2;
   }
   if (pf_shown_ && dut_->pf_ready_o) {
     if (!open_) error("prefetch taken while enable_i was low in the last cycle");
@@ -849,6 +866,74 @@ void IngressBench::phase_outstanding() {
   enable_toggle_ = cycle_ + 3000;
 }
 
+// A prefetch that waited for its slice's credit leaves with the two that
+// follow it, while a demand read waits behind them. The port must send the
+// read after at most two of them. Slice s is held full with two prefetches,
+// and P1 of slice s waits in the port with P2 offered behind it. A four-line
+// read then waits at the AR queue head for the same slice. Slice s is
+// released, so P1 leaves with the returned credit and P2 and P3 (other
+// slices) are taken in the next cycles.
+void IngressBench::phase_prefetch_wait() {
+  r_ready_rate_ = b_ready_rate_ = credit_rate_ = 1.0;
+  enable_ = true;
+  enable_toggle_ = ~uint64_t{0};
+  pf_enable_ = true;
+  pf_toggle_ = ~uint64_t{0};
+  auto slice_of = [&](uint64_t line) { return axi::slice_of(line, hash_plain_, kSliceBits, kLineBits); };
+
+  // Lines of the read, its first in slice s and the next three elsewhere
+  uint64_t read_line = 0x5000;
+  while (slice_of(read_line) == slice_of(read_line + 1) || slice_of(read_line) == slice_of(read_line + 2) ||
+         slice_of(read_line) == slice_of(read_line + 3)) {
+    read_line++;
+  }
+  const unsigned held = slice_of(read_line);
+  std::vector<uint64_t> same;
+  std::vector<uint64_t> other;
+  for (uint64_t line = 0x90000; same.size() < 3 || other.size() < 2; line++) {
+    if (slice_of(line) == held && same.size() < 3) same.push_back(line);
+    if (slice_of(line) != held && other.size() < 2) other.push_back(line);
+  }
+
+  // Fill slice s and hold P1 in the port
+  hold_slice_ = static_cast<int>(held);
+  pf_script_ = {same[0], same[1], same[2], other[0], other[1]};
+  for (unsigned n = 0; n < 12; n++) step();
+  if (pf_script_.size() != 1 || req_credit_[held] != 0) error("prefetch wait: P1 not held for its credit");
+
+  // Read waiting at the queue head for slice s
+  Ax a;
+  a.burst = {read_line << 6, 7, 5, axi::kIncr};
+  a.id = 5;
+  ar_q_.push_back(a);
+  ar_shown_ = true;
+  for (unsigned n = 0; n < 6; n++) step();
+  if (exp_rd_.size() != 4) error("prefetch wait: read not waiting for its slice");
+
+  // Release slice s and log the requests
+  hold_slice_ = -1;
+  req_log_.clear();
+  log_reqs_ = true;
+  for (unsigned n = 0; n < 16; n++) step();
+  log_reqs_ = false;
+  unsigned first_pf = 0;
+  while (first_pf < req_log_.size() && req_log_[first_pf] != 2) first_pf++;
+  unsigned read_at = first_pf;
+  while (read_at < req_log_.size() && req_log_[read_at] != 0) read_at++;
+  std::string order;
+  for (int op : req_log_) order += op < 0 ? '.' : op == 0 ? 'R' : op == 1 ? 'W' : 'P';
+  std::printf("prefetch wait: requests after the release %s, read after %u prefetch cycles\n", order.c_str(),
+              read_at - first_pf);
+  if (first_pf == req_log_.size() || read_at == req_log_.size()) {
+    error("prefetch wait: P1 or the read not sent");
+  } else if (read_at - first_pf > 2) {
+    error("prefetch wait: read waited more than two cycles behind prefetches");
+  }
+  while (!idle() && cycle_ < kMaxCycles && errors_ == 0) step();
+  pf_toggle_ = cycle_ + 500;
+  enable_toggle_ = cycle_ + 3000;
+}
+
 // Reset in the middle of traffic: every transfer in flight is dropped on both
 // sides, and a new burst waits at the port from the first cycle after reset.
 void IngressBench::reset_mid_traffic() {
@@ -876,6 +961,9 @@ void IngressBench::reset_mid_traffic() {
   wdata_credit_due_.fill(0);
   req_credit_.fill(kReqDepth);
   pf_due_ = false;
+  pf_run_ = 0;
+  pf_script_.clear();
+  hold_slice_ = -1;
   open_ = false;
   rsps_.clear();
   slot_pending_.clear();
@@ -929,6 +1017,7 @@ int IngressBench::run() {
   phase_stream();
   phase_bresp();
   phase_outstanding();
+  phase_prefetch_wait();
 
   struct Mode {
     double r_ready, b_ready, credit;
