@@ -63,6 +63,8 @@ module mxl_slice_mem #(
   localparam int unsigned BeatDepth = 16;
   localparam int unsigned BeatAddrW = $clog2(BeatDepth);
   localparam int unsigned BeatCountW = BeatAddrW + 2;  // held plus in flight
+  localparam int unsigned AheadDepth = 3;  // beats read or held ahead of the port
+  localparam int unsigned AheadW = 3;
 
   typedef enum logic [1:0] {
     ClassFetch = 2'd0,
@@ -283,11 +285,8 @@ module mxl_slice_mem #(
   beat_t                                    beat_wr_q;
   beat_ptr_t                                beat_head_ptr_q;
   beat_ptr_t                                beat_next_ptr_q;
-  logic                                     beat_hold_q;
   logic      [                         1:0] beat_rd_valid_q;
-  beat_ptr_t                                beat_rd_ptr_q    [2];
-  logic                                     beat_out_valid_q;
-  beat_ptr_t                                beat_out_ptr_q;
+  logic      [               BeatAddrW-1:0] beat_rd_addr_q;
   beat_t                                    beat_head;
 
   // PULL ORDER
@@ -413,6 +412,8 @@ module mxl_slice_mem #(
     end
   end
 
+  beat_t beat_ram_data;
+
   mxl_ram_1r1w #(
       .Depth(BeatDepth),
       .Width($bits(beat_t))
@@ -420,74 +421,84 @@ module mxl_slice_mem #(
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .rd_req_i (beat_rd_valid_q[0]),
-      .rd_addr_i(beat_rd_ptr_q[0][BeatAddrW-1:0]),
-      .rd_data_o(beat_head),
+      .rd_addr_i(beat_rd_addr_q),
+      .rd_data_o(beat_ram_data),
       .wr_req_i (beat_wr_valid_q),
       .wr_addr_i(beat_wr_ptr_q[BeatAddrW-1:0]),
       .wr_data_i(beat_wr_q)
   );
 
   // BEAT OFFER
-  // The RAM output register is the offer. It holds the head only while no
-  // later read lands behind it. If the port leaves the head waiting with a
-  // read about to land, the reads restart from the head, one at a time until
-  // the head is taken. Note that the offer may then be withdrawn before it is
-  // taken, which the port allows.
-  beat_ptr_t beat_written;
-  logic      beat_in_out;
-  logic      beat_pop;
-  logic      beat_rd_go;
-  logic      beat_rewind;
+  // The oldest beat read ahead is the offer. Beats wait in the RAM output
+  // register and in two entries behind it, and a read starts only while fewer
+  // than three would be in flight or waiting after this cycle's pop. A refused
+  // head stays offered, and three beats cover the three-cycle read at one beat
+  // per cycle. The output register moves into the entries only when a read
+  // is about to land on it.
+  beat_ptr_t              beat_written;
+  logic                   beat_pop;
+  logic                   beat_rd_go;
+  logic                   beat_ram_valid_q;
+  logic      [       1:0] beat_wait_count_q;
+  beat_t                  beat_wait_q       [2];
+  logic                   beat_wait_pop;
+  logic                   beat_ram_pop;
+  logic                   beat_ram_move;
+  logic      [       1:0] beat_wait_left;
+  logic      [AheadW-1:0] beats_ahead;
 
   assign beat_written = beat_wr_ptr_q + beat_ptr_t'(beat_wr_valid_q);
-  assign beat_in_out = beat_out_valid_q && beat_out_ptr_q == beat_head_ptr_q;
-  assign beat_pop = beat_in_out && mem_wbeat_ready_i;
-  assign beat_rewind = beat_in_out && !mem_wbeat_ready_i && beat_rd_valid_q[1];
-  assign beat_rd_go = beat_next_ptr_q != beat_written && !beat_rewind &&
-      !(beat_in_out && !mem_wbeat_ready_i) &&
-      !(beat_hold_q && !beat_pop && beat_next_ptr_q != beat_head_ptr_q);
+  assign beat_head = (beat_wait_count_q != '0) ? beat_wait_q[0] : beat_ram_data;
+  assign mem_wbeat_valid_o = (beat_wait_count_q != '0) || beat_ram_valid_q;
+  assign beat_pop = mem_wbeat_valid_o && mem_wbeat_ready_i;
+  assign beat_wait_pop = beat_pop && beat_wait_count_q != '0;
+  assign beat_ram_pop = beat_pop && beat_wait_count_q == '0;
+  assign beat_wait_left = beat_wait_count_q - 2'(beat_wait_pop);
+  assign beat_ram_move = beat_ram_valid_q && !beat_ram_pop && beat_rd_valid_q[1];
+
+  assign beats_ahead = AheadW'(beat_rd_valid_q[0]) + AheadW'(beat_rd_valid_q[1]) +
+      AheadW'(beat_ram_valid_q) + AheadW'(beat_wait_count_q);
+  assign beat_rd_go = beat_next_ptr_q != beat_written &&
+      beats_ahead < AheadW'(AheadDepth) + AheadW'(beat_pop);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      beat_head_ptr_q  <= '0;
-      beat_next_ptr_q  <= '0;
-      beat_hold_q      <= 1'b0;
-      beat_rd_valid_q  <= '0;
-      beat_rd_ptr_q[0] <= '0;
-      beat_rd_ptr_q[1] <= '0;
-      beat_out_valid_q <= 1'b0;
-      beat_out_ptr_q   <= '0;
+      beat_head_ptr_q   <= '0;
+      beat_next_ptr_q   <= '0;
+      beat_rd_valid_q   <= '0;
+      beat_rd_addr_q    <= '0;
+      beat_ram_valid_q  <= 1'b0;
+      beat_wait_count_q <= '0;
     end else begin
       if (beat_pop) begin
         beat_head_ptr_q <= beat_head_ptr_q + 1'b1;
       end
 
-      if (beat_rewind) begin
-        beat_next_ptr_q <= beat_head_ptr_q;
-      end else if (beat_rd_go) begin
+      if (beat_rd_go) begin
         beat_next_ptr_q <= beat_next_ptr_q + 1'b1;
       end
-
-      if (beat_rewind) begin
-        beat_hold_q <= 1'b1;
-      end else if (beat_pop) begin
-        beat_hold_q <= 1'b0;
-      end
-
-      beat_rd_valid_q  <= {beat_rd_valid_q[0], beat_rd_go};
-      beat_rd_ptr_q[0] <= beat_next_ptr_q;
-      beat_rd_ptr_q[1] <= beat_rd_ptr_q[0];
+      beat_rd_valid_q <= {beat_rd_valid_q[0], beat_rd_go};
+      beat_rd_addr_q  <= beat_next_ptr_q[BeatAddrW-1:0];
 
       if (beat_rd_valid_q[1]) begin
-        beat_out_valid_q <= 1'b1;
-        beat_out_ptr_q   <= beat_rd_ptr_q[1];
-      end else if (beat_pop) begin
-        beat_out_valid_q <= 1'b0;
+        beat_ram_valid_q <= 1'b1;
+      end else if (beat_ram_pop) begin
+        beat_ram_valid_q <= 1'b0;
       end
+      beat_wait_count_q <= beat_wait_left + 2'(beat_ram_move);
     end
   end
 
-  assign mem_wbeat_valid_o = beat_in_out;
+  // Waiting entries shift toward the offer, and a moved beat goes behind them
+  always_ff @(posedge clk_i) begin
+    if (beat_wait_pop) begin
+      beat_wait_q[0] <= beat_wait_q[1];
+    end
+    if (beat_ram_move) begin
+      beat_wait_q[beat_wait_left[0]] <= beat_ram_data;
+    end
+  end
+
   assign mem_wbeat_o = beat_head.beat;
 
   // A write-back leaves the buffer once its second beat is accepted.
@@ -521,6 +532,16 @@ module mxl_slice_mem #(
   assign beats_read_ahead = beat_next_ptr_q - beat_head_ptr_q;
   assign beats_readable   = beat_written - beat_head_ptr_q;
 
+  a_beat_offer_held :
+  assert property (mem_wbeat_valid_o && !mem_wbeat_ready_i |=> mem_wbeat_valid_o);
+  a_beat_offer_stable :
+  assert property (mem_wbeat_valid_o && !mem_wbeat_ready_i |=> $stable(mem_wbeat_o));
+  a_beats_ahead :
+  assert property (beats_ahead <= AheadW'(AheadDepth));
+  a_beat_wait_room :
+  assert property (beat_ram_move |-> beat_wait_left < 2'd2);
+  a_beat_land_free :
+  assert property (beat_rd_valid_q[1] |-> !beat_ram_valid_q || beat_ram_pop || beat_ram_move);
   a_beat_read_queued :
   assert property (beat_rd_go |-> beats_read_ahead < beats_readable);
   a_beat_next_from_head :

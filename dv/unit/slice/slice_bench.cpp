@@ -521,7 +521,11 @@ void Bench::drive() {
 
   // Memory request and write beats
   top->mem_req_ready_i = !in_reset && chance(knobs.mem_req_ready);
-  top->mem_wbeat_ready_i = !in_reset && chance(knobs.wbeat_ready);
+  if (knobs.wbeat_ready_every > 0) {
+    top->mem_wbeat_ready_i = !in_reset && cycle % static_cast<uint64_t>(knobs.wbeat_ready_every) == 0;
+  } else {
+    top->mem_wbeat_ready_i = !in_reset && chance(knobs.wbeat_ready);
+  }
   drive_pull = !in_reset && !pull_queue.empty() &&
                static_cast<int>(beat_queue.size()) < knobs.max_pulls && chance(knobs.wpull_rate);
   top->mem_wpull_i = drive_pull;
@@ -1176,6 +1180,7 @@ void Bench::on_write_beat() {
   }
   MemTxn& txn = mem_txns[beat_queue.front()];
   int beat = txn.beats++;
+  write_beat_cycles.push_back(cycle);
   bool last = top->mem_wbeat_last_o;
   if (last != (beat == 1)) fail("write beat " + std::to_string(beat) + " has a wrong last flag");
   uint64_t strb = top->mem_wbeat_strb_o;

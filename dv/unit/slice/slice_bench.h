@@ -167,6 +167,7 @@ struct Knobs {
   int write_lag_max = 12;  // cycles between a write's request and its flits
   int mem_req_ready = 80;
   int wbeat_ready = 80;
+  int wbeat_ready_every = 0;  // ready in one cycle of this many, 0 for a random ready
   int wpull_rate = 50;
   int max_pulls = 2;
   int rd_lat_min = 20;
@@ -276,6 +277,7 @@ class Bench {
   uint64_t ds_paired = 0;      // cycles in which the scheduler issues a read and a write
   uint64_t ds_paired_rmw = 0;  // of those, cycles whose write is a full half of a partial write
   uint64_t ds_paired_last = 0; // of those, cycles whose write finishes the op behind the head
+  std::vector<uint64_t> write_beat_cycles;  // of every write beat taken
 
   std::vector<std::string> errors;
   std::map<uint64_t, LineState> lines;

@@ -2421,6 +2421,43 @@ void write_whole_beside_victim(Bench& bench) {
   if (last == 0) bench.fail("the op behind the head never finished beside a victim read");
 }
 
+// Full-line write misses without the allocate hint go through to memory.
+// Forty of them are taken while memory refuses every request, so that their
+// data waits in the merge buffer and no flit competes with the beat reads.
+// Memory then takes requests freely but a write beat only in every other
+// cycle, with four pulled writes allowed. A refused head must stay offered
+// while the next beats are read behind it. Three beats read ahead cover the
+// three-cycle RAM read, so the queue must send a beat in every ready cycle,
+// and the 64 beats after the first eight must take at most two cycles each
+// (a rate of 0.5 per cycle).
+void write_beats_alternate_ready(Bench& bench) {
+  fixed_memory(bench, 40, 10);
+  bench.knobs.mem_req_ready = 0;
+  bench.knobs.wbeat_ready_every = 2;
+  bench.knobs.max_pulls = 4;
+  const int writes = 40;
+  const size_t beats_before = bench.write_beat_cycles.size();
+  for (int index = 0; index < writes; index++) {
+    uint64_t line = bench.make_line(40 + index, 0x300 + static_cast<uint64_t>(index));
+    must_issue(bench, bench.write(line, index % kPorts, full_mask(), 0, false));
+  }
+  bench.run(400);
+  if (bench.write_beat_cycles.size() != beats_before) bench.fail("write beat sent while memory refused requests");
+  bench.knobs.mem_req_ready = 100;
+  bench.drain();
+
+  const std::vector<uint64_t>& taken = bench.write_beat_cycles;
+  if (taken.size() - beats_before != 2 * static_cast<size_t>(writes)) {
+    bench.fail("not every write-through sent two beats");
+    return;
+  }
+  const size_t first = beats_before + 8;
+  const uint64_t cycles = taken[first + 64] - taken[first];
+  std::printf("64 write beats in %llu cycles (%.3f per cycle) with W ready every other cycle\n",
+              static_cast<unsigned long long>(cycles), 64.0 / static_cast<double>(cycles));
+  if (cycles > 2 * 64) bench.fail("write beats slower than one in every ready cycle");
+}
+
 // An older read of a way and a younger full-line write to the same half of
 // that way, queued behind read hits to other sets so that the write could be
 // paired ahead of its turn. The read must see the old line and the victim's
@@ -2537,6 +2574,7 @@ const TestCase kTests[] = {
     {"partial_write_beside_read_mixed", partial_write_beside_read_mixed, false},
     {"write_whole_beside_victim", write_whole_beside_victim, false},
     {"write_after_read_same_half", write_after_read_same_half, false},
+    {"write_beats_alternate_ready", write_beats_alternate_ready, false},
 };
 
 const char* plus_arg(int argc, char** argv, const char* prefix) {
