@@ -745,7 +745,7 @@ memory requests and maintenance outputs were registered already.
      - Error record of a failed memory return
      - Error-record merger, one cycle later
    * - ``mem_wbeat_valid_o``, ``mem_wbeat_o``
-     - Output register of the beat queue RAM
+     - The beat queue's waiting entry, or else its RAM output register
      - Memory port
 
 The search reads the S0 line and the pins of S2 and S3 in the same cycle,
@@ -836,13 +836,20 @@ The W beats of a write are read from the merge buffer or the write-back
 buffer once the port has pulled the write, and wait in a 16-entry beat queue
 in a 1R1W RAM. The RAM's command and write data come from registers, so a
 beat takes three cycles from the decision to read it to the RAM's output
-register, which is the offer to the port. Sixteen entries cover the seven
-cycles from a pop to the beat that refills its entry, so the queue keeps up
-with a beat per cycle. If the port leaves the head waiting while a later read
-is about to land on it, the queue reads again from the head, one read at a
-time, until the port takes it. The offer may therefore be withdrawn before it
-is taken. The port allows that, because it takes a beat only with its own
-ready and never waits for a beat to stay.
+register. Sixteen entries cover the seven cycles from a pop to the beat that
+refills its entry, so the queue keeps up with a beat per cycle.
+
+The offer to the port is a one-beat waiting entry when it holds a beat, and
+the RAM's output register otherwise. Up to three beats are read ahead, which
+covers the three-cycle read, so an unstalled port takes a beat every cycle.
+A read about to land moves a beat still waiting in the output register into
+the entry, so a head that the port refuses stays offered until it is taken.
+If the entry is still held when a read lands on a waiting beat, that beat is
+lost and the reads restart from it, three cycles during which the entry
+keeps the head offered. A second entry would avoid the restart, but it cost
+about 1,500 cells at layout sizes. With the port ready in every other cycle
+the queue sends a beat in every ready cycle (``make
+test-slice_write_beats_alternate_ready``).
 
 R and B are always accepted, because fill data lands in the MSHR
 merge buffer and B only frees a table entry. The return path to a slice
@@ -904,6 +911,14 @@ is kept per entry.
   cycle. The prefetch leaves on the same request register as demand pieces,
   with the prefetch opcode and no ROB slot. While ``PF_CTRL.ENABLE`` is 0
   the ingress drops the prefetch it holds and any it takes.
+- The ingress also holds its prefetch for one cycle after two prefetch
+  grants in a row, and takes no new one in that cycle. The prefetcher's own
+  limit does not cover a prefetch that waited in the register for a credit,
+  because the prefetcher saw no handshake while it waited. When the credit
+  returned, that prefetch and the two taken behind it would otherwise leave
+  in three consecutive cycles (review case H5). The grants of the last two
+  cycles are kept in a register, so ``pf_ready_o`` still depends only on
+  registers and the slice credits.
 
 Maintenance engine
 ------------------

@@ -630,11 +630,14 @@ the write path under W backpressure. These faults were shown.
        the port sends prefetches in three consecutive cycles and a demand
        piece waits three cycles. The specification allows two.
      - Specification not met, not visible at the ports
-     - The ingress withholds its held prefetch for a cycle after it has
-       sent prefetches in two cycles running. The count is a register, so
-       ``pf_ready_o`` still depends only on registers and the slice
-       credits.
-     - Not covered
+     - Fixed. The ingress keeps its prefetch grants of the last two cycles
+       in a register and holds its prefetch for a cycle after two grants in
+       a row, so ``pf_ready_o`` still depends only on registers and the
+       slice credits (``make io-paths-ingress`` lists no pair).
+     - ``test-ingress`` builds the case in each of its three runs. Before
+       the fix the read left after three prefetch cycles and the test
+       failed, and with it the read leaves after two. Every run also fails
+       on prefetch requests in three consecutive cycles.
 
 We found no fault in the rules for entries matched in S0 and S1. An entry
 matched by the search of the S0 cycle is not freed at the end of that cycle
@@ -663,7 +666,10 @@ port and cannot fall before ``w_ready``. The write rate under W backpressure dep
 register, which the notes do not give. Every refused head costs the beat
 queue three cycles to read it again, so a one-entry W register facing a
 memory that lowers ``w_ready`` every other cycle would pass one beat in
-four cycles. No target covers write bandwidth.
+four cycles. No target covers write bandwidth. The beat queue now keeps a
+refused head offered in an entry of its own and reads three beats ahead, so
+against that memory it sends a beat in every ready cycle
+(``test-slice_write_beats_alternate_ready``).
 
 The prefetch cases follow the specification. A prefetch held or taken in
 the cycle that ``PF_CTRL.ENABLE`` falls is dropped by the ingress, and one

@@ -852,6 +852,12 @@ bench.
        with read hits. Fails if the op behind a victim move never has its last
        half written beside a victim read, and prints the count.
      - written
+   * - ``slice_write_beats_alternate_ready``
+     - Forty full-line write-throughs wait while memory refuses requests,
+       then memory takes a write beat only in every other cycle with four
+       pulled writes. Fails if the 64 beats after the first eight take more
+       than 128 cycles, that is if a ready cycle passes without a beat.
+     - written
    * - ``slice_wbb_freed_at_w_accept``
      - Write-back entries freed at W acceptance, lines held in the
        write-pending table
@@ -997,7 +1003,11 @@ Units
        latency, a slow write ahead of writes on other IDs and on its own,
        reset in mid-traffic, both hash modes, and in a third run offered
        prefetches (fields, slice, order after a take) and the training
-       output (every read request and nothing else)
+       output (every read request and nothing else). Every run fails on
+       prefetch requests in three consecutive cycles, and every run builds
+       review case H5: a prefetch held for its slice's credit leaves with two
+       more behind it while a read waits for the same slice, and the read
+       must leave after at most two prefetch cycles.
      - written
    * - ``ctrl``
      - Control unit in both builds: reset values, access types, ignored

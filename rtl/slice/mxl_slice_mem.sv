@@ -429,35 +429,38 @@ module mxl_slice_mem #(
   );
 
   // BEAT OFFER
-  // The oldest beat read ahead is the offer. Beats wait in the RAM output
-  // register and in two entries behind it, and a read starts only while fewer
-  // than three would be in flight or waiting after this cycle's pop. A refused
-  // head stays offered, and three beats cover the three-cycle read at one beat
-  // per cycle. The output register moves into the entries only when a read
-  // is about to land on it.
+  // The offer is the waiting entry, or else the RAM output register. Three
+  // beats read ahead cover the three-cycle read, so an unstalled port takes a
+  // beat every cycle. A read about to land moves a waiting beat out of the
+  // output register into the entry.
+  // If the entry is still held, the landing read overwrites a waiting beat,
+  // and the reads restart from that beat. The entry keeps the head offered
+  // meanwhile. A second entry would avoid the restart at about 1,500 cells.
   beat_ptr_t              beat_written;
   logic                   beat_pop;
   logic                   beat_rd_go;
   logic                   beat_ram_valid_q;
-  logic      [       1:0] beat_wait_count_q;
-  beat_t                  beat_wait_q       [2];
+  logic                   beat_wait_valid_q;
+  beat_t                  beat_wait_q;
   logic                   beat_wait_pop;
   logic                   beat_ram_pop;
+  logic                   beat_ram_keep;
   logic                   beat_ram_move;
-  logic      [       1:0] beat_wait_left;
+  logic                   beat_rewind;
   logic      [AheadW-1:0] beats_ahead;
 
   assign beat_written = beat_wr_ptr_q + beat_ptr_t'(beat_wr_valid_q);
-  assign beat_head = (beat_wait_count_q != '0) ? beat_wait_q[0] : beat_ram_data;
-  assign mem_wbeat_valid_o = (beat_wait_count_q != '0) || beat_ram_valid_q;
+  assign beat_head = beat_wait_valid_q ? beat_wait_q : beat_ram_data;
+  assign mem_wbeat_valid_o = beat_wait_valid_q || beat_ram_valid_q;
   assign beat_pop = mem_wbeat_valid_o && mem_wbeat_ready_i;
-  assign beat_wait_pop = beat_pop && beat_wait_count_q != '0;
-  assign beat_ram_pop = beat_pop && beat_wait_count_q == '0;
-  assign beat_wait_left = beat_wait_count_q - 2'(beat_wait_pop);
-  assign beat_ram_move = beat_ram_valid_q && !beat_ram_pop && beat_rd_valid_q[1];
+  assign beat_wait_pop = beat_pop && beat_wait_valid_q;
+  assign beat_ram_pop = beat_pop && !beat_wait_valid_q;
+  assign beat_ram_keep = beat_ram_valid_q && !beat_ram_pop && beat_rd_valid_q[1];
+  assign beat_ram_move = beat_ram_keep && (!beat_wait_valid_q || beat_wait_pop);
+  assign beat_rewind = beat_ram_keep && beat_wait_valid_q && !beat_wait_pop;
 
   assign beats_ahead = AheadW'(beat_rd_valid_q[0]) + AheadW'(beat_rd_valid_q[1]) +
-      AheadW'(beat_ram_valid_q) + AheadW'(beat_wait_count_q);
+      AheadW'(beat_ram_valid_q) + AheadW'(beat_wait_valid_q);
   assign beat_rd_go = beat_next_ptr_q != beat_written &&
       beats_ahead < AheadW'(AheadDepth) + AheadW'(beat_pop);
 
@@ -468,34 +471,38 @@ module mxl_slice_mem #(
       beat_rd_valid_q   <= '0;
       beat_rd_addr_q    <= '0;
       beat_ram_valid_q  <= 1'b0;
-      beat_wait_count_q <= '0;
+      beat_wait_valid_q <= 1'b0;
     end else begin
       if (beat_pop) begin
         beat_head_ptr_q <= beat_head_ptr_q + 1'b1;
       end
 
-      if (beat_rd_go) begin
+      // The lost beat is the one behind the entry's head
+      if (beat_rewind) begin
+        beat_next_ptr_q <= beat_head_ptr_q + 1'b1;
+      end else if (beat_rd_go) begin
         beat_next_ptr_q <= beat_next_ptr_q + 1'b1;
       end
       beat_rd_valid_q <= {beat_rd_valid_q[0], beat_rd_go};
       beat_rd_addr_q  <= beat_next_ptr_q[BeatAddrW-1:0];
 
       if (beat_rd_valid_q[1]) begin
-        beat_ram_valid_q <= 1'b1;
+        beat_ram_valid_q <= !beat_rewind;
       end else if (beat_ram_pop) begin
         beat_ram_valid_q <= 1'b0;
       end
-      beat_wait_count_q <= beat_wait_left + 2'(beat_ram_move);
+
+      if (beat_ram_move) begin
+        beat_wait_valid_q <= 1'b1;
+      end else if (beat_wait_pop) begin
+        beat_wait_valid_q <= 1'b0;
+      end
     end
   end
 
-  // Waiting entries shift toward the offer, and a moved beat goes behind them
   always_ff @(posedge clk_i) begin
-    if (beat_wait_pop) begin
-      beat_wait_q[0] <= beat_wait_q[1];
-    end
     if (beat_ram_move) begin
-      beat_wait_q[beat_wait_left[0]] <= beat_ram_data;
+      beat_wait_q <= beat_ram_data;
     end
   end
 
@@ -538,10 +545,8 @@ module mxl_slice_mem #(
   assert property (mem_wbeat_valid_o && !mem_wbeat_ready_i |=> $stable(mem_wbeat_o));
   a_beats_ahead :
   assert property (beats_ahead <= AheadW'(AheadDepth));
-  a_beat_wait_room :
-  assert property (beat_ram_move |-> beat_wait_left < 2'd2);
-  a_beat_land_free :
-  assert property (beat_rd_valid_q[1] |-> !beat_ram_valid_q || beat_ram_pop || beat_ram_move);
+  a_beat_rewind_alone :
+  assert property (beat_rewind |-> !beat_rd_go && !beat_rd_valid_q[0]);
   a_beat_read_queued :
   assert property (beat_rd_go |-> beats_read_ahead < beats_readable);
   a_beat_next_from_head :

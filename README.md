@@ -104,6 +104,7 @@ target is also in the known-issues list.
 | The same with the prefetcher off | as above | 99.5% under dueling against 83.3% with normal insertion (seeds 1 to 3) | `make test-top_duel_fitting_stream_pf_off` |
 | Bursts held by one port, reads against slow memory, writes with B held, mixed, with exclusives | 64 | 64 in each case, seeds 1 to 3 | `make test-top_outstanding_reads`, `_writes`, `_mixed`, `_exclusive` |
 | Two ports reading a resident set while two stream allocating writes | no target | read 63.8, write 61.6, total 125.4 B/cycle | `make test-top_perf_mixed_rw` |
+| Memory-side write beats of one slice with W ready every other cycle | no target | 64 beats in 128 cycles, a beat in every ready cycle (0.125 per cycle before the beat queue kept its refused head) | `make test-slice_write_beats_alternate_ready` |
 | Slice non-macro cell area against its macro area | at most 20% | 6.7% (27,540 of 412,002 um2, before placement) | `make synth-slice` |
 | Slice setup slack at 600 MHz, slow corner | 0 ps or more | -145.5 ps, from `req_i` under the 500 ps input budget through the input queue and S0 into the scrubber (missed); register to register +107.7 ps, worst from S4 into the data-store queue count in 30 levels; 205,161 cells | `make synth-slice` |
 | Whole 8 MB block with the slices as their timing model, setup slack | 0 ps or more | -45.3 ps on revision 4299fee, from the crossbar's output register into the slice's `req_valid_i` (missed); not run again | `make synth` |
@@ -170,12 +171,12 @@ with separate minimum and maximum delays on every port and the clock at
 - The write-data slot check in the slice (`WdataPortLines` against the request buffers between the ingress and S0) is met exactly at the layout build's 8 lines, which is why its slices keep the one-entry skid. The full build's input queue of eight takes 15 of its 16 lines.
 - The CI run used 240 CPU-minutes on eight cores, so on two cores it would take about two hours, over the 80-minute budget. The top tests, the four maintenance mutants that each build the top bench, and the slice bench builds take most of it.
 - A clean clone holds about 9 GB of builds and mutant copies after the CI run, and a full disk shows up as mutant rows that do not build.
-- The idle read hit measures 14 cycles at best and 16 at worst (`make test-top_perf_latency`), so it meets its 16 cycles with no margin. With the prefetcher off every read takes 14. A read that meets prefetches of its own stream waits behind them, and with the ingress's prefetch register a demand request can wait three cycles behind prefetches where the specification allows two (review case H5).
+- The idle read hit measures 14 cycles at best and 16 at worst (`make test-top_perf_latency`), so it meets its 16 cycles with no margin. With the prefetcher off every read takes 14. A read that meets prefetches of its own stream waits behind them, for at most two cycles at the ingress.
 - The slice's input queue has no aging. A head that gives way to younger requests of other sets and ports can be passed again whenever its set is held, and the formal progress bound (13 cycles, `make formal-slice_inq`) holds only when a set is held for at most two cycles at a time. With one quiet cycle between holds the proof finds a request waiting 29 cycles.
 - The miss side's error records (kinds 6 to 8) reach the merger a cycle after their event, so a memory error and a pipeline error detected one cycle apart can be logged in swapped order (review case H1). A write-back B error behind a long run of R beats of its slice can exceed the error log's 32-cycle bound (review case H2, older than the boundary registers).
 - The memory port's ready to a slice comes from both of its queues, so a slice with a full write queue sends no read miss until the writes drain (review case H3). The layout build reaches that with its reset watermarks.
 - The slice's error merger keeps no queue. Records of one cycle beyond the first are owed by kind with the fields of the latest, so under bursts a record can carry a later error of its kind, as the specification now allows.
-- The memory-side beat queue re-reads its head when the port leaves it waiting while a later read lands, which costs about three W cycles each time under W backpressure. No bench measures write bandwidth against a stalling W channel.
+- The memory-side beat queue reads a beat again when a read lands on it while the port still holds the beat queue's waiting entry, which costs three cycles. Only a W ready in every other cycle is measured, and there the queue sends a beat in every ready cycle (`make test-slice_write_beats_alternate_ready`).
 - The pipeline takes the maintenance pass, the MSHR completion and the data-store room from its own registers, so each maintenance pass and completion pass costs one more cycle and back-to-back completions leave a gap. No bench measures either rate.
 - A fill the data side was not offered in the previous cycle is taken at once only when nothing could block any fill, otherwise a cycle later, because the fill ready comes from registers.
 - The ingress ports open one cycle after `STATUS.INIT_DONE`, because the ingress registers its enable.
