@@ -846,8 +846,9 @@ A read about to land moves a beat still waiting in the output register into
 the entry, so a head that the port refuses stays offered until it is taken.
 If the entry is still held when a read lands on a waiting beat, that beat is
 lost and the reads restart from it, three cycles during which the entry
-keeps the head offered. A second entry would avoid the restart, but it cost
-about 1,500 cells at layout sizes. With the port ready in every other cycle
+keeps the head offered. A second entry would avoid the restart, but it
+would cost about 1,500 cells at layout sizes (``make synth-layout-miss``).
+With the port ready in every other cycle
 the queue sends a beat in every ready cycle (``make
 test-slice_write_beats_alternate_ready``).
 
