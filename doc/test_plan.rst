@@ -705,8 +705,8 @@ figures stay comparable from one revision to the next.
    * - ``top_perf_miss_bw``
      - Each memory port at least 85% busy, at least 75% of demand reads
        turned into hits
-     - 94.6% busy, 97.6% of demand reads hit by the counters and 97.8% by
-       the harness (distance 112)
+     - 95.5% to 95.6% busy, 97.8% of demand reads hit by the counters and
+       by the harness (distance 112)
      - written
    * - ``top_perf_mixed_rw``
      - None. Ports 0 and 1 read a resident fitting set while ports 2 and 3

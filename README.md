@@ -98,8 +98,8 @@ target is also in the known-issues list.
 | Idle read hit, AR handshake to first R beat | at most 16 cycles | 14 cycles at best, 16 at worst (a read that meets prefetches of its stream; 14 with the prefetcher off) | `make test-top_perf_latency` |
 | Hit bandwidth, four ports, 64-beat reads over 4 MB | at least 115 B/cycle | 127.4 B/cycle | `make test-top_perf_hit_bw` |
 | Hit bandwidth, one port | at least 30 B/cycle | 31.8 B/cycle | `make test-top_perf_hit_bw_one` |
-| Miss bandwidth, each memory port busy | at least 85% | 94.9% to 95.1% | `make test-top_perf_miss_bw` |
-| Demand reads turned into hits by the prefetcher | at least 75% | 97.6% from the counters, 97.7% from the harness | `make test-top_perf_miss_bw` |
+| Miss bandwidth, each memory port busy | at least 85% | 95.5% to 95.6% | `make test-top_perf_miss_bw` |
+| Demand reads turned into hits by the prefetcher | at least 75% | 97.8% from the counters and from the harness | `make test-top_perf_miss_bw` |
 | Fitting-class hit rate beside a stream in one partition | at least 15 points above normal insertion (the specification's limit) | 99.0% under dueling against 66.7% with normal insertion (seeds 1 to 3) | `make test-top_duel_fitting_stream` |
 | The same with the prefetcher off | as above | 99.5% under dueling against 83.3% with normal insertion (seeds 1 to 3) | `make test-top_duel_fitting_stream_pf_off` |
 | Bursts held by one port, reads against slow memory, writes with B held, mixed, with exclusives | 64 | 64 in each case, seeds 1 to 3 | `make test-top_outstanding_reads`, `_writes`, `_mixed`, `_exclusive` |
