@@ -855,8 +855,8 @@ such as ``+pf_ctrl=28672`` to turn the prefetcher off or ``+mem_latency=N``.
    * - ``top_perf_miss_bw``
      - Each memory port at least 85% busy, at least 75% of demand reads
        turned into hits
-     - 94.6% busy, 97.6% of demand reads hit by the counters and 97.8% by
-       the harness (distance 112)
+     - 95.5% to 95.6% busy, 97.8% of demand reads hit by the counters and
+       by the harness (distance 112)
      - written
    * - ``top_perf_mixed_rw``
      - None. Ports 0 and 1 read a resident fitting set while ports 2 and 3
@@ -1025,6 +1025,12 @@ bench.
        with read hits. Fails if the op behind a victim move never has its last
        half written beside a victim read, and prints the count.
      - written
+   * - ``slice_write_beats_alternate_ready``
+     - Forty full-line write-throughs wait while memory refuses requests,
+       then memory takes a write beat only in every other cycle with four
+       pulled writes. Fails if the 64 beats after the first eight take more
+       than 128 cycles, that is if a ready cycle passes without a beat.
+     - written
    * - ``slice_wbb_freed_at_w_accept``
      - Write-back entries freed at W acceptance, lines held in the
        write-pending table
@@ -1179,7 +1185,11 @@ Units
        latency, a slow write ahead of writes on other IDs and on its own,
        reset in mid-traffic, both hash modes, and in a third run offered
        prefetches (fields, slice, order after a take) and the training
-       output (every read request and nothing else)
+       output (every read request and nothing else). Every run fails on
+       prefetch requests in three consecutive cycles, and every run builds
+       review case H5: a prefetch held for its slice's credit leaves with two
+       more behind it while a read waits for the same slice, and the read
+       must leave after at most two prefetch cycles.
      - written
    * - ``ctrl``
      - Control unit in both builds: reset values, access types, ignored

@@ -63,6 +63,8 @@ module mxl_slice_mem #(
   localparam int unsigned BeatDepth = 16;
   localparam int unsigned BeatAddrW = $clog2(BeatDepth);
   localparam int unsigned BeatCountW = BeatAddrW + 2;  // held plus in flight
+  localparam int unsigned AheadDepth = 3;  // beats read or held ahead of the port
+  localparam int unsigned AheadW = 3;
 
   typedef enum logic [1:0] {
     ClassFetch = 2'd0,
@@ -283,11 +285,8 @@ module mxl_slice_mem #(
   beat_t                                    beat_wr_q;
   beat_ptr_t                                beat_head_ptr_q;
   beat_ptr_t                                beat_next_ptr_q;
-  logic                                     beat_hold_q;
   logic      [                         1:0] beat_rd_valid_q;
-  beat_ptr_t                                beat_rd_ptr_q    [2];
-  logic                                     beat_out_valid_q;
-  beat_ptr_t                                beat_out_ptr_q;
+  logic      [               BeatAddrW-1:0] beat_rd_addr_q;
   beat_t                                    beat_head;
 
   // PULL ORDER
@@ -413,6 +412,8 @@ module mxl_slice_mem #(
     end
   end
 
+  beat_t beat_ram_data;
+
   mxl_ram_1r1w #(
       .Depth(BeatDepth),
       .Width($bits(beat_t))
@@ -420,74 +421,91 @@ module mxl_slice_mem #(
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .rd_req_i (beat_rd_valid_q[0]),
-      .rd_addr_i(beat_rd_ptr_q[0][BeatAddrW-1:0]),
-      .rd_data_o(beat_head),
+      .rd_addr_i(beat_rd_addr_q),
+      .rd_data_o(beat_ram_data),
       .wr_req_i (beat_wr_valid_q),
       .wr_addr_i(beat_wr_ptr_q[BeatAddrW-1:0]),
       .wr_data_i(beat_wr_q)
   );
 
   // BEAT OFFER
-  // The RAM output register is the offer. It holds the head only while no
-  // later read lands behind it. If the port leaves the head waiting with a
-  // read about to land, the reads restart from the head, one at a time until
-  // the head is taken. Note that the offer may then be withdrawn before it is
-  // taken, which the port allows.
-  beat_ptr_t beat_written;
-  logic      beat_in_out;
-  logic      beat_pop;
-  logic      beat_rd_go;
-  logic      beat_rewind;
+  // The offer is the waiting entry, or else the RAM output register. Three
+  // beats read ahead cover the three-cycle read, so an unstalled port takes a
+  // beat every cycle. A read about to land moves a waiting beat out of the
+  // output register into the entry.
+  // If the entry is still held, the landing read overwrites a waiting beat,
+  // and the reads restart from that beat. The entry keeps the head offered
+  // meanwhile. A second entry would avoid the restart at about 1,500 cells.
+  beat_ptr_t              beat_written;
+  logic                   beat_pop;
+  logic                   beat_rd_go;
+  logic                   beat_ram_valid_q;
+  logic                   beat_wait_valid_q;
+  beat_t                  beat_wait_q;
+  logic                   beat_wait_pop;
+  logic                   beat_ram_pop;
+  logic                   beat_ram_keep;
+  logic                   beat_ram_move;
+  logic                   beat_rewind;
+  logic      [AheadW-1:0] beats_ahead;
 
   assign beat_written = beat_wr_ptr_q + beat_ptr_t'(beat_wr_valid_q);
-  assign beat_in_out = beat_out_valid_q && beat_out_ptr_q == beat_head_ptr_q;
-  assign beat_pop = beat_in_out && mem_wbeat_ready_i;
-  assign beat_rewind = beat_in_out && !mem_wbeat_ready_i && beat_rd_valid_q[1];
-  assign beat_rd_go = beat_next_ptr_q != beat_written && !beat_rewind &&
-      !(beat_in_out && !mem_wbeat_ready_i) &&
-      !(beat_hold_q && !beat_pop && beat_next_ptr_q != beat_head_ptr_q);
+  assign beat_head = beat_wait_valid_q ? beat_wait_q : beat_ram_data;
+  assign mem_wbeat_valid_o = beat_wait_valid_q || beat_ram_valid_q;
+  assign beat_pop = mem_wbeat_valid_o && mem_wbeat_ready_i;
+  assign beat_wait_pop = beat_pop && beat_wait_valid_q;
+  assign beat_ram_pop = beat_pop && !beat_wait_valid_q;
+  assign beat_ram_keep = beat_ram_valid_q && !beat_ram_pop && beat_rd_valid_q[1];
+  assign beat_ram_move = beat_ram_keep && (!beat_wait_valid_q || beat_wait_pop);
+  assign beat_rewind = beat_ram_keep && beat_wait_valid_q && !beat_wait_pop;
+
+  assign beats_ahead = AheadW'(beat_rd_valid_q[0]) + AheadW'(beat_rd_valid_q[1]) +
+      AheadW'(beat_ram_valid_q) + AheadW'(beat_wait_valid_q);
+  assign beat_rd_go = beat_next_ptr_q != beat_written &&
+      beats_ahead < AheadW'(AheadDepth) + AheadW'(beat_pop);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      beat_head_ptr_q  <= '0;
-      beat_next_ptr_q  <= '0;
-      beat_hold_q      <= 1'b0;
-      beat_rd_valid_q  <= '0;
-      beat_rd_ptr_q[0] <= '0;
-      beat_rd_ptr_q[1] <= '0;
-      beat_out_valid_q <= 1'b0;
-      beat_out_ptr_q   <= '0;
+      beat_head_ptr_q   <= '0;
+      beat_next_ptr_q   <= '0;
+      beat_rd_valid_q   <= '0;
+      beat_rd_addr_q    <= '0;
+      beat_ram_valid_q  <= 1'b0;
+      beat_wait_valid_q <= 1'b0;
     end else begin
       if (beat_pop) begin
         beat_head_ptr_q <= beat_head_ptr_q + 1'b1;
       end
 
+      // The lost beat is the one behind the entry's head
       if (beat_rewind) begin
-        beat_next_ptr_q <= beat_head_ptr_q;
+        beat_next_ptr_q <= beat_head_ptr_q + 1'b1;
       end else if (beat_rd_go) begin
         beat_next_ptr_q <= beat_next_ptr_q + 1'b1;
       end
-
-      if (beat_rewind) begin
-        beat_hold_q <= 1'b1;
-      end else if (beat_pop) begin
-        beat_hold_q <= 1'b0;
-      end
-
-      beat_rd_valid_q  <= {beat_rd_valid_q[0], beat_rd_go};
-      beat_rd_ptr_q[0] <= beat_next_ptr_q;
-      beat_rd_ptr_q[1] <= beat_rd_ptr_q[0];
+      beat_rd_valid_q <= {beat_rd_valid_q[0], beat_rd_go};
+      beat_rd_addr_q  <= beat_next_ptr_q[BeatAddrW-1:0];
 
       if (beat_rd_valid_q[1]) begin
-        beat_out_valid_q <= 1'b1;
-        beat_out_ptr_q   <= beat_rd_ptr_q[1];
-      end else if (beat_pop) begin
-        beat_out_valid_q <= 1'b0;
+        beat_ram_valid_q <= !beat_rewind;
+      end else if (beat_ram_pop) begin
+        beat_ram_valid_q <= 1'b0;
+      end
+
+      if (beat_ram_move) begin
+        beat_wait_valid_q <= 1'b1;
+      end else if (beat_wait_pop) begin
+        beat_wait_valid_q <= 1'b0;
       end
     end
   end
 
-  assign mem_wbeat_valid_o = beat_in_out;
+  always_ff @(posedge clk_i) begin
+    if (beat_ram_move) begin
+      beat_wait_q <= beat_ram_data;
+    end
+  end
+
   assign mem_wbeat_o = beat_head.beat;
 
   // A write-back leaves the buffer once its second beat is accepted.
@@ -521,6 +539,14 @@ module mxl_slice_mem #(
   assign beats_read_ahead = beat_next_ptr_q - beat_head_ptr_q;
   assign beats_readable   = beat_written - beat_head_ptr_q;
 
+  a_beat_offer_held :
+  assert property (mem_wbeat_valid_o && !mem_wbeat_ready_i |=> mem_wbeat_valid_o);
+  a_beat_offer_stable :
+  assert property (mem_wbeat_valid_o && !mem_wbeat_ready_i |=> $stable(mem_wbeat_o));
+  a_beats_ahead :
+  assert property (beats_ahead <= AheadW'(AheadDepth));
+  a_beat_rewind_alone :
+  assert property (beat_rewind |-> !beat_rd_go && !beat_rd_valid_q[0]);
   a_beat_read_queued :
   assert property (beat_rd_go |-> beats_read_ahead < beats_readable);
   a_beat_next_from_head :

@@ -98,14 +98,15 @@ target is also in the known-issues list.
 | Idle read hit, AR handshake to first R beat | at most 16 cycles | 14 cycles at best, 16 at worst (a read that meets prefetches of its stream; 14 with the prefetcher off), the same on seeds 1 to 20 | `make test-top_perf_latency`, with `TOP_MEASURE_SEEDS` for the other seeds |
 | Hit bandwidth, four ports, 64-beat reads over 4 MB | at least 115 B/cycle | 127.4 B/cycle | `make test-top_perf_hit_bw` |
 | Hit bandwidth, one port | at least 30 B/cycle | 31.8 B/cycle | `make test-top_perf_hit_bw_one` |
-| Miss bandwidth, each memory port busy | at least 85% | 94.9% to 95.1% | `make test-top_perf_miss_bw` |
-| Demand reads turned into hits by the prefetcher | at least 75% | 97.6% from the counters, 97.7% from the harness | `make test-top_perf_miss_bw` |
+| Miss bandwidth, each memory port busy | at least 85% | 95.5% to 95.6% | `make test-top_perf_miss_bw` |
+| Demand reads turned into hits by the prefetcher | at least 75% | 97.8% from the counters and from the harness | `make test-top_perf_miss_bw` |
 | Fitting-class hit rate beside a stream in one partition | at least 15 points above normal insertion (the specification's limit) | 99.0% under dueling against 66.7% with normal insertion (seeds 1 to 3) | `make test-top_duel_fitting_stream` |
 | The same with the prefetcher off | as above | 99.5% under dueling against 83.3% with normal insertion (seeds 1 to 3) | `make test-top_duel_fitting_stream_pf_off` |
 | Bursts held by one port, reads against slow memory, writes with B held, mixed, with exclusives | 64 | 64 in each case, seeds 1 to 3 | `make test-top_outstanding_reads`, `_writes`, `_mixed`, `_exclusive` |
 | Two ports reading a resident set while two stream allocating writes | no target | read 63.8, write 61.6, total 125.4 B/cycle | `make test-top_perf_mixed_rw` |
 | Reads of one port from one slice (plain hash, 512-byte stride, resident lines) | at most 12.8 B/cycle (the specification's port-to-slice limit) | 10.6 B/cycle | `make test-top_perf_port_slice_rate` |
 | Four ports streaming full-line allocating writes, a dirty victim per line | no target | 62.4 B/cycle in, 64.0 B/cycle to memory with W every cycle and with W every other cycle; 31.5 and 32.6 with W off 512 of every 1,024 cycles; 127.0 B/cycle in on stashes without victims and on hits | `make test-top_perf_write_bw` |
+| Memory-side write beats of one slice with W ready every other cycle | no target | 64 beats in 128 cycles, a beat in every ready cycle (0.125 per cycle before the beat queue kept its refused head) | `make test-slice_write_beats_alternate_ready` |
 | Slice non-macro cell area against its macro area | at most 20% | 6.8% (27,941 of 412,002 um2, before placement) | `make synth-slice` |
 | Slice setup slack at 600 MHz, slow corner | 0 ps or more | +41.6 ps, from `req_i` under the 500 ps input budget through the input queue's bypass and S0 into the queue's head register in 28 levels; register to register +204.6 ps, from S4 into the response-queue space; 208,679 cells | `make synth-slice` |
 | Whole 8 MB block with the slices as their timing model, setup slack | 0 ps or more | -45.3 ps on revision 4299fee, from the crossbar's output register into the slice's `req_valid_i` (missed); not run again | `make synth` |
@@ -172,12 +173,12 @@ with separate minimum and maximum delays on every port and the clock at
 - The write-data slot check in the slice (`WdataPortLines` against the request buffers between the ingress and S0) is met exactly at the layout build's 8 lines, which is why its slices keep the one-entry skid. The full build's input queue of eight takes 15 of its 16 lines.
 - The CI run is over its two-core budget. The eight-core run with `make coverage-ci` used 240 CPU-minutes, about two hours on two cores. `make coverage` with the top bench adds the top bench's coverage build (32.0 CPU-minutes on a clean clone) and runs seed 1 of every top-level check on it at about 1.8 times the plain run time, while it removes the second builds and runs of the slice, control and unit benches. The top-level runs take most of the time (124 checks on three seeds, 32 CPU-seconds each on average for the first ten plain). A maintenance mutant's top bench costs 2.3 CPU-minutes, because its copy reuses the cached objects. The two-core run of this revision was stopped at the deadline (see the results table).
 - A clean clone holds about 9 GB of builds and mutant copies after the CI run, and a full disk shows up as mutant rows that do not build.
-- The idle read hit measures 14 cycles at best and 16 at worst (`make test-top_perf_latency`), so it meets its 16 cycles with no margin. With the prefetcher off every read takes 14. Seeds 1 to 20 give the same latency for every read, because the seed draws only the data of this test, and memory latencies of 145 to 176 cycles (`TOP_PLUSARGS=+mem_latency=N`), which move the prefetches against the reads, also give 16 at worst. A read that meets prefetches of its own stream waits behind them, and with the ingress's prefetch register a demand request can wait three cycles behind prefetches where the specification allows two (review case H5).
+- The idle read hit measures 14 cycles at best and 16 at worst (`make test-top_perf_latency`), so it meets its 16 cycles with no margin. With the prefetcher off every read takes 14. Seeds 1 to 20 give the same latency for every read, because the seed draws only the data of this test, and memory latencies of 145 to 176 cycles (`TOP_PLUSARGS=+mem_latency=N`), which move the prefetches against the reads, also give 16 at worst. A read that meets prefetches of its own stream waits behind them, for at most two cycles at the ingress.
 - The slice's input queue has no aging. A head that gives way to younger requests of other sets and ports can be passed again whenever its set is held, and the formal progress bound (13 cycles, `make formal-slice_inq`) holds only when a set is held for at most two cycles at a time. With one quiet cycle between holds the proof finds a request waiting 29 cycles.
 - The miss side's error records (kinds 6 to 8) reach the merger a cycle after their event, so a memory error and a pipeline error detected one cycle apart can be logged in swapped order (review case H1).
 - The memory port's ready to a slice comes from both of its queues, so a slice with a full write queue sends no read miss until the writes drain (review case H3). The layout build reaches that with its reset watermarks.
 - The slice's error merger keeps no queue. Records of one cycle beyond the first are owed by kind with the fields of the latest, so under bursts a record can carry a later error of its kind, as the specification now allows.
-- The memory-side beat queue re-reads its head when the port leaves it waiting while a later read lands, which costs about three W cycles each time under W backpressure. No bench measures write bandwidth against a stalling W channel.
+- The memory-side beat queue reads a beat again when a read lands on it while the port still holds the beat queue's waiting entry, which costs three cycles. Only a W ready in every other cycle is measured, and there the queue sends a beat in every ready cycle (`make test-slice_write_beats_alternate_ready`).
 - The pipeline takes the maintenance pass, the MSHR completion and the data-store room from its own registers, so each maintenance pass and completion pass costs one more cycle and back-to-back completions leave a gap. No bench measures either rate.
 - A fill the data side was not offered in the previous cycle is taken at once only when nothing could block any fill, otherwise a cycle later, because the fill ready comes from registers.
 - The ingress ports open one cycle after `STATUS.INIT_DONE`, because the ingress registers its enable.
