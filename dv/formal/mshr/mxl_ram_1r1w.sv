@@ -2,6 +2,7 @@
 module mxl_ram_1r1w #(
     parameter int unsigned Depth = 64,
     parameter int unsigned Width = 32,
+    parameter bit CmdReg = 1'b0,  // no effect on free read data
     localparam int unsigned AddrWidth = (Depth > 1) ? unsigned'($clog2(Depth)) : 1
 ) (
     input  logic                 clk_i,
