@@ -120,7 +120,8 @@ target is also in the known-issues list.
 | Memory port hard block at layout sizes, routed | no DRC, no unrouted net, no negative setup or hold slack at WC and BC | 13,934 cells, 1,961 um2 of cells on a 69.4 um square die; setup +392.4 ps (WC), +590.9 ps (BC); hold +56.7 ps (WC), +45.4 ps (BC); 0 unrouted nets, 0 DRC (before its request ready was registered) | `make pnr-mem_port` |
 | Control hard block at layout sizes, routed | as above | 18,487 cells, 2,464 um2 of cells and one register-file macro on an 80.9 um square die; setup +393.6 ps (WC), +797.7 ps (BC); hold +41.8 ps (WC), +1.0 ps (BC); 0 unrouted nets, 0 DRC (revision a17d972, before the counter store took registered commands) | `make pnr-ctrl` |
 | Error-record merger hard block at layout sizes, routed | as above | 3,729 cells, 498 um2 of cells on a 36.2 um square die; setup +497.2 ps (WC), +867.4 ps (BC); hold +93.8 ps (WC), +41.6 ps (BC); 0 unrouted nets, 0 DRC | `make pnr-err_log` |
-| The other eleven hard blocks and the top | as above | not run | `make pnr`, `make pnr-top` |
+| Exclusive monitor hard block at layout sizes, routed | as above | 2,628 cells, 418 um2 of cells on a 34.1 um square die; setup +717.4 ps (WC), +1,026.0 ps (BC); hold +96.7 ps (WC), +44.3 ps (BC); 0 unrouted nets, 0 DRC | `make pnr-excl` |
+| The other ten hard blocks and the top | as above | not run | `make pnr`, `make pnr-top` |
 | Layout netlist, one top-level test from unknown state in Icarus | passes, every control output known after reset | passes: 1,171 cycles, 174 bursts, 199 R beats and 79 B checked, control outputs known in every cycle, with the register-file macros taking registered commands | `make netlist-sim` |
 | Line and branch coverage of the slice and unit benches | 90% each, every cover point hit | 98.1% of lines (1,949 of 1,987) and 97.2% of branches (1,272 of 1,308) on revision e166b65, every cover point it reaches hit; `mxl_slice_walk.sv`, `mxl_slice_walk_decide.sv` and `mxl_nru.sv` are under 90% alone | `make coverage-ci`, now part of `make coverage` |
 | Line and branch coverage of the whole RTL with the top bench | 90% each, every cover point hit | not run to its end on this revision (see the known issues) | `make coverage` |
