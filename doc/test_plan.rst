@@ -585,8 +585,9 @@ been run on every seed yet.
        invalidate writes nothing back and its lines read what memory held.
      - written
    * - ``top_maint_set_way_reserved``
-     - Clean and invalidate of every way of a set in turn while reads miss
-       in that set with 600 cycles of memory latency.
+     - Clean and invalidate of every way of a set in turn, with a clean
+       alone first on the even ways, while reads miss in that set with 600
+       cycles of memory latency.
      - written
    * - ``top_maint_wbb_full``
      - Clean of all with memory holding back AW and W, so the walk meets a

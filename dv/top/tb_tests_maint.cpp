@@ -212,7 +212,8 @@ TOP_TEST(maint_range_race) {
 }
 
 // Set-and-way operations on ways reserved by pending misses: every way of a
-// set is cleaned and invalidated in turn while reads miss in that set
+// set is cleaned and invalidated in turn while reads miss in that set, and
+// the even ways are cleaned alone first
 TOP_TEST(maint_set_way_reserved) {
   env.mem->cfg.latency = 600;
   const int slice = 5;
@@ -227,6 +228,11 @@ TOP_TEST(maint_set_way_reserved) {
     push(env, way % env.num_ports, miss);
     env.run(40);
     env.apb_write(kRegMaintSetWay, set | uint32_t(way) << 16 | uint32_t(slice) << 24);
+    if (way % 2 == 0) {
+      if (!start(env, kClean, kSetWay)) Log::error("clean of set and way %d refused while idle", way);
+      if (!wait_idle(env, 20000, "clean by set and way")) return;
+      expect_done(env, "clean by set and way");
+    }
     if (!start(env, kCleanInvalidate, kSetWay)) Log::error("set and way %d refused while idle", way);
     if (!wait_idle(env, 20000, "set and way")) return;
     expect_done(env, "set and way");

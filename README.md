@@ -107,8 +107,8 @@ target is also in the known-issues list.
 | Reads of one port from one slice (plain hash, 512-byte stride, resident lines) | at most 12.8 B/cycle (the specification's port-to-slice limit) | 10.6 B/cycle | `make test-top_perf_port_slice_rate` |
 | Four ports streaming full-line allocating writes, a dirty victim per line | no target | 62.4 B/cycle in, 64.0 B/cycle to memory with W every cycle and with W every other cycle; 31.5 and 32.6 with W off 512 of every 1,024 cycles; 127.0 B/cycle in on stashes without victims and on hits | `make test-top_perf_write_bw` |
 | Memory-side write beats of one slice with W ready every other cycle | no target | 64 beats in 128 cycles, a beat in every ready cycle (0.125 per cycle before the beat queue kept its refused head) | `make test-slice_write_beats_alternate_ready` |
-| Slice non-macro cell area against its macro area | at most 20% | 6.8% (27,941 of 412,002 um2, before placement) | `make synth-slice` |
-| Slice setup slack at 600 MHz, slow corner | 0 ps or more | +41.6 ps, from `req_i` under the 500 ps input budget through the input queue's bypass and S0 into the queue's head register in 28 levels; register to register +204.6 ps, from S4 into the response-queue space; 208,679 cells | `make synth-slice` |
+| Slice non-macro cell area against its macro area | at most 20% | 7.0% (29,003 of 412,002 um2, before placement) | `make synth-slice` |
+| Slice setup slack at 600 MHz, slow corner | 0 ps or more | +35.8 ps, from `req_i` under the 500 ps input budget through the input queue's bypass into the queue's head register in 26 levels; register to register +228.2 ps; 216,047 cells | `make synth-slice` |
 | Whole 8 MB block with the slices as their timing model, setup slack | 0 ps or more | -45.3 ps on revision 4299fee, from the crossbar's output register into the slice's `req_valid_i` (missed); not run again | `make synth` |
 | Crossbar at full size | fits the slice's cell budget | 263,416 cells, +226.1 ps | `make synth-xbar` |
 | Control with counters, setup slack | 0 ps or more | +281.5 ps, 22,119 cells (an earlier revision) | `make synth-ctrl` |
@@ -141,7 +141,7 @@ with separate minimum and maximum delays on every port and the clock at
 
 ## Known issues
 
-- The slice meets 600 MHz before placement with a thin margin. `make synth-slice` gives +41.6 ps with register to register +204.6 ps, on paths from `req_i` under the 500 ps input budget through the input queue's bypass and S0 into the queue's head register. Earlier revisions gave between -178.8 ps and -115.9 ps on the same stage, and the figure moves by tens of picoseconds with small RTL changes. Register to register now clears the aim of 167 ps, the input-queue path does not, and `make synth` was not run on this revision.
+- The slice meets 600 MHz before placement with a thin margin. `make synth-slice` gives +35.8 ps with register to register +228.2 ps on the integrated revision (+41.6 ps and +204.6 ps with the query change alone), on paths from `req_i` under the 500 ps input budget through the input queue's bypass and S0 into the queue's head register. Earlier revisions gave between -178.8 ps and -115.9 ps on the same stage, and the figure moves by tens of picoseconds with small RTL changes. Register to register now clears the aim of 167 ps, the input-queue path does not, and `make synth` was not run on this revision.
 - `make pnr` has laid out five of the layout build's 14 hard blocks: the memory port (`make pnr-mem_port`, before its request ready was registered), the control unit, the error-record merger, the exclusive monitor and the maintenance engine (`make pnr-ctrl`, `pnr-err_log`, `pnr-excl`, `pnr-maint`, each signed off at both corners, see the results table). The other blocks and the top assembly (`make pnr-top`) have not been run, and no block has been laid out since the pipeline was split into its intake and back end. The pipeline's back end keeps paths from an input to an output: the MSHR view reaches the S4 outputs and the S4 decisions sent to the intake (worst +133.6 ps, `make io-paths-back`), because the view is registered in the miss block with the fill beat of its cycle folded in. The intake and the data side have none (`make io-paths-intake`, `make io-paths-data`), but the data side's error record misses the output budget by 5.9 ps from the data macros through the SECDED check (`make synth-layout-data` on the integrated revision; -45.6 ps with the query change alone and -26.8 ps before it). Registering the record at the block edge would delay kinds 0 to 2 and 5 by a cycle against the pipeline's own records, so it waits for the same register on every source of a slice, which would also settle review case H1. The MSHR fields read only by index and the quota counts and dueling selectors stay in flops, because at every size they are under the RAM wrappers' flop limit, so a wrapper would build the same flops (`doc/synthesis.rst`).
 - The tag macros sit in the pipeline's intake block and take their 1,088-bit write row from the back end's register through the block ports, so `make macro-inputs-intake` fails on their write-data pins (a flop of another block, with the top's wire between them). Every other macro input of the layout build's units comes from a flop of its own block (`make macro-inputs-UNIT` on the integrated revision, and on the units before the split). Moving the row register into the intake needs the row a cycle earlier from S4 or a later tag write, which the same-set interlock would then have to cover.
 - A prefetch that waits in the ingress for its slice's credit is followed at once by the next one, because the prefetcher counts its 32-cycle gap under a zero usefulness balance from its own handshake with the ingress. A port can then send two prefetches in two cycles while throttled (found by reading the RTL, not run).
