@@ -122,7 +122,8 @@ target is also in the known-issues list.
 | Error-record merger hard block at layout sizes, routed | as above | 3,729 cells, 498 um2 of cells on a 36.2 um square die; setup +497.2 ps (WC), +867.4 ps (BC); hold +93.8 ps (WC), +41.6 ps (BC); 0 unrouted nets, 0 DRC | `make pnr-err_log` |
 | Exclusive monitor hard block at layout sizes, routed | as above | 2,628 cells, 418 um2 of cells on a 34.1 um square die; setup +717.4 ps (WC), +1,026.0 ps (BC); hold +96.7 ps (WC), +44.3 ps (BC); 0 unrouted nets, 0 DRC | `make pnr-excl` |
 | Maintenance engine hard block at layout sizes, routed | as above | 3,194 cells, 338 um2 of cells on a 29.0 um square die; setup +379.3 ps (WC), +805.4 ps (BC); hold +86.4 ps (WC), +39.1 ps (BC); 0 unrouted nets, 0 DRC | `make pnr-maint` |
-| The other nine hard blocks and the top | as above | not run | `make pnr`, `make pnr-top` |
+| Prefetcher hard block at layout sizes, routed | as above | 3,820 cells, 513 um2 of cells on a 37.0 um square die; setup +435.0 ps (WC), +836.7 ps (BC); hold +72.7 ps (WC), +31.4 ps (BC); 0 unrouted nets, 0 DRC | `make pnr-prefetch` |
+| The other eight hard blocks and the top | as above | not run | `make pnr`, `make pnr-top` |
 | Layout netlist, one top-level test from unknown state in Icarus | passes, every control output known after reset | passes: 1,171 cycles, 174 bursts, 199 R beats and 79 B checked, control outputs known in every cycle, with the register-file macros taking registered commands | `make netlist-sim` |
 | Line and branch coverage of the slice and unit benches | 90% each, every cover point hit | 98.1% of lines (1,949 of 1,987) and 97.2% of branches (1,272 of 1,308) on revision e166b65, every cover point it reaches hit; `mxl_slice_walk.sv`, `mxl_slice_walk_decide.sv` and `mxl_nru.sv` are under 90% alone | `make coverage-ci`, now part of `make coverage` |
 | Line and branch coverage of the whole RTL with the top bench | 90% each, every cover point hit | not run to its end on this revision (see the known issues) | `make coverage` |
@@ -142,7 +143,7 @@ with separate minimum and maximum delays on every port and the clock at
 ## Known issues
 
 - The slice meets 600 MHz before placement with a thin margin. `make synth-slice` gives +35.8 ps with register to register +228.2 ps on the integrated revision (+41.6 ps and +204.6 ps with the query change alone), on paths from `req_i` under the 500 ps input budget through the input queue's bypass and S0 into the queue's head register. Earlier revisions gave between -178.8 ps and -115.9 ps on the same stage, and the figure moves by tens of picoseconds with small RTL changes. Register to register now clears the aim of 167 ps, the input-queue path does not, and `make synth` was not run on this revision.
-- `make pnr` has laid out five of the layout build's 14 hard blocks: the memory port (`make pnr-mem_port`, before its request ready was registered), the control unit, the error-record merger, the exclusive monitor and the maintenance engine (`make pnr-ctrl`, `pnr-err_log`, `pnr-excl`, `pnr-maint`, each signed off at both corners, see the results table). The other blocks and the top assembly (`make pnr-top`) have not been run, and no block has been laid out since the pipeline was split into its intake and back end. The pipeline's back end keeps paths from an input to an output: the MSHR view reaches the S4 outputs and the S4 decisions sent to the intake (worst +133.6 ps, `make io-paths-back`), because the view is registered in the miss block with the fill beat of its cycle folded in. The intake and the data side have none (`make io-paths-intake`, `make io-paths-data`), but the data side's error record misses the output budget by 5.9 ps from the data macros through the SECDED check (`make synth-layout-data` on the integrated revision; -45.6 ps with the query change alone and -26.8 ps before it). Registering the record at the block edge would delay kinds 0 to 2 and 5 by a cycle against the pipeline's own records, so it waits for the same register on every source of a slice, which would also settle review case H1. The MSHR fields read only by index and the quota counts and dueling selectors stay in flops, because at every size they are under the RAM wrappers' flop limit, so a wrapper would build the same flops (`doc/synthesis.rst`).
+- `make pnr` has laid out six of the layout build's 14 hard blocks: the memory port (`make pnr-mem_port`, before its request ready was registered), the control unit, the error-record merger, the exclusive monitor, the maintenance engine and the prefetcher (`make pnr-ctrl`, `pnr-err_log`, `pnr-excl`, `pnr-maint`, `pnr-prefetch`, each signed off at both corners, see the results table). The other blocks and the top assembly (`make pnr-top`) have not been run, and no block has been laid out since the pipeline was split into its intake and back end. The pipeline's back end keeps paths from an input to an output: the MSHR view reaches the S4 outputs and the S4 decisions sent to the intake (worst +133.6 ps, `make io-paths-back`), because the view is registered in the miss block with the fill beat of its cycle folded in. The intake and the data side have none (`make io-paths-intake`, `make io-paths-data`), but the data side's error record misses the output budget by 5.9 ps from the data macros through the SECDED check (`make synth-layout-data` on the integrated revision; -45.6 ps with the query change alone and -26.8 ps before it). Registering the record at the block edge would delay kinds 0 to 2 and 5 by a cycle against the pipeline's own records, so it waits for the same register on every source of a slice, which would also settle review case H1. The MSHR fields read only by index and the quota counts and dueling selectors stay in flops, because at every size they are under the RAM wrappers' flop limit, so a wrapper would build the same flops (`doc/synthesis.rst`).
 - The tag macros sit in the pipeline's intake block and take their 1,088-bit write row from the back end's register through the block ports, so `make macro-inputs-intake` fails on their write-data pins (a flop of another block, with the top's wire between them). Every other macro input of the layout build's units comes from a flop of its own block (`make macro-inputs-UNIT` on the integrated revision, and on the units before the split). Moving the row register into the intake needs the row a cycle earlier from S4 or a later tag write, which the same-set interlock would then have to cover.
 - A prefetch that waits in the ingress for its slice's credit is followed at once by the next one, because the prefetcher counts its 32-cycle gap under a zero usefulness balance from its own handshake with the ingress. A port can then send two prefetches in two cycles while throttled (found by reading the RTL, not run).
 - The minimum input delay at hard-block ports is 200 ps. At 40 ps, clock-tree synthesis of the memory port block stopped at the resizer's buffer limit while fixing hold. The value is optimistic at the fast corner, so hold between blocks must be checked in `make pnr-top`.
