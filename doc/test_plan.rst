@@ -1603,16 +1603,14 @@ stopped at the deadline after the two top builds, the slice bench, lint and
 elab, so the runs, the mutant rows, the proofs and the report were not timed
 in it.
 
-``make coverage`` with the top bench has not yet been run to its end, so no
-whole-RTL figure is recorded. Two earlier runs give partial figures. Before
-the top bench joined, ``make coverage-ci`` on revision e166b65 gave 98.1% of
-lines (1,949 of 1,987) and 97.2% of branches (1,272 of 1,308) over the slice
-and unit benches, with ``mxl_slice_walk.sv``, ``mxl_slice_walk_decide.sv``
-and ``mxl_nru.sv`` under 90% because the slice bench drives no walk. A run of
-63 of the then 105 top-level tests, merged with the slice and unit runs on an
-earlier revision, gave 1,904 of 1,904 lines and 1,142 of 1,148 branches, with
-no file under 90% and every cover point hit except seven events of
-``cp_maint_each_scope``, whose maintenance tests were among those not run.
+``make coverage`` with the top bench gave 99.8% of lines (2,098 of 2,102)
+and 99.6% of branches (1,366 of 1,372) over 251 runs on the integrated
+revision, with every cover point hit and ``mxl_nru.sv`` under 90% of its
+branches alone (16 of 18). The CI run of that revision missed one event,
+``cp_maint_each_scope`` for a clean by set and way, which no test started.
+``top_maint_set_way_reserved`` now cleans the even ways alone first, and the
+event was hit 8 times when its runs and the report were repeated in the
+same build.
 
 Other runs
 ----------

@@ -125,9 +125,8 @@ target is also in the known-issues list.
 | Prefetcher hard block at layout sizes, routed | as above | 3,820 cells, 513 um2 of cells on a 37.0 um square die; setup +435.0 ps (WC), +836.7 ps (BC); hold +72.7 ps (WC), +31.4 ps (BC); 0 unrouted nets, 0 DRC | `make pnr-prefetch` |
 | The other eight hard blocks and the top | as above | not run | `make pnr`, `make pnr-top` |
 | Layout netlist, one top-level test from unknown state in Icarus | passes, every control output known after reset | passes: 1,171 cycles, 174 bursts, 199 R beats and 79 B checked, control outputs known in every cycle, with the register-file macros taking registered commands | `make netlist-sim` |
-| Line and branch coverage of the slice and unit benches | 90% each, every cover point hit | 98.1% of lines (1,949 of 1,987) and 97.2% of branches (1,272 of 1,308) on revision e166b65, every cover point it reaches hit; `mxl_slice_walk.sv`, `mxl_slice_walk_decide.sv` and `mxl_nru.sv` are under 90% alone | `make coverage-ci`, now part of `make coverage` |
-| Line and branch coverage of the whole RTL with the top bench | 90% each, every cover point hit | not run to its end on this revision (see the known issues) | `make coverage` |
-| CI run on a clean clone, eight cores | aim at 30 minutes | 33 min 31 s on revision e1e527e with `make coverage-ci`, every check passing (240 CPU-minutes); not run with `make coverage` | `bash .ci/run` |
+| Line and branch coverage of the whole RTL, top, slice and unit benches | 90% each, every cover point hit | 99.8% of lines (2,098 of 2,102) and 99.6% of branches (1,366 of 1,372) from 251 runs, every cover point of the test plan hit; `mxl_nru.sv` is under 90% of its branches alone (16 of 18) | `make coverage` |
+| CI run on a clean clone, eight cores | aim at 30 minutes | 77 min 22 s on the integrated revision with `make coverage`, 418 CPU-minutes, on a machine that also ran a layout and a slice synthesis; every check passed except the coverage report, whose one unhit event (a clean by set and way) the set-and-way test now covers (its runs and the report were repeated in that build, not the whole run) | `bash .ci/run` |
 | CI run on a clean clone, two cores | under 80 minutes | not measured: the run of this revision on two cores was stopped at the deadline after 91 minutes, on a machine at a load of about 27, with the two top builds (30.9 and 32.0 CPU-minutes), the slice bench, lint, elab and part of the proofs done (missed, see the known issues) | `taskset -c 6,7 bash .ci/run` |
 
 The synthesis figures are from OpenROAD-flow-scripts on ASAP7 before
@@ -171,13 +170,13 @@ with separate minimum and maximum delays on every port and the clock at
 - At layout sizes, the slice tests `replay_full_behind_ecc_retry` and `wbb_freed_at_w_accept` fail since the counts were cut (the first needs more read tags than a layout port has), and `victim_read_after_partial_write`, `write_pending_b_during_lookup`, `error_flood` and `error_log_two_bad_tags` fail with any layout counts, the last because it uses sets past 64. None of them is in the layout test list; all pass at full size.
 - The harness checks the exact strobes of a write-through only in directed tests, and its random memory errors fail whole bursts, never one beat.
 - The hardware does not check that the block is empty when the hash mode changes; the specification leaves that to software.
-- `make coverage` (the whole RTL with the top bench) now runs in `make ci` and takes its data from the runs of `make test`, but it has not been run to its end on this revision, so there is no whole-RTL figure. Until it is, `mxl_top.sv`, `mxl_maint.sv` and six cover points (`cp_maint_each_scope`, `cp_pwr_down`, `cp_txn_limit`, `cp_xbar_aged`, `cp_same_set_interlock`, `cp_replay_full`) have no measured figure, and the slice and unit benches alone left `mxl_slice_walk.sv` (40.7% of lines), `mxl_slice_walk_decide.sv` and `mxl_nru.sv` (branches) under 90%, because the slice bench drives no walk. The one-entry input skid is elaborated only by the layout build and is not measured.
+- `make coverage` (the whole RTL with the top bench) runs in `make ci` and takes its data from the runs of `make test`. Its report passed only after the set-and-way test gained a clean by set and way, rerun on that revision's build rather than in a fresh CI run. `mxl_nru.sv` has 16 of 18 branches. The one-entry input skid is elaborated only by the layout build and is not measured.
 - Continuous-assignment-only files (`mxl_ram_1r1w_macro`, `mxl_ram_sp_macro`, `mxl_rst_sync`, `mxl_secded_enc`, `mxl_slice`, `mxl_slice_data`) are not counted by the coverage report, because toggle and expression coverage are not built.
 - The maintenance, trim and way-disable top tests (apart from `top_maint_range_large` and `top_trim_shrink`), the two write-acknowledgement floods and `top_write_starvation` run the same traffic on every seed. The other directed top tests draw ports, IDs, slices, sets, offsets and flipped bits from the seed, and the `perf_*` measurements keep fixed traffic.
 - The layout netlist runs in Icarus from unknown flop state, but the macro models start with random contents. The same testbench runs on the RTL in Verilator (`make test-netlist_tb_rtl`), because Icarus cannot read the package's named assignment patterns.
 - A stream of full-line writes that each evict a dirty line runs at 62.4 B/cycle into the block, because every memory port passes at most one W beat in two cycles (16 B/cycle) even when memory takes W in every cycle (`make test-top_perf_write_bw`, and the same figures with the bench's `+mem_latency=20`). No target covers write bandwidth.
 - The write-data slot check in the slice (`WdataPortLines` against the request buffers between the ingress and S0) is met exactly at the layout build's 8 lines, which is why its slices keep the one-entry skid. The full build's input queue of eight takes 15 of its 16 lines.
-- The CI run is over its two-core budget. The eight-core run with `make coverage-ci` used 240 CPU-minutes, about two hours on two cores. `make coverage` with the top bench adds the top bench's coverage build (32.0 CPU-minutes on a clean clone) and runs seed 1 of every top-level check on it at about 1.8 times the plain run time, while it removes the second builds and runs of the slice, control and unit benches. The top-level runs take most of the time (124 checks on three seeds, 32 CPU-seconds each on average for the first ten plain). A maintenance mutant's top bench costs 2.3 CPU-minutes, because its copy reuses the cached objects. The two-core run of this revision was stopped at the deadline (see the results table).
+- The CI run is over its two-core budget, and over the eight-core aim. The integrated revision used 418 CPU-minutes (77 minutes on eight cores beside a layout and a synthesis), about three and a half hours on two cores, which is also past the 120-minute limit of a landing run. The top-level runs take most of it: about 170 checks on three seeds, seed 1 on the coverage build at about 1.8 times the plain run time, and the fill-race sweeps at up to 444 s a run. A maintenance mutant's top bench costs 2.3 CPU-minutes, because its copy reuses the cached objects.
 - A clean clone holds about 9 GB of builds and mutant copies after the CI run, and a full disk shows up as mutant rows that do not build.
 - The idle read hit measures 14 cycles at best and 16 at worst (`make test-top_perf_latency`), so it meets its 16 cycles with no margin. With the prefetcher off every read takes 14. Seeds 1 to 20 give the same latency for every read, because the seed draws only the data of this test, and memory latencies of 145 to 176 cycles (`TOP_PLUSARGS=+mem_latency=N`), which move the prefetches against the reads, also give 16 at worst. A read that meets prefetches of its own stream waits behind them, for at most two cycles at the ingress.
 - The slice's input queue has no aging. A head that gives way to younger requests of other sets and ports can be passed again whenever its set is held, and the formal progress bound (13 cycles, `make formal-slice_inq`) holds only when a set is held for at most two cycles at a time. With one quiet cycle between holds the proof finds a request waiting 29 cycles.
