@@ -27,7 +27,6 @@ module mxl_data_store #(
   logic [WordW-1:0] half_rdata[2];
   logic [      2:0] rd_half_q;
 
-
   // HALVES
   // The command is registered once per macro row inside the wrapper, so the
   // chip enables and addresses leave flops with a small fan-out each.
