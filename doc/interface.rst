@@ -977,6 +977,21 @@ waited ``WR_AGE.CYCLES``, the port issues no read until that write's data has
 been accepted, so a write is never held back by reads for longer than the
 write age plus the reads already issued.
 
+Each slice offers its read misses and its writes to its memory port on two
+separate channels, and the port takes reads from its two slices in turn.
+Writes waiting at the port or in a slice, however many, never hold back a
+read miss, which waits only behind other reads and the write-age rule. While
+the port's AR channel accepts a request at least once in every ``N`` cycles
+and no waiting write has reached ``WR_AGE.CYCLES``, a read that misses in a
+slice with no other read of that slice waiting at the port is presented on
+``ar_valid`` within ``32 + 4N`` cycles after its AR handshake at the
+subordinate port.
+
+A port with writes waiting keeps its W channel busy. It sends a W beat in at
+least 85% of the cycles in which ``w_ready`` is high, also while it reads the
+victims' data from the slices' data stores at the rate that four subordinate
+ports streaming full-line writes evict them (see Performance).
+
 Stream prefetcher
 -----------------
 
@@ -1024,7 +1039,9 @@ line after it.
 - A prefetch that is ready and has a request credit for its slice is sent
   ahead of the port's demand pieces. A port never sends prefetches in three
   consecutive cycles, so a demand piece waits at most two cycles for them.
-  Streams that may prefetch are served in turn.
+  The cycles are those in which the port sends, so a prefetch that waited
+  for its slice's credit counts from the cycle it leaves. Streams that may
+  prefetch are served in turn.
 - Demand reads of a stream that hits take every other request cycle of the
   port, at the R channel's rate of one line per two cycles. A prefetcher
   limited to the remaining cycles could not gain on such a stream, and every
@@ -1033,7 +1050,9 @@ line after it.
 - Each port keeps a usefulness balance from 0 to 63, which is 0 after reset.
   It rises by two for every prefetch of any port that allocates in a slice
   (one ``PREFETCH`` count) and falls by one for each prefetch that the port
-  sends. While it is 0 the port sends at most one prefetch in 32 cycles.
+  sends. While it is 0 the port sends at most one prefetch in any 32
+  consecutive cycles, counted from the cycles in which prefetches leave the
+  port.
   Streams over resident data are then trained and advanced as usual but
   cost the slices few lookups, and the first prefetches that allocate
   restore the full rate.
@@ -1106,8 +1125,8 @@ been applied.
 Performance
 -----------
 
-These are the targets of the requirements, measured by the tests named in the
-test plan.
+The first four rows are the targets of the requirements. Every row is
+measured by the tests named in the test plan.
 
 .. list-table::
    :header-rows: 1
@@ -1127,6 +1146,11 @@ test plan.
    * - Prefetch coverage
      - In the same run the prefetcher turns at least 75% of the demand reads
        into hits.
+   * - Write-back rate
+     - Four ports streaming full-line allocating writes, each of which evicts
+       a dirty line, keep the W channel of each memory port busy in at least
+       85% of the cycles in which ``w_ready`` is high, with memory taking W
+       in every cycle and with ``w_ready`` low in some cycles.
 
 Port-to-slice rate
 ~~~~~~~~~~~~~~~~~~
