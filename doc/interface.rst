@@ -1406,7 +1406,7 @@ the build's configuration struct, given here for the full and layout builds.
    * - ``CFG_TABLES``
      - 23:16
      - ``NUM_WPT`` (per slice)
-     - 32
+     - 48
      - 8
    * - ``CFG_TABLES``
      - 31:24

@@ -23,15 +23,18 @@ module mxl_mem_port #(
     input logic       drain_i,
 
     // Slices
-    input  logic       [Slices-1:0] slice_req_valid_i,
-    input  mem_req_t                slice_req_i        [Slices],
-    output logic       [Slices-1:0] slice_req_ready_o,
+    input  logic       [Slices-1:0] slice_rd_req_valid_i,
+    input  mem_req_t                slice_rd_req_i      [Slices],
+    output logic       [Slices-1:0] slice_rd_req_ready_o,
+    input  logic       [Slices-1:0] slice_wr_req_valid_i,
+    input  mem_req_t                slice_wr_req_i      [Slices],
+    output logic       [Slices-1:0] slice_wr_req_ready_o,
     output logic       [Slices-1:0] slice_wpull_o,
     input  logic       [Slices-1:0] slice_wbeat_valid_i,
-    input  mem_wbeat_t              slice_wbeat_i      [Slices],
+    input  mem_wbeat_t              slice_wbeat_i       [Slices],
     output logic       [Slices-1:0] slice_wbeat_ready_o,
     output logic       [Slices-1:0] slice_rsp_valid_o,
-    output mem_rsp_t                slice_rsp_o        [Slices],
+    output mem_rsp_t                slice_rsp_o         [Slices],
 
     // Memory
     output axi_m_req_t axi_req_o,
@@ -84,13 +87,11 @@ module mxl_mem_port #(
     logic [$clog2(ReadDepth+1)-1:0] rd_count;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Ready is taken from both queues' state and not from the kind offered,
-    // so no path runs from the request to its ready. A full write queue
-    // therefore holds reads back until one write has issued, and a full read
-    // queue holds writes back.
-    assign slice_req_ready_o[s] = rd_room && wr_room[s];
-    assign rd_push = slice_req_valid_i[s] && slice_req_ready_o[s] && !slice_req_i[s].write;
-    assign wr_push[s] = slice_req_valid_i[s] && slice_req_ready_o[s] && slice_req_i[s].write;
+    // Each channel's ready is its own queue's room, a register
+    assign slice_rd_req_ready_o[s] = rd_room;
+    assign slice_wr_req_ready_o[s] = wr_room[s];
+    assign rd_push = slice_rd_req_valid_i[s] && rd_room;
+    assign wr_push[s] = slice_wr_req_valid_i[s] && wr_room[s];
 
     mxl_fifo #(
         .T    (mem_req_t),
@@ -101,7 +102,7 @@ module mxl_mem_port #(
         .flush_i    (1'b0),
         .in_valid_i (rd_push),
         .in_ready_o (rd_room),
-        .in_data_i  (slice_req_i[s]),
+        .in_data_i  (slice_rd_req_i[s]),
         .out_valid_o(rd_head_valid[s]),
         .out_ready_i(rd_pop[s]),
         .out_data_o (rd_head[s]),
@@ -189,7 +190,7 @@ module mxl_mem_port #(
       .read_waiting_i(read_waiting),
       .read_hold_o   (read_hold),
       .wr_push_i     (wr_push),
-      .wr_req_i      (slice_req_i),
+      .wr_req_i      (slice_wr_req_i),
       .wr_room_o     (wr_room),
       .wpull_o       (slice_wpull_o),
       .wbeat_valid_i (slice_wbeat_valid_i),
@@ -414,8 +415,10 @@ module mxl_mem_port #(
 
   // Slice handshakes
   for (genvar s = 0; s < Slices; s++) begin : g_assert_slice
-    a_slice_req_known :
-    assert property (slice_req_valid_i[s] |-> !$isunknown(slice_req_i[s].write));
+    a_slice_rd_req_kind :
+    assert property (slice_rd_req_valid_i[s] |-> slice_rd_req_i[s].write === 1'b0);
+    a_slice_wr_req_kind :
+    assert property (slice_wr_req_valid_i[s] |-> slice_wr_req_i[s].write === 1'b1);
     a_b_queue_room :
     assert property (g_return[s].b_push |-> g_return[s].b_room);
     a_outstanding_bounds_queue :

@@ -45,7 +45,7 @@ module mxl_mem_write #(
   localparam int unsigned WaitingW = $clog2(Slices * Cfg.MemWrDepth + 1);
   localparam int unsigned AgeW = $bits(cfg_i.wr_age);
   localparam int unsigned StampW = AgeW + 1;  // one spare bit so an age of wr_age never wraps
-  localparam int unsigned WorderDepth = 4;  // AW bursts ahead of their W beats
+  localparam int unsigned WorderDepth = 8;  // AW bursts ahead of their W beats
   localparam logic [2:0] SizeHalf = 3'd5;  // 32 bytes per beat
   localparam logic [7:0] LenLine = 8'd1;  // two beats per line
   localparam logic [3:0] CacheNormal = 4'b0010;  // non-bufferable, so every B is from memory

@@ -44,7 +44,7 @@ package mxl_pkg;
       RobLines: 32,
       NumMshrs: 48,
       NumWbb: 16,
-      NumWpt: 32,
+      NumWpt: 48,
       NumPartitions: 16,
       NumStreams: 16,
       NumExcl: 16,
@@ -54,7 +54,7 @@ package mxl_pkg;
       XbarWdataDepth: 2,
       WdataPortLines: 16,
       XbarRspDepth: 2,
-      MemWrDepth: 32,
+      MemWrDepth: 48,
       PwrGroupWays: 2
   };
 

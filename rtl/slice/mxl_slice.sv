@@ -37,9 +37,12 @@ module mxl_slice #(
     input  logic                             excl_verdict_valid_i,
     input  excl_verdict_t                    excl_verdict_i,
     // MEMORY
-    output logic                             mem_req_valid_o,
-    output mem_req_t                         mem_req_o,
-    input  logic                             mem_req_ready_i,
+    output logic                             mem_rd_req_valid_o,
+    output mem_req_t                         mem_rd_req_o,
+    input  logic                             mem_rd_req_ready_i,
+    output logic                             mem_wr_req_valid_o,
+    output mem_req_t                         mem_wr_req_o,
+    input  logic                             mem_wr_req_ready_i,
     input  logic                             mem_wpull_i,
     output logic                             mem_wbeat_valid_o,
     output mem_wbeat_t                       mem_wbeat_o,
@@ -502,9 +505,12 @@ module mxl_slice #(
       .wbb_rd_done_i            (wbb_rd_done),
       .wbb_data_o               (wbb_data),
       .wbb_rd_poison_o          (wbb_rd_poison),
-      .mem_req_valid_o          (mem_req_valid_o),
-      .mem_req_o                (mem_req_o),
-      .mem_req_ready_i          (mem_req_ready_i),
+      .mem_rd_req_valid_o       (mem_rd_req_valid_o),
+      .mem_rd_req_o             (mem_rd_req_o),
+      .mem_rd_req_ready_i       (mem_rd_req_ready_i),
+      .mem_wr_req_valid_o       (mem_wr_req_valid_o),
+      .mem_wr_req_o             (mem_wr_req_o),
+      .mem_wr_req_ready_i       (mem_wr_req_ready_i),
       .mem_wpull_i              (mem_wpull_i),
       .mem_wbeat_valid_o        (mem_wbeat_valid_o),
       .mem_wbeat_o              (mem_wbeat_o),
@@ -550,7 +556,7 @@ module mxl_slice #(
   a_no_req_in_init :
   assert property (!init_done_o |-> !req_ready_o && !wdata_ready_o);
   a_mem_req_after_init :
-  assert property (!init_done_o |-> !mem_req_valid_o);
+  assert property (!init_done_o |-> !mem_rd_req_valid_o && !mem_wr_req_valid_o);
 
   // At most one memory transaction per line: MSHR, WBB and write-pending
   // lines are disjoint, checked on the line every lookup searches.

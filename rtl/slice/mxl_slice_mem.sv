@@ -29,10 +29,13 @@ module mxl_slice_mem #(
     input  logic                      wpt_have_free_i,
     input  logic       [ WptIdxW-1:0] wpt_free_idx_i,
     output logic                      wpt_reserve_o,
-    // MEMORY REQUEST
-    output logic                      mem_req_valid_o,
-    output mem_req_t                  mem_req_o,
-    input  logic                      mem_req_ready_i,
+    // MEMORY REQUESTS
+    output logic                      mem_rd_req_valid_o,
+    output mem_req_t                  mem_rd_req_o,
+    input  logic                      mem_rd_req_ready_i,
+    output logic                      mem_wr_req_valid_o,
+    output mem_req_t                  mem_wr_req_o,
+    input  logic                      mem_wr_req_ready_i,
     // WRITE BEATS
     input  logic                      mem_wpull_i,
     output logic                      mem_wbeat_valid_o,
@@ -161,8 +164,6 @@ module mxl_slice_mem #(
   mem_req_t                rd_q;
   logic                    wr_valid_q;
   mem_req_t                wr_q;
-  logic                    offer_write;
-  logic                    offer_write_q;  // the last offer was the write
   logic                    rd_taken;
   logic                    wr_taken;
   logic                    pull_in_ready;
@@ -175,8 +176,9 @@ module mxl_slice_mem #(
   assign wbb_pick   = pick_wbb(wbb_ready_i, wbb_last_q);
 
   // Classes take turns after the one served last. A read and a write are
-  // held in registers of their own, and a class is picked only while its
-  // register is empty, so a read the port cannot take never holds up a write.
+  // held in registers of their own, one for each channel to the port, and a
+  // class is picked only while its register is empty, so neither kind waits
+  // on the other.
   always_comb begin
     logic [2:0] any;
     any = {
@@ -261,23 +263,13 @@ module mxl_slice_mem #(
   end
 
   // OFFER TO THE MEMORY PORT
-  // The port queues reads and writes apart and its ready follows the kind
-  // offered, so the offer may switch between a waiting read and a waiting
-  // write. They take turns while both wait.
-  assign offer_write = wr_valid_q && (!rd_valid_q || !offer_write_q);
-  assign rd_taken = rd_valid_q && !offer_write && mem_req_ready_i;
-  assign wr_taken = offer_write && mem_req_ready_i;
+  assign rd_taken           = rd_valid_q && mem_rd_req_ready_i;
+  assign wr_taken           = wr_valid_q && mem_wr_req_ready_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      offer_write_q <= 1'b0;
-    end else begin
-      offer_write_q <= offer_write;
-    end
-  end
-
-  assign mem_req_valid_o = rd_valid_q || wr_valid_q;
-  assign mem_req_o       = offer_write ? wr_q : rd_q;
+  assign mem_rd_req_valid_o = rd_valid_q;
+  assign mem_rd_req_o       = rd_q;
+  assign mem_wr_req_valid_o = wr_valid_q;
+  assign mem_wr_req_o       = wr_q;
 
   // Beat queue state, declared here for the room check of the source reads
   logic                                     beat_wr_valid_q;
@@ -429,82 +421,80 @@ module mxl_slice_mem #(
   );
 
   // BEAT OFFER
-  // The offer is the waiting entry, or else the RAM output register. Three
-  // beats read ahead cover the three-cycle read, so an unstalled port takes a
-  // beat every cycle. A read about to land moves a waiting beat out of the
-  // output register into the entry.
-  // If the entry is still held, the landing read overwrites a waiting beat,
-  // and the reads restart from that beat. The entry keeps the head offered
-  // meanwhile. A second entry would avoid the restart at about 1,500 cells.
-  beat_ptr_t              beat_written;
-  logic                   beat_pop;
-  logic                   beat_rd_go;
-  logic                   beat_ram_valid_q;
-  logic                   beat_wait_valid_q;
-  beat_t                  beat_wait_q;
-  logic                   beat_wait_pop;
-  logic                   beat_ram_pop;
-  logic                   beat_ram_keep;
-  logic                   beat_ram_move;
-  logic                   beat_rewind;
-  logic      [AheadW-1:0] beats_ahead;
+  // The offer is the oldest waiting entry, or else the RAM output register.
+  // Three beats read ahead cover the three-cycle read, so an unstalled port
+  // takes a beat every cycle. A read about to land moves a beat still waiting
+  // in the output register into the entries. The entries and the reads in
+  // flight never pass three beats, so two entries always have room and a
+  // stalled beat is never read again.
+  localparam int unsigned WaitDepth = 2;
+
+  beat_ptr_t beat_written;
+  logic beat_pop;
+  logic beat_rd_go;
+  logic beat_ram_valid_q;
+  logic beat_wait_valid;
+  beat_t beat_wait_head;
+  logic beat_wait_pop;
+  logic beat_ram_pop;
+  logic beat_ram_move;
+  logic [$clog2(WaitDepth+1)-1:0] beat_wait_count;
+  logic [AheadW-1:0] beats_ahead;
+  logic beat_wait_room;
 
   assign beat_written = beat_wr_ptr_q + beat_ptr_t'(beat_wr_valid_q);
-  assign beat_head = beat_wait_valid_q ? beat_wait_q : beat_ram_data;
-  assign mem_wbeat_valid_o = beat_wait_valid_q || beat_ram_valid_q;
+  assign beat_head = beat_wait_valid ? beat_wait_head : beat_ram_data;
+  assign mem_wbeat_valid_o = beat_wait_valid || beat_ram_valid_q;
   assign beat_pop = mem_wbeat_valid_o && mem_wbeat_ready_i;
-  assign beat_wait_pop = beat_pop && beat_wait_valid_q;
-  assign beat_ram_pop = beat_pop && !beat_wait_valid_q;
-  assign beat_ram_keep = beat_ram_valid_q && !beat_ram_pop && beat_rd_valid_q[1];
-  assign beat_ram_move = beat_ram_keep && (!beat_wait_valid_q || beat_wait_pop);
-  assign beat_rewind = beat_ram_keep && beat_wait_valid_q && !beat_wait_pop;
+  assign beat_wait_pop = beat_pop && beat_wait_valid;
+  assign beat_ram_pop = beat_pop && !beat_wait_valid;
+  assign beat_ram_move = beat_ram_valid_q && !beat_ram_pop && beat_rd_valid_q[1];
 
   assign beats_ahead = AheadW'(beat_rd_valid_q[0]) + AheadW'(beat_rd_valid_q[1]) +
-      AheadW'(beat_ram_valid_q) + AheadW'(beat_wait_valid_q);
+      AheadW'(beat_ram_valid_q) + AheadW'(beat_wait_count);
   assign beat_rd_go = beat_next_ptr_q != beat_written &&
       beats_ahead < AheadW'(AheadDepth) + AheadW'(beat_pop);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      beat_head_ptr_q   <= '0;
-      beat_next_ptr_q   <= '0;
-      beat_rd_valid_q   <= '0;
-      beat_rd_addr_q    <= '0;
-      beat_ram_valid_q  <= 1'b0;
-      beat_wait_valid_q <= 1'b0;
+      beat_head_ptr_q  <= '0;
+      beat_next_ptr_q  <= '0;
+      beat_rd_valid_q  <= '0;
+      beat_rd_addr_q   <= '0;
+      beat_ram_valid_q <= 1'b0;
     end else begin
       if (beat_pop) begin
         beat_head_ptr_q <= beat_head_ptr_q + 1'b1;
       end
-
-      // The lost beat is the one behind the entry's head
-      if (beat_rewind) begin
-        beat_next_ptr_q <= beat_head_ptr_q + 1'b1;
-      end else if (beat_rd_go) begin
+      if (beat_rd_go) begin
         beat_next_ptr_q <= beat_next_ptr_q + 1'b1;
       end
       beat_rd_valid_q <= {beat_rd_valid_q[0], beat_rd_go};
       beat_rd_addr_q  <= beat_next_ptr_q[BeatAddrW-1:0];
 
       if (beat_rd_valid_q[1]) begin
-        beat_ram_valid_q <= !beat_rewind;
+        beat_ram_valid_q <= 1'b1;
       end else if (beat_ram_pop) begin
         beat_ram_valid_q <= 1'b0;
       end
-
-      if (beat_ram_move) begin
-        beat_wait_valid_q <= 1'b1;
-      end else if (beat_wait_pop) begin
-        beat_wait_valid_q <= 1'b0;
-      end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (beat_ram_move) begin
-      beat_wait_q <= beat_ram_data;
-    end
-  end
+  mxl_fifo #(
+      .T    (beat_t),
+      .Depth(WaitDepth)
+  ) u_beat_wait (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (beat_ram_move),
+      .in_ready_o (beat_wait_room),
+      .in_data_i  (beat_ram_data),
+      .out_valid_o(beat_wait_valid),
+      .out_ready_i(beat_wait_pop),
+      .out_data_o (beat_wait_head),
+      .count_o    (beat_wait_count)
+  );
 
   assign mem_wbeat_o = beat_head.beat;
 
@@ -526,11 +516,6 @@ module mxl_slice_mem #(
   assert property (rd_valid_q && !rd_taken |=> rd_valid_q && $stable(rd_q));
   a_write_held :
   assert property (wr_valid_q && !wr_taken |=> wr_valid_q && $stable(wr_q));
-  // A waiting write is offered at least every other cycle, whatever the reads do
-  a_write_turn :
-  assert property (wr_valid_q && !offer_write |=> offer_write);
-  a_read_turn :
-  assert property (rd_valid_q && offer_write |=> !offer_write);
   a_beat_room :
   assert property (beat_wr_valid_q |-> beats_held < BeatCountW'(BeatDepth));
   beat_ptr_t beats_read_ahead;
@@ -545,8 +530,8 @@ module mxl_slice_mem #(
   assert property (mem_wbeat_valid_o && !mem_wbeat_ready_i |=> $stable(mem_wbeat_o));
   a_beats_ahead :
   assert property (beats_ahead <= AheadW'(AheadDepth));
-  a_beat_rewind_alone :
-  assert property (beat_rewind |-> !beat_rd_go && !beat_rd_valid_q[0]);
+  a_beat_wait_room :
+  assert property (beat_ram_move |-> beat_wait_room);
   a_beat_read_queued :
   assert property (beat_rd_go |-> beats_read_ahead < beats_readable);
   a_beat_next_from_head :

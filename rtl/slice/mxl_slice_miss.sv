@@ -126,9 +126,12 @@ module mxl_slice_miss #(
     output logic                      [      DataW-1:0] wbb_data_o,
     output logic                      [            1:0] wbb_rd_poison_o,
     // MEMORY
-    output logic                                        mem_req_valid_o,
-    output mem_req_t                                    mem_req_o,
-    input  logic                                        mem_req_ready_i,
+    output logic                                        mem_rd_req_valid_o,
+    output mem_req_t                                    mem_rd_req_o,
+    input  logic                                        mem_rd_req_ready_i,
+    output logic                                        mem_wr_req_valid_o,
+    output mem_req_t                                    mem_wr_req_o,
+    input  logic                                        mem_wr_req_ready_i,
     input  logic                                        mem_wpull_i,
     output logic                                        mem_wbeat_valid_o,
     output mem_wbeat_t                                  mem_wbeat_o,
@@ -432,9 +435,12 @@ module mxl_slice_miss #(
       .wpt_have_free_i   (wpt_have_free),
       .wpt_free_idx_i    (wpt_free_idx),
       .wpt_reserve_o     (wpt_reserve),
-      .mem_req_valid_o   (mem_req_valid_o),
-      .mem_req_o         (mem_req_o),
-      .mem_req_ready_i   (mem_req_ready_i),
+      .mem_rd_req_valid_o(mem_rd_req_valid_o),
+      .mem_rd_req_o      (mem_rd_req_o),
+      .mem_rd_req_ready_i(mem_rd_req_ready_i),
+      .mem_wr_req_valid_o(mem_wr_req_valid_o),
+      .mem_wr_req_o      (mem_wr_req_o),
+      .mem_wr_req_ready_i(mem_wr_req_ready_i),
       .mem_wpull_i       (mem_wpull_i),
       .mem_wbeat_valid_o (mem_wbeat_valid_o),
       .mem_wbeat_o       (mem_wbeat_o),
@@ -532,8 +538,10 @@ module mxl_slice_miss #(
 
   a_fill_known :
   assert property (fill_valid_o |-> !$isunknown(fill_micro_o));
-  a_mem_req_known :
-  assert property (mem_req_valid_o |-> !$isunknown(mem_req_o));
+  a_mem_rd_req_known :
+  assert property (mem_rd_req_valid_o |-> !$isunknown(mem_rd_req_o));
+  a_mem_wr_req_known :
+  assert property (mem_wr_req_valid_o |-> !$isunknown(mem_wr_req_o));
 `endif
 
 endmodule

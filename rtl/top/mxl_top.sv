@@ -295,9 +295,12 @@ module mxl_top #(
   );
 
   // SLICES
-  logic          [NumSlices-1:0] mem_req_valid;
-  mem_req_t                      mem_req            [NumSlices];
-  logic          [NumSlices-1:0] mem_req_ready;
+  logic          [NumSlices-1:0] mem_rd_req_valid;
+  mem_req_t                      mem_rd_req         [NumSlices];
+  logic          [NumSlices-1:0] mem_rd_req_ready;
+  logic          [NumSlices-1:0] mem_wr_req_valid;
+  mem_req_t                      mem_wr_req         [NumSlices];
+  logic          [NumSlices-1:0] mem_wr_req_ready;
   logic          [NumSlices-1:0] mem_wpull;
   logic          [NumSlices-1:0] mem_wbeat_valid;
   mem_wbeat_t                    mem_wbeat          [NumSlices];
@@ -354,9 +357,12 @@ module mxl_top #(
         .rsp_credit_i        (slice_rsp_credit[s]),
         .excl_verdict_valid_i(excl_verdict_valid[s]),
         .excl_verdict_i      (excl_verdict[s]),
-        .mem_req_valid_o     (mem_req_valid[s]),
-        .mem_req_o           (mem_req[s]),
-        .mem_req_ready_i     (mem_req_ready[s]),
+        .mem_rd_req_valid_o  (mem_rd_req_valid[s]),
+        .mem_rd_req_o        (mem_rd_req[s]),
+        .mem_rd_req_ready_i  (mem_rd_req_ready[s]),
+        .mem_wr_req_valid_o  (mem_wr_req_valid[s]),
+        .mem_wr_req_o        (mem_wr_req[s]),
+        .mem_wr_req_ready_i  (mem_wr_req_ready[s]),
         .mem_wpull_i         (mem_wpull[s]),
         .mem_wbeat_valid_o   (mem_wbeat_valid[s]),
         .mem_wbeat_o         (mem_wbeat[s]),
@@ -379,15 +385,19 @@ module mxl_top #(
   for (genvar m = 0; m < NumMemPorts; m++) begin : g_mem_port
     localparam int unsigned First = m * SlicesPerMemPort;
 
-    logic       [SlicesPerMemPort-1:0] req_valid;
-    mem_req_t                          req         [SlicesPerMemPort];
+    logic       [SlicesPerMemPort-1:0] rd_req_valid;
+    mem_req_t                          rd_req       [SlicesPerMemPort];
+    logic       [SlicesPerMemPort-1:0] wr_req_valid;
+    mem_req_t                          wr_req       [SlicesPerMemPort];
     logic       [SlicesPerMemPort-1:0] wbeat_valid;
-    mem_wbeat_t                        wbeat       [SlicesPerMemPort];
-    mem_rsp_t                          rsp         [SlicesPerMemPort];
+    mem_wbeat_t                        wbeat        [SlicesPerMemPort];
+    mem_rsp_t                          rsp          [SlicesPerMemPort];
 
     for (genvar j = 0; j < SlicesPerMemPort; j++) begin : g_local
-      assign req_valid[j]     = mem_req_valid[First+j];
-      assign req[j]           = mem_req[First+j];
+      assign rd_req_valid[j]  = mem_rd_req_valid[First+j];
+      assign rd_req[j]        = mem_rd_req[First+j];
+      assign wr_req_valid[j]  = mem_wr_req_valid[First+j];
+      assign wr_req[j]        = mem_wr_req[First+j];
       assign wbeat_valid[j]   = mem_wbeat_valid[First+j];
       assign wbeat[j]         = mem_wbeat[First+j];
       assign mem_rsp[First+j] = rsp[j];
@@ -404,21 +414,24 @@ module mxl_top #(
         .axi_m_req_t(axi_m_req_t),
         .axi_m_rsp_t(axi_m_rsp_t)
     ) u_mem_port (
-        .clk_i              (clk_i),
-        .rst_ni             (rst_n),
-        .cfg_i              (cfg),
-        .drain_i            (|maint_drain[First+:SlicesPerMemPort]),
-        .slice_req_valid_i  (req_valid),
-        .slice_req_i        (req),
-        .slice_req_ready_o  (mem_req_ready[First+:SlicesPerMemPort]),
-        .slice_wpull_o      (mem_wpull[First+:SlicesPerMemPort]),
-        .slice_wbeat_valid_i(wbeat_valid),
-        .slice_wbeat_i      (wbeat),
-        .slice_wbeat_ready_o(mem_wbeat_ready[First+:SlicesPerMemPort]),
-        .slice_rsp_valid_o  (mem_rsp_valid[First+:SlicesPerMemPort]),
-        .slice_rsp_o        (rsp),
-        .axi_req_o          (m_axi_req_o[m]),
-        .axi_rsp_i          (m_axi_rsp_i[m])
+        .clk_i               (clk_i),
+        .rst_ni              (rst_n),
+        .cfg_i               (cfg),
+        .drain_i             (|maint_drain[First+:SlicesPerMemPort]),
+        .slice_rd_req_valid_i(rd_req_valid),
+        .slice_rd_req_i      (rd_req),
+        .slice_rd_req_ready_o(mem_rd_req_ready[First+:SlicesPerMemPort]),
+        .slice_wr_req_valid_i(wr_req_valid),
+        .slice_wr_req_i      (wr_req),
+        .slice_wr_req_ready_o(mem_wr_req_ready[First+:SlicesPerMemPort]),
+        .slice_wpull_o       (mem_wpull[First+:SlicesPerMemPort]),
+        .slice_wbeat_valid_i (wbeat_valid),
+        .slice_wbeat_i       (wbeat),
+        .slice_wbeat_ready_o (mem_wbeat_ready[First+:SlicesPerMemPort]),
+        .slice_rsp_valid_o   (mem_rsp_valid[First+:SlicesPerMemPort]),
+        .slice_rsp_o         (rsp),
+        .axi_req_o           (m_axi_req_o[m]),
+        .axi_rsp_i           (m_axi_rsp_i[m])
     );
   end
 

@@ -4,15 +4,18 @@ module mxl_block_mem_port (
     input  logic                      rst_ni,
     input  mxl_pkg::cfg_bcast_t       cfg_i,
     input  logic                      drain_i,
-    input  logic                [1:0] slice_req_valid_i,
-    input  mxl_pkg::mem_req_t         slice_req_i        [0:1],
-    output logic                [1:0] slice_req_ready_o,
+    input  logic                [1:0] slice_rd_req_valid_i,
+    input  mxl_pkg::mem_req_t         slice_rd_req_i      [0:1],
+    output logic                [1:0] slice_rd_req_ready_o,
+    input  logic                [1:0] slice_wr_req_valid_i,
+    input  mxl_pkg::mem_req_t         slice_wr_req_i      [0:1],
+    output logic                [1:0] slice_wr_req_ready_o,
     output logic                [1:0] slice_wpull_o,
     input  logic                [1:0] slice_wbeat_valid_i,
-    input  mxl_pkg::mem_wbeat_t       slice_wbeat_i      [0:1],
+    input  mxl_pkg::mem_wbeat_t       slice_wbeat_i       [0:1],
     output logic                [1:0] slice_wbeat_ready_o,
     output logic                [1:0] slice_rsp_valid_o,
-    output mxl_pkg::mem_rsp_t         slice_rsp_o        [0:1],
+    output mxl_pkg::mem_rsp_t         slice_rsp_o         [0:1],
     output mxl_pkg::axi_m_req_t       axi_req_o,
     input  mxl_pkg::axi_m_rsp_t       axi_rsp_i
 );
@@ -20,21 +23,24 @@ module mxl_block_mem_port (
   mxl_mem_port #(
       .PortIdx(0)
   ) u_unit (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .cfg_i              (cfg_i),
-      .drain_i            (drain_i),
-      .slice_req_valid_i  (slice_req_valid_i),
-      .slice_req_i        (slice_req_i),
-      .slice_req_ready_o  (slice_req_ready_o),
-      .slice_wpull_o      (slice_wpull_o),
-      .slice_wbeat_valid_i(slice_wbeat_valid_i),
-      .slice_wbeat_i      (slice_wbeat_i),
-      .slice_wbeat_ready_o(slice_wbeat_ready_o),
-      .slice_rsp_valid_o  (slice_rsp_valid_o),
-      .slice_rsp_o        (slice_rsp_o),
-      .axi_req_o          (axi_req_o),
-      .axi_rsp_i          (axi_rsp_i)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .cfg_i               (cfg_i),
+      .drain_i             (drain_i),
+      .slice_rd_req_valid_i(slice_rd_req_valid_i),
+      .slice_rd_req_i      (slice_rd_req_i),
+      .slice_rd_req_ready_o(slice_rd_req_ready_o),
+      .slice_wr_req_valid_i(slice_wr_req_valid_i),
+      .slice_wr_req_i      (slice_wr_req_i),
+      .slice_wr_req_ready_o(slice_wr_req_ready_o),
+      .slice_wpull_o       (slice_wpull_o),
+      .slice_wbeat_valid_i (slice_wbeat_valid_i),
+      .slice_wbeat_i       (slice_wbeat_i),
+      .slice_wbeat_ready_o (slice_wbeat_ready_o),
+      .slice_rsp_valid_o   (slice_rsp_valid_o),
+      .slice_rsp_o         (slice_rsp_o),
+      .axi_req_o           (axi_req_o),
+      .axi_rsp_i           (axi_rsp_i)
   );
 
 endmodule

@@ -249,7 +249,7 @@ class RegModel {
     } else {
       constants_[MXL_CFG_PORTS] = pack4(4, 4, 8, 16);
       constants_[MXL_CFG_SLICE] = 1024u | (16u << 16) | (64u << 24);
-      constants_[MXL_CFG_TABLES] = pack4(48, 16, 32, 8);
+      constants_[MXL_CFG_TABLES] = pack4(48, 16, 48, 8);
       constants_[MXL_CFG_INGRESS] = pack4(16, 64, 32, 16);
       constants_[MXL_CFG_MISC] = pack4(16, 2, 40, 0);
     }

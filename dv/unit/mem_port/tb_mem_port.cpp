@@ -1,4 +1,5 @@
 // Memory port between two modelled slices and a C++ memory with latency, backpressure and errors.
+#include <algorithm>
 #include <array>
 #include <deque>
 #include <map>
@@ -56,6 +57,8 @@ struct MemSettings {
   int write_latency_min = 160;
   int write_latency_max = 160;
   size_t read_capacity = 16;  // reads the memory holds before it stalls AR
+  int w_period = 0;           // with w_period, w_ready low for the first w_low cycles of every w_period
+  int w_low = 0;
   double error = 0.0;         // chance that a transaction answers SLVERR or DECERR
 };
 
@@ -64,6 +67,7 @@ struct SliceSettings {
   double write = 0.0;    // chance of offering a write
   double beat = 1.0;     // chance of presenting a pulled beat
   double partial = 0.5;  // chance a write has holes in its strobes
+  bool write_backs_first = false;  // a write is a write-back while a write-pending index is free
 };
 
 // A slice transaction, keyed by source and index
@@ -114,7 +118,7 @@ class Bench {
     dut_->eval();
     slices_ = dut_->slices_o;
     num_mshrs_ = dut_->num_mshrs_o;
-    num_wbb_ = dut_->num_wbb_o;
+    num_wpt_ = dut_->num_wpt_o;
     wr_depth_ = dut_->wr_depth_o;
     idx_w_ = dut_->idx_width_o;
     slice_w_ = 1;
@@ -124,6 +128,7 @@ class Bench {
   tb::Harness& harness() { return h_; }
   int slices() const { return slices_; }
   int num_mshrs() const { return num_mshrs_; }
+  int wr_depth() const { return wr_depth_; }
 
   MemSettings mem;
   std::array<SliceSettings, kMaxSlices> slice{};
@@ -140,7 +145,8 @@ class Bench {
   // because only completed writes were applied to them.
   void reset() {
     dut_->rst_ni = 0;
-    dut_->req_valid_i = 0;
+    dut_->rd_req_valid_i = 0;
+    dut_->wr_req_valid_i = 0;
     dut_->wbeat_valid_i = 0;
     dut_->r_valid_i = 0;
     dut_->b_valid_i = 0;
@@ -157,7 +163,7 @@ class Bench {
       SliceState& state = state_[s];
       state = SliceState{};
       for (int i = 0; i < num_mshrs_; ++i) state.free_mshr.push_back(i);
-      for (int i = 0; i < num_wbb_; ++i) state.free_wbb.push_back(i);
+      for (int i = 0; i < num_wpt_; ++i) state.free_wpt.push_back(i);
     }
     busy_lines_.clear();
     busy_ids_.clear();
@@ -166,13 +172,26 @@ class Bench {
     w_beats_.clear();
     writes_.clear();
     cycles_since_reset_ = 0;
+    clear_stats();
   }
+
+  void clear_stats() {
+    w_open_ = 0;
+    w_taken_ = 0;
+    max_read_wait_ = 0;
+    for (auto& count : reads_issued_) count = 0;
+  }
+
+  uint64_t w_open() const { return w_open_; }
+  uint64_t w_taken() const { return w_taken_; }
+  uint64_t max_read_wait() const { return max_read_wait_; }
+  uint64_t reads_issued(int s) const { return reads_issued_[s]; }
 
   // Offers one write from a slice at once, outside the random generator
   void offer_write(int s, int src, bool partial) {
     SliceState& state = state_[s];
-    h_.check(!state.offer_valid, "directed write while an offer is pending");
-    auto& pool = src ? state.free_wbb : state.free_mshr;
+    h_.check(!state.wr_offer_valid, "directed write while a write offer is pending");
+    auto& pool = src ? state.free_wpt : state.free_mshr;
     if (pool.empty()) {
       h_.error("no free index for a directed write");
       return;
@@ -184,12 +203,12 @@ class Bench {
   uint64_t last_write_b(int s) const { return state_[s].last_write_b; }
   uint64_t aw_count() const { return aw_count_; }
   uint64_t cycle() const { return h_.cycle(); }
-  bool offer_pending(int s) const { return state_[s].offer_valid; }
-  bool has_free(int s, int src) const { return !(src ? state_[s].free_wbb : state_[s].free_mshr).empty(); }
+  bool write_offer_pending(int s) const { return state_[s].wr_offer_valid; }
+  bool has_free(int s, int src) const { return !(src ? state_[s].free_wpt : state_[s].free_mshr).empty(); }
 
   bool idle() const {
     for (int s = 0; s < slices_; ++s) {
-      if (!state_[s].txns.empty() || state_[s].offer_valid) return false;
+      if (!state_[s].txns.empty() || state_[s].rd_offer_valid || state_[s].wr_offer_valid) return false;
     }
     return reads_.empty() && writes_.empty() && aw_wait_.empty() && w_beats_.empty();
   }
@@ -202,15 +221,14 @@ class Bench {
     // DRIVE SLICES
     for (int s = 0; s < slices_; ++s) {
       SliceState& state = state_[s];
-      if (!state.offer_valid) {
-        const bool can_read = !state.free_mshr.empty();
-        if (can_read && h_.chance(slice[s].read)) {
-          make_txn(s, false, 0, false);
-        } else if (h_.chance(slice[s].write)) {
-          const int src = h_.chance(0.5) ? 1 : 0;
-          auto& pool = src ? state.free_wbb : state.free_mshr;
-          if (!pool.empty()) make_txn(s, true, src, h_.chance(slice[s].partial));
-        }
+      if (!state.rd_offer_valid && !state.free_mshr.empty() && h_.chance(slice[s].read)) {
+        make_txn(s, false, 0, false);
+      }
+      if (!state.wr_offer_valid && h_.chance(slice[s].write)) {
+        int src = h_.chance(0.5) ? 1 : 0;
+        if (slice[s].write_backs_first) src = state.free_wpt.empty() ? 0 : 1;
+        auto& pool = src ? state.free_wpt : state.free_mshr;
+        if (!pool.empty()) make_txn(s, true, src, h_.chance(slice[s].partial));
       }
       drive_offer(s);
       drive_beat(s);
@@ -219,7 +237,11 @@ class Bench {
     // DRIVE MEMORY
     dut_->ar_ready_i = reads_.size() < mem.read_capacity && h_.chance(mem.ar_ready);
     dut_->aw_ready_i = h_.chance(mem.aw_ready);
-    dut_->w_ready_i = h_.chance(mem.w_ready);
+    if (mem.w_period > 0) {
+      dut_->w_ready_i = h_.cycle() % static_cast<uint64_t>(mem.w_period) >= static_cast<uint64_t>(mem.w_low);
+    } else {
+      dut_->w_ready_i = h_.chance(mem.w_ready);
+    }
     const int read_pick = pick_read();
     const int write_pick = pick_write();
     drive_r(read_pick);
@@ -261,10 +283,12 @@ class Bench {
  private:
   struct SliceState {
     std::deque<int> free_mshr;
-    std::deque<int> free_wbb;
-    std::map<int, Txn> txns;  // by key src * 256 + idx
-    bool offer_valid = false;
-    int offer_key = 0;
+    std::deque<int> free_wpt;  // write-backs are named by their write-pending entry
+    std::map<int, Txn> txns;   // by key src * 256 + idx
+    bool rd_offer_valid = false;
+    int rd_offer_key = 0;
+    bool wr_offer_valid = false;
+    int wr_offer_key = 0;
     std::deque<int> unpulled;     // accepted writes, oldest first
     std::deque<int> pulled;       // pulled writes whose beats are being presented
     std::deque<int> awaiting_aw;  // pulled writes not yet seen on AW
@@ -304,7 +328,7 @@ class Bench {
 
   void make_txn(int s, bool write, int src, bool partial) {
     SliceState& state = state_[s];
-    auto& pool = (write && src) ? state.free_wbb : state.free_mshr;
+    auto& pool = (write && src) ? state.free_wpt : state.free_mshr;
     Txn txn;
     txn.write = write;
     txn.src = write ? src : 0;
@@ -323,27 +347,41 @@ class Bench {
     busy_lines_.insert(txn.line);
     const int key = key_of(txn.src, txn.idx);
     state.txns[key] = txn;
-    state.offer_valid = true;
-    state.offer_key = key;
+    if (write) {
+      state.wr_offer_valid = true;
+      state.wr_offer_key = key;
+    } else {
+      state.rd_offer_valid = true;
+      state.rd_offer_key = key;
+    }
   }
 
+  // Reads and writes are offered on channels of their own
   void drive_offer(int s) {
     SliceState& state = state_[s];
-    bits::put_u32(dut_->req_valid_i, s, 1, state.offer_valid);
-    if (!state.offer_valid) return;
-    const Txn& txn = state.txns[state.offer_key];
-    bits::put_u32(dut_->req_write_i, s, 1, txn.write);
-    bits::put_u64(dut_->req_line_i, s * kLineBits, kLineBits, txn.line);
-    bits::put_u32(dut_->req_crit_i, s, 1, txn.crit);
-    bits::put_u32(dut_->req_src_i, s, 1, txn.src);
-    bits::put_u32(dut_->req_idx_i, s * idx_w_, idx_w_, txn.idx);
+    bits::put_u32(dut_->rd_req_valid_i, s, 1, state.rd_offer_valid);
+    if (state.rd_offer_valid) {
+      const Txn& txn = state.txns[state.rd_offer_key];
+      bits::put_u64(dut_->rd_req_line_i, s * kLineBits, kLineBits, txn.line);
+      bits::put_u32(dut_->rd_req_crit_i, s, 1, txn.crit);
+      bits::put_u32(dut_->rd_req_idx_i, s * idx_w_, idx_w_, txn.idx);
+    }
+    bits::put_u32(dut_->wr_req_valid_i, s, 1, state.wr_offer_valid);
+    if (state.wr_offer_valid) {
+      const Txn& txn = state.txns[state.wr_offer_key];
+      bits::put_u64(dut_->wr_req_line_i, s * kLineBits, kLineBits, txn.line);
+      bits::put_u32(dut_->wr_req_src_i, s, 1, txn.src);
+      bits::put_u32(dut_->wr_req_idx_i, s * idx_w_, idx_w_, txn.idx);
+    }
   }
 
   void sample_offer(int s) {
     SliceState& state = state_[s];
-    if (!state.offer_valid || !bits::get_u32(dut_->req_ready_o, s, 1)) return;
-    state.offer_valid = false;
-    if (state.txns[state.offer_key].write) state.unpulled.push_back(state.offer_key);
+    if (state.rd_offer_valid && bits::get_u32(dut_->rd_req_ready_o, s, 1)) state.rd_offer_valid = false;
+    if (state.wr_offer_valid && bits::get_u32(dut_->wr_req_ready_o, s, 1)) {
+      state.wr_offer_valid = false;
+      state.unpulled.push_back(state.wr_offer_key);
+    }
   }
 
   void drive_beat(int s) {
@@ -388,6 +426,8 @@ class Bench {
              "AR address is not the critical half of the line");
     txn.issued = true;
     busy_ids_.insert(id);
+    max_read_wait_ = std::max(max_read_wait_, h_.cycle() - txn.offer_cycle);
+    ++reads_issued_[s];
     MemRead read;
     read.id = id;
     read.line = txn.line;
@@ -426,7 +466,9 @@ class Bench {
   }
 
   void sample_w() {
+    if (dut_->w_ready_i) ++w_open_;
     if (!(dut_->w_valid_o && dut_->w_ready_i)) return;
+    ++w_taken_;
     WBeat beat;
     beat.data = bits::get(dut_->w_data_o, 0, kDataBits);
     beat.strb = dut_->w_strb_o;
@@ -563,7 +605,7 @@ class Bench {
     SliceState& state = state_[s];
     const Txn& txn = state.txns[key];
     busy_lines_.erase(txn.line);
-    ((txn.write && txn.src) ? state.free_wbb : state.free_mshr).push_back(txn.idx);
+    ((txn.write && txn.src) ? state.free_wpt : state.free_mshr).push_back(txn.idx);
     state.txns.erase(key);
   }
 
@@ -585,12 +627,16 @@ class Bench {
   std::unique_ptr<Vtb_mem_port> dut_;
   int slices_ = 0;
   int num_mshrs_ = 0;
-  int num_wbb_ = 0;
+  int num_wpt_ = 0;
   int wr_depth_ = 0;
   int idx_w_ = 0;
   int slice_w_ = 0;
   uint64_t cycles_since_reset_ = 0;
   uint64_t aw_count_ = 0;
+  uint64_t w_open_ = 0;
+  uint64_t w_taken_ = 0;
+  uint64_t max_read_wait_ = 0;
+  std::array<uint64_t, kMaxSlices> reads_issued_{};
   std::array<SliceState, kMaxSlices> state_{};
   std::set<uint64_t> busy_lines_;
   std::set<uint32_t> busy_ids_;
@@ -672,7 +718,7 @@ int main(int argc, char** argv) {
     run(bench, 1000);
     bench.slice[0].read = 0.0;
     run(bench, 1);
-    while (bench.offer_pending(0) || !bench.has_free(0, 0)) run(bench, 1);
+    while (bench.write_offer_pending(0) || !bench.has_free(0, 0)) run(bench, 1);
     bench.offer_write(0, 0, true);
     const uint64_t offered = bench.last_write_offer(0);
     bench.slice[0].read = 1.0;
@@ -706,7 +752,7 @@ int main(int argc, char** argv) {
     bench.slice[0].read = 0.0;
     for (uint32_t i = 0; i < kWrites; ++i) {
       const int src = bench.has_free(0, 1) ? 1 : 0;
-      while (bench.offer_pending(0) || !bench.has_free(0, src)) run(bench, 1);
+      while (bench.write_offer_pending(0) || !bench.has_free(0, src)) run(bench, 1);
       bench.offer_write(0, src, false);
       run(bench, 1);
       if (i + 1 < kHigh) {
@@ -722,6 +768,82 @@ int main(int argc, char** argv) {
     h.check(bench.aw_count() - aw_start == kWrites, "drain_i did not send every waiting write");
     bench.set_drain(false);
     drain(bench, 5000);
+  }
+
+  // READS BESIDE A FULL WRITE QUEUE
+  // Memory holds AW low, so slice 0 fills its write queue at the port and
+  // keeps one more write on offer. The writes are write-backs while indices
+  // last, which leaves MSHRs for reads. The reads must still be taken at once
+  // and presented on AR two cycles after their offer, and four is allowed.
+  {
+    constexpr uint64_t kReadWait = 4;
+    bench.set_registers(255, 254, 4095);
+    bench.reset();
+    bench.mem = MemSettings{};
+    bench.mem.aw_ready = 0.0;
+    bench.mem.read_capacity = 64;
+    bench.mem.read_latency_min = bench.mem.read_latency_max = 20;
+    bench.slice[0] = SliceSettings{};
+    bench.slice[0].write = 1.0;
+    bench.slice[0].partial = 0.0;
+    bench.slice[0].write_backs_first = true;
+    run(bench, 300);
+    h.check(bench.write_offer_pending(0), "slice 0 has no write held at the port");
+    bench.slice[0].write = 0.0;
+    bench.slice[0].read = 1.0;
+    bench.clear_stats();
+    run(bench, 600);
+    std::printf("mem_port: %llu reads issued beside a full write queue, longest wait %llu cycles\n",
+                static_cast<unsigned long long>(bench.reads_issued(0)),
+                static_cast<unsigned long long>(bench.max_read_wait()));
+    h.check(bench.write_offer_pending(0), "the held write was taken while AW was refused");
+    h.check(bench.reads_issued(0) >= 16, "reads of a slice with a full write queue were held back");
+    h.check(bench.max_read_wait() <= kReadWait, "a read waited behind a full write queue");
+    bench.mem.aw_ready = 1.0;
+    drain(bench, 5000);
+  }
+
+  // WRITE RATE
+  // Both slices keep writes on offer against a 160-cycle memory, so the port
+  // must have enough writes outstanding to cover the memory's round trip. It
+  // must send a W beat in at least 85% of the cycles in which w_ready is high,
+  // with W ready every cycle, at random half the time, and in bursts of 512.
+  // The layout build holds 8 writes per slice, which cover a round trip of
+  // about 30 cycles, so its memory answers writes after 16.
+  {
+    const int write_latency = bench.wr_depth() >= 48 ? 160 : 16;
+    struct WPattern {
+      const char* name;
+      double ready;
+      int period;
+      int low;
+    };
+    const WPattern patterns[] = {
+        {"W every cycle", 1.0, 0, 0},
+        {"W at random half the cycles", 0.5, 0, 0},
+        {"W off 512 of 1024", 1.0, 1024, 512},
+    };
+    for (const WPattern& pattern : patterns) {
+      bench.set_registers(16, 8, 512);
+      bench.reset();
+      bench.mem = MemSettings{};
+      bench.mem.w_ready = pattern.ready;
+      bench.mem.w_period = pattern.period;
+      bench.mem.w_low = pattern.low;
+      bench.mem.write_latency_min = bench.mem.write_latency_max = write_latency;
+      for (int s = 0; s < bench.slices(); ++s) {
+        bench.slice[s] = SliceSettings{};
+        bench.slice[s].write = 1.0;
+      }
+      run(bench, 2048);
+      bench.clear_stats();
+      run(bench, 8192);
+      const double share = bench.w_open() ? static_cast<double>(bench.w_taken()) / bench.w_open() : 0.0;
+      std::printf("mem_port: %s, W beats in %.1f%% of %llu ready cycles\n", pattern.name, 100.0 * share,
+                  static_cast<unsigned long long>(bench.w_open()));
+      h.check(share >= 0.85, std::string("W busy below 85% of ready cycles with ") + pattern.name);
+      drain(bench, 5000);
+    }
   }
 
   // TRAFFIC IN THE FIRST CYCLE AFTER RESET

@@ -14,18 +14,21 @@ module tb_mem_port
     // BUILD CONSTANTS
     output logic [15:0] slices_o,
     output logic [15:0] num_mshrs_o,
-    output logic [15:0] num_wbb_o,
+    output logic [15:0] num_wpt_o,
     output logic [15:0] wr_depth_o,
     output logic [15:0] idx_width_o,
 
     // SLICES
-    input  logic [Slices-1:0]              req_valid_i,
-    input  logic [Slices-1:0]              req_write_i,
-    input  logic [Slices-1:0][  LineW-1:0] req_line_i,
-    input  logic [Slices-1:0]              req_crit_i,
-    input  logic [Slices-1:0]              req_src_i,
-    input  logic [Slices-1:0][MemIdxW-1:0] req_idx_i,
-    output logic [Slices-1:0]              req_ready_o,
+    input  logic [Slices-1:0]              rd_req_valid_i,
+    input  logic [Slices-1:0][  LineW-1:0] rd_req_line_i,
+    input  logic [Slices-1:0]              rd_req_crit_i,
+    input  logic [Slices-1:0][MemIdxW-1:0] rd_req_idx_i,
+    output logic [Slices-1:0]              rd_req_ready_o,
+    input  logic [Slices-1:0]              wr_req_valid_i,
+    input  logic [Slices-1:0][  LineW-1:0] wr_req_line_i,
+    input  logic [Slices-1:0]              wr_req_src_i,
+    input  logic [Slices-1:0][MemIdxW-1:0] wr_req_idx_i,
+    output logic [Slices-1:0]              wr_req_ready_o,
     output logic [Slices-1:0]              wpull_o,
     input  logic [Slices-1:0]              wbeat_valid_i,
     input  logic [Slices-1:0][  DataW-1:0] wbeat_data_i,
@@ -78,12 +81,13 @@ module tb_mem_port
 
   assign slices_o    = 16'(Slices);
   assign num_mshrs_o = 16'(MxlCfg.NumMshrs);
-  assign num_wbb_o   = 16'(MxlCfg.NumWbb);
+  assign num_wpt_o   = 16'(MxlCfg.NumWpt);
   assign wr_depth_o  = 16'(MxlCfg.MemWrDepth);
   assign idx_width_o = 16'(MemIdxW);
 
   cfg_bcast_t cfg;
-  mem_req_t   req     [Slices];
+  mem_req_t   rd_req  [Slices];
+  mem_req_t   wr_req  [Slices];
   mem_wbeat_t wbeat   [Slices];
   mem_rsp_t   rsp     [Slices];
   axi_m_req_t axi_req;
@@ -97,20 +101,25 @@ module tb_mem_port
   end
 
   for (genvar s = 0; s < Slices; s++) begin : g_slice
-    assign req[s].write     = req_write_i[s];
-    assign req[s].line      = req_line_i[s];
-    assign req[s].crit_half = req_crit_i[s];
-    assign req[s].src       = mem_src_e'(req_src_i[s]);
-    assign req[s].idx       = req_idx_i[s];
-    assign wbeat[s].data    = wbeat_data_i[s];
-    assign wbeat[s].strb    = wbeat_strb_i[s];
-    assign wbeat[s].last    = wbeat_last_i[s];
-    assign rsp_write_o[s]   = rsp[s].write;
-    assign rsp_src_o[s]     = rsp[s].src;
-    assign rsp_idx_o[s]     = rsp[s].idx;
-    assign rsp_resp_o[s]    = rsp[s].resp;
-    assign rsp_last_o[s]    = rsp[s].last;
-    assign rsp_data_o[s]    = rsp[s].data;
+    assign rd_req[s].write     = 1'b0;
+    assign rd_req[s].line      = rd_req_line_i[s];
+    assign rd_req[s].crit_half = rd_req_crit_i[s];
+    assign rd_req[s].src       = MemSrcMshr;
+    assign rd_req[s].idx       = rd_req_idx_i[s];
+    assign wr_req[s].write     = 1'b1;
+    assign wr_req[s].line      = wr_req_line_i[s];
+    assign wr_req[s].crit_half = 1'b0;
+    assign wr_req[s].src       = mem_src_e'(wr_req_src_i[s]);
+    assign wr_req[s].idx       = wr_req_idx_i[s];
+    assign wbeat[s].data       = wbeat_data_i[s];
+    assign wbeat[s].strb       = wbeat_strb_i[s];
+    assign wbeat[s].last       = wbeat_last_i[s];
+    assign rsp_write_o[s]      = rsp[s].write;
+    assign rsp_src_o[s]        = rsp[s].src;
+    assign rsp_idx_o[s]        = rsp[s].idx;
+    assign rsp_resp_o[s]       = rsp[s].resp;
+    assign rsp_last_o[s]       = rsp[s].last;
+    assign rsp_data_o[s]       = rsp[s].data;
   end
 
   assign ar_valid_o = axi_req.ar_valid;
@@ -156,21 +165,24 @@ module tb_mem_port
   mxl_mem_port #(
       .PortIdx(0)
   ) u_mem_port (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .cfg_i              (cfg),
-      .drain_i            (drain_i),
-      .slice_req_valid_i  (req_valid_i),
-      .slice_req_i        (req),
-      .slice_req_ready_o  (req_ready_o),
-      .slice_wpull_o      (wpull_o),
-      .slice_wbeat_valid_i(wbeat_valid_i),
-      .slice_wbeat_i      (wbeat),
-      .slice_wbeat_ready_o(wbeat_ready_o),
-      .slice_rsp_valid_o  (rsp_valid_o),
-      .slice_rsp_o        (rsp),
-      .axi_req_o          (axi_req),
-      .axi_rsp_i          (axi_rsp)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .cfg_i               (cfg),
+      .drain_i             (drain_i),
+      .slice_rd_req_valid_i(rd_req_valid_i),
+      .slice_rd_req_i      (rd_req),
+      .slice_rd_req_ready_o(rd_req_ready_o),
+      .slice_wr_req_valid_i(wr_req_valid_i),
+      .slice_wr_req_i      (wr_req),
+      .slice_wr_req_ready_o(wr_req_ready_o),
+      .slice_wpull_o       (wpull_o),
+      .slice_wbeat_valid_i (wbeat_valid_i),
+      .slice_wbeat_i       (wbeat),
+      .slice_wbeat_ready_o (wbeat_ready_o),
+      .slice_rsp_valid_o   (rsp_valid_o),
+      .slice_rsp_o         (rsp),
+      .axi_req_o           (axi_req),
+      .axi_rsp_i           (axi_rsp)
   );
 
 endmodule

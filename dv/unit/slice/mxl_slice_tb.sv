@@ -68,14 +68,20 @@ module mxl_slice_tb
     input logic excl_verdict_valid_i,
     input logic excl_verdict_pass_i,
 
-    // MEMORY REQUEST
-    output logic               mem_req_valid_o,
-    input  logic               mem_req_ready_i,
-    output logic               mem_req_write_o,
-    output logic [  LineW-1:0] mem_req_line_o,
-    output logic               mem_req_crit_half_o,
-    output logic               mem_req_src_o,
-    output logic [MemIdxW-1:0] mem_req_idx_o,
+    // MEMORY REQUESTS
+    output logic               mem_rd_req_valid_o,
+    input  logic               mem_rd_req_ready_i,
+    output logic               mem_rd_req_write_o,
+    output logic [  LineW-1:0] mem_rd_req_line_o,
+    output logic               mem_rd_req_crit_half_o,
+    output logic               mem_rd_req_src_o,
+    output logic [MemIdxW-1:0] mem_rd_req_idx_o,
+    output logic               mem_wr_req_valid_o,
+    input  logic               mem_wr_req_ready_i,
+    output logic               mem_wr_req_write_o,
+    output logic [  LineW-1:0] mem_wr_req_line_o,
+    output logic               mem_wr_req_src_o,
+    output logic [MemIdxW-1:0] mem_wr_req_idx_o,
 
     // MEMORY WRITE DATA
     input  logic             mem_wpull_i,
@@ -128,7 +134,8 @@ module mxl_slice_tb
   line_req_t  req;
   wdata_t     wdata;
   xbar_rsp_t  rsp;
-  mem_req_t   mem_req;
+  mem_req_t   mem_rd_req;
+  mem_req_t   mem_wr_req;
   mem_wbeat_t mem_wbeat;
   mem_rsp_t   mem_rsp;
   maint_cmd_t maint;
@@ -225,9 +232,12 @@ module mxl_slice_tb
       .rsp_credit_i        (rsp_credit_i),
       .excl_verdict_valid_i(excl_verdict_valid_i),
       .excl_verdict_i      (excl_verdict_t'(excl_verdict_pass_i)),
-      .mem_req_valid_o     (mem_req_valid_o),
-      .mem_req_o           (mem_req),
-      .mem_req_ready_i     (mem_req_ready_i),
+      .mem_rd_req_valid_o  (mem_rd_req_valid_o),
+      .mem_rd_req_o        (mem_rd_req),
+      .mem_rd_req_ready_i  (mem_rd_req_ready_i),
+      .mem_wr_req_valid_o  (mem_wr_req_valid_o),
+      .mem_wr_req_o        (mem_wr_req),
+      .mem_wr_req_ready_i  (mem_wr_req_ready_i),
       .mem_wpull_i         (mem_wpull_i),
       .mem_wbeat_valid_o   (mem_wbeat_valid_o),
       .mem_wbeat_o         (mem_wbeat),
@@ -246,38 +256,42 @@ module mxl_slice_tb
   );
 
   // RESPONSE AND MEMORY OUTPUTS
-  assign rsp_port_o          = rsp.port;
-  assign rsp_kind_o          = rsp.rsp.kind;
-  assign rsp_tag_o           = rsp.rsp.rsp_tag;
-  assign rsp_half_o          = rsp.rsp.half;
-  assign rsp_last_o          = rsp.rsp.last;
-  assign rsp_resp_o          = rsp.rsp.resp;
-  assign rsp_data_o          = rsp.rsp.data;
+  assign rsp_port_o             = rsp.port;
+  assign rsp_kind_o             = rsp.rsp.kind;
+  assign rsp_tag_o              = rsp.rsp.rsp_tag;
+  assign rsp_half_o             = rsp.rsp.half;
+  assign rsp_last_o             = rsp.rsp.last;
+  assign rsp_resp_o             = rsp.rsp.resp;
+  assign rsp_data_o             = rsp.rsp.data;
 
-  assign mem_req_write_o     = mem_req.write;
-  assign mem_req_line_o      = mem_req.line;
-  assign mem_req_crit_half_o = mem_req.crit_half;
-  assign mem_req_src_o       = mem_req.src;
-  assign mem_req_idx_o       = mem_req.idx;
+  assign mem_rd_req_write_o     = mem_rd_req.write;
+  assign mem_rd_req_line_o      = mem_rd_req.line;
+  assign mem_rd_req_crit_half_o = mem_rd_req.crit_half;
+  assign mem_rd_req_src_o       = mem_rd_req.src;
+  assign mem_rd_req_idx_o       = mem_rd_req.idx;
+  assign mem_wr_req_write_o     = mem_wr_req.write;
+  assign mem_wr_req_line_o      = mem_wr_req.line;
+  assign mem_wr_req_src_o       = mem_wr_req.src;
+  assign mem_wr_req_idx_o       = mem_wr_req.idx;
 
-  assign mem_wbeat_data_o    = mem_wbeat.data;
-  assign mem_wbeat_strb_o    = mem_wbeat.strb;
-  assign mem_wbeat_last_o    = mem_wbeat.last;
+  assign mem_wbeat_data_o       = mem_wbeat.data;
+  assign mem_wbeat_strb_o       = mem_wbeat.strb;
+  assign mem_wbeat_last_o       = mem_wbeat.last;
 
-  assign event_hit_o         = slice_event.hit;
-  assign event_miss_o        = slice_event.miss;
-  assign event_prefetch_o    = slice_event.prefetch;
-  assign event_pf_hit_o      = slice_event.pf_hit;
-  assign event_part_o        = slice_event.part;
-  assign event_evict_o       = slice_event.evict;
-  assign event_evict_part_o  = slice_event.evict_part;
-  assign err_kind_o          = err.kind;
-  assign err_line_o          = err.line;
-  assign err_set_o           = err.set;
-  assign err_way_o           = err.way;
-  assign err_half_o          = err.half;
-  assign err_resp_o          = err.resp;
-  assign err_syndrome_o      = err.syndrome;
+  assign event_hit_o            = slice_event.hit;
+  assign event_miss_o           = slice_event.miss;
+  assign event_prefetch_o       = slice_event.prefetch;
+  assign event_pf_hit_o         = slice_event.pf_hit;
+  assign event_part_o           = slice_event.part;
+  assign event_evict_o          = slice_event.evict;
+  assign event_evict_part_o     = slice_event.evict_part;
+  assign err_kind_o             = err.kind;
+  assign err_line_o             = err.line;
+  assign err_set_o              = err.set;
+  assign err_way_o              = err.way;
+  assign err_half_o             = err.half;
+  assign err_resp_o             = err.resp;
+  assign err_syndrome_o         = err.syndrome;
 
   always_comb begin
     for (int p = 0; p < MxlCfg.NumPartitions; p++) begin

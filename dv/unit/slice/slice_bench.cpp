@@ -520,9 +520,12 @@ void Bench::drive() {
   top->excl_verdict_pass_i = drive_verdict && verdicts.front().second;
 
   // Memory request and write beats
-  top->mem_req_ready_i = !in_reset && chance(knobs.mem_req_ready);
+  top->mem_rd_req_ready_i = !in_reset && chance(knobs.mem_req_ready);
+  top->mem_wr_req_ready_i =
+      !in_reset && chance(knobs.mem_wr_req_ready < 0 ? knobs.mem_req_ready : knobs.mem_wr_req_ready);
   if (knobs.wbeat_ready_every > 0) {
-    top->mem_wbeat_ready_i = !in_reset && cycle % static_cast<uint64_t>(knobs.wbeat_ready_every) == 0;
+    top->mem_wbeat_ready_i = !in_reset && cycle % static_cast<uint64_t>(knobs.wbeat_ready_every) <
+                                              static_cast<uint64_t>(knobs.wbeat_ready_run);
   } else {
     top->mem_wbeat_ready_i = !in_reset && chance(knobs.wbeat_ready);
   }
@@ -589,7 +592,8 @@ void Bench::drive() {
 // SAMPLE
 void Bench::sample() {
   if (in_reset) {
-    if (top->rsp_valid_o || top->mem_req_valid_o || top->mem_wbeat_valid_o || top->err_valid_o) {
+    if (top->rsp_valid_o || top->mem_rd_req_valid_o || top->mem_wr_req_valid_o || top->mem_wbeat_valid_o ||
+        top->err_valid_o) {
       fail("an output valid is asserted during reset");
     }
     if (top->init_done_o) fail("init_done_o is high during reset");
@@ -624,7 +628,9 @@ void Bench::sample() {
 
   if (drive_verdict) verdicts.pop_front();
 
-  if (top->mem_req_valid_o && top->mem_req_ready_i) on_mem_request();
+  if (top->mem_rd_req_valid_o && top->mem_rd_req_ready_i) on_mem_request(false);
+  if (top->mem_wr_req_valid_o && top->mem_wr_req_ready_i) on_mem_request(true);
+  if (top->mem_wr_req_valid_o && !top->mem_wr_req_ready_i) wr_req_refused++;
 
   if (drive_pull) {
     beat_queue.push_back(pull_queue.front());
@@ -1087,13 +1093,21 @@ void Bench::complete(const ReqPtr& req) {
 }
 
 // MEMORY MODEL
-void Bench::on_mem_request() {
+void Bench::on_mem_request(bool write) {
   MemTxn txn;
-  txn.write = top->mem_req_write_o;
-  txn.line = top->mem_req_line_o;
-  txn.crit = top->mem_req_crit_half_o;
-  txn.src = top->mem_req_src_o;
-  txn.idx = top->mem_req_idx_o;
+  txn.write = write;
+  if (write) {
+    if (!top->mem_wr_req_write_o) fail("read presented on the write request channel");
+    txn.line = top->mem_wr_req_line_o;
+    txn.src = top->mem_wr_req_src_o;
+    txn.idx = top->mem_wr_req_idx_o;
+  } else {
+    if (top->mem_rd_req_write_o) fail("write presented on the read request channel");
+    txn.line = top->mem_rd_req_line_o;
+    txn.crit = top->mem_rd_req_crit_half_o;
+    txn.src = top->mem_rd_req_src_o;
+    txn.idx = top->mem_rd_req_idx_o;
+  }
   txn.accept_cycle = cycle;
   int key = txn.src * 256 + txn.idx;
   txn.serial = ++mem_serial;

@@ -165,9 +165,11 @@ struct Knobs {
   int req_rate = 90;  // percent of idle cycles that present a request
   int wdata_rate = 90;
   int write_lag_max = 12;  // cycles between a write's request and its flits
-  int mem_req_ready = 80;
+  int mem_req_ready = 80;      // read channel, and the write channel unless set below
+  int mem_wr_req_ready = -1;   // write channel, -1 to follow mem_req_ready
   int wbeat_ready = 80;
   int wbeat_ready_every = 0;  // ready in one cycle of this many, 0 for a random ready
+  int wbeat_ready_run = 1;    // with wbeat_ready_every, ready cycles in a row
   int wpull_rate = 50;
   int max_pulls = 2;
   int rd_lat_min = 20;
@@ -278,6 +280,7 @@ class Bench {
   uint64_t ds_paired_rmw = 0;  // of those, cycles whose write is a full half of a partial write
   uint64_t ds_paired_last = 0; // of those, cycles whose write finishes the op behind the head
   std::vector<uint64_t> write_beat_cycles;  // of every write beat taken
+  uint64_t wr_req_refused = 0;  // cycles in which the write channel offered and was refused
 
   std::vector<std::string> errors;
   std::map<uint64_t, LineState> lines;
@@ -391,7 +394,7 @@ class Bench {
   void accept_request(const ReqPtr& req);
   void on_response();
   void complete(const ReqPtr& req);
-  void on_mem_request();
+  void on_mem_request(bool write);
   void on_write_beat();
   void send_mem_rsp(int key, bool second);
   void on_error();

@@ -2519,21 +2519,22 @@ void write_whole_beside_victim(Bench& bench) {
 // Full-line write misses without the allocate hint go through to memory.
 // Forty of them are taken while memory refuses every request, so that their
 // data waits in the merge buffer and no flit competes with the beat reads.
-// Memory then takes requests freely but a write beat only in every other
-// cycle, with four pulled writes allowed. A refused head must stay offered
-// while the next beats are read behind it. Three beats read ahead cover the
-// three-cycle RAM read, so the queue must send a beat in every ready cycle,
-// and the 64 beats after the first eight must take at most two cycles each
-// (a rate of 0.5 per cycle).
-void write_beats_alternate_ready(Bench& bench) {
+// Memory then takes requests freely but a write beat only in run cycles of
+// every period, with four pulled writes allowed. A refused head must stay
+// offered while the next beats are read behind it. Three beats read ahead
+// cover the three-cycle RAM read, so the queue must send a beat in every
+// ready cycle, and the 64 beats after the first eight must take at most
+// period / run cycles each.
+void write_beats_at_ready(Bench& bench, int period, int run, uint64_t first_tag, const char* pattern) {
   fixed_memory(bench, 40, 10);
   bench.knobs.mem_req_ready = 0;
-  bench.knobs.wbeat_ready_every = 2;
+  bench.knobs.wbeat_ready_every = period;
+  bench.knobs.wbeat_ready_run = run;
   bench.knobs.max_pulls = 4;
   const int writes = 40;
   const size_t beats_before = bench.write_beat_cycles.size();
   for (int index = 0; index < writes; index++) {
-    uint64_t line = bench.make_line(40 + index, 0x300 + static_cast<uint64_t>(index));
+    uint64_t line = bench.make_line(40 + index, first_tag + static_cast<uint64_t>(index));
     must_issue(bench, bench.write(line, index % kPorts, full_mask(), 0, false));
   }
   bench.run(400);
@@ -2548,9 +2549,115 @@ void write_beats_alternate_ready(Bench& bench) {
   }
   const size_t first = beats_before + 8;
   const uint64_t cycles = taken[first + 64] - taken[first];
-  std::printf("64 write beats in %llu cycles (%.3f per cycle) with W ready every other cycle\n",
-              static_cast<unsigned long long>(cycles), 64.0 / static_cast<double>(cycles));
-  if (cycles > 2 * 64) bench.fail("write beats slower than one in every ready cycle");
+  std::printf("64 write beats in %llu cycles (%.3f per cycle) with %s\n", static_cast<unsigned long long>(cycles),
+              64.0 / static_cast<double>(cycles), pattern);
+  if (cycles > static_cast<uint64_t>(64 * period / run)) bench.fail("write beats slower than one in every ready cycle");
+}
+
+void write_beats_alternate_ready(Bench& bench) {
+  write_beats_at_ready(bench, 2, 1, 0x300, "W ready every other cycle");
+}
+
+// The port alternates its W turns between its two slices, so each slice sees
+// W ready for two cycles in every four. A beat refused while three more are
+// read ahead must not be read again.
+void write_beats_paired_ready(Bench& bench) {
+  write_beats_at_ready(bench, 4, 2, 0x340, "W ready two cycles in four");
+}
+
+// Full-line allocating writes of a one-way partition, each of which evicts a
+// dirty line, against a 160-cycle memory whose W is ready two cycles in four,
+// as when the port alternates between its two slices. Each request goes
+// ahead of its data and a port has at most four requests not yet taken, so
+// that no port has more lines of data waiting than the slice allows. The victim reads beside the stashes, the write-back buffer
+// and the write-pending entries held to the B must keep W busy in at least
+// 85% of its ready cycles, counted over the beats after the first 64 and
+// before the last 64.
+void write_back_rate(Bench& bench) {
+  const int lines = 512;
+  one_way(bench, 1, 0);
+  std::vector<uint64_t> victims;
+  std::vector<uint64_t> stream;
+  for (int set = 0; set < lines; set++) {
+    victims.push_back(bench.make_line(set, 0x400));
+    stream.push_back(bench.make_line(set, 0x401));
+  }
+  std::vector<ReqPtr> issued;
+  auto write_first = [&](uint64_t line, int port) {
+    bench.run_until(
+        [&] {
+          int waiting = 0;
+          for (const ReqPtr& req : issued) waiting += req->port == port && !req->accepted;
+          return waiting < 4;
+        },
+        20000, "the slice to take a port's requests");
+    ReqPtr req = bench.write(line, port, full_mask(), 1);
+    req->data_first = false;
+    must_issue(bench, req);
+    issued.push_back(req);
+  };
+  for (int index = 0; index < lines; index++) write_first(victims[static_cast<size_t>(index)], index % kPorts);
+  bench.drain();
+
+  fixed_memory(bench, 160, 160);
+  bench.knobs.wbeat_ready_every = 4;
+  bench.knobs.wbeat_ready_run = 2;
+  bench.knobs.max_pulls = 4;
+  const size_t beats_before = bench.write_beat_cycles.size();
+  for (int index = 0; index < lines; index++) write_first(stream[static_cast<size_t>(index)], index % kPorts);
+  bench.drain();
+
+  // The write-backs leave after their stashes have completed
+  const std::vector<uint64_t>& taken = bench.write_beat_cycles;
+  const size_t beats = 2 * static_cast<size_t>(lines);
+  bench.run_until([&] { return taken.size() - beats_before >= beats; }, 20000, "every victim's write beats");
+  const size_t first = beats_before + 64;
+  const size_t last = beats_before + beats - 64;
+  const uint64_t ready_cycles = (taken[last] - taken[first]) / 2;
+  const double share = static_cast<double>(last - first) / static_cast<double>(ready_cycles);
+  std::printf("%zu write-back beats in %llu ready cycles (%.1f%%) with W ready two cycles in four\n", last - first,
+              static_cast<unsigned long long>(ready_cycles), 100.0 * share);
+  if (share < 0.85) bench.fail("write-backs keep W busy in under 85% of its ready cycles");
+}
+
+// Writes held at the port must not hold back read misses. The write channel
+// refuses every request while write-throughs wait in the slice, and read
+// misses of other lines must still reach memory and complete.
+void read_miss_beside_held_writes(Bench& bench) {
+  fixed_memory(bench, 40, 10);
+  bench.knobs.mem_wr_req_ready = 0;
+  const int writes = 8;
+  const int reads = 8;
+  for (int index = 0; index < writes; index++) {
+    uint64_t line = bench.make_line(80 + index, 0x380 + static_cast<uint64_t>(index));
+    must_issue(bench, bench.write(line, index % kPorts, full_mask(), 0, false));
+  }
+  bench.run(200);
+  const uint64_t writes_before = bench.mem_writes;
+  if (writes_before != 0) bench.fail("a write reached memory while the write channel refused it");
+  if (bench.wr_req_refused == 0) bench.fail("no write waited on the write channel");
+
+  std::vector<ReqPtr> misses;
+  for (int index = 0; index < reads; index++) {
+    uint64_t line = bench.make_line(100 + index, 0x3a0 + static_cast<uint64_t>(index));
+    ReqPtr req = bench.read(line, index % kPorts);
+    must_issue(bench, req);
+    misses.push_back(req);
+  }
+  const uint64_t start = bench.cycle;
+  bench.run_until(
+      [&] {
+        for (const ReqPtr& req : misses) {
+          if (!req->done) return false;
+        }
+        return true;
+      },
+      2000, "the read misses beside held writes");
+  std::printf("%d read misses done in %llu cycles with the write channel held\n", reads,
+              static_cast<unsigned long long>(bench.cycle - start));
+  if (bench.mem_writes != writes_before) bench.fail("a write reached memory while the write channel refused it");
+  bench.knobs.mem_wr_req_ready = -1;
+  bench.drain();
 }
 
 // An older read of a way and a younger full-line write to the same half of
@@ -2671,6 +2778,9 @@ const TestCase kTests[] = {
     {"write_whole_beside_victim", write_whole_beside_victim, false},
     {"write_after_read_same_half", write_after_read_same_half, false},
     {"write_beats_alternate_ready", write_beats_alternate_ready, false},
+    {"write_beats_paired_ready", write_beats_paired_ready, false},
+    {"read_miss_beside_held_writes", read_miss_beside_held_writes, false},
+    {"write_back_rate", write_back_rate, false},
 };
 
 const char* plus_arg(int argc, char** argv, const char* prefix) {

@@ -209,7 +209,8 @@ class Bench {
     dut_->wdata_valid_i = 0;
     dut_->rsp_credit_i = 0;
     dut_->excl_verdict_valid_i = 0;
-    dut_->mem_req_ready_i = 0;
+    dut_->mem_rd_req_ready_i = 0;
+    dut_->mem_wr_req_ready_i = 0;
     dut_->mem_wpull_i = 0;
     dut_->mem_wbeat_ready_i = 0;
     dut_->mem_rsp_valid_i = 0;
@@ -449,7 +450,8 @@ class Bench {
     }
 
     // Memory
-    dut_->mem_req_ready_i = pick(ready_percent);
+    dut_->mem_rd_req_ready_i = pick(ready_percent);
+    dut_->mem_wr_req_ready_i = pick(ready_percent);
     dut_->mem_wbeat_ready_i = pick(ready_percent);
     dut_->mem_wpull_i = 0;
     for (auto& mw : mem_writes_) {
@@ -583,10 +585,14 @@ class Bench {
       }
     }
 
-    // Memory requests
-    if (dut_->mem_req_valid_o && dut_->mem_req_ready_i) {
-      const auto& w = dut_->mem_req_o;
+    // Memory requests, reads and writes on channels of their own
+    for (int channel = 0; channel < 2; channel++) {
+      const bool taken = channel ? dut_->mem_wr_req_valid_o && dut_->mem_wr_req_ready_i
+                                 : dut_->mem_rd_req_valid_o && dut_->mem_rd_req_ready_i;
+      if (!taken) continue;
+      const auto& w = channel ? dut_->mem_wr_req_o : dut_->mem_rd_req_o;
       bool write = get(w, mreq_f::write, 1);
+      if (write != (channel == 1)) fail("memory request on the other kind's channel");
       uint64_t line = get(w, mreq_f::line, 34);
       int crit = static_cast<int>(get(w, mreq_f::crit, 1));
       int src = static_cast<int>(get(w, mreq_f::src, 1));
