@@ -769,7 +769,7 @@ Write-back buffer and write-pending table
 
 The write-back buffer holds 16 dirty victims per slice with their data in a
 1R1W RAM. An entry frees once its W beats are accepted, and its line moves to
-a 32-entry address-only write-pending table until its B. The buffer then
+a 48-entry address-only write-pending table until its B. The buffer then
 covers the W transfer, a few tens of cycles, and the table covers the
 160-cycle memory round trip. The memory port pulls the W beats of a
 write-back only while a write-pending entry is free, so the line always has
@@ -905,32 +905,98 @@ count runs from the cycle the port accepts a write from its slice, and a
 write's age runs from then until memory takes its last W beat. Once the
 oldest write is past the write age, the port holds new reads until that
 write's data is accepted, which also covers a memory that serves R ahead of
-W on a shared data path. On the slice side, reads and writes wait for the
-port in separate registers and are offered in turn, so a read the port
-cannot take never blocks a write behind it. The port's ready to a slice is
-taken from the state of both of that slice's queues, not from the kind on
-offer, so that the port has no path from an input to an output. A slice
-therefore waits while either of its queues at the port is full.
+W on a shared data path.
+
+Each slice reaches its port over these channels:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Signals
+     - Direction
+     - Use
+   * - ``mem_rd_req_valid_o``, ``mem_rd_req_o``, ``mem_rd_req_ready_i``
+     - slice to port
+     - Read miss of one line, a two-beat WRAP burst from the critical half
+   * - ``mem_wr_req_valid_o``, ``mem_wr_req_o``, ``mem_wr_req_ready_i``
+     - slice to port
+     - Write-back or write-through of one line
+   * - ``mem_wpull_i``
+     - port to slice
+     - One write's beats wanted, in the order of the slice's writes
+   * - ``mem_wbeat_valid_o``, ``mem_wbeat_o``, ``mem_wbeat_ready_i``
+     - slice to port
+     - W beats, half 0 first
+   * - ``mem_rsp_valid_i``, ``mem_rsp_i``
+     - port to slice
+     - R beats and B responses, routed by ID
+
+The ready of each request channel is the room of its own queue at the port,
+two reads or ``MemWrDepth`` writes per slice, and it comes from the queue's
+count register. Writes waiting at the port or in the slice therefore never
+hold back a read miss, and the port keeps no path from an input to an
+output. In the slice, the read and the write on offer wait in registers of
+their own, and each is reloaded only while it is empty, so no ready reaches
+the miss side's request picks. The port takes reads from its two slices in
+turn and writes likewise.
+
+Write rate
+~~~~~~~~~~
+
+A port keeps W busy while writes wait. A write-back holds its write-pending
+entry, which names it on AW and B, from the cycle the slice offers it until
+its B returns, about 175 cycles against a 160-cycle memory. One line every
+two cycles on W then needs about 88 writes outstanding per port. Each slice
+therefore has 48 write-pending entries and the port takes up to 48
+outstanding writes per slice (``MemWrDepth``). With 32 of each, W could be
+busy in at most about 73% of its ready cycles.
+
+The port queues the slice of every issued AW in an eight-entry W order queue
+until that write's last beat has left. The first beat of a write reaches W
+about nine cycles after its AW is issued (the pull, the source read and the
+beat queue), so four entries would leave gaps on W.
 
 The W beats of a write are read from the merge buffer or the write-back
 buffer once the port has pulled the write, and wait in a 16-entry beat queue
 in a 1R1W RAM. The RAM's command and write data come from registers, so a
 beat takes three cycles from the decision to read it to the RAM's output
 register. Sixteen entries cover the seven cycles from a pop to the beat that
-refills its entry, so the queue keeps up with a beat per cycle.
+refills its entry.
 
-The offer to the port is a one-beat waiting entry when it holds a beat, and
-the RAM's output register otherwise. Up to three beats are read ahead, which
-covers the three-cycle read, so an unstalled port takes a beat every cycle.
-A read about to land moves a beat still waiting in the output register into
-the entry, so a head that the port refuses stays offered until it is taken.
-If the entry is still held when a read lands on a waiting beat, that beat is
-lost and the reads restart from it, three cycles during which the entry
-keeps the head offered. A second entry would avoid the restart, but it
-would cost about 1,500 cells at layout sizes (``make synth-layout-miss``).
-With the port ready in every other cycle
-the queue sends a beat in every ready cycle (``make
-test-slice_write_beats_alternate_ready``).
+The offer to the port is the oldest of two waiting entries in flops, and the
+RAM's output register while both are empty. Up to three beats are read
+ahead, counting the entries, which covers the three-cycle read, so an
+unstalled port takes a beat every cycle. A read about to land moves a beat
+still waiting in the output register into the entries. The entries always
+have room for it, so a beat the port refuses is never read again. The port
+alternates its W turns between its two slices, and a slice then sees W
+ready for two cycles in every four.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Case
+     - Result
+     - Make target
+   * - One slice, W ready every other cycle
+     - 64 beats in 128 cycles
+     - ``make test-slice_write_beats_alternate_ready``
+   * - One slice, W ready two cycles in four
+     - 64 beats in 128 cycles
+     - ``make test-slice_write_beats_paired_ready``
+   * - Two modelled slices streaming writes to a 160-cycle memory, W ready
+       every cycle, at random half the cycles, and 512 of every 1,024
+     - W in 100% of ready cycles with each pattern
+     - ``make test-mem_port``
+   * - One slice streaming full-line allocating writes that each evict a
+       dirty line, 160-cycle memory, W ready two cycles in four
+     - W in 100% of ready cycles (896 beats, seeds 1 to 3)
+     - ``make test-slice_write_back_rate``
+
+Returns
+~~~~~~~
 
 R and B are always accepted, because fill data lands in the MSHR
 merge buffer and B only frees a table entry. The return path to a slice

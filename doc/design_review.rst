@@ -115,7 +115,7 @@ Findings
      - A read stream evicting dirty lines needs 36 write-back entries per
        slice if each is held to its B, and 16 cap memory at 38% busy.
      - Missed target
-     - An entry frees when its W beats are accepted, and a 32-entry
+     - An entry frees when its W beats are accepted, and a 48-entry
        address-only write-pending table tracks the line until its B.
      - ``test-slice_wbb_freed_at_w_accept``. ``test-top_perf_miss_bw`` is a
        known failure (81% busy with the prefetcher).
@@ -613,7 +613,10 @@ the write path under W backpressure. These faults were shown.
        each with the ready of its own queue. The slice already holds the
        two kinds in separate registers, and each ready still comes from
        registers only.
-     - Not covered
+     - ``test-mem_port`` fills a slice's write queue with AW held and
+       checks that its reads reach AR two cycles after their offer.
+       ``test-slice_read_miss_beside_held_writes`` completes read misses
+       while the slice's write channel is refused.
    * - H4
      - The synthesis note says twice that the idle read hit stays at 13
        cycles (``make test-top_perf_latency``), for the registered
