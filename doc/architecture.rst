@@ -225,11 +225,10 @@ starts from that register.
 
 A pair of one port and one slice has two credits and a credit round trip of
 five cycles, so it carries 0.4 flits per cycle in the write-data and response
-networks. A request or response that bypasses its queue returns its credit a cycle
-earlier, so the request network carries up to 0.5 requests per cycle. The
-response rate of one pair has not been measured since the port-end bypass
-was added. One port
-sending every line to one slice therefore runs below full rate. We accept
+networks. A request or response that bypasses its queue returns its credit a
+cycle earlier, so the request network carries up to 0.5 requests per cycle.
+No test measures the response rate of one pair. One port sending every line
+to one slice therefore runs below full rate. We accept
 that because the hash sends consecutive lines of a port to different slices.
 One port at 30 bytes per cycle loads each response pair with about 0.12
 beats per cycle and each request pair with about 0.06 requests per cycle.
@@ -237,9 +236,9 @@ Four ports at 115 bytes per cycle load each slice's data store to about 0.45
 beats per cycle and each port end to about 0.9 flits per cycle, and those
 two are the real limits.
 
-Queues sized to the credit round trip for every pair, as first planned, came
-to about 186,000 flops at full size, seven times the cell area of a slice.
-The two-flit queues are flops, because up to four ports can push into the
+Queues sized to the credit round trip for every pair would take about
+186,000 flops at full size, seven times the cell area of a slice. The
+two-flit queues are flops, because up to four ports can push into the
 queues of one slice input in a cycle and the register-file macros have one
 write port.
 
@@ -416,8 +415,8 @@ The back end returns the partitions of S2 and S3, the S4 stage, and the S4
 and S5 decisions, which end in registers of the intake. The tag row of a
 write is held in a register of the back end, and the tag array writes it
 from there. The back end keeps the paths from the MSHR view to its outputs,
-because S4 must read the view in the cycle it arrives (see Pipeline split in
-the synthesis notes).
+because S4 must read the view in the cycle it arrives (see Results in the
+synthesis notes).
 
 Write data
 ~~~~~~~~~~
@@ -427,8 +426,9 @@ The buffer gives every source port its own ``WdataPortLines`` line slots
 (16). That covers every write request of the port that can still be between
 the ingress and S0: the ingress's two-entry request queue and output skid,
 the crossbar's request credits and output register, and the slice's input
-queue of eight, 14 in all. An elaboration check holds the count within the
-slots. The pipeline reads each port's line-ready flag from a register, so S0
+queue of eight, 15 in all. An elaboration check holds the count within the
+slots. The layout build's 8 lines meet the check exactly with a one-entry
+skid in place of the queue. The pipeline reads each port's line-ready flag from a register, so S0
 takes a port's complete lines at most every third cycle, while the flits of
 a line take two. A flit that finds no free slot of its port is refused, and it can only
 be waiting for slots held by requests the slice has already taken from that
@@ -552,22 +552,17 @@ sets. The policy is read in S3 and registered with the lookup. The counter
 starts 64 above its midpoint, so the other sets insert at low priority until
 the low leaders show a clear excess of misses. Without the prefetcher a
 stream's misses fall evenly on both kinds of leader, and the fitting class's
-few extra misses in the normal leaders moved a counter that started at the
-midpoint too little to outweigh that noise. A run of
-``top_duel_fitting_stream`` with ``+pf_ctrl=0`` measured 90.4% against 80.9%
-for normal insertion with the counter starting at the midpoint, and 99.5%
-against 83.3% with the present start (seed 1).
+few extra misses in the normal leaders would move a counter that started at
+the midpoint too little to outweigh that noise.
 
 Under dueling a prefetch fill is low priority in every set but the normal
 leaders. A stream covered by the prefetcher makes few demand misses, and
 those fall evenly on both kinds of leader, so the counter then wanders
-around its midpoint. In ``top_duel_fitting_stream`` the stream first enters
-the fitting class's sets while the counter has seen nothing but such
-misses. Whether a stream line was inserted low or normal was then decided by
-where the counter happened to stand, and the fitting class kept 82.3% of its
-hits where low insertion keeps nearly all of them. The normal leaders still
-insert prefetches normally, so that they measure what normal insertion
-costs.
+around its midpoint. If prefetch fills followed the counter, whether a
+stream line was inserted low or normal would be decided by where the counter
+happened to stand, and the fitting class would lose the hits that low
+insertion keeps. The normal leaders still insert prefetches normally, so that
+they measure what normal insertion costs.
 
 Quota counts (``mxl_quota``) follow the S4 and S5 tag writes: one addition
 for a new line in a victim way, and one removal for every valid entry that
@@ -579,10 +574,9 @@ pass's partition with a registered copy of that partition's quota, because
 it feeds the pass decision in S4. A walk holds its partition while its
 passes are in flight, which an assertion checks.
 
-The counts, their recount shadows and the dueling selectors are flops. We
-looked at moving them into a register file with one read-modify-write a
-cycle, and kept the flops for these reasons (the selectors are held back by
-the last one only):
+The counts, their recount shadows and the dueling selectors are flops rather
+than a register file with one read-modify-write a cycle, for these reasons
+(the selectors are held back by the last one only):
 
 - A register-file read takes two cycles from a registered address. S0 has no
   registered partition, because a new request can come straight from the
@@ -795,9 +789,9 @@ Miss side boundary
 
 The miss side (``mxl_slice_miss``) is a hard block of the layout build. No
 input reaches one of its outputs in the same cycle, so each of its paths fits
-one port budget alone. The outputs below were combinational before and now
-leave from registers. The entry views, tag passes, fill work, data reads,
-memory requests and maintenance outputs were registered already.
+one port budget alone. The outputs below leave from registers, as do the
+entry views, tag passes, fill work, data reads, memory requests and
+maintenance outputs.
 
 .. list-table::
    :header-rows: 1
@@ -830,8 +824,8 @@ memory requests and maintenance outputs were registered already.
      - Memory port
 
 The search reads the S1 line and the pipeline's pins in the same cycle,
-which leaves an input-to-register path in the block. None of these changes
-adds a cycle to a read hit.
+which leaves an input-to-register path in the block. None of these
+registers adds a cycle to a read hit.
 
 ECC and scrubbing
 ~~~~~~~~~~~~~~~~~
@@ -1257,21 +1251,20 @@ The target is 16 cycles from AR handshake to first R beat.
 
 The first beat is valid in cycle 14 and is taken there, so the 14 rows are
 the 14 cycles that ``make test-top_perf_latency`` measures at best. A read
-that meets a prefetch of the next line in its slice can take one cycle more
-(15 at worst in that test). The S0 source stage added one row to the
-13-cycle table, which had been recounted after the two queue bypasses below,
-each of which removes one register from the path.
+that meets prefetches of its own stream waits behind them at the ingress for
+up to two cycles more.
 
 Every queue on the path is bypassed when it is empty. A read burst that finds
 the port's AR queue (``u_ar_fifo``) empty is split in its handshake cycle
 and issues then if the ROB has a free line and every slice has a request
 credit for the port. Requiring every credit keeps the address hash off the
 issue decision, which starts at the AR input. A burst that cannot issue at
-once waits in the queue and issues a cycle later, as before. A response that
+once waits in the queue and issues a cycle later. A response that
 finds its port-end queue (``u_rsp_fifo``) empty is offered to the port's
 arbiter as it leaves the midpoint register, and enters the queue only if it
-loses. Three cycles are left of the 16 allowed, and a change that adds a
-register on this path needs a new count.
+loses. The table leaves two cycles of the 16, and a read that meets
+prefetches uses both, so a register added on this path must be taken out
+elsewhere.
 
 Hit bandwidth
 ~~~~~~~~~~~~~
@@ -1282,8 +1275,8 @@ per cycle load the eight slices to about half their rate on average, and each
 port's response input to its full rate. The R channel and the response
 network input of a port must therefore sustain one beat per cycle across
 piece and burst boundaries, and the ROB bypass must not insert bubbles.
-``make test-top_perf_hit_bw`` measures 127.1 bytes per cycle from four ports
-and ``make test-top_perf_hit_bw_one`` 31.8 from one.
+``make test-top_perf_hit_bw`` and ``make test-top_perf_hit_bw_one`` measure
+the two figures, which the README gives.
 
 Miss bandwidth
 ~~~~~~~~~~~~~~
@@ -1295,8 +1288,7 @@ lines in flight per memory port, that is 38 MSHRs in each of its two slices
 out of 48. Demand reads cannot supply that because each port has 32 ROB
 slots, so prefetches must, about 76 lines ahead of demand per port. The
 defaults are a prefetch distance of 112 lines and an MSHR threshold of 47. A
-demand read that merges into an in-flight prefetch counts as a miss. Without
-the prefetcher the memory ports were 34% busy, which is the ROB limit above.
+demand read that merges into an in-flight prefetch counts as a miss.
 
 With the prefetcher the demand stream runs close behind the fills, so four
 ports far ahead can hold 48 MSHRs in a slice and reach the threshold. A
@@ -1306,27 +1298,18 @@ sending demand pieces, its prefetcher stops at its distance, and the memory
 ports run dry until the miss returns. The threshold therefore sits close to
 the 48 MSHRs and still keeps one MSHR of every slice for demand misses.
 
-With the two-flit crossbar queues the demand stream of a port runs at the R
-channel's rate and takes every other request cycle. A prefetcher held to one
-request every other cycle and to cycles without a demand piece only kept
-level with demand and never regained a cycle lost to a slice without credit.
-Demand then settled on lines whose fills were still in flight, and ``make
-test-top_perf_miss_bw`` measured 1.6% of demand reads as hits at 91% busy.
-Prefetches therefore go ahead of demand pieces, up to two in a row.
+The demand stream of a port runs at the R channel's rate and takes every
+other request cycle, so prefetches go ahead of demand pieces, up to two in a
+row (see Prefetcher).
 
 A prefetch takes about 190 cycles from issue to installed line (12 to the
 memory AR, 160 in memory, the rest in the return path and the fill). At the
-R channel's rate that is about 95 lines of demand, and a distance of 96 left
-no slack. The same test measured 84.0% of demand reads as hits by the
-counters but 49.4% by the harness, which counts a read as covered only when
-its line came back from memory before the read could have been sent. At
-104 lines the harness measured 91.2%, and at 112, 120 and 128 about 97%
-with every port 94% to 96% busy. The reset distance is 112 lines. A longer
-distance lengthens ``top_duel_fitting_stream`` (about 172,000 cycles at 96,
-234,000 at 112, 265,000 at 120 and 570,000 at 128, seed 1), and at 128 it
-cut the fitting class under dueling to 89.3%. The cause of the jump at 128
-has not been found. The MSHRs in use do not grow with the distance, since they hold
-only the prefetches in flight.
+R channel's rate that is about 95 lines of demand, so a distance of 96 leaves
+no slack. The harness counts a read as covered only when its line came back
+from memory before the read could have been sent. By that count
+``make test-top_perf_miss_bw`` gives about 49% at a distance of 96, 91% at 104
+and about 97% from 112 lines, which is the reset distance. The MSHRs in use do
+not grow with the distance, since they hold only the prefetches in flight.
 
 Per missed line the tag RAM sees a lookup and an allocation write for the
 prefetch and a lookup for the demand hit, about 0.64 accesses per cycle. With
@@ -1345,14 +1328,57 @@ allows about 80,000 um2 of cells. The MSHR merge buffers, write-back data and
 NRU bits are therefore RAMs, not flops.
 
 The crossbar's two-flit queues are flops, for the reasons given under
-Crossbar. At full size the crossbar has 48,976 flops in 247,688 cells and
-35,170 um2 (``make synth-xbar``), about a quarter of what queues sized to
-the round trip cost. It is still larger than the cell area of one slice and
-sits outside the slice area target.
+Crossbar. At full size they cost about a quarter of what queues sized to the
+round trip would, but the crossbar is still larger than the cell area of one
+slice (``make synth-xbar``) and sits outside the slice area target.
 
 The layout build keeps the slice geometry at 64 sets and cuts the other
 counts towards the layout flow's limit of about 40,000 cells. The synthesis
-note lists the reduced counts and the cell count they reach.
+note lists the reduced counts.
+
+Design limits
+-------------
+
+These limits follow from the design as built.
+
+- The data store takes one write per cycle, so a read-modify-write half never
+  issues beside another access, and a write behind a head write is not
+  paired with it.
+- A slice whose response queue for one port is fully booked holds its
+  data-store queue until that port's credits return, because write
+  acknowledgements share the queue (review case X2). Nothing bounds how many
+  acknowledgements one port can have waiting, so a separate store would only
+  move the stall.
+- A write that finds the merged-write store nearly full (under two of its 96
+  entries free) waits in the replay queue for its fill, then hits. The store
+  keeps each write's whole response target, about 14 bits where 9 would do.
+  The merged writes of one MSHR are acknowledged one per cycle, so the MSHR
+  is freed that many cycles after its fill.
+- A full-line allocating write miss is stashed in its own pipeline pass
+  rather than through an MSHR.
+- A tag parity error leaves its partition's quota count one line high, never
+  low, until the end of the next complete scrub pass, or until reset when the
+  scrubber is off.
+- At ``SCRUB_INTERVAL`` 1 a slice holding many lines visits below one line
+  per cycle, because each line visited takes two data-store reads. At most
+  two visits are owed, and one that falls due while two are owed is not made.
+- Partition, set-and-way and way-disable walks leave poison-table entries.
+  Address-range invalidates clear them, whether they step line by line or run
+  as a walk.
+- A range of up to 131,072 lines (2,048 in the layout build) steps one line
+  address per cycle. A range line waiting for a fill holds later requests to
+  its line at that slice's input, while requests of other sets and ports pass
+  them in the input queue.
+- The prefetch throttle is global, so a port streaming resident data
+  prefetches at full rate while another port's prefetches allocate. Only
+  adjacent lines confirm a stream.
+- The counter fold bound of 120 cycles is checked by an assertion in
+  simulation only.
+- Reads issue in AR order, and W is not taken before its AW.
+- The hardware does not check that the block is empty when the hash mode
+  changes. The specification leaves that to software.
+- No bench measures the rate of maintenance passes or of MSHR completions,
+  which pay for the registered offers and takes of S0.
 
 Verification
 ------------
@@ -1362,9 +1388,10 @@ controllers with latency, bandwidth, backpressure and error responses, and
 flips bits in the SRAM models. A C++ transaction model written from the
 interface specification checks every response, and invariant checkers run
 at the end of every test. The slice, the exclusive monitor, the crossbar,
-the memory port, the control unit, the ingress with its ROB and the common
-cells have testbenches of their own. SymbiYosys proofs of the ROB ordering
-and the MSHR hazard logic are planned and not yet written.
-The slice's ordering and replay protocol is model-checked in Murphi. The
-ordering-model note gives the models, their results, what they leave out and
-the rules they settled, all of which this note follows. The test plan lists every test.
+the memory port, the control unit, the ingress with its ROB, the prefetcher
+and the common cells have testbenches of their own. SymbiYosys proves the
+ROB ordering, the MSHR hazard logic, the merged-write lists and the slice
+input queue at small sizes. The slice's ordering and replay protocol is
+model-checked in Murphi. The ordering-model note gives the models, their
+results, what they leave out and the rules they settled, all of which this
+note follows. The test plan lists every test and proof.
