@@ -4,11 +4,10 @@ Design review
 The plan was worked through case by case before design: ordinary operation,
 limits, errors and mode changes, and the budgets. Each fault below was shown
 with a concrete failing case, and the plan was changed before any RTL was
-written. The architecture note and the interface specification describe the
-fixed design. The last column names the make target of each test or run
-that covers the fault. A test marked "known failure" stands in the
-known-failure list of its testbench with its reason. The other tests named
-are in ``make test``, and the test plan lists them all.
+written. Later changes to the architecture were reviewed in the same way, one
+section each. The architecture note and the interface specification describe
+the fixed design. The last column names the make target of each test or run
+that covers the fault, and the test plan lists every test.
 
 Findings
 --------
@@ -39,8 +38,8 @@ Findings
      - Same-set interlock. Quota, threshold and free-entry checks count an
        allocation in S3 as taken.
      - ``test-top_same_set_collide``, ``test-top_same_set_random``,
-       ``test-slice_two_misses_one_set``. The quota half waits for quotas,
-       which are not built.
+       ``test-slice_two_misses_one_set``, ``test-top_quota_edge``,
+       ``test-slice_quota_back_to_back``
    * - R3
      - A demand read matches a prefetch MSHR that forwards its fill to no
        one, frees and is reused for another line before the read reaches
@@ -50,8 +49,8 @@ Findings
        S3. A read reaching S3 after forwarding began replays.
      - ``make model``, message model (passes).
        ``test-slice_read_races_prefetch_fill``,
-       ``test-slice_read_races_failed_fill``. The formal proof of the MSHR
-       hazard logic is not yet written.
+       ``test-slice_read_races_failed_fill``,
+       ``make formal-mxl_mshr_hazard``
    * - R4
      - Three ports keep a memory port busy with reads, and a lone 4-byte
        write miss below the high watermark never drains.
@@ -76,21 +75,21 @@ Findings
      - Each slice records occupied write-back and write-pending entries at
        the start, and the clean completes when they and its own write-backs
        have their B. Writes drain while maintenance waits.
-     - ``top_maint_wbb_full``, ``top_maint_partition_stream``
+     - ``test-top_maint_wbb_full``, ``test-top_maint_partition_stream``
    * - L2
      - The scrubber reads a way reserved by a pending miss and rewrites old
        data after the fill, or invalidates the way under the MSHR.
      - Data corruption
      - Scrubber and walks skip reserved ways. A scrub rewrite is one
        read-correct-write ordered as a write, dropped if the tag changed.
-     - None yet. Needs the scrubber, which is not built.
+     - ``test-slice_scrub_races_writes``, ``test-top_scrub_under_miss``
    * - L3
      - Partition P shrinks its mask and quota but keeps its lines, because
        hits keep them and its misses replace its own lines.
      - Missed requirement
      - A shrinking write starts a trim walk with a status bit. The
        invariant holds from the end of the trim.
-     - ``top_maint_trim_mask``, ``top_maint_trim_quota``
+     - ``test-top_maint_trim_mask``, ``test-top_maint_trim_quota``
    * - L4
      - A dirty line with a double-bit error in half 1 is written back with
        that half's strobes clear, and a later read gets the older memory
@@ -99,9 +98,8 @@ Findings
      - Poison bits in the write-back entry and an 8-entry poison table per
        slice. A read of a poisoned half gets SLVERR. Overflow is logged as
        uncontained.
-     - ``test-slice_ecc_dirty_victim``. The poison table is not built, so a
-       read after the write-back returns the older memory data with OKAY.
-       This is known data loss.
+     - ``test-slice_ecc_dirty_victim``, ``test-slice_poison_table_full``,
+       ``test-top_dirty_victim_poison``, ``test-top_poison``
    * - L5
      - A read finds a double-bit error on a clean line after D2, while a
        younger full-line write has hit and been acknowledged. Invalidating
@@ -117,31 +115,27 @@ Findings
      - Missed target
      - An entry frees when its W beats are accepted, and a 32-entry
        address-only write-pending table tracks the line until its B.
-     - ``test-slice_wbb_freed_at_w_accept``. ``test-top_perf_miss_bw`` is a
-       known failure (81% busy with the prefetcher).
+     - ``test-slice_wbb_freed_at_w_accept``, ``test-top_perf_miss_bw``
    * - B2
      - Excluding a way taken by an older allocation in S3 puts the S3
        decision and the S2 victim choice in one cycle.
      - Missed clock
      - Same-set interlock and registered conservative counts.
-     - ``make synth``. The slice does not yet meet 600 MHz in synthesis (see
-       the README results).
+     - ``make synth-slice``
    * - B3
      - S0's tag read would depend on S3's tag write in the same cycle, and
        S3 would also drive 56 macros per half.
      - Missed clock
      - S2 registers that S3 writes the row and S0 idles. Data access starts
-       from a register in D0. Idle-hit latency becomes 13 cycles.
-     - ``make synth``, as for B2. ``test-top_perf_latency`` measures 14
-       cycles against the 16 allowed.
+       from a register in D0.
+     - ``make synth-slice``, ``test-top_perf_latency``
    * - B4
      - One exclusive monitor checked by eight slices in one cycle needs 128
        compares and a grant back to eight FIFOs across a 2 mm die.
      - Missed clock
      - Registered taps from each slice input in arrival order, verdicts
        returned later, exclusive writes wait in the replay queue.
-     - ``make synth-excl`` (+370 ps of setup slack). ``test-top_excl_race``,
-       ``test-excl``
+     - ``make synth-excl``, ``test-top_excl_race``, ``test-excl``
    * - B5
      - The layout build at full counts is about 160,000 cells, far past
        what the flow routes, and its tag is 27 bits, not 21.
@@ -149,21 +143,16 @@ Findings
      - Every width follows from the configuration struct, and the layout
        build cuts counts other than the slice geometry to about 40,000
        cells.
-     - ``make pnr``, not run
-
-A register stage was also added at the midpoint of the request and response
-networks, which brought the planned idle-hit count to 13 of the 16 cycles
-allowed.
+     - ``make pnr``, six of the 14 blocks laid out
 
 Further cases
 -------------
 
-Six more cases were found in the fixed plan. Each is now settled by a rule
-in the interface specification and the architecture note. Cases 2 to 4 were
-also reproduced by the ordering models, whose plan variants fail in the way
-described and whose adopted rules pass. Case 2 has a second form found by
-the model, in which a fill written into the victim way overtakes the victim
-read.
+Six more cases were found in the fixed plan. Each is settled by a rule in
+the interface specification and the architecture note. The ordering models
+reproduce cases 2 to 4, whose plan variants fail in the way described while
+the adopted rules pass. Case 2 has a second form found by the model, in which
+a fill written into the victim way overtakes the victim read.
 
 .. list-table::
    :header-rows: 1
@@ -172,7 +161,7 @@ read.
    * - No.
      - Failing case
      - Severity
-     - Rule now stated
+     - Rule stated
      - Covered by
    * - 1
      - A clean by partition starts with dirty L in set 1000 and an empty
@@ -183,7 +172,7 @@ read.
      - Each slice records its occupied write-back and write-pending entries
        again after its last set pass, and the operation completes only when
        these also have their B.
-     - ``top_maint_evict_after_pass``
+     - ``test-top_maint_evict_after_pass``
    * - 2
      - A partial write to both halves of A has its reads booked late behind
        busy read slots. A same-set miss picks A as victim and its victim
@@ -225,8 +214,7 @@ read.
      - A prefetched bit beside each NRU bit. The first demand hit of a
        prefetched line clears it and leaves the reference bit clear. Later
        hits set the reference bit.
-     - None yet. The prefetcher is not built. The prefetched bit beside
-       each NRU bit is already in the slice.
+     - ``test-slice_insertion_policies``, ``test-top_lowpri_prefetch_hit``
    * - 6
      - Each data macro holds 2,048 words and a way needs 1,024, so no macro
        belongs to one way. Powering down disabled way 5 also powers down
@@ -245,11 +233,10 @@ read.
 Crossbar rework
 ---------------
 
-The crossbar was reworked from queues sized to the credit round trip of
-every pair to two-flit queues with credits, and the new plan was reviewed in
-the same way. The cases worked were four ports to one slice, eight slices to
-one port, a port that stalls R, and reset in mid-traffic. These faults were
-shown.
+The plan for two-flit crossbar queues with credits, in place of queues sized
+to the credit round trip of every pair, was worked through for four ports to
+one slice, eight slices to one port, a port that stalls R, and reset in
+mid-traffic. These faults were shown.
 
 .. list-table::
    :header-rows: 1
@@ -284,7 +271,7 @@ shown.
        port, so every read source fits. Write acknowledgements share the
        queue and are not carried apart, so a port whose 64 entries are all
        booked holds the slice's data-store queue until its credits return.
-       That stall is in the README's known issues.
+       That stall is listed under Design limits in the architecture note.
      - ``test-slice_rsp_queue_slow_port``. The rate of such a port is stated
        in the specification (Performance, Port-to-slice rate) and measured
        by ``test-xbar``.
@@ -308,30 +295,26 @@ shown.
        idle read hit then takes up to 16 cycles, not 13.
      - Missed target (at risk)
      - The count is restated with every register named (architecture note,
-       Budgets). The crossbar's output register at the slice input, added
-       later for the block's timing, takes a request that finds its queue
-       empty in the cycle it arrives, so it adds no cycle. The response register sits at the ROB's
-       input and is the only register between the port arbiter and the
-       slot logic.
+       Budgets). The crossbar's output register at the slice input takes a
+       request that finds its queue empty in the cycle it arrives, so it
+       adds no cycle. The response register sits at the ROB's input and is
+       the only register between the port arbiter and the slot logic.
      - ``test-top_perf_latency``, ``test-xbar`` (idle request and
        response latency through the crossbar), ``test-rob``
 
 Registered macro inputs
 -----------------------
 
-The plan makes the slice's source choice a stage of its own, so that the tag
-and NRU macros take their address and enable from a register, and gives the
-port's AR queue and port-end response queue bypasses to pay for the cycle.
-The changed plan was reviewed from the requirements and the plan alone. The
-bypasses and the new slice stage are built. The stage first held the
-miss-bandwidth run below its target, until the slice's input queue let
-other sets pass a request held by the interlock (see Source stage and input
-queue below). The cases worked were same-set and same-line requests across the new stage, the
-tag write slot against the new command register, fills, write-pending
-releases and verdicts arriving while a request is in S1 to S4, full queues,
-and the bypasses against queues that are not empty. Four of the five faults
-shown were already closed by rules of the built slice, and the new stage
-must keep them by extending every S3 rule to S4.
+This change makes the slice's source choice a stage of its own, so that the
+tag and NRU macros take their address and enable from a register, and gives
+the port's AR queue and port-end response queue bypasses to pay for the
+cycle. It was reviewed from the requirements and the plan alone. The cases
+worked were same-set and same-line requests across the new stage, the tag
+write slot against the new command register, fills, write-pending releases
+and verdicts arriving while a request is in S1 to S4, full queues, and the
+bypasses against queues that are not empty. Four of the five faults shown
+were already closed by rules of the slice, which the new stage keeps by
+extending every S3 rule to S4.
 
 .. list-table::
    :header-rows: 1
@@ -371,7 +354,7 @@ must keep them by extending every S3 rule to S4.
        and room for every booking.
      - Assertions ``a_ds_port``, ``a_one_writer``, ``a_one_book``
        (data scheduler) and ``a_booked`` (response queue) in every slice
-       and top test; ``test-slice_read_beside_write_mixed``,
+       and top test, ``test-slice_read_beside_write_mixed``,
        ``test-top_random``
    * - Y3
      - Data-store ops take the first free slot, so a victim read booked
@@ -418,34 +401,24 @@ must keep them by extending every S3 rule to S4.
 Source stage and input queue
 ----------------------------
 
-Two later changes were reviewed together from the requirements and the
-changed plan. The slice's source choice became a registered stage of its
-own (S0 to S5 in the architecture note), and the one-entry input skid became
-an eight-entry input queue that lets a request of a free set and another
-port pass one held by the same-set interlock. The cases worked were requests
-of several ports to one set and to one line, the head choice against the
+Two changes were reviewed together from the requirements and the changed
+plan. The slice's source choice became a registered stage of its own (S0 to
+S5 in the architecture note), and the one-entry input skid became an
+eight-entry input queue that lets a request of a free set and another port
+pass one held by the same-set interlock. The cases worked were requests of
+several ports to one set and to one line, the head choice against the
 interlock and the tag write slot, maintenance passes in S5 and range lines,
 exclusive writes and their verdict numbers in a full queue, write data per
 port against the requests a queue of eight can hold, replays, and the idle
 read hit.
 
 We found no fault in the stage rules themselves. Every S3 rule moved to S4,
-the interlock now covers S1 to S4 and a pass in S5, and the tag write slot
-and the booking of data-store cycles keep one user per cycle. Requests of
-one set keep their order, so every line keeps its order and the exclusive
-outcomes still follow arrival at the slice. A port can have at most 14 write
-requests between its ingress and S0 with the new queue (three in the
-ingress, two on credit, the slice input's output register and eight queue
-entries), which is inside its 16 write-data lines. The write-data section of
-the architecture note still counts the one-entry skid there.
-
-The budgets were measured again on the revision with both changes (seed 1).
-Hit bandwidth is 127.3 bytes per cycle from four ports
-(``test-top_perf_hit_bw``) and 31.8 from one (``test-top_perf_hit_bw_one``).
-The miss-bandwidth run, which fell to 70% busy with the source stage behind
-the one-entry skid, keeps every memory port 96.4% busy with 97.9% of demand
-reads covered (``test-top_perf_miss_bw``), because its four ports' lines of
-one set no longer wait in line. These faults were shown.
+the interlock covers S1 to S4 and a pass in S5, and the tag write slot and
+the booking of data-store cycles keep one user per cycle. Requests of one set
+keep their order, so every line keeps its order and the exclusive outcomes
+still follow arrival at the slice. The write requests that a port can have
+between its ingress and S0 with the new queue fit its 16 write-data lines.
+These faults were shown.
 
 .. list-table::
    :header-rows: 1
@@ -484,8 +457,7 @@ one set no longer wait in line. These faults were shown.
      - The head register is loaded in every cycle in which it is empty,
        its head leaves or its head gives way, from the entries eligible in
        that cycle.
-     - ``test-top_set_pair_idle``, ``test-top_set_streams`` (both pass, so
-       the built queue refills an empty head)
+     - ``test-top_set_pair_idle``, ``test-top_set_streams``
    * - Q3
      - The idle read hit table in the architecture note still decides in S3
        in cycle 6. With the registered source stage S3 only compares, so the
@@ -494,12 +466,11 @@ one set no longer wait in line. These faults were shown.
        14, leaving two cycles of the 16, not three. The README still gives
        13 cycles.
      - Budget misstated, target met
-     - Recount the table with the S4 row and the input queue bypass. The
-       run on this revision measures 14 cycles at best and 15 at worst. The
-       15 is one read of 32 that met a prefetch, because the test reads
-       adjacent lines and so trains the prefetcher, and with
-       ``+pf_ctrl=28672`` (prefetcher off) every read takes 14, as counted.
-     - ``test-top_perf_latency`` (14 and 15 cycles, seed 1)
+     - Recount the table with the S4 row and the input queue bypass. With
+       the prefetcher off (``+pf_ctrl=28672``) every read takes 14 cycles,
+       as counted. The test reads adjacent lines and so trains the
+       prefetcher, and a read that meets a prefetch takes longer (see H4).
+     - ``test-top_perf_latency``
    * - Q4
      - Memory holds ``ar_ready`` low on the port of slice k, and a read miss
        of line L in slice k is pending. A clean by range over L starts, its
@@ -516,20 +487,20 @@ one set no longer wait in line. These faults were shown.
        from registered state, so the choice a cycle ahead can read them.
        Holds of a few cycles (a data-store query, write data not yet in)
        keep the head.
-     - ``test-top_range_hold_hits`` (passes)
+     - ``test-top_range_hold_hits``
 
 Registered hard-block boundaries
 --------------------------------
 
-A later change took every input-to-output path out of the hard blocks. The
-miss side now registers its search of the MSHRs, write-back buffer and
+This change took every input-to-output path out of the hard blocks. The
+miss side registers its search of the MSHRs, write-back buffer and
 write-pending table, its entry frees and its error records. The memory-side
 beat queue moved into a 1R1W RAM whose offer can be withdrawn, the memory
-port takes its ready from both of a slice's queues, the data side decides
-its fill ready and sends its events from registers, and the ingress
-registers its enable and holds a prefetch in a register of its own. We
-reviewed the changed plan from the requirements, the interface
-specification and the architecture and synthesis notes.
+port takes its ready from both of a slice's queues, the data side decides its
+fill ready and sends its events from registers, and the ingress registers its
+enable and holds a prefetch in a register of its own. We reviewed the changed
+plan from the requirements, the interface specification and the
+architecture and synthesis notes.
 
 The cases worked were an MSHR, write-back or write-pending entry freed while
 a request that matches it is in S0 or S1, a release and a request joining
@@ -586,15 +557,12 @@ the write path under W backpressure. These faults were shown.
        slice takes the B. The slice of an R beat is in its ID, so the
        testbench counts the beats at the ports, up to the register sample
        because the take is not seen.
-     - ``test-top_errlog_write_back_behind_reads`` returns 96 R beats of the
-       slice back to back with the failing B on the first beat or later.
-       Kind 8 shows 102 cycles after the B behind 96 beats, within the
-       bound of 128, and passes (seeds 1 to 3).
-       ``test-top_errlog_clean_write_back_behind_reads`` makes the
-       write-back by a clean and also sees 102 cycles (seeds 1 to 3).
-       ``test-top_errlog_write_back_beside_reads`` streams the other slice
-       of the port instead and sees 9 cycles against 32 (seeds 1 to 3).
-       ``test-top_errlog_latency`` (no R traffic) passes (seeds 1 to 3).
+     - ``test-top_errlog_write_back_behind_reads`` (96 R beats of the slice
+       back to back with the failing B on the first beat or later),
+       ``test-top_errlog_clean_write_back_behind_reads`` (the write-back
+       made by a clean), ``test-top_errlog_write_back_beside_reads`` (the
+       other slice of the port streams instead),
+       ``test-top_errlog_latency`` (no R traffic)
    * - H3
      - Full build, ``WR_WATERMARK.HIGH`` set to 40 and ``LOW`` to 8, memory
        takes one AR in four cycles on port p. Slice a of port p has 32
@@ -609,10 +577,11 @@ the write path under W backpressure. These faults were shown.
        The layout build reaches the same state with the reset values,
        because ``MemWrDepth`` is 8 there and ``HIGH`` is 16.
      - Performance, specification not met
-     - Give the port two request inputs from each slice, reads and writes,
+     - Not fixed, and listed in the README's known issues. The fix is to
+       give the port two request inputs from each slice, reads and writes,
        each with the ready of its own queue. The slice already holds the
-       two kinds in separate registers, and each ready still comes from
-       registers only.
+       two kinds in separate registers, and each ready would still come
+       from registers only.
      - Not covered
    * - H4
      - The synthesis note says twice that the idle read hit stays at 13
@@ -621,14 +590,12 @@ the write path under W backpressure. These faults were shown.
        architecture note counts 14 cycles, and the same target has
        measured 14 at best and 15 at worst since Q3.
      - Budget misstated, target met with no margin
-     - Correct both sentences to the measured figures. None of the
-       registered outputs is on the hit path, so the count of 14 stands,
-       but on this revision the run measures 14 at best and 16 at worst
-       (one read of 32, slice 6 from port 2). With ``+pf_ctrl=28672``
-       (prefetcher off) every read takes 14, so the extra two cycles are
-       prefetches met on the way, and the target has no cycle left for
-       them.
-     - ``test-top_perf_latency`` (14 and 16 cycles, seed 1)
+     - Correct both sentences. None of the registered outputs is on the hit
+       path, so the count of 14 stands. A read that meets prefetches of its
+       stream takes up to two cycles more, and with ``+pf_ctrl=28672``
+       (prefetcher off) every read takes 14, so the target has no cycle
+       left for prefetches met on the way.
+     - ``test-top_perf_latency``
    * - H5
      - The ingress holds prefetch P1 from cycle c - 3 while its slice has no
        request credit, so ``pf_ready_o`` is low and the prefetcher makes no
@@ -643,10 +610,9 @@ the write path under W backpressure. These faults were shown.
        in a register and holds its prefetch for a cycle after two grants in
        a row, so ``pf_ready_o`` still depends only on registers and the
        slice credits (``make io-paths-ingress`` lists no pair).
-     - ``test-ingress`` builds the case in each of its three runs. Before
-       the fix the read left after three prefetch cycles and the test
-       failed, and with it the read leaves after two. Every run also fails
-       on prefetch requests in three consecutive cycles.
+     - ``test-ingress`` builds the case in each of its three runs and fails
+       when the read leaves after more than two prefetch cycles, or on
+       prefetch requests in three consecutive cycles.
 
 We found no fault in the rules for entries matched in S0 and S1. An entry
 matched by the search of the S0 cycle is not freed at the end of that cycle
@@ -659,75 +625,42 @@ woken. The registered held flag of a merge-buffer half includes the
 merge-buffer write of its own cycle, so two merges into one half one cycle
 apart still read each other's bytes.
 
-One question on fills was left open. The Hazards section closes an MSHR to
-merging when its first fill beat arrives, while the Data store section
-checks an install as if it merged written bytes because a write may merge
-into its half while the install waits. We could not tell from the notes
-which one holds, so we did not settle whether a write decided in S4 in the
-cycle that the install first reads the merge buffer can lose its bytes.
-The registered fill ready lets an install wait longer than before.
+One question on fills was left open by the notes. The Hazards section closes
+an MSHR to merging when its first fill beat arrives, while the Data store
+section checks an install as if it merged written bytes, because a write may
+merge into its half while the install waits. The notes do not say whether a
+write decided in S4 in the cycle that the install first reads the merge
+buffer can lose its bytes, and the registered fill ready lets an install
+wait longer.
 
-We then settled it by test, without the RTL. The fill race tests hold the
-two R beats of a read miss and release them at cycles of their own choice,
-with 0 to 9 idle cycles between the beats. They offer writes to the line at
-every cycle from 40 before to 40 after the first beat: partial writes to
-either half, full-line writes, and pairs of partial writes to the two halves
-from two ports. Further runs add ``r_ready`` and B backpressure with late W
-beats, a flipped bit in the line 0 to 15 cycles after its tag turns valid,
-and SLVERR on the fill beat of one half. A read of another port races every
-write, three reads follow its B, and the reference model checks every read.
-``slice_writes_around_fill_beats`` does the same at the slice input, from 16
-cycles before to 20 after the first beat, with beat gaps of 0, 1, 3 and 8
-cycles.
+The fill race tests settle it at the ports without the RTL. They hold the two
+R beats of a read miss, release them with 0 to 9 idle cycles between them,
+and offer writes to the line at every cycle from 40 before to 40 after the
+first beat, with backpressure, flipped bits and SLVERR on one fill half in
+further runs. ``slice_writes_around_fill_beats`` does the same at the slice
+input. ``make test-top_fill_race_partial``, the four other fill race targets
+and ``make test-slice_writes_around_fill_beats`` pass on seeds 1 to 3, with
+these checks:
 
-We ran ``make test-top_fill_race_partial``, the four other top-level
-targets and ``make test-slice_writes_around_fill_beats`` on seeds 1 to 3
-(1,701 top-level and 888 slice cases per seed), and every run passed:
-
-- No write lost a byte and no later read returned stale data.
-- The B of every write followed the second fill beat.
-- With a good fill, every line was read from memory once and not written
+- No write loses a byte and no later read returns stale data.
+- The B of every write follows the second fill beat.
+- With a good fill, every line is read from memory once and not written
   before the final clean.
-- Each write added one to ``HIT`` or ``MISS`` of its own partition.
+- Each write adds one to ``HIT`` or ``MISS`` of its own partition.
 
-The ``HIT`` and ``MISS`` counts show on which side of the first fill beat
-each write reached the slice. A single write whose last W beat was accepted
-14 or more cycles before the first R beat was always counted as a miss, so
-it merged, and one accepted 7 or fewer cycles before, or later, was always
-counted as a hit, so it waited for the install. Both were seen in between,
-depending on the ports and the slice. One write of a pair was counted as a
-hit from as early as 23 cycles before. Pieces of different ports reach a
-slice in a free order, so we take this to be the other write or the racing
-read going first, and did not look further. In 28 to 37 pairs per seed of
-``top_fill_race_halves`` one write merged while the other waited.
-
-The sweeps therefore cross the point at which the MSHR closes to merging,
-one cycle at a time, and the question has no failing case at the ports on
-this revision. They cover every arrival cycle in an idle slice. Under other
-traffic the same cycle is met only by chance, in the random tests.
-
-Of the 162 bits flipped on each seed, ``ERR_COUNT[0]`` counted 142, 148 and
-150 as corrected on seeds 1 to 3. A first run with the flip at most 7
-cycles after the tag turned valid counted 27 on seed 2, presumably because
-most bits were overwritten before any read, so we widened the window to 15
-cycles.
+The ``HIT`` and ``MISS`` counts show that the sweeps cross the point at which
+the MSHR closes to merging, one cycle at a time, so the question has no
+failing case at the ports. They cover every arrival cycle in an idle slice.
+Under other traffic the same cycle is met only by chance, in the random tests.
 
 A withdrawn beat-queue offer never reaches ``w_valid``. The memory port
 takes a beat only with its own ready, and ``make io-paths-mem_port`` lists
 no pair from an input to an output, so ``w_valid`` leaves a register of the
-port and cannot fall before ``w_ready``. The write rate under W backpressure depends on the depth of that
-register, which the notes do not give. Every refused head costs the beat
-queue three cycles to read it again, so a one-entry W register facing a
-memory that lowers ``w_ready`` every other cycle would pass one beat in
-four cycles. No target covers write bandwidth. The beat queue now keeps a
-refused head offered in an entry of its own and reads three beats ahead, so
-against that memory it sends a beat in every ready cycle
-(``test-slice_write_beats_alternate_ready``). ``make test-top_perf_write_bw``
-measures the rate at the top. Before that change, with a dirty victim for
-every line written, each memory port passed at most one W beat in two
-cycles (16 bytes per cycle), whether memory took W every cycle or every
-other cycle, and also with a memory latency of 20 cycles
-(``+mem_latency=20``).
+port and cannot fall before ``w_ready``. Every refused head would cost the
+beat queue three cycles to read it again, so the queue keeps a refused head
+offered in an entry of its own and reads three beats ahead
+(``test-slice_write_beats_alternate_ready``). No target covers write
+bandwidth, and ``make test-top_perf_write_bw`` measures the rate at the top.
 
 The prefetch cases follow the specification. A prefetch held or taken in
 the cycle that ``PF_CTRL.ENABLE`` falls is dropped by the ingress, and one
