@@ -14,84 +14,6 @@ build (``MxlFullCfg``). The layout build (``MxlLayoutCfg``) has one ingress
 port, two slices of 64 sets and one memory port, and every width below that
 depends on the configuration follows from it.
 
-Build state
------------
-
-The block is being built in steps. The table says which features exist in
-the current RTL. Register fields carry the same information in their own
-Built column. A feature that is not built behaves as stated in the last
-column, and its tests are marked as not written in the test plan.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 12 58
-
-   * - Feature
-     - State
-     - Until built
-   * - Ingress, burst split, slice hash
-     - built
-     -
-   * - Response reorder (per-ID read order, one B per burst)
-     - built
-     -
-   * - Crossbar with credits and aging
-     - built
-     -
-   * - Slice pipeline, hazards, replay queue
-     - built
-     -
-   * - Tags with parity, NRU, way mask, way disable for allocation
-     - built
-     -
-   * - Data store with SECDED
-     - built
-     -
-   * - MSHR file with merging, stash and write-through
-     - built
-     -
-   * - Write-back buffer and write-pending table
-     - built
-     -
-   * - Memory ports, watermarks, write age
-     - built
-     -
-   * - Control: identification, global control, hash mode, partition table,
-       error log, interrupts, maintenance and trim requests, per-partition
-       counters
-     - built
-     -
-   * - Exclusive monitor
-     - built
-     -
-   * - Stream prefetcher
-     - built
-     -
-   * - Maintenance engine
-     - built
-     -
-   * - Way-disable walk and power-down
-     - built
-     -
-   * - Quotas
-     - built
-     -
-   * - Insertion policy and set dueling
-     - built
-     -
-   * - Trim walks
-     - built
-     -
-   * - Poison table
-     - built
-     -
-   * - Scrubber, and the rewrite of a corrected word
-     - built
-     -
-   * - Per-partition counters
-     - built
-     -
-
 Ports
 -----
 
@@ -1198,10 +1120,7 @@ APB rules:
 - The writes listed under `Refused writes`_ complete with ``pslverr`` and
   change nothing.
 
-A field of a feature that is not built yet stays in the map. A control field
-of such a feature is stored and reads back as written but has no effect. A
-status field or counter of such a feature reads 0. A start command of such a
-feature is ignored without error. The Built column says which case applies.
+Every field in the map is built, as the Built column of each table shows.
 
 Summary
 ~~~~~~~
@@ -1331,7 +1250,7 @@ Summary
 Identification and configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every field here is RO and built. The configuration fields read the values of
+Every field here is RO. The configuration fields read the values of
 the build's configuration struct, given here for the full and layout builds.
 
 .. list-table::
@@ -1826,10 +1745,8 @@ within two cycles.
 both read 0. An event that arrives in the cycle of a clear of its bit sets
 the bit again.
 
-A cause can be raised only when its source exists. Kinds 3 and 4 come from
-the poison table and bit 16 from the maintenance engine, so each of them
-stays 0 until its source is built. A write-back error of a maintenance
-operation sets bit 8 through the error log, not bit 16.
+A write-back error of a maintenance operation sets bit 8 through the error
+log, not bit 16.
 
 Error log
 ~~~~~~~~~
@@ -2168,8 +2085,6 @@ been in flight for 32 cycles, every counter is exact.
 
 Maintenance, way disable and trim
 ---------------------------------
-
-Operations, way-disable walks and trim walks are built.
 
 Operations
 ~~~~~~~~~~
