@@ -34,25 +34,24 @@ macros.
 
 ## Features
 
-| feature | state |
-|---|---|
-| Four AXI4 subordinate ports: INCR, WRAP and FIXED bursts of every length and size, narrow and unaligned, 16 IDs, 64 bursts outstanding whatever the memory latency and whether R or B is taken, AR and AW queues of 64 bursts in a register file | built |
-| Slice hash (XOR fold or plain bits 8:6), partition from AxUSER, allocate hints from AxCACHE | built |
-| Reorder buffer per port: per-ID read order, interleaving at line boundaries, one B per burst in order per ID | built |
-| Crossbar with two-flit queues per port and slice, an output register toward each slice that an empty queue bypasses, credits and round-robin arbitration with aging | built |
-| Exclusive-access monitor, 16 reservations | built |
-| Slice pipeline with a registered source stage, hazard rules, replay queue, and an input queue in which requests of a free set and another port pass one held by the same-set interlock; 1,024 sets by 16 ways per slice, NRU within the partition's way mask | built |
-| Quotas per partition and slice, set dueling between normal and low-priority insertion | built |
-| Data store with SECDED (266,256), read-modify-write, uncorrectable-error handling, poison table, scrubber visiting at the programmed interval with up to eight sets in flight, quota counts recounted by every scrub pass | built |
-| 48 MSHRs per slice with merging of reads and of any number of writes (a slice-wide store of 96 merged-write targets), stashing of full-line allocating writes, write-through of partial writes | built |
-| Write-back buffer, write-pending table, response queue per destination port | built |
-| Memory ports with read priority, watermarks and write age | built |
-| Stream prefetcher, 16 streams per port | built |
-| Maintenance engine: clean, invalidate and clean-and-invalidate by range (a range larger than the cache runs as a walk), partition or set and way; way disable with power-down; trim walks | built |
-| Registers, error log, interrupts, per-partition counters (hit, miss, eviction, prefetch, prefetch hit) | built |
-| A read of one data half in the same cycle as a write of the other (fills, stash write halves, a full half of the write behind the head op, and that op's last half beside a victim read) | built |
+Every feature below is built.
 
-Each register's build state is given in `doc/interface.rst`.
+- Four AXI4 subordinate ports: INCR, WRAP and FIXED bursts of every length and size, narrow and unaligned, 16 IDs, 64 bursts outstanding whatever the memory latency and whether R or B is taken, AR and AW queues of 64 bursts in a register file
+- Slice hash (XOR fold or plain bits 8:6), partition from AxUSER, allocate hints from AxCACHE
+- Reorder buffer per port: per-ID read order, interleaving at line boundaries, one B per burst in order per ID
+- Crossbar with two-flit queues per port and slice, an output register toward each slice that an empty queue bypasses, credits and round-robin arbitration with aging
+- Exclusive-access monitor, 16 reservations
+- Slice pipeline with a registered source stage, hazard rules, replay queue, and an input queue in which requests of a free set and another port pass one held by the same-set interlock
+- 1,024 sets by 16 ways per slice, NRU within the partition's way mask
+- Quotas per partition and slice, set dueling between normal and low-priority insertion
+- Data store with SECDED (266,256), read-modify-write, uncorrectable-error handling, poison table, scrubber visiting at the programmed interval with up to eight sets in flight, quota counts recounted by every scrub pass
+- 48 MSHRs per slice with merging of reads and of any number of writes (a slice-wide store of 96 merged-write targets), stashing of full-line allocating writes, write-through of partial writes
+- Write-back buffer, write-pending table, response queue per destination port
+- Memory ports with read priority, watermarks and write age
+- Stream prefetcher, 16 streams per port
+- Maintenance engine: clean, invalidate and clean-and-invalidate by range (a range larger than the cache runs as a walk), partition or set and way, way disable with power-down, and trim walks
+- Registers, error log, interrupts, per-partition counters (hit, miss, eviction, prefetch, prefetch hit)
+- A read of one data half in the same cycle as a write of the other (fills, stash write halves, a full half of the write behind the head op, and that op's last half beside a victim read)
 
 ## Using it
 
@@ -60,19 +59,19 @@ Each register's build state is given in `doc/interface.rst`.
 |---|---|
 | `make ci` | the test command: `lint`, `test`, `elab`, `coverage`, `formal`, `mutants-check` and `mutants`, run side by side under one job server |
 | `make lint` | Verilator `-Wall` and slang on the full and the layout builds |
-| `make test` | unit, slice and top-level tests on fixed seeds, with the target measurements; the measured benches carry coverage counters, and the runs leave their data in `build/dat` |
+| `make test` | unit, slice and top-level tests on fixed seeds, with the target measurements, where the measured benches carry coverage counters and the runs leave their data in `build/dat` |
 | `make elab` | Yosys reads each build and fails on latches, loops, undriven or multiply driven nets |
 | `make mutants` | runs the mutant table, `dv/mutants/mutants.tsv`, with each one-line fault applied to a copy of the tree and its test run to the first failure (`-jN` runs rows in parallel) |
-| `make model` | Murphi ordering models of the slice (rumur; outside CI, about 9 minutes) |
-| `make synth` | synthesis and timing on ASAP7: the full-size slice, its timing model, then the whole block with eight slices as that model (outside CI, about 50 minutes); `make synth-UNIT` takes one unit alone |
-| `make synth-layout` | synthesis of the layout build with cells and flops per unit; `make synth-layout-UNIT` takes one unit, or one part of the slice, at layout sizes |
-| `make slice-shell` | regenerates `syn/mxl_slice_shell.sv`, the slice's stand-in for the block run, from the slice's ports; `make lint` fails when it is out of date |
+| `make model` | Murphi ordering models of the slice (rumur, outside CI, about 9 minutes) |
+| `make synth` | synthesis and timing on ASAP7: the full-size slice, its timing model, then the whole block with eight slices as that model (outside CI, about 50 minutes), and `make synth-UNIT` takes one unit alone |
+| `make synth-layout` | synthesis of the layout build with cells and flops per unit, and `make synth-layout-UNIT` takes one unit, or one part of the slice, at layout sizes |
+| `make slice-shell` | regenerates `syn/mxl_slice_shell.sv`, the slice's stand-in for the block run, from the slice's ports, and `make lint` fails when it is out of date |
 | `make io-paths-UNIT` | every path from an input to an output of a unit's last `make synth-layout-UNIT` netlist, failing if there is one (outside CI) |
-| `make macro-inputs-UNIT` | every macro input pin of a unit's last `make synth-layout-UNIT` netlist that a flop does not drive through buffers alone, failing if there is one; `make macro-inputs` takes every hard block's unit (outside CI) |
+| `make macro-inputs-UNIT` | every macro input pin of a unit's last `make synth-layout-UNIT` netlist that a flop does not drive through buffers alone, failing if there is one, and `make macro-inputs` takes every hard block's unit (outside CI) |
 | `make pnr-BLOCK` | one hard block of the layout build (14 blocks, for example `pnr-mem_port`) placed and routed alone to its abstract, then signed off at both corners (outside CI) |
-| `make pnr` | every block of the layout build, each signed off alone; `make pnr-top` then places the blocks and routes the top with the flow's `BLOCKS` (outside CI) |
-| `make block-views` | regenerates the block tops and unit shells in `syn/blocks` from the elaborated layout build; `make lint` fails when they are out of date |
-| `make netlist-sim` | the layout build's synthesized netlist in Icarus from unknown state, through one top-level test (outside CI; synthesizes first when the netlist is missing or older than the RTL); `make test-netlist_tb_rtl` runs the same testbench on the RTL in Verilator |
+| `make pnr` | every block of the layout build, each signed off alone, and `make pnr-top` then places the blocks and routes the top with the flow's `BLOCKS` (outside CI) |
+| `make block-views` | regenerates the block tops and unit shells in `syn/blocks` from the elaborated layout build, and `make lint` fails when they are out of date |
+| `make netlist-sim` | the layout build's synthesized netlist in Icarus from unknown state, through one top-level test (outside CI, synthesized first when the netlist is missing or older than the RTL), and `make test-netlist_tb_rtl` runs the same testbench on the RTL in Verilator |
 | `make formal` | every SymbiYosys proof in `dv/formal`, one `make formal-NAME` each (in CI) |
 | `make mutants-check` | fails when a mutant row's old text is not on its recorded file and line |
 | `make coverage` | line, branch and cover-point coverage of the top, slice and unit benches against 90%, merged from seed 1 of the `make test` runs that it measures (in CI) |
