@@ -1424,12 +1424,12 @@ the coverage data. ``make coverage`` therefore needs no build or run of its
 own. It makes the tests that it measures, which ``make test`` has already
 made in CI, and merges the data of seed 1 of each:
 
-- the top-level checks and measurements;
-- the slice tests, with the extra seeds that their list keeps;
-- the control tests of the full build;
+- the top-level checks and measurements
+- the slice tests, with the extra seeds that their list keeps
+- the control tests of the full build
 - the unit benches ``secded``, ``fifo``, ``skid``, ``arb``, ``rst_sync``,
   ``ram``, ``ram_tiled``, ``excl``, ``burst_split``, ``ingress``,
-  ``mem_port``, ``prefetch``, ``rob`` and ``xbar``.
+  ``mem_port``, ``prefetch``, ``rob`` and ``xbar``
 
 The top bench is built twice, because its runs with the counters take about
 1.8 times as long as without them. Only the seeds in ``COV_SEEDS`` (seed 1)
@@ -1471,12 +1471,12 @@ which changes a cycle of the model:
 
 The target fails when any of these holds:
 
-- lines or branches are under 90%;
-- a test fails or crashes, or a run leaves no data file;
-- the merge fails, or a line of the merged data file cannot be parsed;
-- an exclusion has no reason, or excludes nothing;
+- lines or branches are under 90%
+- a test fails or crashes, or a run leaves no data file
+- the merge fails, or a line of the merged data file cannot be parsed
+- an exclusion has no reason, or excludes nothing
 - a cover point of the table above is not written, or one of its events is
-  never seen.
+  never seen
 
 Exclusions are listed in ``dv/coverage/exclusions.tsv``, with a file pattern,
 a line range or construct, and the reason on each row. The one row excludes
