@@ -1139,56 +1139,22 @@ that every record pushed has been sent, is in the output register or is
 counted as owed. The interface specification gives what software sees of
 this.
 
-Errors and responses
---------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 46 20
-
-   * - Event
-     - Response
-     - Log
-   * - Fill returns SLVERR or DECERR
-     - Read targets get it. Line not installed, way released. Merged writes
-       go to memory with strobes and take that write's B.
-     - yes
-   * - Write-through B error
-     - That write burst's B
-     - yes
-   * - Write-back B error
-     - None possible
-     - yes, interrupt
-   * - Uncorrectable data on a dirty line or poisoned half
-     - SLVERR
-     - yes, interrupt
-   * - Uncorrectable data on a clean line
-     - None, refetched
-     - yes
-   * - Exclusive not supported
-     - OKAY
-     - no
-
-Interrupts are enabled per error kind in the control unit, so "interrupt"
-above is the recommended setting rather than a fixed one.
-
 Control
 -------
 
-The control unit answers every APB access with one wait state. It registers
-its configuration again before broadcasting it, so ``cfg_o`` follows a
-register write one cycle after the edge that completes the access.
+The control unit answers an APB access with one wait state, and a counter
+read with two. It registers its configuration again before broadcasting it,
+so ``cfg_o`` follows a register write one cycle after the edge that
+completes the access.
 Allocations see a new partition table or way-disable value from the fourth
 cycle after the access.
 
 Reset
 -----
 
-Reset clears every control register and table. After it each slice clears
-its tag and NRU arrays, one set per cycle, and the subordinate ports accept
-nothing until every slice has finished. The memory ports present no request
-during reset. The data arrays are not cleared, because no lookup, scrub or
-walk reads an invalid line.
+Reset clears every control register and table, and the slices then clear
+their tag and NRU arrays one set per cycle while the subordinate ports stay
+closed. The interface specification gives what the ports show meanwhile.
 
 Budgets
 -------
