@@ -11,8 +11,8 @@ A unit test named ``N`` runs as ``make test-N``, a slice test as ``make
 test-slice_N`` and a top-level test as ``make test-top_N``. ``make test`` runs
 every test in the tables below. A test that fails stays in the run and is
 listed with its reason in its testbench's ``known_failures.txt``, so that it
-reports its state and the run goes on. The top, slice and control lists are
-empty. Tests that do not exist yet are under "Not written".
+reports its state and the run goes on. Tests that do not exist yet are under
+"Not written".
 
 The README gives the measured figures and the last coverage result. The
 design review note names the tests of each review finding.
