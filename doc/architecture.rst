@@ -124,12 +124,11 @@ All of these are structs of ``mxl_pkg``.
 Address map
 -----------
 
-The line address is ``addr[39:6]``. The set is ``addr[18:9]`` and the tag
-``addr[39:19]``, 21 bits. The slice is ``addr[8:6]``, XORed in the default
-mode with every 3-bit group above it. Because the fold reads only bits above
-the slice field, a slice rebuilds a victim's address from its tag, set and
-slice number. The layout build has 64 sets per slice and two slices, so its
-tag is 27 bits, and every width is derived from the configuration struct.
+The interface specification gives the fields of an address and both slice
+hashes. Because the fold reads only bits above the slice field, a slice
+rebuilds a victim's address from its tag, set and slice number. Every width,
+the layout build's 27-bit tag included, is derived from the configuration
+struct.
 
 Ingress and reorder
 -------------------
