@@ -902,8 +902,11 @@ write age plus the reads already issued.
 Each slice offers its read misses and its writes to its memory port on two
 separate channels, and the port takes reads from its two slices in turn.
 Writes waiting at the port or in a slice, however many, never hold back a
-read miss, which waits only behind other reads and the write-age rule. While
-the port's AR channel accepts a request at least once in every ``N`` cycles
+read miss by their number alone. A read miss waits only behind other reads,
+a drain between the watermarks and the write-age rule. While the port's AR
+channel accepts a request at least once in every ``N`` cycles, no drain
+between the watermarks runs (``WR_WATERMARK.HIGH`` above the number of
+writes the port can hold, ``MemWrDepth`` per slice, keeps it from starting)
 and no waiting write has reached ``WR_AGE.CYCLES``, a read that misses in a
 slice with no other read of that slice waiting at the port is presented on
 ``ar_valid`` within ``32 + 4N`` cycles after its AR handshake at the
