@@ -114,10 +114,10 @@ known-issues list.
 | Whole 8 MB block with the slices as their timing model, setup slack | 0 ps or more | not run on the current RTL | `make synth` |
 | Crossbar at full size, setup slack | 0 ps or more | +226.1 ps, 263,416 cells | `make synth-xbar` |
 | Ingress with reorder buffer and 64-burst queues, setup slack | 0 ps or more | not run on the current RTL | `make synth-ingress` |
-| Reorder buffer alone, setup slack | 0 ps or more | not run on the current RTL | `make synth-rob` |
+| Reorder buffer alone, setup slack | 0 ps or more | +283.1 ps, 32,731 cells | `make synth-rob` |
 | Memory port, setup slack | 0 ps or more | not run on the current RTL | `make synth-mem_port` |
-| Control with counters, setup slack | 0 ps or more | not run on the current RTL | `make synth-ctrl` |
-| Exclusive monitor, setup slack | 0 ps or more | not run on the current RTL | `make synth-excl` |
+| Control with counters, setup slack | 0 ps or more | +370.6 ps, register to register +694.4 ps, 22,259 cells | `make synth-ctrl` |
+| Exclusive monitor, setup slack | 0 ps or more | +370.1 ps, 35,747 cells | `make synth-excl` |
 | Prefetcher, setup slack | 0 ps or more | +50.8 ps, register to register +424.9 ps, 10,341 cells | `make synth-prefetch` |
 | Layout build synthesized flat | no limit (layout goes by blocks) | not run on the current RTL | `make synth-layout` |
 | Error-record merger hard block at layout sizes, routed | no DRC, no unrouted net, no negative setup or hold slack at WC and BC | 3,729 cells, 498 um2 of cells on a 36.2 um square die, setup +497.2 ps (WC) and +867.4 ps (BC), hold +93.8 ps (WC) and +41.6 ps (BC), 0 unrouted nets, 0 DRC | `make pnr-err_log` |
@@ -143,7 +143,7 @@ delays on every port and the clock at 600 MHz. The synthesis notes
 ## Known issues
 
 - `make synth` has not been run on the current RTL, so the whole block is not shown to meet 600 MHz. Its slice timing model also hides the slice's own register-to-register paths.
-- The unit synthesis rows marked in the results table (ingress, reorder buffer, memory port, control, exclusive monitor, flat layout build) have not been run on the current RTL.
+- The unit synthesis rows marked in the results table (ingress, memory port, flat layout build) have not been run on the current RTL.
 - `make pnr` has laid out four hard blocks of the current RTL (error-record merger, exclusive monitor, maintenance engine, prefetcher). The memory port and control were laid out from earlier RTL, and the eight blocks of the slice, ingress and crossbar and the top (`make pnr-top`) have not been run.
 - The data side misses its output budget by 5.9 ps (`make synth-layout-data`), because its error record leaves the SECDED check without a register. A register at the block edge would delay kinds 0 to 2 and 5 by a cycle against the pipeline's own records, so it waits for the same register on every source of a slice, which would also settle review case H1.
 - The pipeline's back end keeps paths from the MSHR view to its outputs (worst +133.6 ps, `make io-paths-back`), because the view carries the fill beat of its cycle. `make pnr-top` must budget them.
