@@ -927,9 +927,8 @@ Each slice reaches its port over these channels:
 
 The ready of each request channel is the room of its own queue at the port,
 two reads or ``MemWrDepth`` writes per slice, and it comes from the queue's
-count register. Writes waiting at the port or in the slice therefore never
-hold back a read miss, and the port keeps no path from an input to an
-output. In the slice, the read and the write on offer wait in registers of
+count register. A full write queue therefore never holds back a read miss,
+and the port keeps no path from an input to an output. In the slice, the read and the write on offer wait in registers of
 their own, and each is reloaded only while it is empty, so no ready reaches
 the miss side's request picks. The port takes reads from its two slices in
 turn and writes likewise.
@@ -940,10 +939,11 @@ Write rate
 A port keeps W busy while writes wait. A write-back holds its write-pending
 entry, which names it on AW and B, from the cycle the slice offers it until
 its B returns, about 175 cycles against a 160-cycle memory. One line every
-two cycles on W then needs about 88 writes outstanding per port. Each slice
-therefore has 48 write-pending entries and the port takes up to 48
-outstanding writes per slice (``MemWrDepth``). With 32 of each, W could be
-busy in at most about 73% of its ready cycles.
+two cycles on W then needs about 88 writes outstanding per port. In the
+full build each slice therefore has 48 write-pending entries and the port
+takes up to 48 outstanding writes per slice (``MemWrDepth``). With 32 of
+each, W could be busy in at most about 73% of its ready cycles. The layout
+build keeps 8 of each, which covers a round trip of about 30 cycles.
 
 The port queues the slice of every issued AW in an eight-entry W order queue
 until that write's last beat has left. The first beat of a write reaches W
