@@ -8,6 +8,7 @@ module mxl_rob_formal #(
     parameter bit ReadTraffic = 1'b1,
     parameter bit WriteTraffic = 1'b1,
     parameter bit WriteInvariants = 1'b0,  // tie the write trackers to the checker, reads idle
+    parameter bit ReadInvariants = 1'b0,  // the checker's read-side invariants, writes idle
     localparam int unsigned SlotWidth = $clog2(RobLines),
     localparam int unsigned TrackWidth = $clog2(MaxTxns),
     localparam int unsigned IdWidth = $clog2(NumIds),
@@ -129,37 +130,72 @@ module mxl_rob_formal #(
   );
 
   mxl_rob_checker #(
-      .Cfg      (Cfg),
-      .rsp_t    (rsp_t),
-      .axi_s_r_t(axi_s_r_t),
-      .axi_s_b_t(axi_s_b_t)
+      .Cfg       (Cfg),
+      .Invariants(ReadInvariants),
+      .rsp_t     (rsp_t),
+      .axi_s_r_t (axi_s_r_t),
+      .axi_s_b_t (axi_s_b_t)
   ) u_checker (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .slot_free_o  (slot_free),
-      .slot_o       (slot),
-      .slot_alloc_i (slot_alloc_i),
-      .slot_id_i    (slot_id_i),
-      .slot_offset_i(slot_offset_i),
-      .slot_size_i  (slot_size_i),
-      .slot_beats_i (slot_beats_i),
-      .slot_wrap_i  (slot_wrap_i),
-      .slot_last_i  (slot_last_i),
-      .track_o      (free_track),
-      .track_alloc_i(track_alloc_i),
-      .track_id_i   (track_id_i),
-      .piece_valid_i(piece_valid_i),
-      .piece_track_i(piece_track_i),
-      .piece_sent_i (piece_sent_i),
-      .piece_final_i(piece_final_i),
-      .rsp_valid_i  (rsp_valid_i),
-      .rsp_i        (rsp),
-      .r_valid_o    (r_valid),
-      .r_o          (r),
-      .r_ready_i    (r_ready_i),
-      .b_valid_o    (b_valid),
-      .b_o          (b),
-      .b_ready_i    (b_ready_i)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .slot_free_o        (slot_free),
+      .slot_o             (slot),
+      .slot_alloc_i       (slot_alloc_i),
+      .slot_id_i          (slot_id_i),
+      .slot_offset_i      (slot_offset_i),
+      .slot_size_i        (slot_size_i),
+      .slot_beats_i       (slot_beats_i),
+      .slot_wrap_i        (slot_wrap_i),
+      .slot_last_i        (slot_last_i),
+      .track_o            (free_track),
+      .track_alloc_i      (track_alloc_i),
+      .track_id_i         (track_id_i),
+      .piece_valid_i      (piece_valid_i),
+      .piece_track_i      (piece_track_i),
+      .piece_sent_i       (piece_sent_i),
+      .piece_final_i      (piece_final_i),
+      .rsp_valid_i        (rsp_valid_i),
+      .rsp_i              (rsp),
+      .r_valid_o          (r_valid),
+      .r_o                (r),
+      .r_ready_i          (r_ready_i),
+      .b_valid_o          (b_valid),
+      .b_o                (b),
+      .b_ready_i          (b_ready_i),
+      .busy_q             (u_rob.busy_q),
+      .head_q             (u_rob.head_q),
+      .has_next_q         (u_rob.has_next_q),
+      .next_q             (u_rob.next_q),
+      .piece_bits_q       (u_rob.piece_q),
+      .half_valid_q       (u_rob.half_valid_q),
+      .half_resp_q        (u_rob.half_resp_q),
+      .list_busy_q        (u_rob.list_busy_q),
+      .tail_q             (u_rob.tail_q),
+      .active_q           (u_rob.active_q),
+      .active_slot_q      (u_rob.active_slot_q),
+      .active_piece_bits_q(u_rob.active_piece_q),
+      .active_left_q      (u_rob.active_left_q),
+      .release_q          (u_rob.release_q),
+      .release_slot_q     (u_rob.release_slot_q),
+      .rsp_valid_q        (u_rob.rsp_valid_q),
+      .rsp_q              (u_rob.rsp_q),
+      .take               (u_rob.take),
+      .sel_slot           (u_rob.sel_slot),
+      .sel_half           (u_rob.sel_half),
+      .sel_bypass         (u_rob.sel_bypass),
+      .ready_slots        (u_rob.ready_slots),
+      .queue_head_q       (u_rob.queue_head_q),
+      .queue_tail_q       (u_rob.queue_tail_q),
+      .queue_count_q      (u_rob.queue_count_q),
+      .queue_filled_q     (u_rob.queue_filled_q),
+      .queue_beat_bits_q  (u_rob.queue_beat_q),
+      .queue_data_q       (u_rob.queue_data_q),
+      .ram_pipe_q         (u_rob.ram_pipe_q),
+      .ram_entry_q        (u_rob.ram_entry_q),
+      .ram_q              (u_rob.u_data.g_array.u_array.mem_q),
+      .ram_array_data_q   (u_rob.u_data.g_array.u_array.rd_data_q),
+      .ram_valid_q        (u_rob.u_data.rd_valid_q),
+      .ram_data_q         (u_rob.u_data.rd_data_q)
   );
 
   // START IN RESET
@@ -353,6 +389,26 @@ module mxl_rob_formal #(
         assert (u_checker.b_stall_q <= 2);
         assert (u_checker.b_stall_q == '0 || u_rob.u_write.b_valid_q || ready_head);
         assert (u_checker.b_stall_q < 2 || u_rob.u_write.b_valid_q);
+      end
+    end
+  end
+
+  // WRITE SIDE IDLE
+  // The read invariants are proved with writes off, so the write side's
+  // registers are tied to their reset values.
+  if (ReadInvariants) begin : g_write_idle
+    always_comb begin
+      if (rst_ni) begin
+        assert (u_rob.u_write.track_busy_q == '0);
+        assert (u_rob.u_write.track_head_q == '0);
+        assert (u_rob.u_write.id_busy_q == '0);
+        assert (!u_rob.u_write.b_valid_q);
+        assert (!(u_rob.rsp_valid_q && u_rob.rsp_q.kind == mxl_pkg::RspWrite));
+        assert (!u_checker.b_hold_q);
+        assert (u_checker.b_stall_q == '0);
+        for (int unsigned burst = 0; burst < MaxTxns; burst++) begin
+          assert (!u_checker.bursts_q[burst].valid);
+        end
       end
     end
   end
