@@ -910,7 +910,18 @@ writes the port can hold, ``MemWrDepth`` per slice, keeps it from starting)
 and no waiting write has reached ``WR_AGE.CYCLES``, a read that misses in a
 slice with no other read of that slice waiting at the port is presented on
 ``ar_valid`` within ``32 + 4N`` cycles after its AR handshake at the
-subordinate port.
+subordinate port. The bound does not cover a read that must wait for a
+write of its own:
+
+- a read of a line whose write-back or write-through waits at the port or
+  for its B, because one memory transaction per line is outstanding;
+- a read miss that finds every MSHR of its slice busy, for example with
+  write-throughs waiting at the port;
+- a read miss whose victim is dirty while every write-back buffer entry of
+  its slice holds a write-back waiting at the port.
+
+Such a read waits until that write has been sent, which the write-age rule
+bounds.
 
 A port with writes waiting keeps its W channel busy. It sends a W beat in at
 least 85% of the cycles in which ``w_ready`` is high, also while it reads the
