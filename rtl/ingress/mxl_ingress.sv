@@ -41,7 +41,8 @@ module mxl_ingress #(
     output pf_train_t                       pf_train_o,
     input  logic                            pf_valid_i,
     input  pf_req_t                         pf_i,
-    output logic                            pf_ready_o
+    output logic                            pf_ready_o,
+    output logic                            pf_sent_o
 );
 
   localparam int unsigned NumSlices = Cfg.NumSlices;
@@ -316,8 +317,9 @@ module mxl_ingress #(
   // from flops only. The prefetcher is a block of its own in the layout.
   // A prefetch taken while the prefetcher is disabled is dropped.
   // The held prefetch also sits out the cycle after two prefetch grants in a
-  // row. The prefetcher's own limit does not cover a prefetch that waited
-  // here for a credit, and the next two would otherwise follow it directly.
+  // row. Only this port sees when a prefetch that waited for its credit
+  // leaves, so the limit on consecutive prefetches is kept here, and every
+  // send is reported back on pf_sent_o for the prefetcher's throttle gap.
   logic          pf_valid_q;
   pf_req_t       pf_q;
   slice_t        pf_slice_q;
@@ -347,6 +349,8 @@ module mxl_ingress #(
       pf_sent_q <= {pf_sent_q[0], pf_grant};
     end
   end
+
+  assign pf_sent_o = pf_sent_q[0];
 
   always_ff @(posedge clk_i) begin
     if (pf_valid_i && pf_ready_o) begin
@@ -533,6 +537,8 @@ module mxl_ingress #(
   assert property (pf_valid_q && !pf_grant && cfg_i.pf_enable |=> pf_valid_q);
   a_pf_two_in_row :
   assert property (pf_grant && $past(pf_grant) |=> !pf_grant);
+  a_pf_sent :
+  assert property (pf_sent_o == (xbar_req_valid_o && xbar_req_o.req.op == mxl_pkg::ReqPrefetch));
   a_pf_held_stable :
   assert property (pf_valid_q && !pf_grant && cfg_i.pf_enable |=> $stable({pf_q, pf_slice_q}));
   for (genvar slice = 0; slice < NumSlices; slice++) begin : g_credit

@@ -21,6 +21,7 @@ module mxl_prefetch #(
     output logic                        pf_valid_o,
     output pf_req_t                     pf_o,
     input  logic                        pf_ready_i,
+    input  logic                        pf_sent_i,      // a prefetch leaves the port this cycle
     // Prefetches of every port that allocated in the slices last cycle
     input  logic       [AllocWidth-1:0] alloc_i
 );
@@ -281,54 +282,61 @@ module mxl_prefetch #(
 
   // USEFULNESS
   // The balance rises by two for every prefetch of any port that allocates
-  // in a slice and falls by one for each request sent here. At zero the
-  // prefetches are only finding resident lines, and sending them at full rate
-  // would cost the slices the lookups that a hitting demand stream needs.
+  // in a slice and falls by one for each prefetch that the port sends. At
+  // zero the prefetches are only finding resident lines, and sending them at
+  // full rate would cost the slices the lookups that a hitting demand stream
+  // needs.
   logic [BalanceWidth-1:0] balance_q;
   logic [  BalanceWidth:0] balance_sum;
-  logic                    throttled;
 
   assign balance_sum = {1'b0, balance_q} + ((BalanceWidth + 1)'(alloc_i) << 1);
-  assign throttled   = (balance_q == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       balance_q <= '0;
     end else if (balance_sum > (BalanceWidth + 1)'(BalanceMax)) begin
-      balance_q <= BalanceMax - BalanceWidth'(out_take);
+      balance_q <= BalanceMax - BalanceWidth'(pf_sent_i);
     end else if (balance_sum != '0) begin
-      balance_q <= balance_sum[BalanceWidth-1:0] - BalanceWidth'(out_take);
+      balance_q <= balance_sum[BalanceWidth-1:0] - BalanceWidth'(pf_sent_i);
     end
   end
 
   // REQUEST OUTPUT
-  // At most two requests leave in a row, so a stream can gain on a demand
-  // stream that takes every other request cycle of the port. The port sends a
-  // prefetch ahead of a demand piece, and the third cycle is left to demand.
-  // While throttled, one request leaves every ProbeGap cycles.
+  // The port holds a request until its slice has a credit and keeps the
+  // limit of two prefetches in a row, so the spacing here is counted from the
+  // sends that the port reports. A request is offered at full rate while the
+  // balance covers every request still waiting in the port. Otherwise one is
+  // offered only when none waits and ProbeGap - 2 cycles have passed since
+  // the last send, because the port takes two more cycles to send it.
   //
   // The valid is not gated by the enable, so that no path runs from the
   // configuration input to pf_valid_o. A request can then leave in the cycle
   // that the enable falls, and the port drops it.
   logic [GapWidth-1:0] gap_q;
-  logic [         1:0] sent_q;  // requests taken in the last two cycles
+  logic [         1:0] pending_q;  // taken by the port and not yet sent
+  logic                covered;  // the balance pays for every waiting request
   logic                spaced;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      gap_q  <= '0;
-      sent_q <= '0;
+      gap_q     <= '0;
+      pending_q <= '0;
     end else begin
-      sent_q <= {sent_q[0], out_take};
-      if (out_take) begin
-        gap_q <= GapWidth'(ProbeGap - 1);
+      if (pf_sent_i) begin
+        gap_q <= GapWidth'(ProbeGap - 3);
       end else if (gap_q != '0) begin
         gap_q <= gap_q - 1'b1;
+      end
+      if (!enable) begin
+        pending_q <= '0;
+      end else begin
+        pending_q <= pending_q + 2'(out_take) - 2'(pf_sent_i);
       end
     end
   end
 
-  assign spaced     = throttled ? (gap_q == '0) : (sent_q != 2'b11);
+  assign covered    = (balance_q > BalanceWidth'(pending_q));
+  assign spaced     = covered || ((pending_q == '0) && (gap_q == '0));
   assign pf_valid_o = out_valid_q && spaced;
   assign pf_o       = out_q;
   assign out_take   = pf_valid_o && pf_ready_i;
@@ -366,6 +374,18 @@ module mxl_prefetch #(
     end
   end
 
+  int unsigned since_sent_q;  // cycles since the port last sent, up to ProbeGap
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_sent_q <= ProbeGap;
+    end else if (pf_sent_i) begin
+      since_sent_q <= 1;
+    end else if (since_sent_q < ProbeGap) begin
+      since_sent_q <= since_sent_q + 1;
+    end
+  end
+
   a_age_order :
   assert property (age_seen == '1);
   a_one_touch :
@@ -376,8 +396,12 @@ module mxl_prefetch #(
   assert property (pick_valid |-> stream_q[pick_idx].ahead < cfg_i.pf_distance);
   a_pf_stable :
   assert property (pf_valid_o && !pf_ready_i && enable |=> pf_valid_o && $stable(pf_o));
-  a_pf_spacing :
-  assert property (out_take && $past(out_take) |=> !pf_valid_o);
+  a_pending_sent :
+  assert property (pf_sent_i |-> pending_q != '0);
+  a_pending_bound :
+  assert property (pending_q != 2'd3);
+  a_throttled_gap :
+  assert property (pf_sent_i && (balance_q == '0) |-> since_sent_q >= ProbeGap);
   a_disabled_quiet :
   assert property (!cfg_i.pf_enable |=> !pf_valid_o && !pick_q.valid && !train_q.valid);
   for (genvar e = 0; e < NumStreams; e++) begin : g_stream

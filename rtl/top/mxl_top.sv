@@ -189,6 +189,7 @@ module mxl_top #(
     logic      pf_valid;
     pf_req_t   pf;
     logic      pf_ready;
+    logic      pf_sent;
 
     mxl_ingress #(
         .Cfg         (Cfg),
@@ -225,7 +226,8 @@ module mxl_top #(
         .pf_train_o         (pf_train),
         .pf_valid_i         (pf_valid),
         .pf_i               (pf),
-        .pf_ready_o         (pf_ready)
+        .pf_ready_o         (pf_ready),
+        .pf_sent_o          (pf_sent)
     );
 
     mxl_prefetch #(
@@ -242,6 +244,7 @@ module mxl_top #(
         .pf_valid_o   (pf_valid),
         .pf_o         (pf),
         .pf_ready_i   (pf_ready),
+        .pf_sent_i    (pf_sent),
         .alloc_i      (pf_alloc_q)
     );
   end

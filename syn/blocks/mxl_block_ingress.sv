@@ -18,7 +18,8 @@ module mxl_block_ingress (
     output mxl_pkg::pf_train_t         pf_train_o,
     input  logic                       pf_valid_i,
     input  mxl_pkg::pf_req_t           pf_i,
-    output logic                       pf_ready_o
+    output logic                       pf_ready_o,
+    output logic                       pf_sent_o
 );
 
   mxl_ingress #(
@@ -42,7 +43,8 @@ module mxl_block_ingress (
       .pf_train_o         (pf_train_o),
       .pf_valid_i         (pf_valid_i),
       .pf_i               (pf_i),
-      .pf_ready_o         (pf_ready_o)
+      .pf_ready_o         (pf_ready_o),
+      .pf_sent_o          (pf_sent_o)
   );
 
 endmodule

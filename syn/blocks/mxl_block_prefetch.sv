@@ -8,6 +8,7 @@ module mxl_block_prefetch (
     output logic                      pf_valid_o,
     output mxl_pkg::pf_req_t          pf_o,
     input  logic                      pf_ready_i,
+    input  logic                      pf_sent_i,
     input  logic                [1:0] alloc_i
 );
 
@@ -20,6 +21,7 @@ module mxl_block_prefetch (
       .pf_valid_o   (pf_valid_o),
       .pf_o         (pf_o),
       .pf_ready_i   (pf_ready_i),
+      .pf_sent_i    (pf_sent_i),
       .alloc_i      (alloc_i)
   );
 

@@ -35,7 +35,8 @@ module mxl_ingress #(
     output pf_train_t         pf_train_o,
     input  logic              pf_valid_i,
     input  pf_req_t           pf_i,
-    output logic              pf_ready_o
+    output logic              pf_ready_o,
+    output logic              pf_sent_o
 );
 
   mxl_block_ingress u_block (
@@ -57,7 +58,8 @@ module mxl_ingress #(
       .pf_train_o         (pf_train_o),
       .pf_valid_i         (pf_valid_i),
       .pf_i               (pf_i),
-      .pf_ready_o         (pf_ready_o)
+      .pf_ready_o         (pf_ready_o),
+      .pf_sent_o          (pf_sent_o)
   );
 
 endmodule

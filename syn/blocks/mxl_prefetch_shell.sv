@@ -13,6 +13,7 @@ module mxl_prefetch #(
     output logic             pf_valid_o,
     output pf_req_t          pf_o,
     input  logic             pf_ready_i,
+    input  logic             pf_sent_i,
     input  logic       [1:0] alloc_i
 );
 
@@ -25,6 +26,7 @@ module mxl_prefetch #(
       .pf_valid_o   (pf_valid_o),
       .pf_o         (pf_o),
       .pf_ready_i   (pf_ready_i),
+      .pf_sent_i    (pf_sent_i),
       .alloc_i      (alloc_i)
   );
 

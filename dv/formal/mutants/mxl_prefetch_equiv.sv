@@ -9,6 +9,7 @@ module mxl_prefetch_equiv #(
     input logic                                 train_valid_i,
     input mxl_pkg::pf_train_t                   train_i,
     input logic                                 pf_ready_i,
+    input logic                                 pf_sent_i,
     input logic                [AllocWidth-1:0] alloc_i
 );
 
@@ -31,6 +32,7 @@ module mxl_prefetch_equiv #(
       .pf_valid_o   (ref_pf_valid),
       .pf_o         (ref_pf),
       .pf_ready_i   (pf_ready_i),
+      .pf_sent_i    (pf_sent_i),
       .alloc_i      (alloc_i)
   );
 
@@ -45,6 +47,7 @@ module mxl_prefetch_equiv #(
       .pf_valid_o   (mut_pf_valid),
       .pf_o         (mut_pf),
       .pf_ready_i   (pf_ready_i),
+      .pf_sent_i    (pf_sent_i),
       .alloc_i      (alloc_i)
   );
 
@@ -88,7 +91,7 @@ module mxl_prefetch_equiv #(
     assert (u_ref.pick_q == u_mut.pick_q);
     assert (u_ref.balance_q == u_mut.balance_q);
     assert (u_ref.gap_q == u_mut.gap_q);
-    assert (u_ref.sent_q == u_mut.sent_q);
+    assert (u_ref.pending_q == u_mut.pending_q);
     assert (u_ref.out_valid_q == u_mut.out_valid_q);
     assert (u_ref.out_q == u_mut.out_q);
   end

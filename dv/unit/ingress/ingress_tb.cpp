@@ -30,6 +30,7 @@ constexpr unsigned kMaxTxns = 64;
 constexpr unsigned kBursts = 6000;
 constexpr uint64_t kMaxCycles = 600000;
 constexpr uint64_t kStallLimit = 4000;
+constexpr uint64_t kProbeGap = 32;  // prefetch spacing while the prefetcher is throttled
 
 using Word8 = std::array<uint32_t, 8>;
 
@@ -125,7 +126,10 @@ class IngressBench {
   void phase_stream();
   void phase_bresp();
   void phase_outstanding();
+  void start_prefetch_phase();
   void phase_prefetch_wait();
+  void phase_prefetch_throttled();
+  unsigned slice_of(uint64_t line) const { return axi::slice_of(line, hash_plain_, kSliceBits, kLineBits); }
   void push_line_write(unsigned id, uint64_t addr, uint64_t ack_delay);
   void reset_mid_traffic();
 
@@ -195,6 +199,10 @@ class IngressBench {
   std::deque<uint64_t> pf_script_;  // directed prefetch lines, offered ahead of random ones
   std::vector<int> req_log_;  // request opcode of every cycle, -1 for none
   bool log_reqs_ = false;
+  bool pf_throttled_ = false;  // offer prefetches as a throttled prefetcher does
+  unsigned pf_waiting_ = 0;     // taken by the port and not yet reported sent
+  uint64_t pf_sent_at_ = 0;     // last cycle with pf_sent_o
+  uint64_t pf_req_at_ = 0;      // last cycle with a prefetch request, 0 for none
 
   // Counts
   uint64_t ar_count_ = 0;
@@ -567,8 +575,11 @@ void IngressBench::step() {
   dut_->wdata_credit_i = wdata_credit;
   drive_rsp();
 
-  // An offered prefetch stays until the port takes it
-  if (!pf_shown_ && !pf_script_.empty()) {
+  // An offered prefetch stays until the port takes it. A throttled
+  // prefetcher offers one only when none waits in the port and the last send
+  // was kProbeGap - 2 cycles ago, because the port needs two more cycles.
+  const bool pf_spaced = !pf_throttled_ || (pf_waiting_ == 0 && cycle_ >= pf_sent_at_ + kProbeGap - 2);
+  if (!pf_shown_ && !pf_script_.empty() && pf_spaced) {
     pf_shown_ = true;
     pf_line_ = pf_script_.front();
     pf_part_ = 3;
@@ -666,6 +677,15 @@ void IngressBench::step() {
   if (dut_->req_valid_o) on_request();
   const bool pf_request = dut_->req_valid_o && dut_->req_op_o == 2;
   pf_run_ = pf_request ? pf_run_ + 1 : 0;
+  if (dut_->pf_sent_o != pf_request) error("pf_sent_o does not mark the prefetch requests");
+  if (dut_->pf_sent_o) {
+    if (pf_waiting_ != 0) pf_waiting_--;
+    pf_sent_at_ = cycle_;
+  }
+  if (pf_request && pf_throttled_ && pf_req_at_ != 0 && cycle_ - pf_req_at_ < kProbeGap) {
+    error("throttled prefetches sent " + std::to_string(cycle_ - pf_req_at_) + " cycles apart");
+  }
+  if (pf_request) pf_req_at_ = cycle_;
   if (log_reqs_) req_log_.push_back(dut_->req_valid_o ? static_cast<int>(dut_->req_op_o) : -1);
 
   // A prefetch waits a cycle in the port, then goes ahead of demand once its
@@ -685,6 +705,7 @@ void IngressBench::step() {
     if (pf_enable_) {
       exp_pf_.push_back({pf_line_, pf_part_});
       pf_taken_cycle_ = cycle_;
+      pf_waiting_++;
     } else {
       pf_dropped_++;
     }
@@ -866,6 +887,16 @@ void IngressBench::phase_outstanding() {
   enable_toggle_ = cycle_ + 3000;
 }
 
+// Directed prefetch phases run with every ready and credit at once, and with
+// the port and the prefetcher left enabled.
+void IngressBench::start_prefetch_phase() {
+  r_ready_rate_ = b_ready_rate_ = credit_rate_ = 1.0;
+  enable_ = true;
+  enable_toggle_ = ~uint64_t{0};
+  pf_enable_ = true;
+  pf_toggle_ = ~uint64_t{0};
+}
+
 // A prefetch that waited for its slice's credit leaves with the two that
 // follow it, while a demand read waits behind them. The port must send the
 // read after at most two of them. Slice s is held full with two prefetches,
@@ -874,12 +905,7 @@ void IngressBench::phase_outstanding() {
 // released, so P1 leaves with the returned credit and P2 and P3 (other
 // slices) are taken in the next cycles.
 void IngressBench::phase_prefetch_wait() {
-  r_ready_rate_ = b_ready_rate_ = credit_rate_ = 1.0;
-  enable_ = true;
-  enable_toggle_ = ~uint64_t{0};
-  pf_enable_ = true;
-  pf_toggle_ = ~uint64_t{0};
-  auto slice_of = [&](uint64_t line) { return axi::slice_of(line, hash_plain_, kSliceBits, kLineBits); };
+  start_prefetch_phase();
 
   // Lines of the read, its first in slice s and the next three elsewhere
   uint64_t read_line = 0x5000;
@@ -934,6 +960,42 @@ void IngressBench::phase_prefetch_wait() {
   enable_toggle_ = cycle_ + 3000;
 }
 
+// The port reports each prefetch as it leaves, so a throttled prefetcher can
+// count its probe gap from the send. The slice of every prefetch here is held
+// full, so that a prefetch waits in the port for its credit, and released after
+// a chosen number of cycles. Prefetch requests must stay kProbeGap apart
+// whatever the hold.
+void IngressBench::phase_prefetch_throttled() {
+  start_prefetch_phase();
+  const unsigned held = slice_of(0xa0000);
+  for (uint64_t line = 0xa0000; pf_script_.size() < 64; line++) {
+    if (slice_of(line) == held) pf_script_.push_back(line);
+  }
+  pf_throttled_ = true;
+  pf_req_at_ = 0;
+  const uint64_t first = pf_count_;
+  for (const uint64_t hold : {40, 33, 32, 31, 30, 29, 3, 2, 1, 64}) {
+    hold_slice_ = static_cast<int>(held);
+    const uint64_t limit = cycle_ + 20 * kProbeGap;
+    while ((pf_waiting_ == 0 || req_credit_[held] != 0) && cycle_ < limit) step();
+    if (cycle_ >= limit) error("prefetch throttled: no prefetch held for its credit");
+    const uint64_t sent = pf_count_;
+    for (uint64_t n = 0; n < hold; n++) step();
+    if (pf_count_ != sent) error("prefetch throttled: a prefetch left without its credit");
+    hold_slice_ = -1;
+    for (uint64_t n = 0; n < 3 * kProbeGap; n++) step();
+    if (pf_count_ < sent + 2) error("prefetch throttled: held prefetch and the next not sent after " +
+                                    std::to_string(hold) + " cycles");
+  }
+  std::printf("prefetch throttled: %llu prefetches sent, %zu left unoffered\n",
+              static_cast<unsigned long long>(pf_count_ - first), pf_script_.size());
+  pf_script_.clear();
+  while (!idle() && cycle_ < kMaxCycles && errors_ == 0) step();
+  pf_throttled_ = false;
+  pf_toggle_ = cycle_ + 500;
+  enable_toggle_ = cycle_ + 3000;
+}
+
 // Reset in the middle of traffic: every transfer in flight is dropped on both
 // sides, and a new burst waits at the port from the first cycle after reset.
 void IngressBench::reset_mid_traffic() {
@@ -953,6 +1015,7 @@ void IngressBench::reset_mid_traffic() {
   exp_flit_.clear();
   exp_pf_.clear();
   pf_shown_ = false;
+  pf_waiting_ = 0;
   for (auto& q : exp_r_) q.clear();
   for (auto& q : exp_b_) q.clear();
   for (auto& q : req_fifo_) q.clear();
@@ -1018,6 +1081,7 @@ int IngressBench::run() {
   phase_bresp();
   phase_outstanding();
   phase_prefetch_wait();
+  phase_prefetch_throttled();
 
   struct Mode {
     double r_ready, b_ready, credit;

@@ -77,6 +77,7 @@ module tb_ingress
     input  logic [    LineW-1:0] pf_line_i,
     input  logic [    PartW-1:0] pf_part_i,
     output logic                 pf_ready_o,
+    output logic                 pf_sent_o,
     output logic                 pf_train_valid_o,
     output logic [    LineW-1:0] pf_train_line_o,
     output logic [    PartW-1:0] pf_train_part_o,
@@ -152,7 +153,8 @@ module tb_ingress
       .pf_train_o         (pf_train),
       .pf_valid_i         (pf_valid_i),
       .pf_i               (pf),
-      .pf_ready_o         (pf_ready_o)
+      .pf_ready_o         (pf_ready_o),
+      .pf_sent_o          (pf_sent_o)
   );
 
   assign pf.line         = pf_line_i;

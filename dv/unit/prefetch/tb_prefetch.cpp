@@ -12,7 +12,10 @@
 namespace {
 
 constexpr uint32_t kDefaultDistance = 96;
-constexpr uint64_t kLateWindow = 64;  // cycles a raced prefetch stays acceptable
+// Cycles a raced prefetch stays acceptable. While throttled, the line picked
+// before the race and the one in the output register can each wait a probe
+// gap and a credit.
+constexpr uint64_t kLateWindow = 160;
 constexpr int kSettle = 400;          // quiet cycles for every stream to reach its distance
 constexpr uint64_t kNever = ~uint64_t{0};
 constexpr uint64_t kProbeGap = 32;    // request spacing while throttled
@@ -33,6 +36,7 @@ class Bench {
     dut_->pf_enable_i = 1;
     dut_->pf_distance_i = kDefaultDistance;
     dut_->pf_ready_i = 1;
+    dut_->pf_sent_i = 0;
     dut_->eval();
     streams_ = dut_->num_streams_o;
     line_bits_ = dut_->line_width_o;
@@ -52,6 +56,7 @@ class Bench {
   void reset() {
     dut_->rst_ni = 0;
     dut_->train_valid_i = 0;
+    dut_->pf_sent_i = 0;
     for (int i = 0; i < 3; ++i) {
       clock();
       h_.check(dut_->pf_valid_o == 0, "prefetch during reset");
@@ -62,7 +67,10 @@ class Bench {
     seen_.clear();
     balance_ = 0;
     last_sent_ = kNever;
-    before_last_sent_ = kNever;
+    held_ = false;
+    granted_ = false;
+    granted_before_ = false;
+    credit_back_ = 0;
   }
 
   void set_distance(uint32_t distance) {
@@ -77,40 +85,57 @@ class Bench {
     if (!enable) model_.disable();
   }
 
-  void set_ready_chance(double chance) { ready_chance_ = chance; }
+  // Chance that the held prefetch finds its slice's credit in a cycle
+  void set_credit_chance(double chance) { credit_chance_ = chance; }
+
+  // Withholds the slice's credit for the next cycles
+  void hold_credit(uint64_t cycles) { credit_back_ = h_.cycle() + cycles; }
+
+  bool held() const { return held_; }
 
   // Allocations reported by the slices each cycle, or a random count up to
   // the limit when random is set
-  void set_alloc(uint32_t count, bool random = false) {
+  void set_alloc(uint32_t count, bool random = false, double chance = 1.0) {
     alloc_ = count;
     alloc_random_ = random;
+    alloc_chance_ = chance;
   }
 
-  // One cycle with an optional training line
+  // One cycle with an optional training line. The bench stands in for the
+  // ingress port: it holds one prefetch until its slice has a credit, sends
+  // at most two in a row, and reports each send a cycle after its grant,
+  // which is the cycle the prefetch leaves for the crossbar.
   void step(const Train* train) {
-    dut_->pf_ready_i = h_.chance(ready_chance_);
-    const uint32_t alloc = alloc_random_ ? static_cast<uint32_t>(h_.below(alloc_ + 1)) : alloc_;
+    const bool credit = h_.cycle() >= credit_back_ && h_.chance(credit_chance_);
+    const bool pause = granted_ && granted_before_;
+    const bool grant = held_ && enabled_ && credit && !pause;
+    const bool sent = granted_;
+    dut_->pf_ready_i = !held_ || (credit && !pause);
+    dut_->pf_sent_i = sent;
+    uint32_t alloc = alloc_random_ ? static_cast<uint32_t>(h_.below(alloc_ + 1)) : alloc_;
+    if (alloc_chance_ < 1.0 && !h_.chance(alloc_chance_)) alloc = 0;
     dut_->alloc_i = alloc;
     dut_->train_valid_i = train != nullptr;
     dut_->train_line_i = train ? train->line : h_.rng()() & line_max();
     dut_->train_part_i = train ? train->part : static_cast<uint32_t>(h_.below(partitions_));
     dut_->train_id_i = train ? train->id : static_cast<uint32_t>(h_.below(16));
     dut_->eval();
-    // A request taken in the cycle that the enable falls is dropped by the port
-    if (dut_->pf_valid_o && dut_->pf_ready_i && !disabled_now_) {
-      const uint64_t line = dut_->pf_line_o;
-      seen_.push_back(line);
+
+    // Spacing of the sends, against the balance before this cycle's send
+    if (sent) {
       const uint64_t gap = h_.cycle() - last_sent_;
       if (balance_ == 0) {
-        h_.check(last_sent_ == kNever || gap >= kProbeGap, "throttled prefetches " + std::to_string(gap) +
+        h_.check(last_sent_ == kNever || gap >= kProbeGap, "throttled prefetches sent " + std::to_string(gap) +
                                                                 " cycles apart");
-      } else {
-        h_.check(last_sent_ == kNever || before_last_sent_ == kNever || h_.cycle() - before_last_sent_ > 2,
-                 "three prefetches in consecutive cycles");
       }
-      before_last_sent_ = last_sent_;
       last_sent_ = h_.cycle();
       ++sent_;
+    }
+
+    // A request taken in the cycle that the enable falls is dropped by the port
+    const bool taken = dut_->pf_valid_o && dut_->pf_ready_i;
+    if (taken && !disabled_now_) {
+      const uint64_t line = dut_->pf_line_o;
       if (!enabled_) {
         h_.error("prefetch of " + std::to_string(line) + " while disabled");
       } else {
@@ -120,10 +145,22 @@ class Bench {
     }
     if (train && enabled_) model_.train(train->line, train->part, h_.cycle());
 
+    // Port state
+    if (grant) {
+      seen_.push_back(held_line_);
+      held_ = false;
+    }
+    if (taken && enabled_) {
+      held_ = true;
+      held_line_ = dut_->pf_line_o;
+    }
+    if (!enabled_) held_ = false;
+    granted_before_ = granted_;
+    granted_ = grant;
+
     // Usefulness balance, saturating at 0 and kBalanceMax
-    const bool taken = dut_->pf_valid_o && dut_->pf_ready_i;
     const uint32_t sum = balance_ + 2 * alloc;
-    balance_ = sum > kBalanceMax ? kBalanceMax - taken : sum != 0 ? sum - taken : 0;
+    balance_ = sum > kBalanceMax ? kBalanceMax - sent : sum != 0 ? sum - sent : 0;
     disabled_now_ = false;
     clock();
   }
@@ -178,14 +215,19 @@ class Bench {
   uint32_t distance_ = kDefaultDistance;
   bool enabled_ = true;
   bool disabled_now_ = false;  // the enable fell in this cycle
-  double ready_chance_ = 1.0;
-  std::vector<uint64_t> seen_;
+  double credit_chance_ = 1.0;
+  uint64_t credit_back_ = 0;  // first cycle with the credit returned
+  bool held_ = false;
+  uint64_t held_line_ = 0;
+  bool granted_ = false;  // the port's grants of the last two cycles
+  bool granted_before_ = false;
+  std::vector<uint64_t> seen_;  // lines in the order the port granted them
   uint64_t last_sent_ = kNever;
-  uint64_t before_last_sent_ = kNever;
   uint64_t sent_ = 0;
   uint32_t balance_ = 0;
   uint32_t alloc_ = 2;
   bool alloc_random_ = false;
+  double alloc_chance_ = 1.0;
 
  public:
   uint64_t sent() const { return sent_; }
@@ -321,11 +363,11 @@ void directed(Bench& bench) {
 
   // Disable drops every stream and stops issue at once
   bench.reset();
-  bench.set_ready_chance(0.0);
+  bench.set_credit_chance(0.0);
   bench.feed(trains_of(0x7000, 2, false));
   bench.idle(10);
   bench.set_enable(false);
-  bench.set_ready_chance(1.0);
+  bench.set_credit_chance(1.0);
   bench.idle(20);
   bench.set_enable(true);
   bench.feed(trains_of(0x7002, 1, false));
@@ -337,12 +379,12 @@ void directed(Bench& bench) {
 
   // A stalled request port holds the prefetches back and loses none
   bench.reset();
-  bench.set_ready_chance(0.2);
+  bench.set_credit_chance(0.2);
   bench.feed(trains_of(0x8000, 2, true, 2));
   bench.idle(4 * kSettle);
   bench.settle("backpressure");
   bench.expect_seen("backpressure", run_of(0x7ffe, d, true));
-  bench.set_ready_chance(1.0);
+  bench.set_credit_chance(1.0);
 
   // Without allocations the balance stays at zero after reset and requests
   // leave one per probe gap, then at full rate once allocations come back
@@ -356,6 +398,28 @@ void directed(Bench& bench) {
   bench.set_alloc(1);
   bench.settle("throttle released");
   bench.expect_seen("throttle released", run_of(0x9002, d, false));
+
+  // A throttled stream whose slice credit is withheld for a chosen number of
+  // cycles from the one in which the port takes a prefetch. The step checks
+  // that the next send still waits a whole probe gap after the held one
+  // leaves, at a zero balance and at a balance of two.
+  for (const uint32_t alloc : {0u, 1u}) {
+    bench.reset();
+    bench.set_alloc(0);
+    bench.feed(trains_of(0xa000, 2, false));
+    for (const uint64_t hold : {40, 33, 32, 31, 30, 29, 3, 2, 1, 64}) {
+      while (!bench.held()) bench.idle(1);
+      const uint64_t before = bench.sent();
+      bench.hold_credit(hold);
+      bench.set_alloc(alloc);
+      bench.idle(1);
+      bench.set_alloc(0);
+      bench.idle(static_cast<int>(hold + 3 * kProbeGap));
+      bench.harness().check(bench.sent() >= before + 2, "credit held " + std::to_string(hold) + " cycles: " +
+                                                            std::to_string(bench.sent() - before) + " sent after it");
+    }
+    bench.clear_seen();
+  }
   bench.set_alloc(2);
 }
 
@@ -369,7 +433,7 @@ void random_streams(Bench& bench, int rounds) {
     bench.reset();
     const int active = 1 + static_cast<int>(h.below(2 * bench.streams()));
     bench.set_distance(static_cast<uint32_t>(1 + h.below(round % 2 ? 32 : 128)));
-    bench.set_ready_chance(0.3 + 0.7 * double(h.below(8)) / 7.0);
+    bench.set_credit_chance(0.3 + 0.7 * double(h.below(8)) / 7.0);
     struct Walker {
       uint64_t line;
       bool down;
@@ -381,7 +445,11 @@ void random_streams(Bench& bench, int rounds) {
                          static_cast<uint32_t>(h.below(bench.partitions()))});
     }
     const double busy = 0.2 + 0.7 * double(h.below(8)) / 7.0;
-    bench.set_alloc(round % 3 == 2 ? 1 : 2, round % 3 == 2);
+    if (round % 4 == 3) {
+      bench.set_alloc(1, false, 0.01);  // balance mostly at zero
+    } else {
+      bench.set_alloc(round % 3 == 2 ? 1 : 2, round % 3 == 2);
+    }
     for (int cycle = 0; cycle < 6000; ++cycle) {
       if (!h.chance(busy)) {
         bench.step(nullptr);
@@ -404,7 +472,7 @@ void random_streams(Bench& bench, int rounds) {
       const Train train{w.line, w.part, static_cast<uint32_t>(h.below(16))};
       bench.step(&train);
     }
-    bench.set_ready_chance(1.0);
+    bench.set_credit_chance(1.0);
     bench.set_alloc(2);
     bench.settle("random round " + std::to_string(round));
     bench.clear_seen();

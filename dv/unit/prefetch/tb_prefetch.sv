@@ -27,6 +27,7 @@ module tb_prefetch
     output logic [LineW-1:0] pf_line_o,
     output logic [PartW-1:0] pf_part_o,
     input  logic             pf_ready_i,
+    input  logic             pf_sent_i,
     input  logic [      3:0] alloc_i
 );
 
@@ -65,6 +66,7 @@ module tb_prefetch
       .pf_valid_o   (pf_valid_o),
       .pf_o         (pf),
       .pf_ready_i   (pf_ready_i),
+      .pf_sent_i    (pf_sent_i),
       .alloc_i      (alloc_i[AllocW-1:0])
   );
 
