@@ -977,29 +977,36 @@ is kept per entry.
   the hit bandwidth from 127 to 101 bytes per cycle. Every prefetcher
   therefore keeps a 6-bit balance, raised by two for each prefetch that
   allocates in any slice (the slices' prefetch events, summed and
-  registered in the top level) and lowered by one for each of its own
-  requests. At zero it sends one request per 32 cycles, enough to notice
-  when its prefetches start to allocate again.
-- The output is withheld for one cycle after two requests in a row. Demand
-  of a stream that hits takes every other request cycle, and a prefetcher
-  held to one request every other cycle, or to the cycles demand left idle,
-  only kept level with it. Every cycle it lost to a slice without credit
-  was then lost for good, and demand settled on lines whose fills were
-  still in flight.
+  registered in the top level) and lowered by one for each prefetch that
+  its port sends. At zero it sends one request per 32 cycles, enough to
+  notice when its prefetches start to allocate again.
 - The ingress takes a prefetch into a one-entry register together with its
   hashed slice. From there it issues ahead of any read or write piece once
   its slice has a request credit, and a new prefetch is taken in the same
   cycle. The prefetch leaves on the same request register as demand pieces,
   with the prefetch opcode and no ROB slot. While ``PF_CTRL.ENABLE`` is 0
   the ingress drops the prefetch it holds and any it takes.
-- The ingress also holds its prefetch for one cycle after two prefetch
-  grants in a row, and takes no new one in that cycle. The prefetcher's own
-  limit does not cover a prefetch that waited in the register for a credit,
-  because the prefetcher saw no handshake while it waited. When the credit
-  returned, that prefetch and the two taken behind it would otherwise leave
-  in three consecutive cycles (review case H5). The grants of the last two
-  cycles are kept in a register, so ``pf_ready_o`` still depends only on
-  registers and the slice credits.
+- The ingress holds its prefetch for one cycle after two prefetch grants in
+  a row, and takes no new one in that cycle. Demand of a stream that hits
+  takes every other request cycle, and a prefetcher held to one request
+  every other cycle, or to the cycles demand left idle, only kept level
+  with it. Every cycle it lost to a slice without credit was then lost for
+  good, and demand settled on lines whose fills were still in flight. The
+  limit sits in the ingress because only the ingress sees when a prefetch
+  that waited for its credit leaves (review case H5). The grants of the
+  last two cycles are kept in a register, so ``pf_ready_o`` still depends
+  only on registers and the slice credits.
+- The ingress reports every send on ``pf_sent_o``, its registered grant,
+  which is high in the cycle that the prefetch is on the crossbar request
+  output. The prefetcher counts the requests that the ingress has taken and
+  not yet sent (at most two) and lowers its balance on each send. It offers
+  requests at full rate while the balance is larger than that count, so
+  every request it offers leaves with a balance above zero. Otherwise it
+  offers one only when none waits in the ingress and 30 cycles have passed
+  since the last send. The ingress needs at least two more cycles from the
+  handshake to the send, so sends at a zero balance stay at least 32 cycles
+  apart however long a credit is withheld. ``pf_sent_i`` reaches only
+  flops, so ``pf_valid_o`` still comes from registers.
 
 Maintenance engine
 ------------------
