@@ -408,7 +408,10 @@ void directed(Bench& bench) {
     bench.set_alloc(0);
     bench.feed(trains_of(0xa000, 2, false));
     for (const uint64_t hold : {40, 33, 32, 31, 30, 29, 3, 2, 1, 64}) {
-      while (!bench.held()) bench.idle(1);
+      for (uint64_t wait = 0; !bench.held() && wait < 4 * kProbeGap; ++wait) bench.idle(1);
+      if (!bench.harness().check(bench.held(), "credit held " + std::to_string(hold) + " cycles: no prefetch taken")) {
+        break;
+      }
       const uint64_t before = bench.sent();
       bench.hold_credit(hold);
       bench.set_alloc(alloc);
