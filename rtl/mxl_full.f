@@ -58,7 +58,6 @@ rtl/slice/mxl_slice_back.sv
 rtl/slice/mxl_slice_pipe.sv
 rtl/slice/mxl_slice_source.sv
 rtl/slice/mxl_slice_intake.sv
-rtl/slice/mxl_slice_skid.sv
 rtl/slice/mxl_slice_inq.sv
 rtl/slice/mxl_slice_walk.sv
 rtl/slice/mxl_slice_walk_decide.sv

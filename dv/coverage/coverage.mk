@@ -37,9 +37,7 @@ $(COV_BENCHES): $(COV_SRC)
 $(SLICE_LAYOUT_BIN) $(CTRL_DIR)/layout/Vtb_ctrl $(TOP_DOUBLE_BIN) $(SLICE_SMOKE_BIN) \
   $(NETLIST_RTL_BIN): VFLAGS_TB := $(VFLAGS_PLAIN)
 
-# The one-entry input skid serves slices with one source port, which only
-# the layout build has.
-COV_LAYOUT_ONLY := rtl/slice/mxl_slice_skid.sv
+COV_LAYOUT_ONLY :=
 
 .PHONY: coverage coverage-report
 

@@ -77,9 +77,9 @@ module mxl_slice #(
   end
   // A port's data can reach the slice ahead of every write request still
   // between the ingress and S0: the ingress's two-entry request queue and
-  // output skid, the crossbar's request credits and output register, and the
-  // slice's input queue.
-  if (Cfg.WdataPortLines < Cfg.XbarReqDepth + 5 + mxl_slice_pkg::InputDepth) begin : g_wdata_check
+  // output skid, the crossbar's request credits, and the slice's input queue
+  // with its arrival register.
+  if (Cfg.WdataPortLines < Cfg.XbarReqDepth + 4 + mxl_slice_pkg::InputDepth) begin : g_wdata_check
     $error("mxl_slice: too few write-data lines per port for the request credits");
   end
   if (WptW > MemIdxW) begin : g_idx_check

@@ -3,33 +3,39 @@ module mxl_slice_inq #(
     parameter mxl_pkg::mxl_cfg_t Cfg = mxl_pkg::MxlCfg,
     parameter type line_req_t = mxl_pkg::line_req_t,
     parameter int unsigned Depth = 8,
+    parameter int unsigned PassLimit = 4,  // younger requests that may pass one entry
     localparam int unsigned VerdictW = mxl_slice_pkg::VerdictW,
     localparam int unsigned SetW = $clog2(Cfg.NumSets),
-    localparam int unsigned IdxW = (Depth > 1) ? $clog2(Depth) : 1
+    localparam int unsigned IdxW = (Depth > 1) ? $clog2(Depth) : 1,
+    localparam int unsigned PassW = $clog2(PassLimit + 1),
+    localparam int unsigned CountW = $clog2(Depth + 2)
 ) (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    input  logic                     open_i,            // registered state only
+    input logic clk_i,
+    input logic rst_ni,
+    input logic open_i,  // registered state only
     // SETS THAT HOLD THE INTERLOCK IN THE NEXT CYCLE
-    input  logic      [         3:0] busy_valid_i,      // S1, S2, S3, maintenance pass in S4
-    input  logic      [3:0][SetW-1:0] busy_set_i,
-    input  logic                     head_hold_i,       // a range line or ECC retry holds the head
+    input logic [3:0] busy_valid_i,  // S1, S2, S3, maintenance pass in S4
+    input logic [3:0][SetW-1:0] busy_set_i,
+    input logic head_hold_i,  // a range line or ECC retry holds the head
     // FROM THE CROSSBAR
-    input  logic                     in_valid_i,
-    input  line_req_t                in_i,
-    input  logic      [VerdictW-1:0] in_verdict_i,
-    output logic                     in_ready_o,
+    input logic in_valid_i,
+    input line_req_t in_i,
+    input logic [VerdictW-1:0] in_verdict_i,
+    output logic in_ready_o,
     // TO S0
-    output logic                     out_valid_o,
-    output line_req_t                out_o,
-    output logic      [VerdictW-1:0] out_verdict_o,
-    input  logic                     out_take_i
+    output logic out_valid_o,
+    output line_req_t out_o,
+    output logic [VerdictW-1:0] out_verdict_o,
+    input logic out_take_i
 );
 
   localparam int unsigned NumSliceBits = $clog2(Cfg.NumSlices);
 
   if (Depth < 2) begin : g_depth_check
-    $error("mxl_slice_inq: use mxl_slice_skid for a single entry");
+    $error("mxl_slice_inq: the ready needs two entries to take a request every cycle");
+  end
+  if (PassLimit < 1) begin : g_pass_check
+    $error("mxl_slice_inq: PassLimit must be at least one");
   end
 
   typedef logic [SetW-1:0] set_t;
@@ -50,34 +56,62 @@ module mxl_slice_inq #(
   endfunction
 
   // STATE
-  logic      [Depth-1:0]            valid_q;
-  line_req_t                        req_q                   [Depth];
-  logic      [Depth-1:0][VerdictW-1:0] verdict_q;
-  logic      [Depth-1:0][Depth-1:0] order_q;  // older entry of the same set or port
-  logic      [Depth-1:0][Depth-1:0] age_q;  // older entry
-  logic                             head_valid_q;
-  logic      [ IdxW-1:0]            head_idx_q;
-  line_req_t                        head_q;
-  logic      [VerdictW-1:0]         head_verdict_q;
+  logic [Depth-1:0] valid_q;
+  line_req_t req_q[Depth];
+  logic [Depth-1:0][VerdictW-1:0] verdict_q;
+  logic [Depth-1:0][Depth-1:0] order_q;  // older entry of the same set or port
+  logic [Depth-1:0][Depth-1:0] age_q;  // older entry
+  logic [Depth-1:0][PassW-1:0] passed_q;  // younger requests taken ahead of the entry
+  logic head_valid_q;
+  logic [IdxW-1:0] head_idx_q;
+  line_req_t head_q;
+  logic [VerdictW-1:0] head_verdict_q;
 
-  // INPUT AND BYPASS
-  logic             empty;
-  logic             in_fire;
-  logic             bypass;
-  logic             write;
-  logic [IdxW-1:0]  free_idx;
+  // ARRIVAL REGISTER
+  // Every request is registered before anything decides on it, so the
+  // crossbar's port choice ends here. A registered request cannot be refused,
+  // so the ready keeps an entry free for it.
+  logic arrive_valid_q;
+  line_req_t arrive_q;
+  logic [VerdictW-1:0] arrive_verdict_q;
+  logic in_fire;
 
-  assign empty      = valid_q == '0;
-  assign in_ready_o = open_i && !(&valid_q);
-  assign in_fire    = in_valid_i && in_ready_o;
-  assign bypass     = in_fire && empty;
+  logic [CountW-1:0] held_count;  // entries and arrival register in use
+
+  assign held_count = CountW'(unsigned'($countones(valid_q))) + CountW'(arrive_valid_q);
+  assign in_ready_o = open_i && held_count < CountW'(Depth);
+  assign in_fire = in_valid_i && in_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arrive_valid_q <= 1'b0;
+    end else begin
+      arrive_valid_q <= in_fire;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_fire) begin
+      arrive_q         <= in_i;
+      arrive_verdict_q <= in_verdict_i;
+    end
+  end
+
+  // BYPASS
+  logic            empty;
+  logic            bypass;
+  logic            write;
+  logic [IdxW-1:0] free_idx;
+
+  assign empty         = valid_q == '0;
+  assign bypass        = arrive_valid_q && empty;
 
   assign out_valid_o   = head_valid_q || bypass;
-  assign out_o         = head_valid_q ? head_q : in_i;
-  assign out_verdict_o = head_valid_q ? head_verdict_q : in_verdict_i;
+  assign out_o         = head_valid_q ? head_q : arrive_q;
+  assign out_verdict_o = head_valid_q ? head_verdict_q : arrive_verdict_q;
 
   // A request that S0 takes in its own cycle is not written.
-  assign write = in_fire && !(bypass && out_take_i);
+  assign write         = arrive_valid_q && !(bypass && out_take_i);
 
   always_comb begin
     free_idx = '0;
@@ -85,6 +119,30 @@ module mxl_slice_inq #(
       if (!valid_q[slot]) begin
         free_idx = IdxW'(unsigned'(slot));
       end
+    end
+  end
+
+  // AGING
+  // An entry that younger requests have passed PassLimit times holds back
+  // every younger entry until it leaves. The passes of a leaving head are
+  // counted before the next head is chosen, so the choice in that cycle
+  // already respects them.
+  logic [Depth-1:0] is_head;
+  logic [Depth-1:0] ahead_of_head;  // entries the head passes when it leaves
+  logic [Depth-1:0] aged;
+  logic [Depth-1:0] aged_take;
+
+  always_comb begin
+    is_head       = '0;
+    ahead_of_head = '0;
+    if (head_valid_q) begin
+      is_head[head_idx_q] = 1'b1;
+      ahead_of_head       = age_q[head_idx_q] & valid_q;
+    end
+    for (int unsigned slot = 0; slot < Depth; slot++) begin
+      aged[slot] = valid_q[slot] && passed_q[slot] == PassW'(PassLimit);
+      aged_take[slot] = aged[slot] ||
+          (ahead_of_head[slot] && passed_q[slot] == PassW'(PassLimit - 1));
     end
   end
 
@@ -96,7 +154,6 @@ module mxl_slice_inq #(
   // checks every hold itself, so a wrong prediction only costs a cycle.
   // keep: the head stays waiting and a younger entry may stand in for it.
   // take: the head leaves, and its set is held in the next cycle.
-  logic [Depth-1:0] is_head;
   logic [Depth-1:0] retire;
   logic [Depth-1:0] cand_keep;
   logic [Depth-1:0] cand_take;
@@ -105,17 +162,14 @@ module mxl_slice_inq #(
   logic             head_busy;
 
   always_comb begin
-    is_head = '0;
-    if (head_valid_q) begin
-      is_head[head_idx_q] = 1'b1;
-    end
     retire    = out_take_i ? is_head : '0;
     head_busy = busy_next(set_of(head_q));
     for (int unsigned slot = 0; slot < Depth; slot++) begin
       logic ready;
       ready = valid_q[slot] && !is_head[slot] && !busy_next(set_of(req_q[slot]));
-      cand_keep[slot] = ready && !(|(order_q[slot] & valid_q));
+      cand_keep[slot] = ready && !(|(order_q[slot] & valid_q)) && !(|(age_q[slot] & aged));
       cand_take[slot] = ready && !(|(order_q[slot] & valid_q & ~is_head)) &&
+          !(|(age_q[slot] & aged_take & ~is_head)) &&
           !(head_valid_q && set_of(req_q[slot]) == set_of(head_q));
     end
     for (int unsigned slot = 0; slot < Depth; slot++) begin
@@ -171,13 +225,15 @@ module mxl_slice_inq #(
   // UPDATE
   logic [Depth-1:0] stay;  // valid after this cycle's retire
   logic [Depth-1:0] in_order;
+  logic             passing;
 
-  assign stay = valid_q & ~retire;
+  assign stay    = valid_q & ~retire;
+  assign passing = head_valid_q && out_take_i;
 
   always_comb begin
     for (int unsigned slot = 0; slot < Depth; slot++) begin
-      in_order[slot] = stay[slot] && (set_of(req_q[slot]) == set_of(in_i) ||
-                                      req_q[slot].port == in_i.port);
+      in_order[slot] = stay[slot] &&
+          (set_of(req_q[slot]) == set_of(arrive_q) || req_q[slot].port == arrive_q.port);
     end
   end
 
@@ -186,6 +242,7 @@ module mxl_slice_inq #(
       valid_q      <= '0;
       order_q      <= '0;
       age_q        <= '0;
+      passed_q     <= '0;
       head_valid_q <= 1'b0;
       head_idx_q   <= '0;
     end else begin
@@ -196,10 +253,16 @@ module mxl_slice_inq #(
       end else if (load_in) begin
         head_idx_q <= free_idx;
       end
+      for (int unsigned slot = 0; slot < Depth; slot++) begin
+        if (passing && ahead_of_head[slot] && !aged[slot]) begin
+          passed_q[slot] <= passed_q[slot] + 1'b1;
+        end
+      end
       if (write) begin
-        valid_q[free_idx] <= 1'b1;
-        order_q[free_idx] <= in_order;
-        age_q[free_idx]   <= stay;
+        valid_q[free_idx]  <= 1'b1;
+        order_q[free_idx]  <= in_order;
+        age_q[free_idx]    <= stay;
+        passed_q[free_idx] <= '0;
         for (int unsigned other = 0; other < Depth; other++) begin
           order_q[other][free_idx] <= 1'b0;
           age_q[other][free_idx]   <= 1'b0;
@@ -210,15 +273,15 @@ module mxl_slice_inq #(
 
   always_ff @(posedge clk_i) begin
     if (write) begin
-      req_q[free_idx]     <= in_i;
-      verdict_q[free_idx] <= in_verdict_i;
+      req_q[free_idx]     <= arrive_q;
+      verdict_q[free_idx] <= arrive_verdict_q;
     end
     if (load) begin
       head_q         <= req_q[load_idx];
       head_verdict_q <= verdict_q[load_idx];
     end else if (load_in) begin
-      head_q         <= in_i;
-      head_verdict_q <= in_verdict_i;
+      head_q         <= arrive_q;
+      head_verdict_q <= arrive_verdict_q;
     end
   end
 
@@ -234,6 +297,8 @@ module mxl_slice_inq #(
   assert property (out_take_i |-> out_valid_o);
   a_in_held :
   assert property (in_valid_i && !in_ready_o |=> in_valid_i && $stable(in_i));
+  a_write_room :
+  assert property (write |-> !(&valid_q));
   a_head_entry :
   assert property (head_valid_q |-> valid_q[head_idx_q] && req_q[head_idx_q] == head_q &&
                    verdict_q[head_idx_q] == head_verdict_q);
@@ -241,6 +306,9 @@ module mxl_slice_inq #(
   assert property (head_valid_q |-> !(|(order_q[head_idx_q] & valid_q)));
   a_bypass_empty :
   assert property (bypass |-> !head_valid_q);
+  a_head_not_behind_aged :
+  assert property (head_valid_q |-> !(|(ahead_of_head & aged)));
+
   // Some entry is offered within a bound while entries wait.
   localparam int unsigned HeadBound = 64;
   int unsigned headless_cycles;

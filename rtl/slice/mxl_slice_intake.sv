@@ -338,62 +338,41 @@ module mxl_slice_intake #(
   // The ready comes from registered state alone, so the crossbar's arbiter
   // never waits on the S0 choice. An exclusive write takes its verdict number
   // at the handshake, because its verdict returns a fixed time after the
-  // crossbar's tap and may arrive while the write still waits here. With one
-  // entry the queue is the skid, which S0 bypasses while it is empty.
-  logic                     head_valid;
-  line_req_t                head;
-  logic      [VerdictW-1:0] head_verdict;
-  logic                     head_take;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                     head_hold;  // read by the queue, not by the skid
-  /* verilator lint_on UNUSEDSIGNAL */
+  // crossbar's tap and may arrive while the write still waits here.
+  logic                               head_valid;
+  line_req_t                          head;
+  logic      [VerdictW-1:0]           head_verdict;
+  logic                               head_take;
+  logic                               head_hold;
 
-  if (InputDepth == 1) begin : g_skid
-    mxl_slice_skid #(
-        .line_req_t(line_req_t)
-    ) u_skid (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .open_i       (init_done && !verdict_full),
-        .in_valid_i   (req_valid_i),
-        .in_i         (req_i),
-        .in_verdict_i (verdict_next),
-        .in_ready_o   (req_ready_o),
-        .out_valid_o  (head_valid),
-        .out_o        (head),
-        .out_verdict_o(head_verdict),
-        .out_take_i   (head_take)
-    );
-  end else begin : g_queue
-    // Sets held in the next cycle: S1 to S3 move on to S2 to S4, and a
-    // maintenance pass in S4 moves on to S5.
-    logic [3:0]           busy_valid;
-    logic [3:0][SetW-1:0] busy_set;
+  // Sets held in the next cycle: S1 to S3 move on to S2 to S4, and a
+  // maintenance pass in S4 moves on to S5.
+  logic      [         3:0]           busy_valid;
+  logic      [         3:0][SetW-1:0] busy_set;
 
-    assign busy_valid = {s4_valid_q && s4_src_q == SrcMaint, s3_valid_q, s2_valid_q, s1_valid_q};
-    assign busy_set = {set_of(s4_line_q), set_of(s3_line_q), set_of(s2_line_q), set_of(s1_line_q)};
+  assign busy_valid = {s4_valid_q && s4_src_q == SrcMaint, s3_valid_q, s2_valid_q, s1_valid_q};
+  assign busy_set   = {set_of(s4_line_q), set_of(s3_line_q), set_of(s2_line_q), set_of(s1_line_q)};
 
-    mxl_slice_inq #(
-        .Cfg       (Cfg),
-        .line_req_t(line_req_t),
-        .Depth     (InputDepth)
-    ) u_inq (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .open_i       (init_done && !verdict_full),
-        .busy_valid_i (busy_valid),
-        .busy_set_i   (busy_set),
-        .head_hold_i  (head_hold),
-        .in_valid_i   (req_valid_i),
-        .in_i         (req_i),
-        .in_verdict_i (verdict_next),
-        .in_ready_o   (req_ready_o),
-        .out_valid_o  (head_valid),
-        .out_o        (head),
-        .out_verdict_o(head_verdict),
-        .out_take_i   (head_take)
-    );
-  end
+  mxl_slice_inq #(
+      .Cfg       (Cfg),
+      .line_req_t(line_req_t),
+      .Depth     (InputDepth)
+  ) u_inq (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .open_i       (init_done && !verdict_full),
+      .busy_valid_i (busy_valid),
+      .busy_set_i   (busy_set),
+      .head_hold_i  (head_hold),
+      .in_valid_i   (req_valid_i),
+      .in_i         (req_i),
+      .in_verdict_i (verdict_next),
+      .in_ready_o   (req_ready_o),
+      .out_valid_o  (head_valid),
+      .out_o        (head),
+      .out_verdict_o(head_verdict),
+      .out_take_i   (head_take)
+  );
 
   assign verdict_admit = req_valid_i && req_ready_o && req_i.op == ReqWrite && req_i.excl;
 

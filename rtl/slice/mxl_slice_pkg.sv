@@ -17,13 +17,11 @@ package mxl_slice_pkg;
   // group in the layout build.
   localparam int unsigned QueryGroups = (MxlCfg.NumSets < 64) ? MxlCfg.NumSets : 64;
   localparam int unsigned QueryGroupW = $clog2(QueryGroups);
-  // Requests taken from the crossbar before S0. With more than one source
-  // port the input queue lets requests of a free set pass a request held by
-  // the same-set interlock. Its depth is bounded by the write-data lines per
-  // port (see mxl_slice) and is one with a single port, where order per port
-  // leaves nothing to pass.
-  localparam int unsigned InputRoom = MxlCfg.WdataPortLines - MxlCfg.XbarReqDepth - 5;
-  localparam int unsigned InputDepth = (MxlCfg.NumPorts < 2) ? 1 : (InputRoom > 8) ? 8 : InputRoom;
+  // Requests taken from the crossbar before S0, in the input queue and its
+  // arrival register. The depth is bounded by the write-data lines per port
+  // (see mxl_slice).
+  localparam int unsigned InputRoom = MxlCfg.WdataPortLines - MxlCfg.XbarReqDepth - 4;
+  localparam int unsigned InputDepth = (InputRoom > 8) ? 8 : InputRoom;
   localparam int unsigned OpIdW = 4;
   localparam int unsigned DsAddrW = WayW + SetW;
   localparam int unsigned CreditW = $clog2(MxlCfg.XbarRspDepth + 1);

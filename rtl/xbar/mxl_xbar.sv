@@ -90,12 +90,11 @@ module mxl_xbar #(
   end
 
   // SLICE INPUTS
-  // Each slice input holds a two-flit queue per source port. Requests leave
-  // through an output register, so the port choice is not on the slice's
-  // input path, and a request that finds its queue empty is offered as it
-  // arrives, so the register costs no cycle. Write data is offered straight
-  // from the queue heads, and a grant that the slice has not taken is held,
-  // so the offer stays stable.
+  // Each slice input holds a two-flit queue per source port. Requests and
+  // write data are offered straight from the port choice, and a grant that
+  // the slice has not taken is held, so the offer stays stable. A request
+  // that finds its queue empty is offered as it arrives. The slice registers
+  // a request before it decides on it, so the port choice ends there.
   port_vec_t req_push     [NumSlices];
   port_vec_t req_pop      [NumSlices];
   port_vec_t req_room     [NumSlices];
@@ -115,9 +114,11 @@ module mxl_xbar #(
     logic                     req_grant_valid;
     logic                     req_accept;
     logic                     req_out_ready;
+    port_vec_t                req_candidates;
     port_vec_t                req_grant;
-    logic                     req_out_valid_q;
-    line_req_t                req_out_q;
+    logic                     req_held_q;
+    port_vec_t                req_held_grant_q;
+    line_req_t                req_out;
     port_vec_t                wdata_head_valid;
     wdata_t                   wdata_head         [NumPorts];
     port_vec_t                wdata_candidates;
@@ -185,9 +186,10 @@ module mxl_xbar #(
       assign req_enqueue[p]     = req_push[s][p] && (req_head_valid[p] || !req_pop[s][p]);
     end
 
-    // Request arbitration into the output register
-    assign req_out_ready = !req_out_valid_q || slice_req_ready_i[s];
+    // Request arbitration
+    assign req_out_ready = slice_req_ready_i[s];
     assign req_accept = req_grant_valid && req_out_ready;
+    assign req_candidates = req_held_q ? req_held_grant_q : req_offer_valid;
 
     mxl_rr_arb #(
         .N       (NumPorts),
@@ -195,7 +197,7 @@ module mxl_xbar #(
     ) u_req_arb (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
-        .req_i        (req_offer_valid),
+        .req_i        (req_candidates),
         .age_limit_i  (age_limit),
         .ack_i        (req_accept),
         .grant_o      (req_grant),
@@ -203,25 +205,23 @@ module mxl_xbar #(
         .grant_valid_o(req_grant_valid)
     );
 
+    assign req_out              = req_offer[req_grant_idx];
+    assign slice_req_valid_o[s] = req_grant_valid;
+    assign slice_req_o[s]       = req_out;
+
+    // Request grant the slice has not taken yet
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        req_out_valid_q <= 1'b0;
-      end else if (req_out_ready) begin
-        req_out_valid_q <= req_grant_valid;
+        req_held_q       <= 1'b0;
+        req_held_grant_q <= '0;
+      end else begin
+        req_held_q       <= req_grant_valid && !req_out_ready;
+        req_held_grant_q <= req_grant;
       end
     end
-
-    always_ff @(posedge clk_i) begin
-      if (req_accept) begin
-        req_out_q <= req_offer[req_grant_idx];
-      end
-    end
-
-    assign slice_req_valid_o[s] = req_out_valid_q;
-    assign slice_req_o[s]       = req_out_q;
 
     // Write-data arbitration
-    assign wdata_candidates     = wdata_held_q ? wdata_held_grant_q : wdata_head_valid;
+    assign wdata_candidates = wdata_held_q ? wdata_held_grant_q : wdata_head_valid;
 
     mxl_rr_arb #(
         .N       (NumPorts),
@@ -451,7 +451,7 @@ module mxl_xbar #(
     a_slice_req_held :
     assert property (slice_req_valid_o[s] && !slice_req_ready_i[s] |=>
                      slice_req_valid_o[s] && $stable(
-        g_slice_in[s].req_out_q
+        g_slice_in[s].req_out
     ));
     a_slice_wdata_held :
     assert property (slice_wdata_valid_o[s] && !slice_wdata_ready_i[s] |=>

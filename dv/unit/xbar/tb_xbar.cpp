@@ -20,8 +20,9 @@ constexpr int kOpWrite = 1;
 
 // Cycles from the ingress output register to the slice input, and from the
 // slice response to the port output, as the latency budget places them. A
-// response that finds its port-end queue empty bypasses it.
-constexpr uint64_t kReqLatency = 2;
+// request or response that finds its queue empty bypasses it, and the slice
+// registers the request on arrival.
+constexpr uint64_t kReqLatency = 1;
 constexpr uint64_t kRspLatency = 1;
 
 // A pair with two credits and a five-cycle credit round trip carries two
