@@ -117,6 +117,11 @@ module mxl_slice_tb
     // VERDICT TABLE
     output logic verdict_full_o,
 
+    // NEW REQUESTS TAKEN BY S0
+    output logic             s0_new_o,
+    output logic [PortW-1:0] s0_new_port_o,
+    output logic [LineW-1:0] s0_new_line_o,
+
     // DATA STORE ACTIVITY
     output logic ds_read_write_o,  // one half read while the other is written
     output logic ds_paired_o,      // two accesses issued in one cycle
@@ -286,6 +291,10 @@ module mxl_slice_tb
   end
 
   assign verdict_full_o = u_slice.u_pipe.u_intake.u_verdicts.full_o;
+
+  assign s0_new_o       = u_slice.u_pipe.u_intake.head_take;
+  assign s0_new_port_o  = u_slice.u_pipe.u_intake.head.port;
+  assign s0_new_line_o  = u_slice.u_pipe.u_intake.head.line;
 
   // DATA STORE ACTIVITY
   logic [1:0] ds_req;

@@ -149,6 +149,7 @@ void Bench::mid_reset(int cycles) {
   presented.reset();
   flit_presented = false;
   tracked.clear();
+  before_s0.clear();
   mem_txns.clear();
   pull_queue.clear();
   beat_queue.clear();
@@ -615,6 +616,9 @@ void Bench::sample() {
     presented.reset();
   }
 
+  // A request accepted in this cycle is younger than every waiting one
+  if (top->s0_new_o) on_s0_take();
+
   if (top->wdata_valid_i && top->wdata_ready_o) {
     flit.req->flits_left--;
     flit_presented = false;
@@ -886,6 +890,7 @@ void Bench::accept_request(const ReqPtr& req) {
   req->accepted = true;
   req->accept_cycle = cycle;
   accepted[req->op]++;
+  before_s0.push_back(req);
   LineState& entry = state(req->line);
   if (req->op == OpPrefetch) return;
 
@@ -929,6 +934,30 @@ void Bench::accept_request(const ReqPtr& req) {
   entry.pending.push_back(req);
   tracked[track_key(req->port, req->op == OpWrite, req->tag)] = req;
   max_outstanding = std::max(max_outstanding, static_cast<int>(tracked.size()));
+}
+
+// INPUT QUEUE ORDER
+// S0 takes the oldest waiting request of a port, and every older request of
+// other ports that it leaves behind has been passed once more.
+void Bench::on_s0_take() {
+  int port = top->s0_new_port_o;
+  auto taken = std::find_if(before_s0.begin(), before_s0.end(),
+                            [&](const ReqPtr& req) { return req->port == port; });
+  if (taken == before_s0.end() || (*taken)->line != top->s0_new_line_o) {
+    fail("S0 took a request of port " + std::to_string(port) + " for line " + hex(top->s0_new_line_o) +
+         " that is not that port's oldest waiting request");
+    return;
+  }
+  if (trace) std::printf("%llu s0 takes %s\n", static_cast<unsigned long long>(cycle), describe(**taken).c_str());
+  for (auto older = before_s0.begin(); older != taken; ++older) {
+    (*older)->passed++;
+    max_passed = std::max(max_passed, (*older)->passed);
+    if ((*older)->passed == kPassLimit + 1) {
+      fail("request " + describe(**older) + " was passed by more than " + std::to_string(kPassLimit) +
+           " younger requests before S0");
+    }
+  }
+  before_s0.erase(taken);
 }
 
 // RESPONSES

@@ -28,6 +28,7 @@ constexpr int kPartBits = 4;
 constexpr int kLineBits = 34;
 constexpr int kEccBits = 10;
 constexpr int kPoison = 8;  // poison-table entries per slice
+constexpr int kPassLimit = 4;  // younger requests that may pass one request at the slice input
 #ifdef MXL_LAYOUT
 constexpr int kPorts = 1;
 constexpr int kSets = 64;
@@ -98,6 +99,7 @@ struct Request {
 
   bool accepted = false;
   uint64_t accept_cycle = 0;
+  int passed = 0;  // requests accepted after this one that S0 took first
   Line expect{};
   int version = -1;
   std::vector<int> halves;
@@ -272,6 +274,7 @@ class Bench {
   int max_wbb_unwritten = 0;
   int max_wbb_in_flight = 0;
   uint64_t verdict_full_cycles = 0;  // cycles with every verdict number in use
+  int max_passed = 0;                // most requests that passed one request before S0
   int max_outstanding = 0;
   uint64_t ds_read_write = 0;  // cycles in which the data store reads one half and writes the other
   uint64_t ds_paired = 0;      // cycles in which the scheduler issues a read and a write
@@ -361,6 +364,7 @@ class Bench {
   std::vector<bool> tag_busy[kPorts][2];
   int tags_used[kPorts][2] = {};
   std::unordered_map<int, ReqPtr> tracked;  // (port, kind, tag)
+  std::deque<ReqPtr> before_s0;             // accepted and not yet taken by S0, oldest first
 
   std::unordered_map<uint64_t, Line> memory;
   std::unordered_map<int, MemTxn> mem_txns;  // (src, idx)
@@ -389,6 +393,7 @@ class Bench {
   void drive();
   void sample();
   void accept_request(const ReqPtr& req);
+  void on_s0_take();
   void on_response();
   void complete(const ReqPtr& req);
   void on_mem_request();

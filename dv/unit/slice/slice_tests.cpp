@@ -2607,6 +2607,37 @@ void write_after_read_same_half(Bench& bench) {
   }
 }
 
+// INPUT QUEUE AGING
+// Twelve read misses of one set, each with a write merged into it, finish
+// with a tag pass each. The passes come one every five cycles and hold the
+// set with a free cycle or two between them. A read of that set arrives
+// while they run, and hits of other sets from two other ports stream in
+// behind it. No more than kPassLimit of them may reach S0 ahead of it.
+void input_queue_aging(Bench& bench) {
+  const int latency = 200;
+  const int set = 400;
+  std::vector<uint64_t> others;
+  for (int index = 0; index < 48; index++) others.push_back(bench.make_line(500 + index, 0x21));
+  fill_clean(bench, others);
+
+  fixed_memory(bench, latency, 20);
+  auto misses = set_lines(bench, set, 12, 0x40);
+  for (uint64_t line : misses) bench.issue(bench.read(line, 0));
+  for (uint64_t line : misses) bench.issue(bench.write(line, 0, full_mask()));
+  bench.run_until([&] { return bench.state(misses[0]).last_fill_cycle != 0; }, 2000, "the first fill");
+  bench.run(8);
+
+  ReqPtr held = bench.read(bench.make_line(set, 0x80), 1);
+  bench.issue(held);
+  for (size_t index = 0; index < others.size(); index++) {
+    bench.issue(bench.read(others[index], 2 + static_cast<int>(index % 2)));
+  }
+  bench.drain();
+  std::printf("input_queue_aging: the read of the held set was passed %d times, at most %d for any request\n",
+              held->passed, bench.max_passed);
+  if (held->passed == 0) bench.fail("the read of the held set was never passed, so the case did not arise");
+}
+
 struct TestCase {
   const char* name;
   void (*body)(Bench&);
@@ -2671,6 +2702,7 @@ const TestCase kTests[] = {
     {"write_whole_beside_victim", write_whole_beside_victim, false},
     {"write_after_read_same_half", write_after_read_same_half, false},
     {"write_beats_alternate_ready", write_beats_alternate_ready, false},
+    {"input_queue_aging", input_queue_aging, false},
 };
 
 const char* plus_arg(int argc, char** argv, const char* prefix) {

@@ -19,7 +19,8 @@ SLICE_TESTS := basic_read_write random_mixed random_hash_plain random_backpressu
                scrub_single_bit scrub_double_bit \
                scrub_races_writes scrub_rate quota_after_tag_parity prefetch_drops error_log_two_uncorrectable error_log_two_bad_tags \
                read_beside_write_mixed write_after_read_same_half partial_write_beside_read_mixed \
-               write_whole_beside_victim exclusive_verdicts_table_full write_beats_alternate_ready
+               write_whole_beside_victim exclusive_verdicts_table_full write_beats_alternate_ready \
+               input_queue_aging
 
 # The layout build (64 sets, one port) runs one random and two directed tests
 SLICE_LAYOUT_DIR   := $(BUILD)/unit/slice_layout
