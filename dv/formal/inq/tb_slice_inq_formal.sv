@@ -7,7 +7,9 @@ module tb_slice_inq_formal;
   localparam int unsigned VerdictW = mxl_slice_pkg::VerdictW;
   localparam int unsigned TakeWait = 1;
   localparam int unsigned BusyRun = 2;
-  localparam int unsigned QuietRun = 2;
+  localparam int unsigned PassLimit = 4;
+  localparam int unsigned TakeBound = 8;
+  localparam int unsigned Depth = 3;
   localparam int unsigned Cycles = 200_000;
   localparam int unsigned ResetEvery = 300;  // each reset frees both marks again
 
@@ -17,6 +19,7 @@ module tb_slice_inq_formal;
   logic [         3:0]           busy_valid;
   logic [         3:0][SetW-1:0] busy_set;
   logic                          head_hold;
+  logic [    SetW-1:0]           hold_set;
   logic                          in_valid;
   logic [         1:0]           in_mark;
   logic [   LineW-1:0]           in_line;
@@ -25,11 +28,14 @@ module tb_slice_inq_formal;
   logic                          out_take;
 
   mxl_slice_inq_formal #(
-      .NumSets (NumSets),
-      .Fair    (1'b1),
-      .TakeWait(TakeWait),
-      .BusyRun (BusyRun),
-      .QuietRun(QuietRun)
+      .Depth     (Depth),
+      .PassLimit (PassLimit),
+      .NumSets   (NumSets),
+      .Fair      (1'b1),
+      .TakeWait  (TakeWait),
+      .BusyRun   (BusyRun),
+      .TakeBound (TakeBound),
+      .LeaveBound((Depth + PassLimit) * TakeBound + 1)
   ) u_formal (
       .clk_i       (clk),
       .rst_ni      (rst_n),
@@ -37,6 +43,7 @@ module tb_slice_inq_formal;
       .busy_valid_i(busy_valid),
       .busy_set_i  (busy_set),
       .head_hold_i (head_hold),
+      .hold_set_i  (hold_set),
       .in_valid_i  (in_valid),
       .in_mark_i   (in_mark),
       .in_line_i   (in_line),
@@ -55,8 +62,7 @@ module tb_slice_inq_formal;
   // assumptions, so that they run here as checks of this driver.
   int unsigned cycle;
   int unsigned taken;
-  int unsigned noisy_run;
-  int unsigned quiet_run;
+  int unsigned stage;
 
   initial begin
     rst_n      = 1'b0;
@@ -64,6 +70,7 @@ module tb_slice_inq_formal;
     busy_valid = '0;
     busy_set   = '0;
     head_hold  = 1'b0;
+    hold_set   = '0;
     in_valid   = 1'b0;
     in_mark    = '0;
     in_line    = '0;
@@ -71,30 +78,27 @@ module tb_slice_inq_formal;
     in_verdict = '0;
     out_take   = 1'b0;
     taken      = 0;
-    noisy_run  = 0;
-    quiet_run  = QuietRun;
     for (cycle = 0; cycle < Cycles; cycle++) begin
       @(posedge clk);
       #1;
       if (out_take) taken++;
-      rst_n = (cycle % ResetEvery) != 0;
-      open  = ($urandom % 8) != 0;
+      rst_n      = (cycle % ResetEvery) != 0;
+      open       = ($urandom % 8) != 0;
 
       // Busy sets and holds
-      if ((noisy_run > 0 && noisy_run < BusyRun && ($urandom % 2) == 0) ||
-          (noisy_run == 0 && quiet_run >= QuietRun && ($urandom % 3) == 0)) begin
-        busy_valid = 4'($urandom);
-        head_hold  = ($urandom % 4) == 0;
-        if (busy_valid == '0) head_hold = 1'b1;
-        busy_set = 8'($urandom);
-        noisy_run++;
-        quiet_run = 0;
-      end else begin
-        busy_valid = '0;
-        head_hold  = 1'b0;
-        noisy_run  = 0;
-        quiet_run++;
+      // A set or the head is held again as soon as its last run allows it.
+      busy_valid = '0;
+      busy_set   = '0;
+      stage      = 0;
+      for (int set = 0; set < NumSets; set++) begin
+        if (stage < 4 && u_formal.g_fair.held_run_q[set] < BusyRun && ($urandom % 3) != 0) begin
+          busy_valid[stage] = 1'b1;
+          busy_set[stage]   = SetW'(set);
+          stage++;
+        end
       end
+      hold_set  = SetW'($urandom);
+      head_hold = u_formal.g_fair.held_run_q[hold_set] < BusyRun && ($urandom % 4) == 0;
 
       // Requests
       if (!(u_formal.stall_q && rst_n)) begin
