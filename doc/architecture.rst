@@ -201,21 +201,20 @@ Each network is built from two-flit queues with credits. At each slice
 input the request and write-data networks have one queue per source port,
 and at each port end the response network has one queue per slice. A flit is
 held in one place per stage: the sender's output register, the midpoint
-register, then its queue. A request then also passes the slice input's
-output register. The request and response networks have their
+register, then its queue. The request and response networks have their
 register stage at the midpoint because a slice can be about 2 mm from a
 port. Credits come back through a register at the receiving end and one at
 the midpoint.
 
 Each slice input picks one port per cycle by round-robin, and a head that has
-waited past the aging limit wins first. The winning request is loaded into
-the slice input's output register whenever that register is empty or the
-slice takes its request in the same cycle, and its credit goes back from
-there. A request that arrives at an empty queue is offered in the same cycle
-and bypasses the queue. The port choice therefore ends at a register, the
-slice's request input starts from one, and the request takes no more cycles
-than through the queue alone. Write data goes to the slice straight from its queue
-head, and a grant the slice has not taken is held so that the offer stays
+waited past the aging limit wins first. The winning request goes to the
+slice straight from the port choice, and its credit goes back when the slice
+takes it. A request that arrives at an empty queue is offered in the same
+cycle and bypasses the queue. The slice takes every request into its
+arrival register before it decides on it, so the port choice ends at a
+register and the request takes no more cycles than through the queue alone.
+Write data also goes to the slice straight from its queue head. A request or
+write-data grant that the slice has not taken is held so that the offer stays
 stable. Each port end picks one slice
 per cycle the same way. A response that arrives at an empty port-end queue is
 offered to the arbiter in the same cycle and enters the queue only if it
@@ -341,14 +340,19 @@ it would with a direct offer and take, and a completion behind another
 waits two cycles between them.
 
 New requests enter through an input queue at the slice input. Its ready is
-asserted while it has a free entry, the arrays are initialized and the
-verdict table has a free number, which are all registered state, so the
-crossbar never waits on the S0 choice. While the queue is empty S0 takes the
-request straight from the crossbar, and an idle request loses no cycle. The
-request then reaches registers only: the tag and NRU commands, the S1
-registers and, through the CAMs of the poison table and the replay queue,
-the S1 stage. The miss side's search and every take of S0 leave from
-registers.
+asserted while the queue and its arrival register together hold fewer
+requests than the queue has entries, the arrays are initialized and the
+verdict table has a free number. These are all registered state, so the
+crossbar never waits on the S0 choice. Every request is first taken into the
+arrival register, and nothing decides on it before that, so the crossbar's
+port choice ends at a register of the slice. While the queue is empty S0
+takes the request straight from the arrival register, and an idle request
+loses no cycle. A request in the arrival register that S0 does not take goes
+into a free entry in the next cycle. The ready keeps that entry free,
+because the arrival register cannot refuse its request. The request then
+reaches registers only: the tag and NRU commands, the S1 registers and,
+through the CAMs of the poison table and the replay queue, the S1 stage. The
+miss side's search and every take of S0 leave from registers.
 
 The queue offers S0 one request from a head register. Requests of one port
 keep their order, because a port's write data is consumed in order, and
@@ -366,15 +370,39 @@ Without this, the requests of several ports to one set (streams whose
 addresses differ only above the set bits) would wait one behind the other at
 five cycles each while the sets behind them stood free.
 
-The full build has eight entries. The write-data lines of a port bound the
+The queue ages its entries, so that a head whose set is held again and again
+is not passed without end. Each entry counts the younger requests that S0
+takes while it waits. Once an entry has been passed four times, no entry
+younger than it may become the head until it has left. The count of a
+leaving head is applied before the next head is chosen in the same cycle, so
+no request is ever passed more than four times. Older entries still go
+ahead of an aged entry, so it waits at most for the entries that were
+already older than it and for four younger ones.
+
+``make formal-slice_inq`` proves the bound in two parts, with three entries
+and two sets. The first part needs no assumption on the environment. While a
+request waits, S0 takes at most ``Depth - 1 + 4`` other requests, the older
+ones that were already in the queue and the four younger ones that may pass
+it. The second part assumes that no set is held for more than two cycles in
+a row and that S0 takes a free head in the cycle it is offered. The holds of
+one set may come back after a single free cycle, and other sets may be held
+in the meantime. Some request then leaves within every eight cycles while
+any waits. Together, every request leaves within ``(Depth + 4) * 8 + 1``
+cycles of its handshake, 57 cycles at three entries. That sum is not proved
+as one property, and ``make formal-sim-slice_inq`` checks it in simulation
+of the proof harness.
+
+The full build has eight entries, and the layout build, with one source port,
+has two, which it uses in order. The write-data lines of a port bound the
 depth, because a port's data can reach the slice ahead of every write request
-still between the ingress and S0. With one source port (the layout build)
-there is nothing to pass, and the queue is a one-entry skid. An exclusive
-write takes its verdict number at the handshake, because its verdict returns
-three cycles after the crossbar's tap and can arrive while the write still
-waits in the queue. Numbers are handed out in order, like the verdicts, but
-are used out of order, so the queue takes no request while the next number
-is still held by its exclusive write, even if other numbers are free.
+still between the ingress and S0. The arrival register counts against the
+depth, so two entries are the fewest that take a request in every cycle. An
+exclusive write takes its verdict number at the handshake, because its
+verdict returns three cycles after the crossbar's tap and can arrive while
+the write still waits in the queue. Numbers are handed out in order, like
+the verdicts, but are used out of order, so the queue takes no request while
+the next number is still held by its exclusive write, even if other numbers
+are free.
 
 Pipeline blocks
 ~~~~~~~~~~~~~~~
@@ -426,8 +454,8 @@ Write flits wait in the write-data buffer until their request is decided.
 The buffer gives every source port its own ``WdataPortLines`` line slots
 (16). That covers every write request of the port that can still be between
 the ingress and S0: the ingress's two-entry request queue and output skid,
-the crossbar's request credits and output register, and the slice's input
-queue of eight, 14 in all. An elaboration check holds the count within the
+the crossbar's request credits, and the slice's input queue of eight with its
+arrival register, 13 in all. An elaboration check holds the count within the
 slots. The pipeline reads each port's line-ready flag from a register, so S0
 takes a port's complete lines at most every third cycle, while the flits of
 a line take two. A flit that finds no free slot of its port is refused, and it can only
@@ -1219,7 +1247,7 @@ The target is 16 cycles from AR handshake to first R beat.
      - Request midpoint register (``req_mid_valid_q``)
    * - 2
      - Slice-input queue bypass, port choice
-     - Slice input's output register (``req_out_valid_q``)
+     - Input queue's arrival register (``arrive_valid_q``)
    * - 3
      - Input queue bypass, S0 source choice
      - S1 registers (``s1_valid_q``) and the tag and NRU commands

@@ -2511,6 +2511,11 @@ resource, or says that the order is free.
        there every piece of that line takes effect in that order. Responses
        to one port leave the slice in that order, and responses to
        different ports may leave it in any order.
+   * - Pieces of different sets at one slice
+     - The order in which the slice's pipeline takes them is free, within
+       two limits. Pieces of one port, and pieces of one set, are taken in
+       the order in which they reached the slice. A piece is taken after at
+       most four pieces that reached the slice after it.
    * - Same line from one port, read and write channels
      - Not ordered. The read returns the line as it was either before or
        after the write piece, never a mix within one piece.
