@@ -57,13 +57,16 @@ double fitting_hit_rate(Env &env, int part, int insert, bool stream, uint64_t ba
   return 100.0 * (1.0 - double(misses) / lines);
 }
 
+// The fitting class alone is a reference figure with no check of its own,
+// so it runs only with +full_sweep.
 void duel(Env &env, const char *name) {
-  double alone = fitting_hit_rate(env, 1, 0, false, 0x100000000ULL);
+  if (env.top_plusarg("full_sweep", 0) != 0)
+    Log::info("%s: fitting class hit rate alone %.1f%%", name, fitting_hit_rate(env, 1, 0, false, 0x100000000ULL));
   double duel = fitting_hit_rate(env, 2, 0, true, 0x140000000ULL);
   double normal = fitting_hit_rate(env, 3, 1, true, 0x180000000ULL);
-  Log::info("%s: fitting class hit rate alone %.1f%%, with a stream under dueling %.1f%%, "
-            "with a stream under normal insertion %.1f%%",
-            name, alone, duel, normal);
+  Log::info("%s: fitting class hit rate with a stream under dueling %.1f%%, with a stream under normal insertion "
+            "%.1f%%",
+            name, duel, normal);
   if (duel < normal + kDuelMargin) {
     Log::error("%s: dueling keeps the fitting class at %.1f%%, less than %.0f points above normal insertion (%.1f%%)",
                name, duel, kDuelMargin, normal);

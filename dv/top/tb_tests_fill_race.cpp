@@ -13,6 +13,8 @@ constexpr uint32_t kPfOff = 112u << 8;   // prefetcher off, reset distance kept
 constexpr uint64_t kHold = 48;           // cycles from the fill's AR to its first R beat
 constexpr int kEarliest = -40;           // write offers relative to the first R beat
 constexpr int kLatest = 40;
+constexpr int kWindowEarliest = -28;     // offers without +full_sweep
+constexpr int kWindowLatest = 16;
 constexpr int kDataBits = 266;
 constexpr int kWritePart = 5;            // partitions whose counters classify each write
 constexpr int kRacingPart = 7;
@@ -293,12 +295,18 @@ void run_race(Env &env, Sweep &sweep, const Race &race) {
   sweep.trials++;
 }
 
-// Every offset from kEarliest to kLatest for each beat gap, with the shape
-// chosen per offset
+// Every offset of the window for each beat gap, with the shape chosen per
+// offset. A single write whose last W beat is accepted 14 or more cycles
+// before the first beat always merges, and one of a pair can hit from 23
+// cycles before. Offers outside the window repeat the outcome of its ends,
+// so they run only with +full_sweep.
 void sweep_offsets(Env &env, Sweep &sweep, const std::vector<int> &gaps, const std::vector<Shape> &shapes,
                    const std::function<void(Race &)> &adjust) {
+  const bool full = env.top_plusarg("full_sweep", 0) != 0;
+  const int earliest = full ? kEarliest : kWindowEarliest;
+  const int latest = full ? kLatest : kWindowLatest;
   for (int gap : gaps) {
-    for (int offset = kEarliest; offset <= kLatest; offset++) {
+    for (int offset = earliest; offset <= latest; offset++) {
       for (Shape shape : shapes) {
         Race race;
         race.offset = offset;
@@ -321,7 +329,8 @@ void sweep_offsets(Env &env, Sweep &sweep, const std::vector<int> &gaps, const s
 
 // WRITES RACING A FILL
 // A read miss of line L has its two R beats placed by the test, and writes
-// to L are offered at every cycle from 40 before to 40 after the first beat.
+// to L are offered at every cycle from 28 before to 16 after the first beat
+// (40 before to 40 after with +full_sweep).
 // A write that reaches the slice before the first beat merges into the fill
 // and one after it waits for the install and hits. Either way its bytes must
 // be in every later read, and the line is fetched once and not written.
