@@ -126,23 +126,58 @@ PROOF_LIMIT = 1800
 TIMEOUT_MARK = "wall-clock time-out"
 
 
-def make(work, target, log, limit, extra=(), build="build"):
+MAKE_ERROR = re.compile(r"^make.*: \*\*\* \[", re.M)
+
+
+def stop_benches(work):
+    """Ends every bench process started from the copy's build folder."""
+    prefix = os.path.join(work, "build") + os.sep
+    for name in os.listdir("/proc"):
+        if not name.isdigit():
+            continue
+        try:
+            if os.readlink(f"/proc/{name}/exe").startswith(prefix):
+                os.kill(int(name), 15)
+        except OSError:
+            pass
+
+
+def make(work, target, log, limit, extra=(), build="build", stop_early=False):
     """Runs one make target in a mutant copy, its output appended to the row's log."""
     env = dict(os.environ, FAIL_FAST="1")
-    # Every seed runs on the plain build of its bench, whose objects the copy
-    # shares, so the copy never builds the coverage bench of the top.
-    command = ["make", "--no-print-directory", "--no-keep-going", *extra, target, "BUILD=" + build,
-               "COV_SEEDS="]
+    # The copy builds the benches that the checkout's CI runs use, so it
+    # shares their cached objects.
+    command = ["make", "--no-print-directory", "--no-keep-going", *extra, target, "BUILD=" + build]
     with open(log, "a") as handle:
         handle.write("$ " + " ".join(command) + "\n")
         handle.flush()
-        try:
-            result = subprocess.run(command, cwd=work, env=env, stdout=handle,
-                                    stderr=subprocess.STDOUT, timeout=limit)
-        except subprocess.TimeoutExpired:
-            handle.write(f"{TIMEOUT_MARK}: make {target} ran past {limit} s\n")
-            return None
-    return result.returncode
+        start = os.path.getsize(log)
+        process = subprocess.Popen(command, cwd=work, env=env, stdout=handle, stderr=subprocess.STDOUT)
+        waited = 0
+        stopped = False
+        while process.poll() is None:
+            if waited >= limit:
+                stop_benches(work)
+                process.kill()
+                process.wait()
+                handle.write(f"{TIMEOUT_MARK}: make {target} ran past {limit} s\n")
+                return None
+            try:
+                process.wait(timeout=2)
+            except subprocess.TimeoutExpired:
+                waited += 2
+
+            # Make lets the runs in flight finish after a failure, so they
+            # are ended here, because the first failing check decides the row.
+            if stop_early and not stopped:
+                with open(log, "rb") as reader:
+                    reader.seek(start)
+                    if MAKE_ERROR.search(reader.read().decode(errors="replace")):
+                        stopped = True
+                        stop_benches(work)
+        if stopped:
+            handle.write("mutants: the runs still in flight were ended after the first failing check\n")
+    return process.returncode
 
 
 def apply(row, target):
@@ -184,7 +219,7 @@ def run_one(row, build):
     # Seeds run on the caller's job server, and no new one starts after the
     # first failure. Recipes are not echoed, so the time-out mark in the log
     # comes from a run alone.
-    status = make(work, f"test-{test}", log, RUN_LIMIT, extra=("--silent", "--output-sync=target"))
+    status = make(work, f"test-{test}", log, RUN_LIMIT, extra=("--silent", "--output-sync=target"), stop_early=True)
     proofs = read_proofs()
     if status == 0 and ident in proofs:
         # The proof target makes its own mutant copy from the product RTL, so
