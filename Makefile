@@ -5,7 +5,8 @@ VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys
 JOBS      ?= 2
-SEEDS     ?= 1 2 3
+SEEDS     ?= 1
+REGRESS_SEEDS ?= 2 3
 
 export BUILD VERILATOR JOBS
 
@@ -60,8 +61,10 @@ endef
 
 UNIT_TESTS :=
 TOP_TESTS  :=
+# Unit runs on fixed seeds and configurations of their own, which make regress leaves out
+UNIT_FIXED :=
 
-.PHONY: all ci lint lint-verilator lint-slang test elab clean
+.PHONY: all ci lint lint-verilator lint-slang test elab regress clean
 all: lint test elab
 
 include $(sort $(wildcard dv/unit/*/unit.mk))
@@ -74,10 +77,10 @@ include $(wildcard dv/netlist/netlist.mk)
 include $(wildcard dv/coverage/coverage.mk)
 
 # The CI command. Every check runs under the caller's job server, with the
-# two top builds and the slice bench first because the longest runs wait on
-# them. The proofs and the mutant rows follow, then the long top-level runs.
+# top bench and the slice bench first because the longest runs wait on them.
+# The long top-level runs follow, then the proofs and the mutant rows.
 # Coverage is merged from the runs of make test, so it adds only its report.
-ci: $(TOP_BIN) $(TOP_COV_BIN) $(SLICE_BIN) lint-verilator-full elab-full formal mutants-check mutants $(TOP_LONG) \
+ci: $(TOP_COV_BIN) $(SLICE_BIN) lint-verilator-full elab-full $(TOP_LONG) formal mutants-check mutants \
     test coverage lint elab
 
 # LINT
@@ -97,6 +100,17 @@ lint-slang-full lint-slang-layout: lint-slang-%:
 
 # TESTS
 test: $(addprefix test-,$(UNIT_TESTS)) $(addprefix test-,$(TOP_TESTS))
+
+# REGRESSION
+# Outside CI. Every test runs on the seeds that CI leaves out, with the top
+# bench's plain build, and the sweeps that CI cuts to a window run over their
+# full range on seed 1 as well.
+REGRESS_GOALS := $(addprefix test-,$(filter-out $(UNIT_FIXED),$(UNIT_TESTS)) $(TOP_TESTS))
+
+regress:
+	$(MAKE) --no-print-directory $(REGRESS_GOALS) $(TOP_REGRESS) \
+	  SEEDS="$(REGRESS_SEEDS)" TOP_MEASURE_SEEDS="$(REGRESS_SEEDS)" COV_SEEDS= \
+	  TOP_PLUSARGS="$(strip $(TOP_PLUSARGS) $(TOP_FULL_SWEEP))"
 
 # ELABORATION
 .PHONY: elab-full elab-layout

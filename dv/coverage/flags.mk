@@ -8,7 +8,7 @@
 # because gcc at -O1 spent more than 45 minutes on each of the two functions
 # that register the top bench's points.
 COV_FLAGS := --coverage-line --coverage-user --output-split-cfuncs 4000
-COV_SRC   := $(abspath dv/coverage/coverage.vlt dv/coverage/mxl_cov_pkg.sv $(filter-out %_pkg.sv,$(sort $(wildcard dv/coverage/*.sv))) \
+COV_SRC   := $(abspath dv/common/mxl_slice_units.vlt dv/coverage/mxl_cov_pkg.sv $(filter-out %_pkg.sv,$(sort $(wildcard dv/coverage/*.sv))) \
                dv/coverage/mxl_cov_dump.cpp)
 
 VFLAGS_PLAIN := $(VFLAGS_TB)

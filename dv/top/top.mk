@@ -6,7 +6,7 @@ TOP_BIN     := $(TOP_DIR)/Vmxl_tb
 TOP_COV_DIR := $(BUILD)/coverage/top
 TOP_COV_BIN := $(TOP_COV_DIR)/Vmxl_tb
 TOP_KNOWN   := $(TOP_TB)/known_failures.txt
-TOP_SEEDS   := 1 2 3
+TOP_SEEDS   := $(SEEDS)
 TOP_MEASURE_SEEDS ?= 1
 # Extra plusargs for every run, for example +pf_ctrl=28672
 TOP_PLUSARGS ?=
@@ -62,34 +62,50 @@ TOP_MODELS  := $(sort $(wildcard dv/models/*.sv))
 # The MSHR checkers of the formal proofs, bound into every slice
 TOP_BINDS   := dv/formal/mshr/mxl_mshr_checker.sv dv/formal/mshr/mxl_mshr_wlist_checker.sv \
                dv/formal/mshr/mxl_mshr_bind.sv
+# The slice units stay modules, so that the eight slices share their code
+TOP_VLT     := dv/common/mxl_slice_units.vlt
 TOP_CFLAGS  := -CFLAGS "-I$(abspath $(TOP_TB)) -I$(abspath dv/common)"
 
 TOP_TESTS += $(addprefix top_,$(TOP_CHECKS) $(TOP_MEASURES))
 
 .PHONY: $(addprefix test-top_,$(TOP_CHECKS) $(TOP_MEASURES)) top-harness
 
-TOP_SRC := $(shell sed -n 's/^\([^+].*\.sv\)$$/\1/p' $(FULL_F) 2>/dev/null) $(TOP_MODELS) $(TOP_BINDS) $(TOP_SV) \
+TOP_SRC := $(shell sed -n 's/^\([^+].*\.sv\)$$/\1/p' $(FULL_F) 2>/dev/null) $(TOP_VLT) $(TOP_MODELS) $(TOP_BINDS) $(TOP_SV) \
            $(TOP_CPP) $(TOP_HDR)
 
 # Two builds of one bench. The runs of the seeds in COV_SEEDS take the build
 # with coverage counters, which is about 1.8 times slower, and the other seeds
-# and the mutant copies take the plain build.
+# take the plain build, so CI builds only the first.
 $(TOP_BIN): VFLAGS_TB := $(VFLAGS_PLAIN)
 $(TOP_BIN) $(TOP_COV_BIN): $(TOP_SRC)
 	mkdir -p $(@D)
 	$(VERILATOR) $(VFLAGS_TB) $(@D) --top-module mxl_tb $(TOP_CFLAGS) \
-	  -f $(FULL_F) $(TOP_MODELS) $(TOP_BINDS) $(TOP_SV) $(TOP_CPP) -o Vmxl_tb
+	  $(TOP_VLT) -f $(FULL_F) $(TOP_MODELS) $(TOP_BINDS) $(TOP_SV) $(TOP_CPP) -o Vmxl_tb
 
-# Every top-level test, and any group of them, runs on the one bench. These
-# targets have no recipe, so that a mutant row of the bench can start as soon
-# as the bench is built.
+# Every top-level test, and any group of them, runs on the builds its seeds
+# take. These targets have no recipe, so that a mutant row of the bench can
+# start as soon as the bench is built.
+TOP_BENCHES := $(if $(filter $(COV_SEEDS),$(TOP_SEEDS)),$(TOP_COV_BIN)) \
+               $(if $(filter-out $(COV_SEEDS),$(TOP_SEEDS)),$(TOP_BIN))
 .PHONY: $(addprefix bench-top_,$(TOP_CHECKS) $(TOP_MEASURES) maint_all)
-$(addprefix bench-top_,$(TOP_CHECKS) $(TOP_MEASURES) maint_all): $(TOP_BIN)
+$(addprefix bench-top_,$(TOP_CHECKS) $(TOP_MEASURES) maint_all): $(TOP_BENCHES)
+
+# SWEEPS
+# CI runs these cut to the part that holds their checks, the fill races over
+# a window of offsets and the dueling runs without the fitting class alone.
+# make regress adds the plusarg below, which runs them in full.
+TOP_SWEEPS     := fill_race_partial fill_race_full fill_race_halves fill_race_backpressure fill_race_errors \
+                  duel_fitting_stream duel_fitting_stream_pf_off
+TOP_FULL_SWEEP := +full_sweep=1
 
 # Checks run on every seed of TOP_SEEDS from random initial state. Each seed
-# is a job of its own, so that the seeds of a long test run side by side.
-TOP_SEED_RUNS := $(foreach test,$(TOP_CHECKS),$(addprefix seed-top_$(test).,$(TOP_SEEDS)))
-TOP_COV_RUNS  := $(foreach test,$(TOP_CHECKS),$(addprefix seed-top_$(test).,$(filter $(COV_SEEDS),$(TOP_SEEDS))))
+# is a job of its own, so that the seeds of a long test run side by side. The
+# sweeps also have a run on seed 1 whatever the seeds, for the full range in
+# make regress.
+TOP_SEED_RUNS := $(sort $(foreach test,$(TOP_CHECKS),$(addprefix seed-top_$(test).,$(TOP_SEEDS))) \
+                   $(addprefix seed-top_,$(addsuffix .1,$(TOP_SWEEPS))))
+TOP_COV_RUNS  := $(filter $(addprefix %.,$(COV_SEEDS)),$(TOP_SEED_RUNS))
+TOP_REGRESS   := $(addprefix seed-top_,$(addsuffix .1,$(TOP_SWEEPS)))
 .PHONY: $(TOP_SEED_RUNS)
 
 $(TOP_COV_RUNS): seed-top_%: $(TOP_COV_BIN)
@@ -107,8 +123,7 @@ $(addprefix test-top_,$(TOP_MEASURES)): test-top_%: $(TOP_MEASURE_BIN)
 	$(TOP_RUN) $(TOP_MEASURE_BIN) $* "$(TOP_MEASURE_SEEDS)" $(TOP_KNOWN) $(TOP_DIR)/logs measure
 
 # Runs of a minute or more, which the CI command starts ahead of the others
-TOP_LONG := $(addprefix seed-top_duel_fitting_stream.,$(TOP_SEEDS)) \
-            $(addprefix seed-top_duel_fitting_stream_pf_off.,$(TOP_SEEDS)) test-top_perf_hit_bw
+TOP_LONG := $(foreach test,$(TOP_SWEEPS),$(addprefix seed-top_$(test).,$(TOP_SEEDS))) test-top_perf_hit_bw
 
 # Every maintenance test in one target, so that a maintenance mutant row names them all
 .PHONY: test-top_maint_all

@@ -12,6 +12,7 @@ COMMON_RAM_SRC := $(addprefix $(COMMON_RTL)/,mxl_ram_pkg.sv mxl_ram_array.sv \
 COMMON_MACRO_SRC := $(sort $(wildcard $(COMMON_MODELS)/*.sv))
 
 UNIT_TESTS += secded fifo skid arb rst_sync ram ram_tiled ram_elab
+UNIT_FIXED += ram_elab
 
 # One bench per test, built once and run on every seed, stopping at the first
 # failure: $(1) test name, $(2) top module, $(3) sources, $(4) extra flags

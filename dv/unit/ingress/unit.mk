@@ -1,4 +1,5 @@
 UNIT_TESTS += burst_split ingress
+UNIT_FIXED += burst_split ingress
 
 INGRESS_RTL := rtl/pkg/mxl_pkg.sv rtl/common/mxl_ram_pkg.sv rtl/common/mxl_fifo.sv \
                rtl/common/mxl_rr_arb.sv rtl/common/mxl_ram_array.sv rtl/common/mxl_ram_1r1w.sv \

@@ -1,4 +1,5 @@
 UNIT_TESTS += rob
+UNIT_FIXED += rob
 
 ROB_RTL := rtl/pkg/mxl_pkg.sv rtl/common/mxl_ram_pkg.sv rtl/common/mxl_rr_arb.sv \
            rtl/common/mxl_ram_array.sv rtl/common/mxl_ram_1r1w.sv \

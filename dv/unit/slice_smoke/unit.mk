@@ -1,5 +1,6 @@
 # Smoke test of one full-size slice
 UNIT_TESTS += slice_smoke
+UNIT_FIXED += slice_smoke
 
 SLICE_SMOKE_DIR  := $(BUILD)/unit/slice_smoke
 # Same file list as the slice bench
