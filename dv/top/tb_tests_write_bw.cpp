@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <cstdio>
 #include <set>
 
 #include "tb_env.h"
@@ -27,6 +28,7 @@ struct WritePhase {
   int w_low;
   bool victims_dirty;  // every line evicts a dirty line of the region before
   bool hits;           // the region is resident and every line hits
+  const char *w_pattern;
 };
 
 uint64_t region_base(int region) { return kWriteBase + uint64_t(region) * kRegionBytes; }
@@ -98,13 +100,22 @@ void write_phase(Env &env, const WritePhase &phase) {
     for (int k = 0; k < env.num_mem_ports; k++) cycles += env.mem->w_open_cycles(k);
     return cycles;
   };
+  std::vector<uint64_t> port_beats, port_open;
+  auto port_counts = [&] {
+    for (int k = 0; k < env.num_mem_ports; k++) {
+      port_beats.push_back(env.mem->write_beats(k));
+      port_open.push_back(env.mem->w_open_cycles(k));
+    }
+  };
   auto any_idle = [&] {
     return std::any_of(env.agents.begin(), env.agents.end(), [](const Agent *agent) { return agent->idle(); });
   };
   env.run(1000);
   uint64_t window_start = env.now();
   uint64_t ingress_before = ingress_beats(), memory_before = memory_beats(), open_before = open_cycles();
+  port_counts();
   env.run_until(any_idle, 2000000, phase.name);
+  port_counts();
   uint64_t cycles = env.now() - window_start;
   uint64_t ingress = ingress_beats() - ingress_before;
   uint64_t memory = memory_beats() - memory_before;
@@ -138,8 +149,24 @@ void write_phase(Env &env, const WritePhase &phase) {
   std::string label = std::string(phase.name) + ", ";
   figure((label + "ingress").c_str(), double(ingress * kBusBytes) / double(cycles), "bytes/cycle");
   figure((label + "memory").c_str(), double(memory * kBusBytes) / double(cycles), "bytes/cycle");
-  if (phase.victims_dirty && open)
-    figure((label + "W beats per ready cycle").c_str(), 100.0 * double(memory) / double(open), "percent");
+  if (!phase.victims_dirty) return;
+
+  // Each memory port on its own must meet the share, so the worst one is
+  // measured
+  double worst = 100.0;
+  std::string shares;
+  const size_t ports = size_t(env.num_mem_ports);
+  for (size_t k = 0; k < ports; k++) {
+    uint64_t beats = port_beats[ports + k] - port_beats[k];
+    uint64_t open_port = port_open[ports + k] - port_open[k];
+    double share = open_port ? 100.0 * double(beats) / double(open_port) : 0.0;
+    worst = std::min(worst, share);
+    char text[48];
+    std::snprintf(text, sizeof text, " %zu: %.1f%%", k, share);
+    shares += text;
+  }
+  Log::info("%s: W beats per W-ready cycle by memory port%s", phase.name, shares.c_str());
+  measure((std::string("write-back W share, ") + phase.w_pattern).c_str(), worst, "percent", ">=", 85.0);
 }
 
 }  // namespace
@@ -149,9 +176,11 @@ void write_phase(Env &env, const WritePhase &phase) {
 // every set of every slice. Each region after the first evicts the one
 // before it line by line, and every victim is dirty. Memory takes W every
 // cycle, then lowers w_ready every other cycle, then for 512 cycles of every
-// 1,024. Last, the final region is written again and every write hits. The
-// figures have no target. The test fails on a wrong response, a memory read,
-// a memory write that is not one write-back of a victim with its model data,
+// 1,024. Last, the final region is written again and every write hits. Each
+// dirty-victim phase measures the worst memory port's share of W-ready
+// cycles that carry a beat against the write-back rate. The other figures
+// have no target. The test also fails on a wrong response, a memory read, a
+// memory write that is not one write-back of a victim with its model data,
 // or a hang.
 TOP_TEST(perf_write_bw) {
   // The mask write starts a trim walk, which must not meet the first stashes
@@ -159,11 +188,11 @@ TOP_TEST(perf_write_bw) {
   env.run_until([&] { return (env.apb_read(kRegTrimStatus) & 1) == 0; }, 40000, "the trim walk of the mask write");
 
   const WritePhase phases[] = {
-      {"stash warm-up", 0, 0, 0, false, false},
-      {"dirty victims, W every cycle", 1, 0, 0, true, false},
-      {"dirty victims, W every other cycle", 2, 2, 1, true, false},
-      {"dirty victims, W off 512 of 1024", 3, 1024, 512, true, false},
-      {"full-line write hits", 3, 0, 0, false, true},
+      {"stash warm-up", 0, 0, 0, false, false, ""},
+      {"dirty victims, W every cycle", 1, 0, 0, true, false, "W every cycle"},
+      {"dirty victims, W every other cycle", 2, 2, 1, true, false, "W every other"},
+      {"dirty victims, W off 512 of 1024", 3, 1024, 512, true, false, "W off 512/1024"},
+      {"full-line write hits", 3, 0, 0, false, true, ""},
   };
   for (auto &phase : phases) write_phase(env, phase);
 }
