@@ -79,6 +79,8 @@ void MemPort::drive() {
   auto &cfg = sys_.cfg;
   int outstanding = int(reads_.size() + writes_.size() + bq_.size());
   ar_ready_ = !rng_.pct(cfg.ar_stall) && outstanding < cfg.max_outstanding && !((cfg.ar_hold >> index_) & 1);
+  if (cfg.ar_period > 0 && ((cfg.ar_paced >> index_) & 1) && Log::now % uint64_t(cfg.ar_period) != 0)
+    ar_ready_ = false;
   aw_ready_ = !rng_.pct(cfg.aw_stall) && outstanding < cfg.max_outstanding;
   if ((cfg.aw_hold >> index_) & 1) aw_ready_ = false;
 

@@ -23,6 +23,8 @@ struct MemCfg {
   bool shared_bus = true;   // R and W share 32 bytes per cycle
   int max_outstanding = 256;
   uint32_t ar_hold = 0;     // memory ports that keep ar_ready low, one bit each
+  uint32_t ar_paced = 0;    // memory ports whose ar_ready is high in one cycle of every ar_period
+  int ar_period = 0;
   uint32_t r_hold = 0;      // memory ports that offer no new R beat
   uint32_t b_hold = 0;      // memory ports that offer no new B
   uint32_t aw_hold = 0;     // memory ports that keep aw_ready low, one bit each
