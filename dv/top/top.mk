@@ -53,6 +53,7 @@ TOP_CHECKS  += bresp_worst_piece cache_hints prefetch_controls mem_w_held_other_
 TOP_CHECKS  += fill_race_partial fill_race_full fill_race_halves fill_race_backpressure fill_race_errors
 TOP_CHECKS  += mem_read_full_write_queue
 TOP_CHECKS  += mem_read_beside_write_backs
+TOP_CHECKS  += prefetch_throttle_credits
 TOP_MEASURES := perf_latency perf_hit_bw perf_hit_bw_one perf_miss_bw perf_mixed_rw perf_write_bw \
                 perf_port_slice_rate
 
@@ -64,6 +65,8 @@ TOP_MODELS  := $(sort $(wildcard dv/models/*.sv))
 # The MSHR checkers of the formal proofs, bound into every slice
 TOP_BINDS   := dv/formal/mshr/mxl_mshr_checker.sv dv/formal/mshr/mxl_mshr_wlist_checker.sv \
                dv/formal/mshr/mxl_mshr_bind.sv
+# Prefetch sends at every ingress, seen by the prefetch tests
+TOP_BINDS   += $(TOP_TB)/mxl_tb_ingress_probe.sv
 TOP_CFLAGS  := -CFLAGS "-I$(abspath $(TOP_TB)) -I$(abspath dv/common)"
 
 TOP_TESTS += $(addprefix top_,$(TOP_CHECKS) $(TOP_MEASURES))
