@@ -13,6 +13,7 @@ namespace {
 constexpr uint32_t kRegWrWatermark = 0x030;
 constexpr uint32_t kRegTrimStatus = 0x048;
 constexpr uint32_t kWrAgeLargest = 4095;
+constexpr uint32_t kWrHighLargest = 255;   // above what a port can hold, so no drain starts
 constexpr uint64_t kMissBase = 32;   // the specification's bound is kMissBase + 4N
 
 uint64_t miss_bound(int period) { return kMissBase + 4 * uint64_t(period); }
@@ -235,8 +236,9 @@ TOP_TEST(mem_read_full_write_queue) {
 // eight, so the write-backs back up, and one AR in every N cycles (N of 1, 2
 // or 4). The reader port reads fresh partition 2 lines of both slices, one
 // per slice at a time, and each read must be on ar_valid within 32 + 4N
-// cycles of its AR handshake. With WR_AGE.CYCLES at 4,095 no write reaches
-// the write age before the check ends.
+// cycles of its AR handshake. WR_WATERMARK.HIGH at 255 keeps drains between
+// the watermarks from starting, and with WR_AGE.CYCLES at 4,095 no write
+// reaches the write age before the check ends.
 TOP_TEST(mem_read_beside_write_backs) {
   const int periods[] = {1, 2, 4};
   const int period = periods[env.rng.below(3)];
@@ -253,6 +255,7 @@ TOP_TEST(mem_read_beside_write_backs) {
   if (writers.empty()) writers.push_back(reader);
 
   env.apb_write(kRegPfCtrl, 0);
+  env.apb_write(kRegWrWatermark, kWrHighLargest | uint32_t(env.rng.range(1, 16)) << 8);
   env.apb_write(kRegWrAge, kWrAgeLargest);
   env.apb_write(kRegPartWays + 8 * writer_part, 1u << writer_way);
   env.apb_write(kRegPartWays + 8 * reader_part, 0xFF00);
