@@ -36,6 +36,31 @@ void random_traffic(Env &env, int count, uint64_t base, uint64_t span, int max_b
   }
 }
 
+std::vector<int> shuffled_ports(Env &env) {
+  std::vector<int> ports;
+  for (int port = 0; port < env.num_ports; port++) ports.push_back(port);
+  std::shuffle(ports.begin(), ports.end(), env.rng.gen);
+  return ports;
+}
+
+uint8_t pick_partition(Env &env, const std::vector<int> &taken) {
+  while (true) {
+    int part = 1 + int(env.rng.below(15));
+    if (std::find(taken.begin(), taken.end(), part) == taken.end()) return uint8_t(part);
+  }
+}
+
+uint64_t pick_region(Env &env, int window) {
+  return (uint64_t(window) << 28) + env.rng.below(128) * 0x100000 + env.rng.below(0x4000) * kLineBytes;
+}
+
+uint32_t pick_shrunk_mask(Env &env) {
+  while (true) {
+    uint32_t mask = uint32_t(env.rng.below(0x10000));
+    if (mask != 0 && mask != 0xFFFF) return mask;
+  }
+}
+
 void check_resp(const Txn &txn, int expected, const char *what) {
   if (txn.write) {
     if (txn.bresp != expected)
@@ -345,28 +370,31 @@ TOP_TEST(memory_errors) {
 // pipeline. The run is repeated with a short age to show that the register acts.
 TOP_TEST(write_starvation) {
   uint64_t latency = uint64_t(env.mem->cfg.latency + env.mem->cfg.latency_jitter);
-  uint64_t next_line = 0x100000;
+  const int memory_port = int(env.rng.below(uint64_t(env.num_mem_ports)));
+  const std::vector<int> ports = shuffled_ports(env);
+  uint64_t next_line = pick_region(env, 1) / kLineBytes;
   for (uint32_t age : {env.apb_read(kRegWrAge) & 0xFFF, 64u}) {
     env.apb_write(kRegWrAge, age);
     std::vector<TxnPtr> reads;
     while (reads.size() < 1500) {
       uint64_t line = next_line++;
-      if (slice_of(line * kLineBytes, false) / 2 != 0) continue;
-      auto read = make_read(line * kLineBytes, 1, 5, kIncr, uint32_t(reads.size() & 15));
+      if (slice_of(line * kLineBytes, false) / 2 != memory_port) continue;
+      auto read = make_read(line * kLineBytes, 1, 5, kIncr, uint32_t(env.rng.below(16)));
       read->cache = 0x2;
-      push(env, int(reads.size() % 3), read);
+      push(env, ports[reads.size() % 3], read);
       reads.push_back(read);
     }
-    env.run(600);
+    env.run(500 + env.rng.below(200));
 
-    uint64_t target = line_addr(0, 0x3FF, 0x1FFFF - age);
+    const int slice = 2 * memory_port + int(env.rng.below(2));
+    uint64_t target = line_addr(slice, uint32_t(env.rng.below(1024)), 0x2000 + uint32_t(env.rng.below(0x10000)));
     uint64_t memory_write = kNever;
     env.mem->on_write = [&](int, uint32_t, uint64_t addr, const std::vector<uint32_t> &, uint64_t now) {
       if (line_of(addr) == line_of(target) && memory_write == kNever) memory_write = now;
     };
-    auto write = make_write(env.rng, target + 12, 0, 2, kIncr, 9);
+    auto write = make_write(env.rng, target + 4 * env.rng.below(16), 0, 2, kIncr, uint32_t(env.rng.below(16)));
     write->cache = 0x2;
-    push(env, 3, write);
+    push(env, ports[3], write);
     env.run_until([&] { return write->t_addr != kNever; }, 2000, "AW of the write under read load");
     size_t pending = size_t(std::count_if(reads.begin(), reads.end(), [](auto &read) { return read->t_done == kNever; }));
     env.run_until([&] { return write->t_done != kNever; }, 40000, "B of the write under read load");

@@ -97,3 +97,15 @@ void random_traffic(Env &env, int count, uint64_t base, uint64_t span, int max_b
 void check_resp(const Txn &txn, int expected, const char *what);
 bool wait_all(Env &env, const std::vector<TxnPtr> &txns, uint64_t limit, const char *what);
 void measure(const char *name, double value, const char *unit, const char *relation, double target);
+
+// SEEDED CHOICES
+// Every port once, in an order drawn from the seed
+std::vector<int> shuffled_ports(Env &env);
+// A partition drawn from 1 to 15 and not in the list, because partition 0
+// carries the background traffic
+uint8_t pick_partition(Env &env, const std::vector<int> &taken = {});
+// A line-aligned base in window 1 to 15 of 256 MB each, all below 4 GB, so
+// that regions drawn from different windows never overlap
+uint64_t pick_region(Env &env, int window);
+// A way mask with between one and fifteen ways
+uint32_t pick_shrunk_mask(Env &env);

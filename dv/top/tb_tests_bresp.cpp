@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <vector>
 
 #include "Vmxl_tb.h"
@@ -15,11 +16,11 @@ TxnPtr write_through(Env &env, uint64_t addr, uint32_t id) {
 }
 
 // Full-line writes that allocate, so that later writes to the lines hit
-void install(Env &env, const std::vector<uint64_t> &lines) {
+void install(Env &env, const std::vector<uint64_t> &lines, int port = 1) {
   std::vector<TxnPtr> fills;
   for (size_t n = 0; n < lines.size(); n++) {
     fills.push_back(make_full_line_write(env.rng, lines[n] / kLineBytes, uint32_t(n)));
-    push(env, 1, fills.back());
+    push(env, port, fills.back());
   }
   wait_all(env, fills, 5000, "bresp: installing lines");
   env.drain();
@@ -95,16 +96,23 @@ namespace {
 
 // WRITE ACKNOWLEDGEMENT FLOOD
 void ack_flood(Env &env, bool hold_r, const char *name) {
+  const std::vector<int> ports = shuffled_ports(env);
+  std::vector<int> slices = {0, 1, 2, 3, 4, 5, 6, 7};
+  std::shuffle(slices.begin(), slices.end(), env.rng.gen);
+  const uint32_t first_tag = 0x2000 + 0x400 * uint32_t(env.rng.below(0x40));
   for (int round = 0; round < 4; round++) {
-    const int port = round % env.num_ports;
-    const int slice = 2 * round + 1;
-    const uint32_t tag = 0x7700 + uint32_t(round) + (hold_r ? 8 : 0);
+    const int port = ports[size_t(round % env.num_ports)];
+    const int slice = slices[size_t(round)];
+    const uint32_t tag = first_tag + 0x400 * uint32_t(round);
+    const uint32_t set = uint32_t(env.rng.below(1024 - 0x70));
+    const int install_port = int(env.rng.below(uint64_t(env.num_ports)));
     std::vector<uint64_t> written, resident;
-    for (uint32_t n = 0; n < 16; n++) written.push_back(line_addr(slice, 0x380 + n, tag));
-    for (uint32_t n = 0; n < 48; n++) resident.push_back(line_addr(slice, 0x390 + n, tag + 0x80));
-    install(env, written);
+    for (uint32_t n = 0; n < 16; n++) written.push_back(line_addr(slice, set + n, tag));
+    for (uint32_t n = 0; n < 48; n++) resident.push_back(line_addr(slice, set + 0x10 + n, tag + 0x80));
+    install(env, written, install_port);
     for (size_t first = 0; first < resident.size(); first += 16)
-      install(env, std::vector<uint64_t>(resident.begin() + long(first), resident.begin() + long(first) + 16));
+      install(env, std::vector<uint64_t>(resident.begin() + long(first), resident.begin() + long(first) + 16),
+              install_port);
 
     // WRITES WITH B HELD, AND READS WITH R HELD
     env.agents[size_t(port)]->cfg.b_stall = 100;
@@ -112,24 +120,26 @@ void ack_flood(Env &env, bool hold_r, const char *name) {
     if (hold_r) {
       env.agents[size_t(port)]->cfg.r_stall = 100;
       for (size_t n = 0; n < resident.size(); n++) {
-        own_reads.push_back(make_read(resident[n], 1, 5, kIncr, uint32_t(n % 16)));
+        own_reads.push_back(make_read(resident[n], 1, 5, kIncr, uint32_t(env.rng.below(16))));
         push(env, port, own_reads.back());
       }
     }
+    const uint32_t id_shift = uint32_t(env.rng.below(16));
     for (int i = 0; i < 200; i++) {
       uint64_t line = written[size_t(i % 16)];
+      const uint32_t id = (uint32_t(i) + id_shift) % 16;
       TxnPtr write;
       if (i % 10 == 9) {
-        write = write_through(env, line_addr(slice, 0x3D0 + uint32_t(i % 16), tag + 0x100 + uint32_t(i)), uint32_t(i % 16));
+        write = write_through(env, line_addr(slice, set + 0x50 + uint32_t(i % 16), tag + 0x100 + uint32_t(i)), id);
       } else if (i % 3 == 0) {
-        write = make_write(env.rng, line + 4 * uint64_t(i % 16), 15, 2, kFixed, uint32_t(i % 16));
+        write = make_write(env.rng, line + 4 * env.rng.below(16), 15, 2, kFixed, id);
       } else {
-        write = make_write(env.rng, line + 4 * uint64_t((i * 7) % 16), 0, 2, kIncr, uint32_t(i % 16));
+        write = make_write(env.rng, line + 4 * env.rng.below(16), 0, 2, kIncr, id);
       }
       push(env, port, write);
       writes.push_back(write);
     }
-    env.run(300);
+    env.run(200 + env.rng.below(200));
 
     // READS OF THE SAME SLICE FROM THE OTHER PORTS
     std::vector<TxnPtr> reads;
@@ -140,7 +150,7 @@ void ack_flood(Env &env, bool hold_r, const char *name) {
         int kind = int(env.rng.below(4));
         if (kind < 2) addr = resident[env.rng.below(resident.size())];
         else if (kind == 2) addr = written[env.rng.below(written.size())];
-        else addr = line_addr(slice, 0x3E0 + uint32_t(env.rng.below(16)), tag + 0x200 + uint32_t(env.rng.below(64)));
+        else addr = line_addr(slice, set + 0x60 + uint32_t(env.rng.below(16)), tag + 0x200 + uint32_t(env.rng.below(64)));
         auto read = make_read(addr, 1, 5, kIncr, uint32_t(env.rng.below(16)));
         read->cache = kind == 3 ? 0x2 : 0xF;
         push(env, other, read);

@@ -823,22 +823,29 @@ TOP_TEST(trim_shrink) {
   }
 }
 
-// Partition 8 holds 48 dirty lines in three sets of slice 5 and more under
-// random traffic when its quota drops to 30. After the trim walk no slice
-// holds more than 30 of its lines and no dirty data is lost.
+// A partition holds 48 dirty lines in three sets of one slice and more under
+// random traffic when its quota drops below 48. After the trim walk no slice
+// holds more of its lines than the new quota and no dirty data is lost.
 TOP_TEST(trim_quota) {
   env.require_invariants = true;
+  const uint8_t part = pick_partition(env);
+  const int slice = int(env.rng.below(8));
+  const uint32_t first_set = uint32_t(env.rng.below(1022));
+  const uint32_t first_tag = 0x2000 + uint32_t(env.rng.below(0x10000));
+  const int first_port = int(env.rng.below(uint64_t(env.num_ports)));
+  const uint64_t base = pick_region(env, 1);
   for (uint32_t set = 0; set < 3; set++)
     for (uint32_t tag = 0; tag < 16; tag++)
-      push(env, int(tag % 4), line_write(env, line_addr(5, 0x60 + set, 0x2400 + tag), 0xF, 8, tag));
+      push(env, (first_port + int(tag)) % env.num_ports,
+           line_write(env, line_addr(slice, first_set + set, first_tag + tag), 0xF, part, uint32_t(env.rng.below(16))));
   env.drain();
   for (int i = 0; i < 200; i++) {
-    auto txn = random_burst(env.rng, env.rng.pct(50), 0xEA00000, 0x20000, 8);
-    txn->user = 8;
+    auto txn = random_burst(env.rng, env.rng.pct(50), base, 0x20000, 8);
+    txn->user = part;
     push(env, int(env.rng.below(env.num_ports)), txn);
   }
-  env.run(150);
-  env.apb_write(kRegPartCfg + 8 * 8, 30);
+  env.run(100 + env.rng.below(100));
+  env.apb_write(kRegPartCfg + 8 * part, 16 + uint32_t(env.rng.below(24)));
   env.drain();
 }
 

@@ -71,10 +71,12 @@ void expect_done(Env &env, const char *what, bool wb_err = false) {
 // Full-line writes, each to a line of its own, issued in order over the ports
 std::vector<TxnPtr> stream_writes(Env &env, uint64_t first_line, int count, int part, int ports) {
   std::vector<TxnPtr> writes;
+  const int first_port = int(env.rng.below(uint64_t(ports)));
+  const uint32_t first_id = uint32_t(env.rng.below(16));
   for (int i = 0; i < count; i++) {
-    auto write = make_full_line_write(env.rng, first_line + uint64_t(i), uint32_t(i & 7));
+    auto write = make_full_line_write(env.rng, first_line + uint64_t(i), (first_id + uint32_t(i)) & 15);
     write->user = uint8_t(part);
-    push(env, i % ports, write);
+    push(env, (first_port + i) % ports, write);
     writes.push_back(write);
   }
   return writes;
@@ -126,10 +128,11 @@ void expect_race(const std::vector<TxnPtr> &writes, uint64_t begin, uint64_t end
 // disable, each started while that partition streams writes. Every write
 // acknowledged before the start must be in memory when the operation is done.
 TOP_TEST(maint_partition_stream) {
-  const int part = 3;
+  const int part = pick_partition(env);
+  const uint64_t first_base = pick_region(env, 1), second_base = pick_region(env, 2);
   env.apb_write(kRegIrqEnable, kIrqMaintDone);
-  auto writes = stream_writes(env, 0x200000, 6000, part, env.num_ports);
-  env.run(1200);
+  auto writes = stream_writes(env, first_base / kLineBytes, 6000, part, env.num_ports);
+  env.run(1000 + env.rng.below(400));
 
   env.apb_write(kRegMaintPart, part);
   uint64_t clean_start = start_cycle(env);
@@ -144,11 +147,14 @@ TOP_TEST(maint_partition_stream) {
   if (check_in_memory(env, writes, clean_start, "clean by partition") == 0)
     Log::error("clean by partition: no write completed before the start, the case was not reached");
 
-  // Way disable of two power groups while the stream goes on
+  // Way disable of some power groups while the stream goes on
   env.drain();
-  auto more = stream_writes(env, 0x300000, 6000, part, env.num_ports);
-  env.run(1200);
-  uint32_t ways = 0x00F0;
+  auto more = stream_writes(env, second_base / kLineBytes, 6000, part, env.num_ports);
+  env.run(1000 + env.rng.below(400));
+  const uint32_t groups = 1 + uint32_t(env.rng.below(254));
+  uint32_t ways = 0;
+  for (int group = 0; group < 8; group++)
+    if ((groups >> group) & 1) ways |= 3u << (2 * group);
   uint64_t disable_start = start_cycle(env);
   env.apb_write(kRegWayDisable, ways);
   if (!wait_idle(env, 300000, "way disable")) return;
@@ -156,43 +162,46 @@ TOP_TEST(maint_partition_stream) {
   expect_done(env, "way disable");
   uint32_t pwr = env.apb_read(kRegPwrStatus);
   if ((pwr & 0xFFFF) != ways) Log::error("way disable: PWR_STATUS.WAYS_OFF 0x%04x, expected 0x%04x", pwr & 0xFFFF, ways);
-  uint32_t groups = env.top->pwr_down_o;
-  if (groups != 0x0C) Log::error("way disable: pwr_down_o 0x%02x, expected 0x0c", groups);
+  uint32_t down = env.top->pwr_down_o;
+  if (down != groups) Log::error("way disable: pwr_down_o 0x%02x, expected 0x%02x", down, groups);
   env.drain();
 
   // Power back up with a wake time, then run traffic over every way
-  env.apb_write(kRegPwrWake, 40);
+  env.apb_write(kRegPwrWake, 16 + uint32_t(env.rng.below(100)));
   env.apb_write(kRegWayDisable, 0);
   env.run(8);
   if (env.top->pwr_down_o != 0) Log::error("pwr_down_o 0x%02x after the ways were enabled", env.top->pwr_down_o);
-  random_traffic(env, 600, 0x200000, 0x100000);
+  random_traffic(env, 600, first_base, 0x100000);
 }
 
 // A clean and a clean-and-invalidate by address range, each started while
 // other writes race to the lines of the range
 TOP_TEST(maint_range_race) {
-  const uint64_t base = 0x4000000;
+  const uint64_t base = pick_region(env, 3);
   const int lines = 512;
   auto first = stream_writes(env, base / kLineBytes, lines, 0, env.num_ports);
   env.drain();
 
-  // Writes to the lower half race the clean; the upper half is written only before
+  // Writes to one half race the clean, and the other half is written only before
+  const bool race_low = env.rng.pct(50);
+  const uint64_t racing_base = race_low ? base : base + uint64_t(lines / 2) * kLineBytes;
   std::vector<TxnPtr> racing;
   for (int i = 0; i < 800; i++) {
-    uint64_t addr = base + env.rng.below(lines / 2) * kLineBytes + env.rng.below(kLineBytes);
-    auto write = make_write(env.rng, addr & ~uint64_t(3), 0, 2, kIncr, uint32_t(i & 15));
+    uint64_t addr = racing_base + env.rng.below(lines / 2) * kLineBytes + env.rng.below(kLineBytes);
+    auto write = make_write(env.rng, addr & ~uint64_t(3), 0, 2, kIncr, uint32_t(env.rng.below(16)));
     write->delay = int(env.rng.below(40));
     push(env, int(env.rng.below(env.num_ports)), write);
     racing.push_back(write);
   }
-  env.run(200);
+  env.run(100 + env.rng.below(200));
   set_range(env, base, base + uint64_t(lines - 1) * kLineBytes);
   uint64_t begin = start_cycle(env);
   if (!start(env, kClean, kRange)) Log::error("clean by range refused while idle");
   if (!wait_idle(env, 200000, "clean by range")) return;
   expect_done(env, "clean by range");
-  std::vector<TxnPtr> upper(first.begin() + lines / 2, first.end());
-  check_in_memory(env, upper, begin, "clean by range");
+  std::vector<TxnPtr> quiet_half(race_low ? first.begin() + lines / 2 : first.begin(),
+                                 race_low ? first.end() : first.begin() + lines / 2);
+  check_in_memory(env, quiet_half, begin, "clean by range");
   env.drain();
 
   // Clean and invalidate, then reads of every line see the latest data
@@ -208,27 +217,38 @@ TOP_TEST(maint_range_race) {
   start(env, kClean, kRange);
   if (!wait_idle(env, 200, "empty range")) return;
   expect_done(env, "empty range");
-  for (int i = 0; i < lines; i += 7) push(env, i % env.num_ports, make_read(base + uint64_t(i) * kLineBytes, 1, 5, kIncr, 1));
+  for (int i = int(env.rng.below(7)); i < lines; i += 7)
+    push(env, int(env.rng.below(env.num_ports)), make_read(base + uint64_t(i) * kLineBytes, 1, 5, kIncr, uint32_t(env.rng.below(16))));
 }
 
 // Set-and-way operations on ways reserved by pending misses: every way of a
 // set is cleaned and invalidated in turn while reads miss in that set, and
-// the even ways are cleaned alone first
+// every other way is cleaned alone first
 TOP_TEST(maint_set_way_reserved) {
-  env.mem->cfg.latency = 600;
-  const int slice = 5;
-  const uint32_t set = 0x155;
+  env.mem->cfg.latency = 500 + int(env.rng.below(200));
+  const int slice = int(env.rng.below(8));
+  const uint32_t set = uint32_t(env.rng.below(1024));
+  const uint32_t first_tag = 0x2000 + uint32_t(env.rng.below(0x10000));
+  const int first_port = int(env.rng.below(uint64_t(env.num_ports)));
   std::vector<uint64_t> lines;
-  for (uint32_t tag = 1; tag <= 24; tag++) lines.push_back(line_addr(slice, set, tag * 3));
-  for (int i = 0; i < 16; i++) push(env, i % env.num_ports, make_full_line_write(env.rng, lines[size_t(i)] / kLineBytes, 2));
+  for (uint32_t tag = 0; tag < 24; tag++) lines.push_back(line_addr(slice, set, first_tag + tag * 3));
+  std::shuffle(lines.begin(), lines.end(), env.rng.gen);
+  for (int i = 0; i < 16; i++)
+    push(env, (first_port + i) % env.num_ports,
+         make_full_line_write(env.rng, lines[size_t(i)] / kLineBytes, uint32_t(env.rng.below(16))));
   env.drain();
 
-  for (int way = 0; way < 16; way++) {
-    auto miss = make_read(lines[size_t(16 + way % 8)], 1, 5, kIncr, 3);
-    push(env, way % env.num_ports, miss);
-    env.run(40);
+  // Ways in a drawn order, half of them cleaned alone first
+  std::vector<int> ways(16);
+  for (int way = 0; way < 16; way++) ways[size_t(way)] = way;
+  std::shuffle(ways.begin(), ways.end(), env.rng.gen);
+  for (int step = 0; step < 16; step++) {
+    const int way = ways[size_t(step)];
+    auto miss = make_read(lines[size_t(16 + step % 8)], 1, 5, kIncr, uint32_t(env.rng.below(16)));
+    push(env, (first_port + step) % env.num_ports, miss);
+    env.run(20 + env.rng.below(60));
     env.apb_write(kRegMaintSetWay, set | uint32_t(way) << 16 | uint32_t(slice) << 24);
-    if (way % 2 == 0) {
+    if (step % 2 == 0) {
       if (!start(env, kClean, kSetWay)) Log::error("clean of set and way %d refused while idle", way);
       if (!wait_idle(env, 20000, "clean by set and way")) return;
       expect_done(env, "clean by set and way");
@@ -237,17 +257,17 @@ TOP_TEST(maint_set_way_reserved) {
     if (!wait_idle(env, 20000, "set and way")) return;
     expect_done(env, "set and way");
   }
-  for (auto line : lines) push(env, 0, make_read(line, 1, 5, kIncr, 4));
+  for (auto line : lines) push(env, first_port, make_read(line, 1, 5, kIncr, uint32_t(env.rng.below(16))));
   env.drain();
 }
 
 // A walk that meets a full write-back buffer: memory holds back AW and W, so
 // victims of the clean wait for buffer entries
 TOP_TEST(maint_wbb_full) {
-  auto writes = stream_writes(env, 0x8000000 / kLineBytes, 2500, 1, env.num_ports);
+  auto writes = stream_writes(env, pick_region(env, 4) / kLineBytes, 2500, pick_partition(env), env.num_ports);
   env.drain();
-  env.mem->cfg.aw_stall = 85;
-  env.mem->cfg.w_stall = 85;
+  env.mem->cfg.aw_stall = 80 + int(env.rng.below(9));
+  env.mem->cfg.w_stall = 80 + int(env.rng.below(9));
   uint64_t begin = start_cycle(env);
   if (!start(env, kClean, kAll)) Log::error("clean of all refused while idle");
   if (!wait_idle(env, 400000, "clean of all with slow writes")) return;
@@ -259,15 +279,16 @@ TOP_TEST(maint_wbb_full) {
 
 // Reset in the middle of a walk, then a full walk after initialisation
 TOP_TEST(maint_reset_mid_walk) {
-  stream_writes(env, 0x9000000 / kLineBytes, 1500, 2, env.num_ports);
+  const int part = pick_partition(env);
+  stream_writes(env, pick_region(env, 5) / kLineBytes, 1500, part, env.num_ports);
   env.drain();
   start(env, kCleanInvalidate, kAll);
   env.run(600 + env.rng.below(400));
-  env.reset(4);
+  env.reset(2 + int(env.rng.below(8)));
   env.wait_init();
   if (env.apb_read(kRegMaintStatus) & (kStatusBusy | kStatusDone))
     Log::error("MAINT_STATUS 0x%x after reset", env.apb_read(kRegMaintStatus));
-  auto writes = stream_writes(env, 0x9100000 / kLineBytes, 600, 2, env.num_ports);
+  auto writes = stream_writes(env, pick_region(env, 6) / kLineBytes, 600, part, env.num_ports);
   env.drain();
   uint64_t begin = start_cycle(env);
   start(env, kClean, kAll);
@@ -278,12 +299,14 @@ TOP_TEST(maint_reset_mid_walk) {
 
 // A START or a WAY_DISABLE write while an operation runs is refused
 TOP_TEST(maint_start_busy) {
-  stream_writes(env, 0xA000000 / kLineBytes, 1200, 4, env.num_ports);
+  const int part = pick_partition(env);
+  stream_writes(env, pick_region(env, 7) / kLineBytes, 1200, part, env.num_ports);
   env.drain();
-  env.apb_write(kRegMaintPart, 4);
+  env.apb_write(kRegMaintPart, uint32_t(part));
   if (!start(env, kClean, kPartition)) Log::error("first START refused");
-  if (start(env, kInvalidate, kAll)) Log::error("START while busy completed without pslverr");
-  if (!env.apb(true, kRegWayDisable, 1).slverr) Log::error("WAY_DISABLE write while busy completed without pslverr");
+  if (start(env, Op(1 + env.rng.below(3)), Scope(env.rng.below(4)))) Log::error("START while busy completed without pslverr");
+  if (!env.apb(true, kRegWayDisable, 1 + uint32_t(env.rng.below(0xFFFF))).slverr)
+    Log::error("WAY_DISABLE write while busy completed without pslverr");
   if (env.apb_read(kRegWayDisable) != 0) Log::error("refused WAY_DISABLE write changed the register");
   if (!wait_idle(env, 200000, "clean by partition")) return;
   expect_done(env, "clean by partition");
@@ -294,28 +317,34 @@ TOP_TEST(maint_start_busy) {
 // while the walk is elsewhere, and their write-backs wait at memory. They
 // must be in memory when the clean is done.
 TOP_TEST(maint_evict_after_pass) {
-  const int part = 6;
+  const int part = pick_partition(env);
+  const int other = pick_partition(env, {part});
+  const uint32_t first_set = 960 + uint32_t(env.rng.below(56));
+  const uint32_t first_tag = 0x2000 + uint32_t(env.rng.below(0x10000));
+  const std::vector<int> ports = shuffled_ports(env);
   std::vector<TxnPtr> writes;
   for (int slice = 0; slice < 8; slice++) {
-    for (uint32_t tag = 1; tag <= 16; tag++) {
-      auto write = make_full_line_write(env.rng, line_addr(slice, 1000 + uint32_t(slice), tag) / kLineBytes, 5);
-      write->user = part;
-      push(env, slice % env.num_ports, write);
+    for (uint32_t tag = 0; tag < 16; tag++) {
+      auto write = make_full_line_write(env.rng, line_addr(slice, first_set + uint32_t(slice), first_tag + tag) / kLineBytes,
+                                        uint32_t(env.rng.below(16)));
+      write->user = uint8_t(part);
+      push(env, ports[size_t(slice % env.num_ports)], write);
       writes.push_back(write);
     }
   }
   env.drain();
-  env.mem->cfg.aw_stall = 60;
-  env.mem->cfg.w_stall = 60;
-  env.apb_write(kRegMaintPart, part);
+  env.mem->cfg.aw_stall = 50 + int(env.rng.below(20));
+  env.mem->cfg.w_stall = 50 + int(env.rng.below(20));
+  env.apb_write(kRegMaintPart, uint32_t(part));
   uint64_t begin = start_cycle(env);
   start(env, kClean, kPartition);
   // Misses of another partition evict the dirty lines of the late sets
   for (int slice = 0; slice < 8; slice++) {
-    for (uint32_t tag = 100; tag < 118; tag++) {
-      auto read = make_read(line_addr(slice, 1000 + uint32_t(slice), tag), 1, 5, kIncr, 6);
-      read->user = 1;
-      push(env, slice % env.num_ports, read);
+    for (uint32_t tag = 0; tag < 18; tag++) {
+      auto read = make_read(line_addr(slice, first_set + uint32_t(slice), first_tag + 0x20 + tag), 1, 5, kIncr,
+                            uint32_t(env.rng.below(16)));
+      read->user = uint8_t(other);
+      push(env, ports[size_t(slice % env.num_ports)], read);
     }
   }
   if (!wait_idle(env, 200000, "clean with evictions")) return;
@@ -328,28 +357,29 @@ TOP_TEST(maint_evict_after_pass) {
 // A trim of a partition whose way mask shrinks leaves none of its lines
 // outside the new mask; the end-of-test invariant checks the arrays
 TOP_TEST(maint_trim_mask) {
-  const int part = 7;
-  stream_writes(env, 0xB000000 / kLineBytes, 2000, part, env.num_ports);
+  const int part = pick_partition(env);
+  const uint64_t base = pick_region(env, 8);
+  stream_writes(env, base / kLineBytes, 2000, part, env.num_ports);
   env.drain();
-  env.apb_write(kRegPartWays + 8 * part, 0x000F);
+  env.apb_write(kRegPartWays + 8 * uint32_t(part), pick_shrunk_mask(env));
   env.run(10);
   uint64_t until = env.now() + 200000;
   while (env.now() < until && (env.apb_read(kRegTrimStatus) & 1)) env.run(50);
   if (env.apb_read(kRegTrimStatus) & 1) Log::error("trim still running");
   if (env.apb_read(kRegMaintStatus) & kStatusDone) Log::error("a trim set MAINT_STATUS.DONE");
   env.require_invariants = true;
-  random_traffic(env, 300, 0xB000000, 0x40000);
+  random_traffic(env, 300, base, 0x40000);
 }
 
 // Write-backs of a clean that memory answers with SLVERR set WB_ERR and are
 // logged as kind 8; the operation still completes
 TOP_TEST(maint_wb_error) {
-  const uint64_t base = 0xC000000;
-  const int lines = 64;
+  const uint64_t base = pick_region(env, 9);
+  const int lines = 32 + int(env.rng.below(64));
   stream_writes(env, base / kLineBytes, lines, 0, env.num_ports);
   env.drain();
   uint32_t logged = env.apb_read(kRegErrCountWb);
-  env.mem->regions.push_back({base, base + uint64_t(lines) * kLineBytes, kSlverr, false, true});
+  env.mem->regions.push_back({base, base + uint64_t(lines) * kLineBytes, env.rng.pct(50) ? kSlverr : kDecerr, false, true});
   set_range(env, base, base + uint64_t(lines - 1) * kLineBytes);
   start(env, kClean, kRange);
   if (!wait_idle(env, 50000, "clean with failing write-backs")) return;
@@ -371,23 +401,26 @@ TOP_TEST(maint_wake) {
   env.mem->on_write = [&](int, uint32_t, uint64_t addr, const std::vector<uint32_t> &, uint64_t) {
     written.insert(line_of(addr));
   };
+  const uint64_t first_line = pick_region(env, 10) / kLineBytes;
+  const int port = int(env.rng.below(uint64_t(env.num_ports)));
+  const uint32_t wake = 2500 + uint32_t(env.rng.below(1500));
   auto write_line = [&](uint64_t line) {
-    auto write = make_full_line_write(env.rng, line, 1);
-    push(env, 0, write);
+    auto write = make_full_line_write(env.rng, line, uint32_t(env.rng.below(16)));
+    push(env, port, write);
     env.run_until([&] { return write->t_done != kNever; }, 5000, "full-line write");
     env.run(400);
     return written.count(line) != 0;
   };
 
-  if (write_line(0xCFFFFF)) Log::error("allocating write not cached with every way enabled");
+  if (write_line(first_line)) Log::error("allocating write not cached with every way enabled");
   env.apb_write(kRegWayDisable, 0xFFFF);
   if (!wait_idle(env, 100000, "disable of every way")) return;
   expect_done(env, "disable of every way");
   if ((env.apb_read(kRegPwrStatus) & 0xFFFF) != 0xFFFF) Log::error("WAYS_OFF not set for every way");
   if (env.top->pwr_down_o != 0xFF) Log::error("pwr_down_o 0x%02x with every way off", env.top->pwr_down_o);
-  if (!write_line(0xD00000)) Log::error("allocating write cached with every way disabled");
+  if (!write_line(first_line + 1)) Log::error("allocating write cached with every way disabled");
 
-  env.apb_write(kRegPwrWake, 3000);
+  env.apb_write(kRegPwrWake, wake);
   uint64_t enabled = env.now();
   env.apb_write(kRegWayDisable, 0);
   int fall = 0;
@@ -397,23 +430,25 @@ TOP_TEST(maint_wake) {
   }
   Log::info("pwr_down_o fell %d cycles after the WAY_DISABLE access", fall);
   if (fall > 5) Log::error("pwr_down_o fell %d cycles after the access, later than the fifth", fall);
-  if (!write_line(0xD00001)) Log::error("allocating write cached during the wake time");
-  if (env.now() - enabled > 2800) Log::error("wake case reached too late (%llu cycles)", (unsigned long long)(env.now() - enabled));
+  if (!write_line(first_line + 2)) Log::error("allocating write cached during the wake time");
+  if (env.now() - enabled > wake - 200)
+    Log::error("wake case reached too late (%llu cycles)", (unsigned long long)(env.now() - enabled));
 
-  env.run(3200 - (env.now() - enabled));
-  if (write_line(0xD00002)) Log::error("allocating write not cached after the wake time");
+  env.run(wake + 200 - (env.now() - enabled));
+  if (write_line(first_line + 3)) Log::error("allocating write not cached after the wake time");
   env.mem->on_write = nullptr;
 }
 
 // A trim that lowers a quota leaves each slice with at most the new quota of
 // the partition's lines: reading them all back misses at least on the rest
 TOP_TEST(maint_trim_quota) {
-  const int part = 8;
+  const int part = pick_partition(env);
   const int lines = 4000;
-  const uint32_t quota = 100;
-  auto writes = stream_writes(env, 0xE000000 / kLineBytes, lines, part, env.num_ports);
+  const uint32_t quota = 50 + uint32_t(env.rng.below(100));
+  const uint64_t base = pick_region(env, 11);
+  auto writes = stream_writes(env, base / kLineBytes, lines, part, env.num_ports);
   env.drain();
-  env.apb_write(kRegPartCfg + 8 * part, quota);
+  env.apb_write(kRegPartCfg + 8 * uint32_t(part), quota);
   env.run(10);
   uint64_t until = env.now() + 300000;
   while (env.now() < until && (env.apb_read(kRegTrimStatus) & 1)) env.run(50);
@@ -422,10 +457,10 @@ TOP_TEST(maint_trim_quota) {
   std::set<uint64_t> fetched;
   env.mem->on_read = [&](int, uint64_t line, uint64_t) { fetched.insert(line); };
   for (int i = 0; i < lines; i++) {
-    auto read = make_read(0xE000000 + uint64_t(i) * kLineBytes, 1, 5, kIncr, uint32_t(i & 7));
-    read->user = part;
+    auto read = make_read(base + uint64_t(i) * kLineBytes, 1, 5, kIncr, uint32_t(env.rng.below(16)));
+    read->user = uint8_t(part);
     read->cache = 0x2;
-    push(env, i % env.num_ports, read);
+    push(env, int(env.rng.below(uint64_t(env.num_ports))), read);
   }
   env.drain();
   env.mem->on_read = nullptr;
@@ -435,13 +470,19 @@ TOP_TEST(maint_trim_quota) {
   if (cached == 0) Log::error("trim to quota %u: no line left cached", quota);
 }
 
-// Dirty victims of partition 2 wait for memory, which takes AW and W slowly,
-// while reads from two ports keep the memory ports busy and read the victims
-// back. A clean of scope all started then must wait for them: every write
-// acknowledged before the start is in memory at DONE.
+// Dirty victims of a partition with two ways wait for memory, which takes AW
+// and W slowly, while reads from two ports keep the memory ports busy and
+// read the victims back. A clean of scope all started then must wait for
+// them: every write acknowledged before the start is in memory at DONE.
 TOP_TEST(clean_with_wbb_pending) {
-  const int part = 2;
-  env.apb_write(kRegPartWays + 8 * part, 0x0003);
+  const int part = pick_partition(env);
+  const int first_way = int(env.rng.below(16));
+  const int second_way = (first_way + 1 + int(env.rng.below(15))) % 16;
+  const std::vector<int> ports = shuffled_ports(env);
+  const uint64_t read_base = pick_region(env, 12);
+  const uint32_t first_set = uint32_t(env.rng.below(1017));
+  const uint32_t first_tag = 0x2000 + uint32_t(env.rng.below(0x10000));
+  env.apb_write(kRegPartWays + 8 * uint32_t(part), 1u << first_way | 1u << second_way);
   env.apb_write(kRegWrWatermark, 200 | 100 << 8);
   env.apb_write(kRegWrAge, 4095);
   if (!wait_idle(env, env.maint_limit, "trim walk of the narrowed way mask")) return;
@@ -449,9 +490,9 @@ TOP_TEST(clean_with_wbb_pending) {
   // Read misses that do not allocate, spread over every slice
   std::vector<TxnPtr> reads;
   for (int i = 0; i < 1600; i++) {
-    auto read = make_read(0x50000000ULL + uint64_t(i) * 256, 7, 5, kIncr, uint32_t(i & 15));
+    auto read = make_read(read_base + uint64_t(i) * 256, 7, 5, kIncr, uint32_t(env.rng.below(16)));
     read->cache = 0x2;
-    push(env, 2 + (i & 1), read);
+    push(env, ports[size_t(2 + (i & 1))], read);
     reads.push_back(read);
   }
   env.run(300);
@@ -464,10 +505,10 @@ TOP_TEST(clean_with_wbb_pending) {
   for (int slice = 0; slice < 8; slice++)
     for (uint32_t set = 0; set < 8; set++)
       for (uint32_t tag = 0; tag < 6; tag++) {
-        uint64_t addr = line_addr(slice, 0x240 + set, 0x7100 + tag);
-        auto write = make_full_line_write(env.rng, addr / kLineBytes, uint32_t(tag));
-        write->user = part;
-        push(env, slice & 1, write);
+        uint64_t addr = line_addr(slice, first_set + set, first_tag + tag);
+        auto write = make_full_line_write(env.rng, addr / kLineBytes, uint32_t(env.rng.below(16)));
+        write->user = uint8_t(part);
+        push(env, ports[size_t(slice & 1)], write);
         writes.push_back(write);
         lines.push_back(addr);
       }
@@ -480,11 +521,11 @@ TOP_TEST(clean_with_wbb_pending) {
   env.mem->on_write = [&](int, uint32_t id, uint64_t addr, const std::vector<uint32_t> &, uint64_t now) {
     if (((id >> 6) & 1) && scope_lines.count(line_of(addr)) && now > begin) late_write_backs++;
   };
-  for (size_t n = 0; n < lines.size(); n += 3) {
-    auto read = make_read(lines[n], 1, 5, kIncr, 9);
+  for (size_t n = env.rng.below(3); n < lines.size(); n += 3) {
+    auto read = make_read(lines[n], 1, 5, kIncr, uint32_t(env.rng.below(16)));
     read->cache = 0x2;
-    read->user = part;
-    push(env, 1, read);
+    read->user = uint8_t(part);
+    push(env, ports[1], read);
   }
   env.run(20);
 
@@ -507,23 +548,33 @@ TOP_TEST(clean_with_wbb_pending) {
 }
 
 // Invalidate without clean by range, partition, set and way, and all, each
-// started while ports 2 and 3 read and write beside the scope without
+// started while two ports read and write beside the scope without
 // making lines dirty. Dirty lines of the scope that no request touches are
 // invalid at DONE and none is written back, so a read returns what memory
 // held at the start. Dirty lines outside the scope stay valid and dirty.
 TOP_TEST(maint_invalidate) {
-  const uint8_t quiet_part = 10, kept_part = 12, busy_part = 11;
+  const uint8_t quiet_part = pick_partition(env);
+  const uint8_t kept_part = pick_partition(env, {quiet_part});
+  const uint8_t busy_part = pick_partition(env, {quiet_part, kept_part});
+  const uint32_t quiet_ways = env.rng.pct(50) ? 0x00FF : 0xFF00;
+  const std::vector<int> ports = shuffled_ports(env);
   // Prefetches would cache lines that the write-throughs then make dirty
   env.apb_write(kRegPfCtrl, 0);
-  env.apb_write(kRegPartWays + 8 * quiet_part, 0x00FF);
-  env.apb_write(kRegPartWays + 8 * kept_part, 0x00FF);
-  env.apb_write(kRegPartWays + 8 * busy_part, 0xFF00);
+  env.apb_write(kRegPartWays + 8 * quiet_part, quiet_ways);
+  env.apb_write(kRegPartWays + 8 * kept_part, quiet_ways);
+  env.apb_write(kRegPartWays + 8 * busy_part, ~quiet_ways & 0xFFFF);
   if (!wait_idle(env, env.maint_limit, "trim walks of the narrowed way masks")) return;
 
-  const Scope scopes[] = {kRange, kPartition, kSetWay, kAll};
+  // Scopes in a drawn order, each round on 16 sets and a tag of its own
+  std::vector<Scope> scopes = {kRange, kPartition, kSetWay, kAll};
+  std::shuffle(scopes.begin(), scopes.end(), env.rng.gen);
+  std::vector<uint32_t> set_groups(64);
+  for (uint32_t group = 0; group < 64; group++) set_groups[group] = group;
+  std::shuffle(set_groups.begin(), set_groups.end(), env.rng.gen);
+  const uint32_t first_tag = 0x2000 + 4 * uint32_t(env.rng.below(0x8000));
   for (int round = 0; round < 4; round++) {
-    const Scope scope = scopes[round];
-    const uint32_t tag = 0x7A00 + 4 * uint32_t(round), first_set = 0x100 + 0x20 * uint32_t(round);
+    const Scope scope = scopes[size_t(round)];
+    const uint32_t tag = first_tag + 4 * uint32_t(round), first_set = 16 * set_groups[size_t(round)];
 
     // Dirty lines: quiet ones of tag T and kept ones of tag T + 1 in the same sets
     std::vector<uint64_t> quiet, kept;
@@ -533,21 +584,22 @@ TOP_TEST(maint_invalidate) {
         kept.push_back(line_addr(slice, first_set + set, tag + 1));
       }
     for (size_t n = 0; n < quiet.size(); n++) {
-      auto write = make_full_line_write(env.rng, line_of(quiet[n]), uint32_t(n & 15));
+      auto write = make_full_line_write(env.rng, line_of(quiet[n]), uint32_t(env.rng.below(16)));
       write->user = quiet_part;
-      push(env, int(n % 2), write);
-      auto other = make_full_line_write(env.rng, line_of(kept[n]), uint32_t(n & 15));
+      push(env, ports[n % 2], write);
+      auto other = make_full_line_write(env.rng, line_of(kept[n]), uint32_t(env.rng.below(16)));
       other->user = scope == kPartition ? kept_part : quiet_part;
-      push(env, int(n % 2), other);
+      push(env, ports[n % 2], other);
     }
     env.drain();
 
     // The scope
     std::set<uint64_t> in_scope;
     if (scope == kSetWay) {
-      Placement place = find_line(env, quiet[5]);
-      env.apb_write(kRegMaintSetWay, place.set | uint32_t(place.way) << 16 | uint32_t(slice_of(quiet[5], false)) << 24);
-      in_scope.insert(line_of(quiet[5]));
+      const uint64_t target = quiet[env.rng.below(quiet.size())];
+      Placement place = find_line(env, target);
+      env.apb_write(kRegMaintSetWay, place.set | uint32_t(place.way) << 16 | uint32_t(slice_of(target, false)) << 24);
+      in_scope.insert(line_of(target));
     } else {
       for (uint64_t addr : quiet) in_scope.insert(line_of(addr));
     }
@@ -580,7 +632,7 @@ TOP_TEST(maint_invalidate) {
       txn->cache = n % 3 == 2 ? 0xF : 0x2;
       txn->user = busy_part;
       txn->delay = int(env.rng.below(8));
-      push(env, 2 + n % 2, txn);
+      push(env, ports[size_t(2 + n % 2)], txn);
       if (txn->write) throughs.push_back(txn);
     }
     env.run(200);
@@ -645,9 +697,9 @@ TOP_TEST(maint_invalidate) {
     }
     std::vector<TxnPtr> reads;
     for (uint64_t addr : quiet) {
-      auto read = make_read(addr, 1, 5, kIncr, uint32_t(reads.size() & 15));
+      auto read = make_read(addr, 1, 5, kIncr, uint32_t(env.rng.below(16)));
       read->cache = 0x2;
-      push(env, int(reads.size() % 4), read);
+      push(env, int(env.rng.below(uint64_t(env.num_ports))), read);
       reads.push_back(read);
     }
     env.drain();
@@ -667,20 +719,26 @@ TOP_TEST(maint_invalidate) {
   }
 }
 
-// Maintenance, scrub and trim work is not counted. After traffic in
-// partitions 1 to 3 and a clear of the counters, the scrubber rewrites
-// flipped words, a clean of all, a clean and invalidate by range, a trim of
-// partition 2 and a way-disable walk run with no request at the ports.
+// Maintenance, scrub and trim work is not counted. After traffic in three
+// partitions and a clear of the counters, the scrubber rewrites flipped
+// words, a clean of all, a clean and invalidate by range, a trim of one of
+// the three and a way-disable walk run with no request at the ports.
 // Every counter of every partition must then read 0.
 TOP_TEST(counters_silent_maint) {
   const uint32_t kRegScrubCtrl = 0x038, kRegScrubInterval = 0x03C;
   env.apb_write(kRegPfCtrl, 0);
+  std::vector<uint8_t> parts = {pick_partition(env)};
+  parts.push_back(pick_partition(env, {parts[0]}));
+  parts.push_back(pick_partition(env, {parts[0], parts[1]}));
+  const uint8_t trimmed = parts[env.rng.below(3)];
+  const uint32_t first_set = uint32_t(env.rng.below(1009));
+  const uint32_t first_tag = 0x2000 + uint32_t(env.rng.below(0x10000));
   std::vector<uint64_t> lines;
   for (int n = 0; n < 240; n++) {
-    uint64_t addr = line_addr(n % 8, 0x2A0 + uint32_t(n / 8) % 16, 0x7E00 + uint32_t(n / 128));
-    auto write = make_full_line_write(env.rng, line_of(addr), uint32_t(n & 15));
-    write->user = uint8_t(1 + n % 3);
-    push(env, n % env.num_ports, write);
+    uint64_t addr = line_addr(n % 8, first_set + uint32_t(n / 8) % 16, first_tag + uint32_t(n / 128));
+    auto write = make_full_line_write(env.rng, line_of(addr), uint32_t(env.rng.below(16)));
+    write->user = parts[n % 3];
+    push(env, int(env.rng.below(uint64_t(env.num_ports))), write);
     lines.push_back(addr);
   }
   env.drain();
@@ -706,9 +764,9 @@ TOP_TEST(counters_silent_maint) {
   if (!start(env, kCleanInvalidate, kRange)) Log::error("counters_silent_maint: clean and invalidate refused");
   if (!wait_idle(env, 100000, "clean and invalidate by range")) return;
   expect_done(env, "clean and invalidate by range");
-  env.apb_write(kRegPartCfg + 8 * 2, 4);
-  if (!wait_idle(env, 100000, "trim of partition 2")) return;
-  env.apb_write(kRegWayDisable, 0x0003);
+  env.apb_write(kRegPartCfg + 8 * uint32_t(trimmed), 4);
+  if (!wait_idle(env, 100000, "trim of one partition")) return;
+  env.apb_write(kRegWayDisable, 3u << (2 * env.rng.below(8)));
   if (!wait_idle(env, 100000, "way disable")) return;
   expect_done(env, "way disable");
   env.apb_write(kRegWayDisable, 0);
@@ -723,22 +781,31 @@ TOP_TEST(counters_silent_maint) {
         Log::error("counters_silent_maint: counter %d of partition %d reads %llu after maintenance only", kind, part,
                    (unsigned long long)value);
     }
-  if (lines_held(env, 0, 2) > 4) Log::error("counters_silent_maint: partition 2 above its quota of 4 after its trim");
+  const int slice = int(env.rng.below(8));
+  if (lines_held(env, slice, trimmed) > 4)
+    Log::error("counters_silent_maint: partition %d above its quota of 4 in slice %d after its trim", trimmed, slice);
 }
 
 // Ways enabled while an earlier wake is counting restart the count for every
-// waking way. Ways 8 to 15 are enabled first with a wake time of 3,000
-// cycles, every way about 2,000 cycles later. An allocating write past the
-// first count but inside the second goes to memory, and one after the
-// second is cached.
+// waking way. Some power groups are enabled first with a wake time of about
+// 3,000 cycles, every way a little over half a wake time later. An
+// allocating write past the first count but inside the second goes to
+// memory, and one after the second is cached.
 TOP_TEST(maint_wake_restart) {
   std::set<uint64_t> written;
   env.mem->on_write = [&](int, uint32_t, uint64_t addr, const std::vector<uint32_t> &, uint64_t) {
     written.insert(line_of(addr));
   };
+  const uint64_t first_line = pick_region(env, 10) / kLineBytes;
+  const int port = int(env.rng.below(uint64_t(env.num_ports)));
+  const uint32_t wake = 2800 + uint32_t(env.rng.below(800));
+  const uint32_t groups = 1 + uint32_t(env.rng.below(254));
+  uint32_t early_ways = 0;
+  for (int group = 0; group < 8; group++)
+    if ((groups >> group) & 1) early_ways |= 3u << (2 * group);
   auto goes_to_memory = [&](uint64_t line) {
-    auto write = make_full_line_write(env.rng, line, 1);
-    push(env, 0, write);
+    auto write = make_full_line_write(env.rng, line, uint32_t(env.rng.below(16)));
+    push(env, port, write);
     env.run_until([&] { return write->t_done != kNever; }, 5000, "full-line write");
     env.run(400);
     return written.count(line) != 0;
@@ -747,48 +814,60 @@ TOP_TEST(maint_wake_restart) {
   env.apb_write(kRegWayDisable, 0xFFFF);
   if (!wait_idle(env, 100000, "disable of every way")) return;
   expect_done(env, "disable of every way");
-  env.apb_write(kRegPwrWake, 3000);
+  env.apb_write(kRegPwrWake, wake);
 
   uint64_t first = env.now();
-  env.apb_write(kRegWayDisable, 0x00FF);
-  env.run(1500);
-  if (!goes_to_memory(0xCE0000)) Log::error("maint_wake_restart: allocating write cached during the first wake");
+  env.apb_write(kRegWayDisable, ~early_ways & 0xFFFF);
+  env.run(wake / 2 + env.rng.below(200));
+  if (!goes_to_memory(first_line)) Log::error("maint_wake_restart: allocating write cached during the first wake");
   uint64_t second = env.now();
   env.apb_write(kRegWayDisable, 0);
-  Log::info("maint_wake_restart: every way enabled %llu cycles after ways 8 to 15", (unsigned long long)(second - first));
-  if (second - first > 2600) Log::error("maint_wake_restart: second enable too late for the case");
+  Log::info("maint_wake_restart: wake %u, every way enabled %llu cycles after ways 0x%04x", wake,
+            (unsigned long long)(second - first), early_ways);
+  if (second - first > wake - 400) Log::error("maint_wake_restart: second enable too late for the case");
 
-  env.run(first + 3200 - env.now());
-  if (!goes_to_memory(0xCE0001))
+  env.run(first + wake + 200 - env.now());
+  if (!goes_to_memory(first_line + 1))
     Log::error("maint_wake_restart: allocating write cached after the first wake time, before the restarted one");
-  env.run(second + 3300 - env.now());
-  if (goes_to_memory(0xCE0002)) Log::error("maint_wake_restart: allocating write not cached after the restarted wake");
+  env.run(second + wake + 300 - env.now());
+  if (goes_to_memory(first_line + 2)) Log::error("maint_wake_restart: allocating write not cached after the restarted wake");
   env.mem->on_write = nullptr;
 }
 
 // Shrinking partition-table writes while a clean of all runs are accepted
-// and leave their trims pending. Partition 9 is written before partition 4,
-// but the trims start lowest partition first once the clean is done.
+// and leave their trims pending. The higher partition is written first, but
+// the trims start lowest partition first once the clean is done.
 // TRIM_STATUS.PART follows them, neither trim sets DONE, and a START while
 // they are pending is refused.
 TOP_TEST(trim_pending_order) {
   env.require_invariants = true;
+  const int stream_part = pick_partition(env);
+  const int first_part = pick_partition(env, {stream_part});
+  const int second_part = pick_partition(env, {stream_part, first_part});
+  const int low_part = std::min(first_part, second_part), high_part = std::max(first_part, second_part);
+  const int low_slice = int(env.rng.below(8));
+  const int high_slice = (low_slice + 1 + int(env.rng.below(7))) % 8;
+  const uint32_t first_set = uint32_t(env.rng.below(1021));
+  const uint32_t first_tag = 0x2000 + uint32_t(env.rng.below(0x10000));
+  const int first_port = int(env.rng.below(uint64_t(env.num_ports)));
   for (uint32_t set = 0; set < 4; set++)
     for (uint32_t tag = 0; tag < 16; tag++) {
-      auto low = make_full_line_write(env.rng, line_of(line_addr(2, 0x1C0 + set, 0x7F00 + tag)), tag);
-      low->user = 4;
-      push(env, int(tag % 4), low);
-      auto high = make_full_line_write(env.rng, line_of(line_addr(3, 0x1C0 + set, 0x7F00 + tag)), tag);
-      high->user = 9;
-      push(env, int(tag % 4), high);
+      auto low = make_full_line_write(env.rng, line_of(line_addr(low_slice, first_set + set, first_tag + tag)), tag);
+      low->user = uint8_t(low_part);
+      push(env, (first_port + int(tag)) % env.num_ports, low);
+      auto high = make_full_line_write(env.rng, line_of(line_addr(high_slice, first_set + set, first_tag + tag)), tag);
+      high->user = uint8_t(high_part);
+      push(env, (first_port + int(tag)) % env.num_ports, high);
     }
-  stream_writes(env, 0x7E000000ULL / kLineBytes, 2000, 1, env.num_ports);
+  stream_writes(env, pick_region(env, 13) / kLineBytes, 2000, stream_part, env.num_ports);
   env.drain();
-  env.mem->cfg.aw_stall = 70;
+  env.mem->cfg.aw_stall = 60 + int(env.rng.below(20));
 
   if (!start(env, kClean, kAll)) Log::error("trim_pending_order: clean of all refused while idle");
-  if (env.apb(true, kRegPartWays + 8 * 9, 0x000F).slverr) Log::error("trim_pending_order: partition 9 write refused");
-  if (env.apb(true, kRegPartWays + 8 * 4, 0x00F0).slverr) Log::error("trim_pending_order: partition 4 write refused");
+  if (env.apb(true, kRegPartWays + 8 * uint32_t(high_part), pick_shrunk_mask(env)).slverr)
+    Log::error("trim_pending_order: partition %d write refused", high_part);
+  if (env.apb(true, kRegPartWays + 8 * uint32_t(low_part), pick_shrunk_mask(env)).slverr)
+    Log::error("trim_pending_order: partition %d write refused", low_part);
   if (!(env.apb_read(kRegTrimStatus) & 1)) Log::error("trim_pending_order: TRIM_STATUS.BUSY clear with two trims pending");
   if (start(env, kInvalidate, kAll)) Log::error("trim_pending_order: START accepted with an operation running");
 
@@ -815,45 +894,51 @@ TOP_TEST(trim_pending_order) {
   Log::info("trim_pending_order: TRIM_STATUS.PART after the clean:%s", seen.c_str());
   if (!clean_done) Log::error("trim_pending_order: the clean of all never set DONE");
   if (env.apb_read(kRegMaintStatus) & kStatusBusy) Log::error("trim_pending_order: still busy at the limit");
-  if (order != std::vector<int>{4, 9}) Log::error("trim_pending_order: trims ran in the order%s, expected 4 9", seen.c_str());
+  if (order != std::vector<int>{low_part, high_part})
+    Log::error("trim_pending_order: trims ran in the order%s, expected %d %d", seen.c_str(), low_part, high_part);
   env.mem->cfg.aw_stall = 0;
 }
 
-// Partition 7 holds 512 dirty lines in way 0 when way 0 is disabled, and
-// partial writes and reads of those lines from every port race the walk.
-// Writes before the walk reaches a set hit and are cleaned by it, and later
-// ones go to memory, so every write acknowledged before DONE is in memory
-// then and no line is left valid.
+// A partition holds 512 dirty lines in its one way when that way is
+// disabled, and partial writes and reads of those lines from every port race
+// the walk. Writes before the walk reaches a set hit and are cleaned by it,
+// and later ones go to memory, so every write acknowledged before DONE is in
+// memory then and no line is left valid.
 TOP_TEST(way_disable_writes) {
-  const uint8_t part = 7;
-  env.apb_write(kRegPartWays + 8 * part, 0x0001);
+  const uint8_t part = pick_partition(env);
+  const int way = int(env.rng.below(16));
+  const uint32_t first_set = uint32_t(env.rng.below(961));
+  const uint32_t tag = 0x2000 + uint32_t(env.rng.below(0x10000));
+  const int first_port = int(env.rng.below(uint64_t(env.num_ports)));
+  env.apb_write(kRegPartWays + 8 * part, 1u << way);
   if (!wait_idle(env, env.maint_limit, "trim walk of the narrowed way mask")) return;
 
   std::vector<uint64_t> lines;
   std::vector<TxnPtr> writes;
   for (uint32_t set = 0; set < 64; set++)
     for (int slice = 0; slice < 8; slice++) {
-      lines.push_back(line_addr(slice, 0x300 + set, 0x7D00));
-      auto write = make_full_line_write(env.rng, line_of(lines.back()), set & 15);
+      lines.push_back(line_addr(slice, first_set + set, tag));
+      auto write = make_full_line_write(env.rng, line_of(lines.back()), uint32_t(env.rng.below(16)));
       write->user = part;
-      push(env, slice % env.num_ports, write);
+      push(env, (first_port + slice) % env.num_ports, write);
       writes.push_back(write);
     }
   env.drain();
 
-  env.apb_write(kRegWayDisable, 0x0001);
+  env.apb_write(kRegWayDisable, 1u << way);
   for (int n = 0; n < 800; n++) {
     uint64_t addr = lines[env.rng.below(lines.size())];
-    TxnPtr txn = n % 4 == 3 ? make_read(addr, 1, 5, kIncr, uint32_t(n & 15))
-                            : make_write(env.rng, addr + 4 * env.rng.below(16), 0, 2, kIncr, uint32_t(n & 15));
+    const uint32_t id = uint32_t(env.rng.below(16));
+    TxnPtr txn = n % 4 == 3 ? make_read(addr, 1, 5, kIncr, id)
+                            : make_write(env.rng, addr + 4 * env.rng.below(16), 0, 2, kIncr, id);
     txn->user = part;
     txn->delay = int(env.rng.below(4));
-    push(env, n % env.num_ports, txn);
+    push(env, int(env.rng.below(uint64_t(env.num_ports))), txn);
     if (txn->write) writes.push_back(txn);
   }
-  if (!wait_idle(env, 200000, "disable of way 0")) return;
+  if (!wait_idle(env, 200000, "disable of one way")) return;
   uint64_t done = env.now();
-  expect_done(env, "disable of way 0");
+  expect_done(env, "disable of one way");
 
   // Memory at DONE holds, for every byte, a write that no write completed
   // before DONE follows, or one still in flight then
@@ -888,8 +973,9 @@ TOP_TEST(way_disable_writes) {
 
   int valid = 0;
   for (uint64_t addr : lines) valid += find_line(env, addr).way >= 0;
-  if (valid) Log::error("way_disable_writes: %d lines of the partition valid after way 0 was walked", valid);
-  if ((env.apb_read(kRegPwrStatus) & 0xFFFF) != 0x0001) Log::error("way_disable_writes: WAYS_OFF is not way 0 alone");
+  if (valid) Log::error("way_disable_writes: %d lines of the partition valid after way %d was walked", valid, way);
+  if ((env.apb_read(kRegPwrStatus) & 0xFFFF) != 1u << way)
+    Log::error("way_disable_writes: WAYS_OFF is not way %d alone", way);
   env.drain();
   env.apb_write(kRegWayDisable, 0);
 }
@@ -947,39 +1033,43 @@ TOP_TEST(registers_maint) {
   env.apb_write(kRegMaintCtrl, 0);
 }
 
-// Way 3 is disabled while 64 allocating misses of a partition that owns only
-// way 3 wait 1,500 cycles for memory, with partial writes merged into their
-// fills. The walk acts on each line after its fill, so at DONE every
-// merged write is in memory and no line is valid.
+// One way is disabled while 64 allocating misses of a partition that owns
+// only that way wait about 1,500 cycles for memory, with partial writes
+// merged into their fills. The walk acts on each line after its fill, so at
+// DONE every merged write is in memory and no line is valid.
 TOP_TEST(way_disable_pending_fill) {
-  const uint8_t part = 8;
-  env.apb_write(kRegPartWays + 8 * part, 0x0008);
+  const uint8_t part = pick_partition(env);
+  const int way = int(env.rng.below(16));
+  const uint32_t first_set = uint32_t(env.rng.below(1017));
+  const uint32_t tag = 0x2000 + uint32_t(env.rng.below(0x10000));
+  const std::vector<int> ports = shuffled_ports(env);
+  env.apb_write(kRegPartWays + 8 * part, 1u << way);
   if (!wait_idle(env, env.maint_limit, "trim walk of the narrowed way mask")) return;
-  env.mem->cfg.latency = 1500;
+  env.mem->cfg.latency = 1300 + int(env.rng.below(400));
 
   std::vector<uint64_t> lines;
   std::set<uint64_t> fetched;
   env.mem->on_read = [&](int, uint64_t line, uint64_t) { fetched.insert(line); };
   for (uint32_t set = 0; set < 8; set++)
     for (int slice = 0; slice < 8; slice++) {
-      lines.push_back(line_addr(slice, 0x3C0 + set, 0x7B00));
-      auto read = make_read(lines.back(), 1, 5, kIncr, set);
+      lines.push_back(line_addr(slice, first_set + set, tag));
+      auto read = make_read(lines.back(), 1, 5, kIncr, uint32_t(env.rng.below(16)));
       read->user = part;
-      push(env, slice % 2, read);
+      push(env, ports[size_t(slice % 2)], read);
     }
   if (!env.run_until([&] { return fetched.size() >= lines.size(); }, 4000, "memory reads of the fills")) return;
   std::vector<TxnPtr> writes;
   for (size_t n = 0; n < lines.size(); n++) {
-    auto write = make_write(env.rng, lines[n] + 4 * env.rng.below(16), 0, 2, kIncr, uint32_t(n & 15));
+    auto write = make_write(env.rng, lines[n] + 4 * env.rng.below(16), 0, 2, kIncr, uint32_t(env.rng.below(16)));
     write->user = part;
-    push(env, 2 + int(n % 2), write);
+    push(env, ports[size_t(2 + n % 2)], write);
     writes.push_back(write);
   }
-  env.run(60);
-  env.apb_write(kRegWayDisable, 0x0008);
-  if (!wait_idle(env, 200000, "disable of way 3 with fills pending")) return;
+  env.run(40 + env.rng.below(40));
+  env.apb_write(kRegWayDisable, 1u << way);
+  if (!wait_idle(env, 200000, "disable of one way with fills pending")) return;
   uint64_t done = env.now();
-  expect_done(env, "disable of way 3 with fills pending");
+  expect_done(env, "disable of one way with fills pending");
   env.mem->on_read = nullptr;
 
   int before = 0, stale = 0;
@@ -1002,7 +1092,8 @@ TOP_TEST(way_disable_pending_fill) {
   for (int slice = 0; slice < 8; slice++)
     if (int held = lines_held(env, slice, -1))
       Log::error("way_disable_pending_fill: slice %d holds %d lines after the walk", slice, held);
-  if ((env.apb_read(kRegPwrStatus) & 0xFFFF) != 0x0008) Log::error("way_disable_pending_fill: WAYS_OFF is not way 3");
+  if ((env.apb_read(kRegPwrStatus) & 0xFFFF) != 1u << way)
+    Log::error("way_disable_pending_fill: WAYS_OFF is not way %d", way);
   env.drain();
   env.mem->cfg.latency = 160;
   env.apb_write(kRegWayDisable, 0);
@@ -1013,31 +1104,35 @@ TOP_TEST(way_disable_pending_fill) {
 // into their fills. Each line is acted on after its fill, so at DONE every
 // merged write acknowledged before it is in memory and no line is valid.
 TOP_TEST(maint_pending_fill) {
-  const uint8_t part = 14;
-  env.mem->cfg.latency = 1500;
+  const uint8_t part = pick_partition(env);
+  const std::vector<int> ports = shuffled_ports(env);
+  const uint32_t first_tag = 0x2000 + uint32_t(env.rng.below(0x10000));
+  const bool range_first = env.rng.pct(50);
+  env.mem->cfg.latency = 1300 + int(env.rng.below(400));
   for (int round = 0; round < 2; round++) {
-    const Scope scope = round ? kPartition : kRange;
-    const uint32_t tag = 0x7B10 + uint32_t(round);
+    const Scope scope = (round == 0) == range_first ? kRange : kPartition;
+    const uint32_t tag = first_tag + uint32_t(round);
+    const uint32_t first_set = uint32_t(env.rng.below(1017));
     std::vector<uint64_t> lines;
     std::set<uint64_t> fetched;
     env.mem->on_read = [&](int, uint64_t line, uint64_t) { fetched.insert(line); };
     for (uint32_t set = 0; set < 8; set++)
       for (int slice = 0; slice < 8; slice++) {
-        lines.push_back(line_addr(slice, 0x3D0 + set, tag));
-        auto read = make_read(lines.back(), 1, 5, kIncr, set);
+        lines.push_back(line_addr(slice, first_set + set, tag));
+        auto read = make_read(lines.back(), 1, 5, kIncr, uint32_t(env.rng.below(16)));
         read->user = part;
-        push(env, slice % 2, read);
+        push(env, ports[size_t(slice % 2)], read);
       }
     if (!env.run_until([&] { return fetched.size() >= lines.size(); }, 4000, "memory reads of the fills")) return;
     std::vector<TxnPtr> writes;
     for (size_t n = 0; n < lines.size(); n++) {
-      auto write = make_write(env.rng, lines[n] + 4 * env.rng.below(16), 0, 2, kIncr, uint32_t(n & 15));
+      auto write = make_write(env.rng, lines[n] + 4 * env.rng.below(16), 0, 2, kIncr, uint32_t(env.rng.below(16)));
       write->user = part;
-      push(env, 2 + int(n % 2), write);
+      push(env, ports[size_t(2 + n % 2)], write);
       writes.push_back(write);
     }
-    env.run(60);
-    set_range(env, line_addr(0, 0x3D0, tag) & ~uint64_t(0x1FF), line_addr(0, 0x3D7, tag) | 0x1C0);
+    env.run(40 + env.rng.below(40));
+    set_range(env, line_addr(0, first_set, tag) & ~uint64_t(0x1FF), line_addr(0, first_set + 7, tag) | 0x1C0);
     env.apb_write(kRegMaintPart, part);
     if (!start(env, kCleanInvalidate, scope)) Log::error("maint_pending_fill: clean and invalidate refused");
     if (!wait_idle(env, 200000, "clean and invalidate with fills pending")) return;
@@ -1072,17 +1167,18 @@ TOP_TEST(maint_pending_fill) {
 // TRIM_STATUS and MAINT_STATUS hold their reset values, and a shrinking
 // write then runs a trim to its end.
 TOP_TEST(reset_mid_trim) {
-  const uint8_t part = 6;
-  stream_writes(env, 0x7A000000ULL / kLineBytes, 1500, part, env.num_ports);
+  const uint8_t part = pick_partition(env);
+  const uint64_t base = pick_region(env, 14);
+  stream_writes(env, base / kLineBytes, 1500, part, env.num_ports);
   env.drain();
-  random_traffic(env, 300, 0x7A000000ULL, 0x20000);
-  env.run(100);
-  env.apb_write(kRegPartWays + 8 * part, 0x0003);
+  random_traffic(env, 300, base, 0x20000);
+  env.run(50 + env.rng.below(100));
+  env.apb_write(kRegPartWays + 8 * part, pick_shrunk_mask(env));
   env.run(8);
   if (!(env.apb_read(kRegTrimStatus) & 1)) Log::error("reset_mid_trim: TRIM_STATUS.BUSY clear after a shrinking write");
   env.run(300 + env.rng.below(300));
   if (!(env.apb_read(kRegTrimStatus) & 1)) Log::error("reset_mid_trim: the trim ended before the reset");
-  env.reset(4);
+  env.reset(2 + int(env.rng.below(8)));
   env.wait_init();
 
   struct Expect {
@@ -1095,9 +1191,9 @@ TOP_TEST(reset_mid_trim) {
                  env.apb_read(expect.addr), expect.value);
 
   env.require_invariants = true;
-  stream_writes(env, 0x7A800000ULL / kLineBytes, 600, part, env.num_ports);
+  stream_writes(env, pick_region(env, 15) / kLineBytes, 600, part, env.num_ports);
   env.drain();
-  env.apb_write(kRegPartWays + 8 * part, 0x000F);
+  env.apb_write(kRegPartWays + 8 * part, pick_shrunk_mask(env));
   if (!wait_idle(env, 200000, "trim after the reset")) return;
   if (env.apb_read(kRegMaintStatus) & kStatusDone) Log::error("reset_mid_trim: a trim set MAINT_STATUS.DONE");
 }
