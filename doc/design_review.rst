@@ -744,3 +744,122 @@ such a read as idle, because it meets the cache's own prefetch traffic. The
 reads of ``test-top_perf_latency`` train the prefetcher, and one of them
 already takes 16 cycles on this revision (H4), so that test can meet the
 pattern, or the three prefetch cycles of H5, on another seed and fail.
+
+Memory port channels and write-back rate
+----------------------------------------
+
+The specification now gives each slice separate read and write channels to
+its memory port, says that waiting writes never hold back a read miss, bounds
+the time from a read miss's AR handshake to ``ar_valid`` by 32 + 4N cycles,
+and sets a W channel rate of 85% of the cycles with ``w_ready`` high. We
+reviewed these rules from the requirements, the interface specification
+(Memory-side behaviour and Performance) and the top's ports. The Memory
+ports section of the architecture note had not yet been rewritten for the
+new channels, and the aging of the input queue head was not yet described,
+so this review covers the specification and the architecture note as they
+stand. The tests below ran on a revision with the new specification and
+the earlier memory port.
+
+The cases worked were a read miss of a line whose write waits at the port
+or for its B, a slice whose write-back buffer or MSHRs are held by writes
+that wait behind the other slice's reads, a slice with every MSHR on
+memory, and the W channel while writes wait below the high watermark. These
+faults were shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 12 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - M1
+     - Memory port p, slices a and b. Slice b keeps a read waiting at the
+       port in nearly every cycle (memory takes one AR in ten), and
+       ``WR_AGE.CYCLES`` is 2,000. A partial write of line L without the
+       allocate hint misses in slice a and waits as a write-through. A read
+       of L from another port reaches slice a 70 cycles later with no other
+       read of slice a waiting. It must wait for the write's B, because one
+       transaction per line is outstanding, and the write waits for its
+       age. The read reaches memory about 2,160 cycles after its AR, and
+       memory took the write's last W beat about 1,950 cycles after it,
+       against a bound of 32 + 4N of 280 to 296 cycles. A read of a line
+       whose write-back waits for its B meets the same wait, one memory
+       round trip long.
+     - Specification not met (read latency)
+     - Not yet known. Either the specification excepts a read whose line
+       has a write waiting or outstanding, or the port sends next a write
+       that a read of its line waits on, and the bound adds one write
+       round trip.
+     - ``test-top_review_read_behind_write``, known failure (seeds 1 to 3)
+   * - M2
+     - The same read load, with ``WR_WATERMARK.HIGH`` at 255 and
+       ``WR_AGE.CYCLES`` at 4,095. Sixteen full-line writes evict the
+       sixteen dirty lines of one set of slice a, which fills its
+       write-back buffer, and the write-backs wait behind slice b's reads.
+       A read miss of that set in slice a finds a dirty victim and no free
+       entry. It reaches memory about 4,110 cycles after its AR, when the
+       first write-back has left at its age, against a bound of 392 to
+       472.
+       The specification says that writes, however many, never hold back a
+       read miss. Write-throughs that hold every MSHR of slice a do the
+       same.
+     - Specification not met (read latency), performance
+     - Not yet known. The specification can name this exception, or the
+       port can drain a slice's writes while a read miss of that slice
+       waits for a write-back entry or an MSHR held by a write, a state the
+       slice can flag from registers.
+     - ``test-top_review_read_behind_full_wbb``, known failure (seeds 1 to
+       3). The MSHR form is not covered.
+   * - M3
+     - Slice k has all 48 MSHRs on read misses that memory has taken, with
+       a memory latency of 800 cycles, and memory keeps ``ar_ready`` high.
+       No read of slice k waits at the port, so a further read miss is due
+       on ``ar_valid`` within 36 cycles. It waits for a free MSHR and
+       reaches memory about 705 cycles after its AR. The bound also leaves
+       N undefined when the port presents no read, because it counts the
+       requests that the AR channel accepts.
+     - Specification not met (read latency)
+     - Reword the bound so that it needs a free MSHR in the slice, and
+       take N from ``ar_ready`` (high at least once in every N cycles).
+       The read itself waits only behind other reads, as the rule allows.
+     - ``test-top_review_read_mshrs_busy``, known failure (seeds 1 to 3)
+   * - M4
+     - Slice a has one write waiting while slice b's reads keep a read
+       waiting and fewer than ``WR_WATERMARK.HIGH`` writes wait. The
+       watermark rule holds the write until its age. In the run of M1 the
+       memory port had ``w_ready`` high in about 1,570 cycles from the
+       read's AR to the write's last W beat, and memory took no beat but
+       the two of that write.
+       The W channel rule asks for a W beat in 85% of such cycles whenever
+       a port has writes waiting.
+     - Specification contradicts itself
+     - Apply the 85% rule only while the port drains writes, from the high
+       watermark, by age, for maintenance or because no read waits.
+     - None. Whether a write waits at the port or in its slice is not
+       seen at the ports. ``test-top_review_read_behind_write`` prints the
+       count.
+   * - M5
+     - The write-back rate row of the Performance table asks for 85% "with
+       memory taking W in every cycle and with ``w_ready`` low in some
+       cycles". A memory that takes W in every cycle never lowers
+       ``w_ready``, and the row does not say how often it is low in the
+       other run. The beat queue of the architecture note keeps one refused
+       beat in its waiting entry and restarts its reads, for three cycles,
+       whenever a beat lands while that entry is held, so the rate depends
+       on how many stalls last two cycles or more, not only on their share.
+     - Target not verifiable as written
+     - Give the two runs separately and the ``w_ready`` pattern of the
+       second, as ``make test-top_perf_write_bw`` sets it (``w_low`` of
+       every ``w_period`` cycles).
+     - None until the row names its pattern
+
+The aging of the input queue head is not reviewed, because it was not yet
+described. The cases to work through it are an aged head whose set is held
+by the same-set interlock, a range line or an ECC retry (a head that then
+stops giving way stalls the hits of other ports, as in Q4), an aged entry
+that would pass an older entry of its own set or port, and replays and MSHR
+completions of one set that keep taking S0 ahead of an aged request of that
+set.
