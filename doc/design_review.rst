@@ -748,23 +748,27 @@ pattern, or the three prefetch cycles of H5, on another seed and fail.
 Memory port channels and write-back rate
 ----------------------------------------
 
-The specification now gives each slice separate read and write channels to
-its memory port, says that waiting writes never hold back a read miss, bounds
-the time from a read miss's AR handshake to ``ar_valid`` by 32 + 4N cycles,
-and sets a W channel rate of 85% of the cycles with ``w_ready`` high. We
-reviewed these rules from the requirements, the interface specification
-(Memory-side behaviour and Performance) and the top's ports. The Memory
-ports section of the architecture note had not yet been rewritten for the
-new channels, and the aging of the input queue head was not yet described,
-so this review covers the specification and the architecture note as they
-stand. The tests below ran on a revision with the new specification and
-the earlier memory port.
+Each slice now offers reads and writes to its memory port on separate
+channels. The specification says that waiting writes never hold back a read
+miss by their number alone, bounds the time from a read miss's AR handshake
+to ``ar_valid`` by 32 + 4N cycles outside drains between the watermarks and
+write-age turns, and asks for a W beat in 85% of the cycles with
+``w_ready`` high. The architecture note gives each slice a read queue of
+two and a write queue of ``MemWrDepth`` (48) at the port, 48 write-pending
+entries per slice and two waiting entries in the beat queue. We reviewed
+these rules from the requirements, the interface specification
+(Memory-side behaviour and Performance), the Memory ports section of the
+architecture note and the top's ports.
 
 The cases worked were a read miss of a line whose write waits at the port
 or for its B, a slice whose write-back buffer or MSHRs are held by writes
 that wait behind the other slice's reads, a slice with every MSHR on
-memory, and the W channel while writes wait below the high watermark. These
-faults were shown.
+memory, and the W channel while writes wait below the high watermark. We
+also recounted the write-pending entries that a port needs for one line
+every two cycles (88 against two slices of 48) and found them sufficient
+while the stream spreads evenly over both slices. These faults were
+shown. Each test ran on the revision before the new channels and on a
+merge with them.
 
 .. list-table::
    :header-rows: 1
@@ -793,7 +797,8 @@ faults were shown.
        has a write waiting or outstanding, or the port sends next a write
        that a read of its line waits on, and the bound adds one write
        round trip.
-     - ``test-top_review_read_behind_write``, known failure (seeds 1 to 3)
+     - ``test-top_review_read_behind_write``, known failure (seeds 1 to 3,
+       the same figures with the new channels)
    * - M2
      - The same read load, with ``WR_WATERMARK.HIGH`` at 255 and
        ``WR_AGE.CYCLES`` at 4,095. Sixteen full-line writes evict the
@@ -812,7 +817,8 @@ faults were shown.
        waits for a write-back entry or an MSHR held by a write, a state the
        slice can flag from registers.
      - ``test-top_review_read_behind_full_wbb``, known failure (seeds 1 to
-       3). The MSHR form is not covered.
+       3, the same figures with the new channels). The MSHR form is not
+       covered.
    * - M3
      - Slice k has all 48 MSHRs on read misses that memory has taken, with
        a memory latency of 800 cycles, and memory keeps ``ar_ready`` high.
@@ -825,7 +831,8 @@ faults were shown.
      - Reword the bound so that it needs a free MSHR in the slice, and
        take N from ``ar_ready`` (high at least once in every N cycles).
        The read itself waits only behind other reads, as the rule allows.
-     - ``test-top_review_read_mshrs_busy``, known failure (seeds 1 to 3)
+     - ``test-top_review_read_mshrs_busy``, known failure (seeds 1 to 3,
+       the same figures with the new channels)
    * - M4
      - Slice a has one write waiting while slice b's reads keep a read
        waiting and fewer than ``WR_WATERMARK.HIGH`` writes wait. The
@@ -846,15 +853,12 @@ faults were shown.
        memory taking W in every cycle and with ``w_ready`` low in some
        cycles". A memory that takes W in every cycle never lowers
        ``w_ready``, and the row does not say how often it is low in the
-       other run. The beat queue of the architecture note keeps one refused
-       beat in its waiting entry and restarts its reads, for three cycles,
-       whenever a beat lands while that entry is held, so the rate depends
-       on how many stalls last two cycles or more, not only on their share.
+       other run, although the architecture note measures three patterns
+       (every cycle, half the cycles at random, 512 of every 1,024).
      - Target not verifiable as written
-     - Give the two runs separately and the ``w_ready`` pattern of the
-       second, as ``make test-top_perf_write_bw`` sets it (``w_low`` of
-       every ``w_period`` cycles).
-     - None until the row names its pattern
+     - Give the runs separately, each with its ``w_ready`` pattern as
+       ``make test-top_perf_write_bw`` sets it.
+     - None until the row names its patterns
 
 The aging of the input queue head is not reviewed, because it was not yet
 described. The cases to work through it are an aged head whose set is held
@@ -863,3 +867,61 @@ stops giving way stalls the hits of other ports, as in Q4), an aged entry
 that would pass an older entry of its own set or port, and replays and MSHR
 completions of one set that keep taking S0 ahead of an aged request of that
 set.
+
+Input queue aging
+-----------------
+
+The slice input now takes every request into an arrival register, and the
+input queue ages its entries. Each entry counts the younger requests that S0
+takes while it waits, and once it has been passed four times no younger
+entry may become the head until it has left. The specification adds that a
+piece is taken after at most four pieces that reached the slice after it.
+We reviewed the rule from the requirements, the interface specification,
+the slice's input-queue paragraphs of the architecture note and the earlier
+rows of this review. The cases worked were an aged head whose set is held by
+the same-set interlock, by a waiting range line and by an ECC retry, an aged
+entry behind an older entry of its own set or port, and the assumptions of
+the formal proof of the bound. Aging never lets an entry pass an older
+entry of its set or port, so every line keeps its order. These faults were
+shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 12 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - A1
+     - The case of Q4. Memory holds ``ar_ready`` low on the port of slice
+       k, a read miss of line L is pending there, a clean by range over L
+       waits for that miss, and a new read of L waits in the input queue.
+       Its head gives way, as Q4 requires, and six read hits of other
+       ports to other sets of slice k arrive. The first four pass it, the
+       entry is then aged, and the other two cannot become the head until
+       memory takes the AR, which it may never do. The specification says
+       that hits go on while memory holds a ready low, and it now also
+       bounds the passes at four, so the two rules cannot both hold while
+       a range line waits on memory. An ECC retry that waits for a
+       write-back of its set meets the same.
+     - Stall of other ports, specification contradicts itself
+     - Not yet known. Either an entry held by a range line or an ECC retry
+       neither counts passes nor blocks younger entries, and the bound of
+       four passes excepts those holds, or the specification drops the
+       promise that hits go on.
+     - ``test-top_range_hold_hits`` builds this case with six hits. It
+       passes without the aging and has not yet been run with it.
+   * - A2
+     - The second part of ``make formal-slice_inq`` assumes that no set is
+       held for more than two cycles in a row. The same-set interlock holds
+       a set while a request of it is in S1 to S4, and in S5 behind a
+       maintenance pass, so every request that S0 takes holds its set for
+       four cycles. The proof's bound of ``(Depth + 4) * 8 + 1`` cycles
+       therefore does not cover the holds of the design.
+     - Proof does not cover the design
+     - Assume holds of up to five cycles, as the interlock makes them, and
+       state the bound that follows, or say that the bound is one of the
+       proof harness alone.
+     - None
