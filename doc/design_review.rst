@@ -860,14 +860,6 @@ merge with them.
        ``make test-top_perf_write_bw`` sets it.
      - None until the row names its patterns
 
-The aging of the input queue head is not reviewed, because it was not yet
-described. The cases to work through it are an aged head whose set is held
-by the same-set interlock, a range line or an ECC retry (a head that then
-stops giving way stalls the hits of other ports, as in Q4), an aged entry
-that would pass an older entry of its own set or port, and replays and MSHR
-completions of one set that keep taking S0 ahead of an aged request of that
-set.
-
 Input queue aging
 -----------------
 
