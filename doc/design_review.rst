@@ -903,8 +903,9 @@ shown.
        neither counts passes nor blocks younger entries, and the bound of
        four passes excepts those holds, or the specification drops the
        promise that hits go on.
-     - ``test-top_range_hold_hits`` builds this case with six hits. It
-       passes without the aging and has not yet been run with it.
+     - ``test-top_range_hold_hits`` builds this case with six hits. With
+       the aging it fails in every round on seeds 1 to 3 (hits stopped),
+       and without it it passes.
    * - A2
      - The second part of ``make formal-slice_inq`` assumes that no set is
        held for more than two cycles in a row. The same-set interlock holds
