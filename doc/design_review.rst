@@ -679,3 +679,177 @@ such a read as idle, because it meets the cache's own prefetch traffic. The
 reads of ``test-top_perf_latency`` train the prefetcher, and one of them
 already takes 16 cycles on this revision (H4), so that test can meet the
 pattern, or the three prefetch cycles of H5, on another seed and fail.
+
+Memory port channels and write-back rate
+----------------------------------------
+
+Each slice now offers reads and writes to its memory port on separate
+channels. The specification says that waiting writes never hold back a read
+miss by their number alone, bounds the time from a read miss's AR handshake
+to ``ar_valid`` by 32 + 4N cycles outside drains between the watermarks and
+write-age turns, and asks for a W beat in 85% of the cycles with
+``w_ready`` high. The architecture note gives each slice a read queue of
+two and a write queue of ``MemWrDepth`` (48) at the port, 48 write-pending
+entries per slice and two waiting entries in the beat queue. We reviewed
+these rules from the requirements, the interface specification
+(Memory-side behaviour and Performance), the Memory ports section of the
+architecture note and the top's ports.
+
+The cases worked were a read miss of a line whose write waits at the port
+or for its B, a slice whose write-back buffer or MSHRs are held by writes
+that wait behind the other slice's reads, a slice with every MSHR on
+memory, and the W channel while writes wait below the high watermark. We
+also recounted the write-pending entries that a port needs for one line
+every two cycles (88 against two slices of 48) and found them sufficient
+while the stream spreads evenly over both slices. These faults were
+shown. Each test ran on the revision before the new channels and on a
+merge with them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 12 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - M1
+     - Memory port p, slices a and b. Slice b keeps a read waiting at the
+       port in nearly every cycle (memory takes one AR in ten), and
+       ``WR_AGE.CYCLES`` is 2,000. A partial write of line L without the
+       allocate hint misses in slice a and waits as a write-through. A read
+       of L from another port reaches slice a 70 cycles later with no other
+       read of slice a waiting. It must wait for the write's B, because one
+       transaction per line is outstanding, and the write waits for its
+       age. The read reaches memory about 2,160 cycles after its AR, and
+       memory took the write's last W beat about 1,950 cycles after it,
+       against a bound of 32 + 4N of 280 to 296 cycles. A read of a line
+       whose write-back waits for its B meets the same wait, one memory
+       round trip long.
+     - Specification not met (read latency)
+     - Not yet known. Either the specification excepts a read whose line
+       has a write waiting or outstanding, or the port sends next a write
+       that a read of its line waits on, and the bound adds one write
+       round trip.
+     - ``test-top_review_read_behind_write``, known failure (seeds 1 to 3,
+       the same figures with the new channels)
+   * - M2
+     - The same read load, with ``WR_WATERMARK.HIGH`` at 255 and
+       ``WR_AGE.CYCLES`` at 4,095. Sixteen full-line writes evict the
+       sixteen dirty lines of one set of slice a, which fills its
+       write-back buffer, and the write-backs wait behind slice b's reads.
+       A read miss of that set in slice a finds a dirty victim and no free
+       entry. It reaches memory about 4,110 cycles after its AR, when the
+       first write-back has left at its age, against a bound of 392 to
+       472.
+       The specification says that writes, however many, never hold back a
+       read miss. Write-throughs that hold every MSHR of slice a do the
+       same.
+     - Specification not met (read latency), performance
+     - Not yet known. The specification can name this exception, or the
+       port can drain a slice's writes while a read miss of that slice
+       waits for a write-back entry or an MSHR held by a write, a state the
+       slice can flag from registers.
+     - ``test-top_review_read_behind_full_wbb``, known failure (seeds 1 to
+       3, the same figures with the new channels). The MSHR form is not
+       covered.
+   * - M3
+     - Slice k has all 48 MSHRs on read misses that memory has taken, with
+       a memory latency of 800 cycles, and memory keeps ``ar_ready`` high.
+       No read of slice k waits at the port, so a further read miss is due
+       on ``ar_valid`` within 36 cycles. It waits for a free MSHR and
+       reaches memory about 705 cycles after its AR. The bound also leaves
+       N undefined when the port presents no read, because it counts the
+       requests that the AR channel accepts.
+     - Specification not met (read latency)
+     - Reword the bound so that it needs a free MSHR in the slice, and
+       take N from ``ar_ready`` (high at least once in every N cycles).
+       The read itself waits only behind other reads, as the rule allows.
+     - ``test-top_review_read_mshrs_busy``, known failure (seeds 1 to 3,
+       the same figures with the new channels)
+   * - M4
+     - Slice a has one write waiting while slice b's reads keep a read
+       waiting and fewer than ``WR_WATERMARK.HIGH`` writes wait. The
+       watermark rule holds the write until its age. In the run of M1 the
+       memory port had ``w_ready`` high in about 1,570 cycles from the
+       read's AR to the write's last W beat, and memory took no beat but
+       the two of that write.
+       The W channel rule asks for a W beat in 85% of such cycles whenever
+       a port has writes waiting.
+     - Specification contradicts itself
+     - Apply the 85% rule only while the port drains writes, from the high
+       watermark, by age, for maintenance or because no read waits.
+     - None. Whether a write waits at the port or in its slice is not
+       seen at the ports. ``test-top_review_read_behind_write`` prints the
+       count.
+   * - M5
+     - The write-back rate row of the Performance table asks for 85% "with
+       memory taking W in every cycle and with ``w_ready`` low in some
+       cycles". A memory that takes W in every cycle never lowers
+       ``w_ready``, and the row does not say how often it is low in the
+       other run, although the architecture note measures three patterns
+       (every cycle, half the cycles at random, 512 of every 1,024).
+     - Target not verifiable as written
+     - Give the runs separately, each with its ``w_ready`` pattern as
+       ``make test-top_perf_write_bw`` sets it.
+     - None until the row names its patterns
+
+Input queue aging
+-----------------
+
+The slice input now takes every request into an arrival register, and the
+input queue ages its entries. Each entry counts the younger requests that S0
+takes while it waits, and once it has been passed four times no younger
+entry may become the head until it has left. The specification adds that a
+piece is taken after at most four pieces that reached the slice after it.
+We reviewed the rule from the requirements, the interface specification,
+the slice's input-queue paragraphs of the architecture note and the earlier
+rows of this review. The cases worked were an aged head whose set is held by
+the same-set interlock, by a waiting range line and by an ECC retry, an aged
+entry behind an older entry of its own set or port, and the assumptions of
+the formal proof of the bound. Aging never lets an entry pass an older
+entry of its set or port, so every line keeps its order. These faults were
+shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 12 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - A1
+     - The case of Q4. Memory holds ``ar_ready`` low on the port of slice
+       k, a read miss of line L is pending there, a clean by range over L
+       waits for that miss, and a new read of L waits in the input queue.
+       Its head gives way, as Q4 requires, and six read hits of other
+       ports to other sets of slice k arrive. The first four pass it, the
+       entry is then aged, and the other two cannot become the head until
+       memory takes the AR, which it may never do. The specification says
+       that hits go on while memory holds a ready low, and it now also
+       bounds the passes at four, so the two rules cannot both hold while
+       a range line waits on memory. An ECC retry that waits for a
+       write-back of its set meets the same.
+     - Stall of other ports, specification contradicts itself
+     - Not yet known. Either an entry held by a range line or an ECC retry
+       neither counts passes nor blocks younger entries, and the bound of
+       four passes excepts those holds, or the specification drops the
+       promise that hits go on.
+     - ``test-top_range_hold_hits`` builds this case with six hits. With
+       the aging it fails in every round on seeds 1 to 3 (hits stopped),
+       and without it it passes.
+   * - A2
+     - The second part of ``make formal-slice_inq`` assumes that no set is
+       held for more than two cycles in a row. The same-set interlock holds
+       a set while a request of it is in S1 to S4, and in S5 behind a
+       maintenance pass, so every request that S0 takes holds its set for
+       four cycles. The proof's bound of ``(Depth + 4) * 8 + 1`` cycles
+       therefore does not cover the holds of the design.
+     - Proof does not cover the design
+     - Assume holds of up to five cycles, as the interlock makes them, and
+       state the bound that follows, or say that the bound is one of the
+       proof harness alone.
+     - None
