@@ -377,8 +377,16 @@ no request is ever passed more than four times. Older entries still go
 ahead of an aged entry, so it waits at most for the entries that were
 already older than it and for four younger ones.
 
-``make formal-slice_inq`` proves the bound in two parts, with three entries
-and two sets. The first part needs no assumption on the environment. While a
+An entry that gives way to a waiting range line or an ECC retry is marked
+and neither counts passes nor holds younger entries back. Those holds last
+as long as a memory access, and hits of other lines must go on meanwhile
+(review case Q4). The mark is cleared when the entry is next the head, so
+it counts again once the hold has ended.
+
+``make formal-slice_inq`` proves the bound in two parts, the first with four
+entries and four sets, the second with three entries and two sets. The
+first part needs no assumption on the environment, and it counts passes
+outside range and retry holds as the queue does. While a
 request waits, S0 takes at most ``Depth - 1 + 4`` other requests, the older
 ones that were already in the queue and the four younger ones that may pass
 it. The second part assumes that no set is held for more than two cycles in

@@ -62,6 +62,7 @@ module mxl_slice_inq #(
   logic [Depth-1:0][Depth-1:0] order_q;  // older entry of the same set or port
   logic [Depth-1:0][Depth-1:0] age_q;  // older entry
   logic [Depth-1:0][PassW-1:0] passed_q;  // younger requests taken ahead of the entry
+  logic [Depth-1:0] waiting_q;  // gave way to a range line or ECC retry
   logic head_valid_q;
   logic [IdxW-1:0] head_idx_q;
   line_req_t head_q;
@@ -126,7 +127,10 @@ module mxl_slice_inq #(
   // An entry that younger requests have passed PassLimit times holds back
   // every younger entry until it leaves. The passes of a leaving head are
   // counted before the next head is chosen, so the choice in that cycle
-  // already respects them.
+  // already respects them. An entry that gave way to a waiting range line or
+  // an ECC retry neither counts passes nor holds others back, because that
+  // hold lasts as long as a memory access and hits of other lines must go on
+  // meanwhile. It counts again once it has been the head and left the hold.
   logic [Depth-1:0] is_head;
   logic [Depth-1:0] ahead_of_head;  // entries the head passes when it leaves
   logic [Depth-1:0] aged;
@@ -140,7 +144,7 @@ module mxl_slice_inq #(
       ahead_of_head       = age_q[head_idx_q] & valid_q;
     end
     for (int unsigned slot = 0; slot < Depth; slot++) begin
-      aged[slot] = valid_q[slot] && passed_q[slot] == PassW'(PassLimit);
+      aged[slot] = valid_q[slot] && !waiting_q[slot] && passed_q[slot] == PassW'(PassLimit);
       aged_take[slot] = aged[slot] ||
           (ahead_of_head[slot] && passed_q[slot] == PassW'(PassLimit - 1));
     end
@@ -226,9 +230,11 @@ module mxl_slice_inq #(
   logic [Depth-1:0] stay;  // valid after this cycle's retire
   logic [Depth-1:0] in_order;
   logic             passing;
+  logic             give_way_held;  // the head gives way to a range line or retry
 
-  assign stay    = valid_q & ~retire;
-  assign passing = head_valid_q && out_take_i;
+  assign stay          = valid_q & ~retire;
+  assign passing       = head_valid_q && out_take_i;
+  assign give_way_held = head_valid_q && !out_take_i && head_hold_i && |cand_keep;
 
   always_comb begin
     for (int unsigned slot = 0; slot < Depth; slot++) begin
@@ -243,6 +249,7 @@ module mxl_slice_inq #(
       order_q      <= '0;
       age_q        <= '0;
       passed_q     <= '0;
+      waiting_q    <= '0;
       head_valid_q <= 1'b0;
       head_idx_q   <= '0;
     end else begin
@@ -254,15 +261,22 @@ module mxl_slice_inq #(
         head_idx_q <= free_idx;
       end
       for (int unsigned slot = 0; slot < Depth; slot++) begin
-        if (passing && ahead_of_head[slot] && !aged[slot]) begin
+        if (passing && ahead_of_head[slot] && !aged[slot] && !waiting_q[slot]) begin
           passed_q[slot] <= passed_q[slot] + 1'b1;
         end
+      end
+      if (load) begin
+        waiting_q[load_idx] <= 1'b0;
+      end
+      if (give_way_held) begin
+        waiting_q[head_idx_q] <= 1'b1;
       end
       if (write) begin
         valid_q[free_idx]  <= 1'b1;
         order_q[free_idx]  <= in_order;
         age_q[free_idx]    <= stay;
         passed_q[free_idx] <= '0;
+        waiting_q[free_idx] <= 1'b0;
         for (int unsigned other = 0; other < Depth; other++) begin
           order_q[other][free_idx] <= 1'b0;
           age_q[other][free_idx]   <= 1'b0;

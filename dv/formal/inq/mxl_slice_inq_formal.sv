@@ -238,13 +238,19 @@ module mxl_slice_inq_formal #(
                    !(out_fire && out_req.mark == MarkSecond) || first_out_q);
 
   // PASSES
-  // Younger requests that S0 takes while the first waits
+  // Younger requests that S0 takes while the first waits, except while it
+  // has given way to a range line or an ECC retry, whose hold the queue does
+  // not bound
   logic [PassW-1:0] first_passed_q;
+  logic [Depth-1:0] first_slot;
+  logic             first_held;
+
+  assign first_held = |(first_slot & u_inq.waiting_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       first_passed_q <= '0;
-    end else if (first_in_q && !first_out_q && out_fire && out_req.younger &&
+    end else if (first_in_q && !first_out_q && out_fire && out_req.younger && !first_held &&
                  first_passed_q != PassW'(PassLimit + 1)) begin
       first_passed_q <= first_passed_q + 1'b1;
     end
@@ -255,7 +261,6 @@ module mxl_slice_inq_formal #(
 
   // While the first waits in an entry, its own pass count is the harness's,
   // and every younger entry is younger by the queue's age matrix too.
-  logic [Depth-1:0] first_slot;
   logic [Depth-1:0] younger_slot;
 
   always_comb begin
@@ -282,7 +287,7 @@ module mxl_slice_inq_formal #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       first_takes_q <= '0;
-    end else if (first_in_q && !first_out_q && out_fire && out_req.mark != MarkFirst &&
+    end else if (first_in_q && !first_out_q && out_fire && out_req.mark != MarkFirst && !first_held &&
                  first_takes_q != TakesW'(Depth + PassLimit)) begin
       first_takes_q <= first_takes_q + 1'b1;
     end
