@@ -728,10 +728,9 @@ merge with them.
        whose write-back waits for its B meets the same wait, one memory
        round trip long.
      - Specification not met (read latency)
-     - Not yet known. Either the specification excepts a read whose line
-       has a write waiting or outstanding, or the port sends next a write
-       that a read of its line waits on, and the bound adds one write
-       round trip.
+     - The specification now excepts a read whose line has a write waiting
+       or outstanding from the bound (Memory-side behaviour). It states no
+       bound of its own for such a read beyond the write age.
      - ``test-top_review_read_behind_write``, known failure (seeds 1 to 3,
        the same figures with the new channels)
    * - M2
@@ -747,10 +746,10 @@ merge with them.
        read miss. Write-throughs that hold every MSHR of slice a do the
        same.
      - Specification not met (read latency), performance
-     - Not yet known. The specification can name this exception, or the
-       port can drain a slice's writes while a read miss of that slice
-       waits for a write-back entry or an MSHR held by a write, a state the
-       slice can flag from registers.
+     - The specification now excepts a read miss whose dirty victim finds
+       every write-back entry holding a waiting write-back, and one that
+       finds every MSHR busy. Draining a slice's writes while such a read
+       waits, a state the slice can flag from registers, is not built.
      - ``test-top_review_read_behind_full_wbb``, known failure (seeds 1 to
        3, the same figures with the new channels). The MSHR form is not
        covered.
@@ -763,9 +762,9 @@ merge with them.
        N undefined when the port presents no read, because it counts the
        requests that the AR channel accepts.
      - Specification not met (read latency)
-     - Reword the bound so that it needs a free MSHR in the slice, and
-       take N from ``ar_ready`` (high at least once in every N cycles).
-       The read itself waits only behind other reads, as the rule allows.
+     - The specification now excepts a read miss that finds every MSHR of
+       its slice busy, and it takes N from ``ar_ready`` (high at least once
+       in every N cycles).
      - ``test-top_review_read_mshrs_busy``, known failure (seeds 1 to 3,
        the same figures with the new channels)
    * - M4
@@ -778,8 +777,9 @@ merge with them.
        The W channel rule asks for a W beat in 85% of such cycles whenever
        a port has writes waiting.
      - Specification contradicts itself
-     - Apply the 85% rule only while the port drains writes, from the high
-       watermark, by age, for maintenance or because no read waits.
+     - The specification now applies the 85% rule only while the port
+       drains writes, from the high watermark, by age, for maintenance or
+       because no read waits.
      - None. Whether a write waits at the port or in its slice is not
        seen at the ports. ``test-top_review_read_behind_write`` prints the
        count.
@@ -791,9 +791,9 @@ merge with them.
        other run, although the architecture note measures three patterns
        (every cycle, half the cycles at random, 512 of every 1,024).
      - Target not verifiable as written
-     - Give the runs separately, each with its ``w_ready`` pattern as
-       ``make test-top_perf_write_bw`` sets it.
-     - None until the row names its patterns
+     - The row now asks for 85% under every ``w_ready`` pattern and names
+       the three patterns that are measured.
+     - ``test-top_perf_write_bw``, one figure per pattern
 
 Input queue aging
 -----------------
@@ -834,13 +834,12 @@ shown.
        a range line waits on memory. An ECC retry that waits for a
        write-back of its set meets the same.
      - Stall of other ports, specification contradicts itself
-     - Not yet known. Either an entry held by a range line or an ECC retry
-       neither counts passes nor blocks younger entries, and the bound of
-       four passes excepts those holds, or the specification drops the
-       promise that hits go on.
-     - ``test-top_range_hold_hits`` builds this case with six hits. With
-       the aging it fails in every round on seeds 1 to 3 (hits stopped),
-       and without it it passes.
+     - An entry that has given way to a range line or an ECC retry neither
+       counts passes nor holds younger entries back until it has been the
+       head again without that hold. The bound of four passes excepts those
+       holds, and the formal harness counts passes the same way.
+     - ``test-top_range_hold_hits`` builds this case with six hits, and it
+       fails (hits stopped) when such an entry counts its passes.
    * - A2
      - The second part of ``make formal-slice_inq`` assumes that no set is
        held for more than two cycles in a row. The same-set interlock holds

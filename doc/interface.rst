@@ -903,8 +903,8 @@ Each slice offers its read misses and its writes to its memory port on two
 separate channels, and the port takes reads from its two slices in turn.
 Writes waiting at the port or in a slice, however many, never hold back a
 read miss by their number alone. A read miss waits only behind other reads,
-a drain between the watermarks and the write-age rule. While the port's AR
-channel accepts a request at least once in every ``N`` cycles, no drain
+a drain between the watermarks and the write-age rule. While memory holds
+the port's ``ar_ready`` high at least once in every ``N`` cycles, no drain
 between the watermarks runs (``WR_WATERMARK.HIGH`` above the number of
 writes the port can hold, ``MemWrDepth`` per slice, keeps it from starting)
 and no waiting write has reached ``WR_AGE.CYCLES``, a read that misses in a
@@ -923,10 +923,13 @@ write of its own:
 Such a read waits until that write has been sent, which the write-age rule
 bounds.
 
-A port with writes waiting keeps its W channel busy. It sends a W beat in at
-least 85% of the cycles in which ``w_ready`` is high, also while it reads the
-victims' data from the slices' data stores at the rate that four subordinate
-ports streaming full-line writes evict them (see Performance).
+A port that is sending writes keeps its W channel busy. While it drains
+writes (from the high watermark, past the write age, for maintenance or
+because no read waits) and writes remain to be sent, it sends a W beat in at
+least 85% of the cycles in which ``w_ready`` is high. This holds also while
+the victims' data is read from the slices' data stores at the rate at which
+four subordinate ports streaming full-line writes evict them (see
+Performance). A write held back by the watermark rule leaves W idle.
 
 Stream prefetcher
 -----------------
@@ -1085,8 +1088,10 @@ measured by the tests named in the test plan.
    * - Write-back rate
      - Four ports streaming full-line allocating writes, each of which evicts
        a dirty line, keep the W channel of each memory port busy in at least
-       85% of the cycles in which ``w_ready`` is high, with memory taking W
-       in every cycle and with ``w_ready`` low in some cycles.
+       85% of the cycles in which ``w_ready`` is high. This holds for every
+       ``w_ready`` pattern. The test plan names the patterns that are
+       measured (memory taking W in every cycle, in every other cycle, and
+       in 512 of every 1,024 cycles).
 
 Port-to-slice rate
 ~~~~~~~~~~~~~~~~~~
@@ -2444,7 +2449,9 @@ resource, or says that the order is free.
      - The order in which the slice's pipeline takes them is free, within
        two limits. Pieces of one port, and pieces of one set, are taken in
        the order in which they reached the slice. A piece is taken after at
-       most four pieces that reached the slice after it.
+       most four pieces that reached the slice after it, not counting those
+       taken while it waits for a range operation on its line or for an ECC
+       retry of its set.
    * - Same line from one port, read and write channels
      - Not ordered. The read returns the line as it was either before or
        after the write piece, never a mix within one piece.
