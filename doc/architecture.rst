@@ -1119,6 +1119,10 @@ sources, lowest first, are:
      - Poison table
      - 4
 
+Every source sends its record from a register of its own, a cycle after it
+detects the error, so the records of a slice reach the merger in the order
+they were detected. Only records detected in one cycle meet there.
+
 Of the records reported in one cycle, the one from the lowest source is
 registered and sent in the next cycle. Every other one is owed by its kind.
 An owed kind has a 16-bit count and the fields of its latest owed record.

@@ -532,12 +532,12 @@ the write path under W backpressure. These faults were shown.
        detection order and lets a record be owed only when its slice
        detects several errors in one cycle.
      - Specification not met, not visible at the ports
-     - Reword the error-log section of the specification. Records of the
-       MSHR file and the write-pending table (kinds 6 to 8) and of the
-       other units (kinds 0 to 5) detected one cycle apart can reach the
-       log in either order, and the later one can be owed. Delaying the
-       other sources by a register instead would keep the text but add a
-       cycle to kinds 0 to 5 for an order that no port shows.
+     - Every source of a slice's merger sends its record from a register
+       a cycle after it detects the error. The tag lookup and the data
+       check gained that register, so all five sources are one cycle
+       behind detection and a record is owed only when its slice detects
+       several errors in one cycle. The register adds a cycle to kinds 0
+       to 3 and 5.
      - ``test-top_errlog_flood`` already accepts either kind first. No
        test can tell the detection order at the ports.
    * - H2

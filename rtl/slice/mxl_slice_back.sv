@@ -289,6 +289,8 @@ module mxl_slice_back #(
   logic                         decide_op_valid;
   op_t                          decide_op;
   logic       [Cfg.NumWays-1:0] decide_remove;
+  logic                         decide_err_valid;
+  err_t                         decide_err;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -381,9 +383,26 @@ module mxl_slice_back #(
       .poison_clr_halves_o (poison_clr_halves_o),
       .verdict_consume_o   (verdict_consume_o),
       .event_o             (event_o),
-      .err_valid_o         (err_valid_o),
-      .err_o               (err_o)
+      .err_valid_o         (decide_err_valid),
+      .err_o               (decide_err)
   );
+
+  // PARITY RECORD
+  // The record is registered like every other source of the slice's error
+  // log, so that it reaches the log in detection order.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_o <= 1'b0;
+    end else begin
+      err_valid_o <= decide_err_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (decide_err_valid) begin
+      err_o <= decide_err;
+    end
+  end
 
   // MAINTENANCE PASS
   // The pass is no request, so the ordinary decision gives it no work beyond

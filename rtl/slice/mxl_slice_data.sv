@@ -156,6 +156,8 @@ module mxl_slice_data #(
   logic                         sched_hit;
   part_t                        sched_hit_part;
   logic                         sched_hit_pf;
+  logic                         check_err_valid;
+  err_t                         check_err;
 
   mxl_data_sched #(
       .Cfg       (Cfg),
@@ -235,9 +237,27 @@ module mxl_slice_data #(
       .hit_event_o      (sched_hit),
       .hit_event_part_o (sched_hit_part),
       .hit_event_pf_o   (sched_hit_pf),
-      .err_valid_o      (err_valid_o),
-      .err_o            (err_o)
+      .err_valid_o      (check_err_valid),
+      .err_o            (check_err)
   );
+
+  // ERROR RECORD
+  // The record leaves through a register to keep the SECDED check off the
+  // block edge. Every other source of the slice's error log is one register
+  // behind its detection as well, so records keep their detection order.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_o <= 1'b0;
+    end else begin
+      err_valid_o <= check_err_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (check_err_valid) begin
+      err_o <= check_err;
+    end
+  end
 
   // RESPONSE QUEUE
   mxl_rsp_queue #(
