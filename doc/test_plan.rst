@@ -9,7 +9,12 @@ under Verilator with assertions on, on fixed seeds, from random initial state
 
 A unit test named ``N`` runs as ``make test-N``, a slice test as ``make
 test-slice_N`` and a top-level test as ``make test-top_N``. ``make test`` runs
-every test in the tables below. A test that fails stays in the run and is
+every test in the tables below on seed 1 (``SEEDS``), and that is what CI
+runs. ``make regress``, outside CI, runs the same tests on seeds 2 and 3
+(``REGRESS_SEEDS``) with the plain top build, and the fill-race sweeps and
+dueling tests in full on seed 1 as well. A test added to ``TOP_CHECKS`` joins
+both with no other edit. The slice tests that keep extra seeds in their list
+run them in both. A test that fails stays in the run and is
 listed with its reason in its testbench's ``known_failures.txt``, so that it
 reports its state and the run goes on. Tests that do not exist yet are under
 "Not written".
@@ -54,9 +59,15 @@ and slices they use, address offsets, burst lengths, delays, which port
 stalls and which bits are flipped. The structure of each case and every
 check stay the same, so seeds 1 to 3 run three different cases. A failure is
 reproduced with its seed (``+verilator+seed+N``). The tests of maintenance
-operations, way disable and trim walks (apart from ``top_maint_range_large``
-and ``top_trim_shrink``), the write acknowledgement floods and
-``top_write_starvation`` run the same traffic on every seed.
+operations, way disable and trim walks, the write acknowledgement floods and
+``top_write_starvation`` draw their ports, IDs, partitions, sets, tags,
+address regions and timing from the seed as well.
+
+The five fill-race sweeps offer their writes from 28 cycles before to 16
+after the first fill beat in CI, which holds every offer at which a write can
+merge or hit, and the dueling tests skip the fitting class alone, which has no
+check. ``+full_sweep=1`` (``make regress``) restores 40 cycles before to 40
+after and the fitting class alone.
 
 .. list-table::
    :header-rows: 1
@@ -676,6 +687,35 @@ and ``top_trim_shrink``), the write acknowledgement floods and
        L waits at the slice input. Six read hits of two other ports to other
        sets of the slice must complete within 1,500 cycles, and the clean
        completes once the miss returns.
+   * - ``top_mem_read_full_write_queue``
+     - ``WR_WATERMARK`` 40 and 8, ``WR_AGE`` 4,095, one AR in four cycles at
+       memory port k. Three ports stream read misses of slice b while the
+       fourth sends 34 to 38 write-throughs to slice a and then reads slice a
+       one line at a time. Each read must be on ``ar_valid`` within 48 cycles
+       of its AR handshake. At least 16 reads are checked.
+   * - ``top_mem_read_beside_write_backs``
+     - ``WR_WATERMARK.HIGH`` 255, ``WR_AGE`` 4,095, one AR in N cycles (N of
+       1, 2 or 4), W taken one cycle in 2 to 8. Three ports evict dirty
+       one-way lines in both slices of port k while the fourth reads fresh
+       lines. Each read must be on ``ar_valid`` within 32 + 4N cycles, with
+       one write-back per victim and memory equal to the model after the
+       clean. At least 16 reads are checked.
+   * - ``top_prefetch_throttle_credits``
+     - Plain hash mode, with traffic on slice s holding its credits. A
+       resident stream with ``DISTANCE`` 4 to 16 keeps the balance at 0
+       (``PREFETCH`` stays 0). A probe at every ingress output checks that
+       no port sends prefetches in three consecutive cycles, or two within
+       32 cycles. At least 16 prefetches are sent and at least one is held
+       for a credit.
+   * - ``top_review_read_behind_write``
+     - A read miss behind a write-through of its line, with the other
+       slice's reads holding the port (review case M1).
+   * - ``top_review_read_behind_full_wbb``
+     - A read miss with a dirty victim while sixteen write-backs wait for
+       their age (review case M2).
+   * - ``top_review_read_mshrs_busy``
+     - A read miss while every MSHR of its slice is on memory (review case
+       M3).
 
 Measurements
 ------------
@@ -721,10 +761,12 @@ or ``+mem_latency=N``.
        and each later one evicts a dirty line per line written, with memory
        taking W every cycle, every other cycle, and for 512 of every 1,024
        cycles. The last phase writes the resident lines again, so every
-       write hits. Ingress and memory bytes per cycle are printed, with the
-       share of W-ready cycles in which memory took a beat. The test fails
-       on a wrong response, any memory read, or a memory write that is not
-       one write-back of a victim carrying its model data.
+       write hits. Ingress and memory bytes per cycle are printed. For each
+       phase with dirty victims, the worst memory port's share of W-ready
+       cycles that carry a beat is measured against the write-back rate
+       (85%). The test fails on a wrong response, any memory read, or a
+       memory write that is not one write-back of a victim carrying its
+       model data.
      - written
    * - ``top_perf_port_slice_rate``
      - The specification's port-to-slice limit, at most 12.8 bytes per
@@ -858,6 +900,20 @@ of one full-size slice with its own bench.
        then memory takes a write beat only in every other cycle with four
        pulled writes. Fails if the 64 beats after the first eight take more
        than 128 cycles, that is if a ready cycle passes without a beat.
+   * - ``slice_write_beats_paired_ready``
+     - The beat queue with memory taking W in two cycles of every four. Fails
+       if a ready cycle passes without a beat or a refused beat is read again.
+   * - ``slice_read_miss_beside_held_writes``
+     - Read misses while the port refuses the write channel. Every miss must
+       be taken on the read channel and complete.
+   * - ``slice_write_back_rate``
+     - Dirty-victim stashes against a 160-cycle B, with W ready in two cycles
+       of four. W must be busy in at least 85% of its ready cycles.
+   * - ``slice_input_queue_aging``
+     - A read held by the same-set interlock again and again while requests
+       of other sets and ports pass it. It must be passed at most four times,
+       and every request's passes before S0 are checked against four in
+       every slice test.
    * - ``slice_wbb_freed_at_w_accept``
      - Write-back entries freed at W acceptance, lines held in the
        write-pending table
@@ -973,14 +1029,19 @@ Units
        distance including 0 and changes, 4 KB crossing and both ends of the
        address space, interleaved IDs, service in turn, least-recently-used
        replacement, enable, request stalls, request spacing and the throttle
-       without allocations, then random streams with jumps and restarts
+       without allocations, then random streams with jumps and restarts. The
+       bench stands in for the port: it holds prefetches for their credit,
+       1 to 64 cycles at balance 0 and 2, reports the sends, and checks that
+       every send at zero balance is at least 32 cycles after the one before
    * - ``xbar``, ``xbar_layout``
      - Crossbar traffic against per-pair order queues: random, one pair at
        its credit-limited rate of 0.4 flits per cycle, contention and idle
        latency
    * - ``mem_port``, ``mem_port_layout``
      - Memory port between two modelled slices and a memory with latency,
-       backpressure and errors, watermarks and write age
+       backpressure and errors, watermarks and write age, reads of a slice
+       beside its full write queue, and the W rate of at least 85% of the
+       ready cycles with three W patterns
    * - ``rob``
      - Reorder buffer: per-ID order, one beat per cycle when R is ready,
        bypass on an idle ROB two cycles after the response, B passing older
@@ -997,7 +1058,10 @@ Units
        prefetch requests in three consecutive cycles, and every run builds
        review case H5: a prefetch held for its slice's credit leaves with two
        more behind it while a read waits for the same slice, and the read
-       must leave after at most two prefetch cycles.
+       must leave after at most two prefetch cycles. Every cycle the bench
+       checks ``pf_sent_o`` against the request output, and a phase holds a
+       slice full for 1 to 64 cycles while a throttled prefetcher counts
+       from ``pf_sent_o``, with prefetch requests at least 32 cycles apart.
    * - ``ctrl``
      - Control unit in both builds: reset values, access types, ignored
        address bits, unmapped words, broadcast timing, error log and
@@ -1051,13 +1115,19 @@ runs the tasks of one proof side by side.
      - smtbmc bitwuzla
      - 11 cycles
      - Pass
-     - 197 s for both tasks
+     - 189 s for both tasks
    * - ``rob_order`` ``writes``
      - 2 IDs, 4 lines
      - smtbmc bitwuzla, k-induction
      - unbounded (induction depth 4)
      - Proved
      - (with ``reads``)
+   * - ``rob_order`` ``induct`` (not a default task)
+     - 2 IDs, 4 lines, write side idle
+     - smtbmc bitwuzla, k-induction
+     - induction depth 2
+     - Undecided, the step did not finish in sby's 1,800 s limit
+     - about 570 s
    * - ``mxl_mshr_hazard`` ``bmc4``
      - 4 MSHRs
      - abc bmc3
@@ -1080,14 +1150,14 @@ runs the tasks of one proof side by side.
      - 4 entries, 2 ports, 4 sets
      - abc pdr
      - unbounded
-     - Proved
-     - 22 s wall
+     - Proved, at most four passes
+     - 226 s
    * - ``slice_inq`` ``fair``
      - 3 entries, 2 ports, 2 sets
      - abc pdr
      - unbounded
-     - Proved, bound 13 cycles
-     - 77 s wall
+     - Proved, a take within every 8 cycles
+     - 111 s
 
 Reorder buffer
 ~~~~~~~~~~~~~~
@@ -1289,10 +1359,18 @@ following:
   and with the line, port and verdict it was accepted with
   (``a_first_accepted``, ``a_first_intact`` and the same for the second).
 - The second request is taken only after the first (``a_order``).
-- A marked request is taken at most 13 cycles after its handshake
-  (``a_first_leaves``, ``a_second_leaves``, fair task only).
+- The first request is passed by at most four younger requests
+  (``a_first_passes``), and S0 takes at most ``Depth - 1 + 4`` other
+  requests while it waits (``a_first_takes``). Passes and takes while it has
+  given way to a range line or an ECC retry are not counted, as in the
+  queue. The queue's own pass count of the entry equals the harness's
+  (``a_first_count``), every younger entry is younger in the queue's age
+  matrix (``a_younger_age``), and a request arrives with no passes
+  (``a_first_arrives``).
+- In the fair task some request is taken within every 8 cycles while any
+  waits (``a_take_progress``, ``TakeBound``).
 - The queue's own assertions hold (``a_head_entry``, ``a_head_in_order``,
-  ``a_bypass_empty``, and ``a_head_progress`` in the fair task).
+  ``a_bypass_empty``, ``a_head_not_behind_aged`` and ``a_write_room``).
 
 The queue's assertions are implications, which ``read_slang`` does not
 accept, so the proof reads the queue with ``SYNTHESIS`` defined and the
@@ -1300,36 +1378,33 @@ harness restates them as single expressions on the queue's registers.
 ``a_take_offered`` and ``a_in_held`` constrain the queue's neighbours and
 become the assumptions ``m_take_offered`` and ``m_in_held``.
 
-The fair task adds three assumptions:
+The safe task has no assumption on the busy sets or the holds. The fair task
+adds three:
 
-- Cycles with a busy set or a held head come in runs of at most 2, and each
-  run is followed by at least 2 quiet cycles.
+- A hold names a set, and no set is busy or held for more than two cycles in
+  a row (``BusyRun``). Nothing is assumed about how the holds of one set or of
+  different sets are spaced.
 - S0 takes the offered head in the first cycle in which it is free, that is,
   its set is not busy and no hold is asserted, as S0 sees them one cycle
   after the queue.
 - The verdict is held at zero, because it plays no part in the choice of the
   head.
 
-Under these assumptions a request is taken at most 13 cycles after its
-handshake, and the proof fails with a bound of 12. Runs of 2 are the shortest
-that exercise the head choice, because with runs of one busy cycle a head
-that is not free had a busy cycle before it and a free head is taken at once.
-
-The head choice has no aging, so progress rests on the busy sets and holds,
-which the proof bounds by assumption. With a single quiet cycle between runs
-(``-G QuietRun=0``, bound 30) the fair task fails at step 38, where the marked
-request becomes the head every third cycle and gives way each time until it
-is taken after 29 cycles. The safe task, which proves everything but
-progress, has no such assumption. The ``cover`` task (smtbmc yices, depth 12,
-not a default task) reaches a head that gives way to a younger entry and a
-full queue at step 7.
+From the two tasks every request leaves within ``(Depth + 4) * 8 + 1``
+cycles of its handshake, 57 cycles at three entries. That sum is not proved
+as one property (a direct proof did not finish in 1,400 s), and the
+simulation below checks it. The same-set interlock of the slice holds a set
+for up to four cycles after every take, longer than the fair task's two, so
+the proved bound is one of the harness and not of the slice (review case
+A2). The ``cover`` task (smtbmc yices, depth 12, not a default task) reaches
+an aged entry at step 17.
 
 ``make formal-sim-slice_inq``, part of ``make formal``, runs the same harness
 in Verilator for 200,000 cycles under a random driver
 (``dv/formal/inq/tb_slice_inq_formal.sv``) with the fair task's assumptions
-and a reset every 300 cycles, which frees both marks again. The assumptions
-run there as assertions on the driver, and the queue's own assertions run
-too, because the simulation does not define ``SYNTHESIS``. The harness is not
+and a reset every 300 cycles, which frees both marks again, and checks the
+bound of 57 cycles (``LeaveBound``). The assumptions run there as assertions
+on the driver, and the queue's own assertions run too, because the simulation does not define ``SYNTHESIS``. The harness is not
 bound into the slice testbench, because the marks exist only in its own
 request type.
 
@@ -1431,13 +1506,12 @@ made in CI, and merges the data of seed 1 of each:
   ``ram``, ``ram_tiled``, ``excl``, ``burst_split``, ``ingress``,
   ``mem_port``, ``prefetch``, ``rob`` and ``xbar``
 
-The top bench is built twice, because its runs with the counters take about
-1.8 times as long as without them. Only the seeds in ``COV_SEEDS`` (seed 1)
-and the measurements run on the coverage build (``build/coverage/top``), and
-seeds 2 and 3 run on the plain build (``build/top``). The mutant copies use
-the plain build with ``COV_SEEDS`` empty. Every other measured bench has one
-build, with the counters. ``make coverage TOP_SEEDS=1 SEEDS=1`` makes only the
-runs that the report merges.
+CI builds the top bench once, with the counters (``build/coverage/top``).
+Its runs, the measurements and the top mutant copies all use that build, and
+``make regress`` builds the plain bench (``build/top``) for seeds 2 and 3.
+Both builds keep the slice units that do not depend on the slice index as
+modules (``dv/common/mxl_slice_units.vlt``), so that the eight slices share
+their code. Every other measured bench has one build, with the counters.
 
 Every run writes one data file into ``build/dat``, named after the bench, the
 test and the seed. The top and slice benches write it from the model's
@@ -1459,14 +1533,12 @@ first measure the layout build and the second has no checks that the slice
 tests lack. The layout slice and control benches, ``slice_smoke`` and the
 harness double are built without counters.
 
-A bench with counters differs from a plain build in three ways, none of
+A bench with counters differs from a plain build in two ways, neither of
 which changes a cycle of the model:
 
 - The slow path is compiled at ``-O0`` and split into functions of at most
   4,000 statements, because at ``-O1`` gcc does not finish the two functions
   that register the top bench's points (about 10 MB of source each).
-- The slice units that do not depend on the slice index are kept as modules
-  (``dv/coverage/coverage.vlt``), so that the eight slices share their code.
 - The cover modules of ``dv/coverage`` are added.
 
 The target fails when any of these holds:
@@ -1516,8 +1588,10 @@ Mutants
 ``make mutants`` runs the mutant table (``dv/mutants/mutants.tsv``) of the
 units whose tests pass. Each row is applied to a copy of the tree, its bench
 is built from the object cache of the unmodified bench, and then its test
-runs. Its seeds share the job slots of the CI command, and no seed starts
-after the first failure. Only a failing test kills a mutant. A bench that
+runs. A top-level row uses the coverage build of the bench, taken from the
+object cache. Its seeds share the job slots of the CI command, no seed starts
+after the first failure, and the runs still in flight end once make reports
+the row's first failing check. Only a failing test kills a mutant. A bench that
 does not build is reported as such, and a run that reaches its wall-clock
 limit has no verdict, so both fail the run like a survivor.
 
