@@ -35,7 +35,37 @@ bind mxl_mshr_file mxl_mshr_checker #(
     .fill_ready_i(fill_ready_i),
     .fill_may_start (u_fill.event_valid && (!u_fill.cur_valid_q || u_fill.cur_finish) &&
                      !u_fill.head_view_i.merge_pending),
-    .fill_start(u_fill.start)
+    .fill_start(u_fill.start),
+    .wfirst_valid(u_wlist.first_valid_q),
+    .wlist_valid(u_wlist.list_valid_q),
+    .whead(u_wlist.head_q),
+    .wtail(u_wlist.tail_q),
+    .wnext(u_wlist.next_q),
+    .wfree(u_wlist.free_q),
+    .wfree_count(u_wlist.free_count_q),
+    .kind_q(kind_q),
+    .fetch_done_q(fetch_done_q),
+    .wthru_done_q(wthru_done_q),
+    .wmerged_q(wmerged_q),
+    .half_resp_q(half_resp_q),
+    .free_pend_q(free_pend_q),
+    .done_valid_o(done_valid_o),
+    .done_idx_o(done_idx_o),
+    .done_line_o(done_line_o),
+    .done_queue(u_done.u_fifo.mem_q),
+    .done_rd_ptr(u_done.u_fifo.rd_ptr_q),
+    .done_wr_ptr(u_done.u_fifo.wr_ptr_q),
+    .done_count(u_done.u_fifo.count_q),
+    .closed_q(closed_q),
+    .half_done_q(half_done_q),
+    .event_queue(u_fill.u_events.mem_q),
+    .event_rd_ptr(u_fill.u_events.rd_ptr_q),
+    .event_wr_ptr(u_fill.u_events.wr_ptr_q),
+    .event_count(u_fill.u_events.count_q),
+    .cur_valid_q(u_fill.cur_valid_q),
+    .cur_event(u_fill.cur_q),
+    .cur_other_done_q(u_fill.cur_other_done_q),
+    .todo_q(u_fill.todo_q)
 );
 
 bind mxl_mshr_wlist mxl_mshr_wlist_checker #(

@@ -8,6 +8,7 @@ module mxl_mshr_hazard_env #(
     parameter int unsigned NumStore = 4,
 `endif
     parameter bit Fair = 1'b0,  // the progress task's fairness assumptions
+    parameter bit Invariants = 1'b0,  // state invariants for the induction task
     parameter int unsigned ProgressBound = 24
 ) (
     input logic clk_i,
@@ -450,7 +451,8 @@ module mxl_mshr_hazard_env #(
       .target_t     (target_t),
       .micro_t      (micro_t),
       .NumStore     (NumStore),
-      .ProgressBound(Fair ? ProgressBound : 0)
+      .ProgressBound(Fair ? ProgressBound : 0),
+      .Invariants   (Invariants)
   ) u_checker (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -482,8 +484,130 @@ module mxl_mshr_hazard_env #(
       .fill_may_start (u_file.u_fill.event_valid &&
                        (!u_file.u_fill.cur_valid_q || u_file.u_fill.cur_finish) &&
                        !u_file.u_fill.head_view_i.merge_pending),
-      .fill_start(u_file.u_fill.start)
+      .fill_start(u_file.u_fill.start),
+      .wfirst_valid(u_file.u_wlist.first_valid_q),
+      .wlist_valid(u_file.u_wlist.list_valid_q),
+      .whead(u_file.u_wlist.head_q),
+      .wtail(u_file.u_wlist.tail_q),
+      .wnext(u_file.u_wlist.next_q),
+      .wfree(u_file.u_wlist.free_q),
+      .wfree_count(u_file.u_wlist.free_count_q),
+      .kind_q(u_file.kind_q),
+      .fetch_done_q(u_file.fetch_done_q),
+      .wthru_done_q(u_file.wthru_done_q),
+      .wmerged_q(u_file.wmerged_q),
+      .half_resp_q(u_file.half_resp_q),
+      .free_pend_q(u_file.free_pend_q),
+      .done_valid_o(u_file.done_valid_o),
+      .done_idx_o(u_file.done_idx_o),
+      .done_line_o(u_file.done_line_o),
+      .done_queue(u_file.u_done.u_fifo.mem_q),
+      .done_rd_ptr(u_file.u_done.u_fifo.rd_ptr_q),
+      .done_wr_ptr(u_file.u_done.u_fifo.wr_ptr_q),
+      .done_count(u_file.u_done.u_fifo.count_q),
+      .closed_q(u_file.closed_q),
+      .half_done_q(u_file.half_done_q),
+      .event_queue(u_file.u_fill.u_events.mem_q),
+      .event_rd_ptr(u_file.u_fill.u_events.rd_ptr_q),
+      .event_wr_ptr(u_file.u_fill.u_events.wr_ptr_q),
+      .event_count(u_file.u_fill.u_events.count_q),
+      .cur_valid_q(u_file.u_fill.cur_valid_q),
+      .cur_event(u_file.u_fill.cur_q),
+      .cur_other_done_q(u_file.u_fill.cur_other_done_q),
+      .todo_q(u_file.u_fill.todo_q)
   );
+
+  // INDUCTION INVARIANTS
+  // These relate the harness's own pipeline and memory model to the MSHR
+  // file, so they have no counterpart in the slice testbench.
+  function automatic logic [Cfg.NumWays-1:0] reserved_in(logic [SetW-1:0] set);
+    logic [Cfg.NumWays-1:0] ways;
+    ways = '0;
+    for (int unsigned idx = 0; idx < NumMshrs; idx++) begin
+      if (u_file.valid_q[idx] && u_file.has_way_q[idx] && set_of(u_file.line_q[idx]) == set) begin
+        ways[u_file.way_q[idx]] = 1'b1;
+      end
+    end
+    return ways;
+  endfunction
+
+  function automatic logic stage_hit_ok(stage_t stage);
+    return !(stage.valid && stage.hit) ||
+        (u_file.valid_q[stage.idx] && u_file.line_q[stage.idx] == stage.line);
+  endfunction
+
+  function automatic logic stage_pass_ok(stage_t stage);
+    return !(stage.valid && stage.pass) ||
+        (stage.hit && u_checker.queued_times[stage.idx] == '0 && u_checker.pass_ready(stage.idx) &&
+        !u_file.free_pend_q[stage.idx] && u_checker.pending_times[stage.idx][0] == '0 &&
+        u_checker.pending_times[stage.idx][1] == '0 && u_checker.pending_times[stage.idx][2] == '0);
+  endfunction
+
+  function automatic logic stage_miss_ok(stage_t stage);
+    logic ok;
+    ok = !(stage.write && stage.pf);
+    ok = ok && (!(stage.valid && !stage.pass) ||
+                (reserved_in(set_of(stage.line)) & ~stage.reserved) == '0);
+    if (stage.valid && !stage.hit) begin
+      for (int unsigned idx = 0; idx < NumMshrs; idx++) begin
+        if (u_file.valid_q[idx] && u_file.line_q[idx] == stage.line) ok = 1'b0;
+      end
+    end
+    return ok;
+  endfunction
+
+  logic stages_hit_ok;
+  logic stages_pass_ok;
+  logic stages_miss_ok;
+
+  assign stages_hit_ok  = stage_hit_ok(s1_q) && stage_hit_ok(s2_q) && stage_hit_ok(s3_q);
+  assign stages_pass_ok = stage_pass_ok(s1_q) && stage_pass_ok(s2_q) && stage_pass_ok(s3_q);
+  assign stages_miss_ok = stage_miss_ok(s1_q) && stage_miss_ok(s2_q) && stage_miss_ok(s3_q);
+
+  if (Invariants) begin : g_invariants
+    a_stage_sets_apart :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !(s1_q.valid && s2_q.valid && s1_set == s2_set) &&
+                     !(s1_q.valid && s3_q.valid && s1_set == s3_set) &&
+                     !(s2_q.valid && s3_q.valid && s2_set == s3_set));
+    a_stage_hits :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) stages_hit_ok);
+    a_stage_passes :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) stages_pass_ok);
+    a_stage_misses :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) stages_miss_ok);
+
+    for (genvar i = 0; i < NumMshrs; i++) begin : g_entry
+      logic [1:0] seen;  // halves returned, pending or installed
+
+      assign seen[0] = u_checker.pending_times[i][0] != '0 || u_file.half_done_q[i][0];
+      assign seen[1] = u_checker.pending_times[i][1] != '0 || u_file.half_done_q[i][1];
+
+      a_data_owed_model :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       32'(data_owed_q[i]) == 32'(u_file.u_merge_buf.pending_q[i]));
+      a_beats_seen :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       !rd_out_q[i] || (rd_beat_q[i] ?
+                                        (seen == (2'b01 << u_file.crit_q[i]) && u_file.closed_q[i]) :
+                                        (seen == '0 && !u_file.closed_q[i])));
+    end
+
+    // The file's own view assertion is compiled out under SYNTHESIS, so it is repeated here.
+    a_view_current :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !(s3_q.valid && s3_q.hit) ||
+                     (u_file.view_idx_q == s3_q.idx &&
+                      view_closed == u_file.closed_q[s3_q.idx] &&
+                      view_wmerged == u_file.wmerged_q[s3_q.idx] &&
+                      view_kind == u_file.kind_q[s3_q.idx] &&
+                      view_has_way == u_file.has_way_q[s3_q.idx] &&
+                      view_targets_full == (&u_file.tvalid_q[s3_q.idx]) &&
+                      view_way == u_file.way_q[s3_q.idx]));
+    a_memory_model :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     rd_out_q == u_checker.read_out_q && wr_out_q == u_checker.write_out_q);
+  end
 
   // REACH
   // Cover points show what the bounded depth reaches.
