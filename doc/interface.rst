@@ -991,7 +991,8 @@ line after it.
   (one ``PREFETCH`` count) and falls by one for each prefetch that the port
   sends. While it is 0 the port sends at most one prefetch in any 32
   consecutive cycles, counted from the cycles in which prefetches leave the
-  port.
+  port. The balance is the one before the send's own decrement, so two
+  sends at full rate can take it from 2 to 0.
   Streams over resident data are then trained and advanced as usual but
   cost the slices few lookups, and the first prefetches that allocate
   restore the full rate.

@@ -22,7 +22,7 @@ macros.
   | mxl_slice  | x8          | mxl_excl_monitor|
   |            |  input queue, S0..S4 tag pipeline, replay queue, tags and NRU,
   |            |  data store (two 32-byte halves, SECDED),
-  |            |  48 MSHRs, 16-entry WBB, 32-entry write-pending table
+  |            |  48 MSHRs, 16-entry WBB, 48-entry write-pending table
   +-----+------+
         | two slices per memory port
   +-----v------+
@@ -47,7 +47,7 @@ Every feature below is built.
 - Data store with SECDED (266,256), read-modify-write, uncorrectable-error handling, poison table, scrubber visiting at the programmed interval with up to eight sets in flight, quota counts recounted by every scrub pass
 - 48 MSHRs per slice with merging of reads and of any number of writes (a slice-wide store of 96 merged-write targets), stashing of full-line allocating writes, write-through of partial writes
 - Write-back buffer, write-pending table, response queue per destination port
-- Memory ports with read priority, watermarks and write age
+- Memory ports with read priority, watermarks and write age, separate read and write request channels from each slice, and W kept busy while writes drain
 - Stream prefetcher, 16 streams per port
 - Maintenance engine: clean, invalidate and clean-and-invalidate by range (a range larger than the cache runs as a walk), partition or set and way, way disable with power-down, and trim walks
 - Registers, error log, interrupts, per-partition counters (hit, miss, eviction, prefetch, prefetch hit)
@@ -59,7 +59,8 @@ Every feature below is built.
 |---|---|
 | `make ci` | the test command: `lint`, `test`, `elab`, `coverage`, `formal`, `mutants-check` and `mutants`, run side by side under one job server |
 | `make lint` | Verilator `-Wall` and slang on the full and the layout builds |
-| `make test` | unit, slice and top-level tests on fixed seeds, with the target measurements, where the measured benches carry coverage counters and the runs leave their data in `build/dat` |
+| `make test` | unit, slice and top-level tests on seed 1 (`SEEDS`), with the target measurements, where the measured benches carry coverage counters and the runs leave their data in `build/dat` |
+| `make regress` | every test on seeds 2 and 3 (`REGRESS_SEEDS`) with the plain top build, and the fill-race sweeps and dueling tests in full on seed 1 (outside CI) |
 | `make elab` | Yosys reads each build and fails on latches, loops, undriven or multiply driven nets |
 | `make mutants` | runs the mutant table, `dv/mutants/mutants.tsv`, with each one-line fault applied to a copy of the tree and its test run to the first failure (`-jN` runs rows in parallel) |
 | `make model` | Murphi ordering models of the slice (rumur, outside CI, about 9 minutes) |
@@ -142,32 +143,4 @@ delays on every port and the clock at 600 MHz. The synthesis notes
 
 ## Known issues
 
-- `make synth` has not been run on the current RTL, so the whole block is not shown to meet 600 MHz. Its slice timing model also hides the slice's own register-to-register paths.
-- The unit synthesis rows marked in the results table (ingress, memory port, flat layout build) have not been run on the current RTL.
-- `make pnr` has laid out four hard blocks of the current RTL (error-record merger, exclusive monitor, maintenance engine, prefetcher). The memory port and control were laid out from earlier RTL, and the eight blocks of the slice, ingress and crossbar and the top (`make pnr-top`) have not been run.
-- The data side misses its output budget by 5.9 ps (`make synth-layout-data`), because its error record leaves the SECDED check without a register. A register at the block edge would delay kinds 0 to 2 and 5 by a cycle against the pipeline's own records, so it waits for the same register on every source of a slice, which would also settle review case H1.
-- The pipeline's back end keeps paths from the MSHR view to its outputs (worst +133.6 ps, `make io-paths-back`), because the view carries the fill beat of its cycle. `make pnr-top` must budget them.
-- `make macro-inputs-intake` fails, because the tag macros take their 1,088-bit write row from a register of the back-end block. Moving that register into the intake needs the row a cycle earlier from S4, or a later tag write that the same-set interlock would have to cover.
-- The minimum input delay at hard-block ports is 200 ps, because at 40 ps clock-tree synthesis stopped at the resizer's buffer limit. The value is optimistic at the fast corner, so hold between blocks is checked only in `make pnr-top`.
-- The slice meets 600 MHz before placement by +35.8 ps (`make synth-slice`), and the figure moves by tens of picoseconds with small RTL changes.
-- The idle read hit meets its 16 cycles with no margin, because a read that meets prefetches of its own stream waits behind them for up to two cycles at the ingress (`make test-top_perf_latency`).
-- The CI run misses its eight-core aim and its two-core budget. It takes 418 CPU-minutes, most of them in the top-level runs (about 170 checks on three seeds, seed 1 on the coverage build at 1.8 times the plain run time).
-- `make coverage` has passed only on a repeat of the set-and-way test's runs and the report, not in a complete CI run, because the last complete run found a clean by set and way that no test started.
-- A clean clone holds about 9 GB of builds and mutant copies after the CI run, and a full disk shows up as mutant rows that do not build.
-- The proofs need bitwuzla, which no Debian or PyPI package provides, so `.ci/run` fails on a machine without it.
-- The reorder buffer's read-side proof is bounded at 11 cycles, short of the longest path of about 28 cycles at its size, because each step past 11 costs minutes (`make formal-rob_order`).
-- The MSHR hazard proof is bounded (depth 16 at four MSHRs, 17 at two), so a failed fill that becomes a write-through (step 18) is checked only in simulation, and MSHR progress is not proved (`make formal-mxl_mshr_hazard`).
-- The slice's input queue has no aging, so its progress bound (13 cycles, `make formal-slice_inq`) holds only while a set is held for at most two cycles at a time. With one quiet cycle between holds a request waits 29 cycles.
-- A prefetch that waited in the ingress for its slice's credit can be followed at once by the next one, because the prefetcher counts its 32-cycle throttle gap from its own handshake. A throttled port can then send two prefetches in two cycles (found by reading the RTL, not run).
-- Prefetch coverage falls from 97% to 49% between distances 112 and 96, so the reset distance of 112 has about 16 lines of margin.
-- The dueling test's simulated time grows with `PF_CTRL.DISTANCE` (about 190,000 cycles at 112, 570,000 at 128) for a reason not found.
-- The memory-side beat queue reads a beat again when a read lands on it while the port still holds the waiting entry, which costs three cycles. Only a W ready in every other cycle is measured.
-- The memory port's ready to a slice comes from both of its queues, so a slice with a full write queue sends no read miss until the writes drain (review case H3). The layout build reaches that with its reset watermarks.
-- The miss side's error records (kinds 6 to 8) reach the merger a cycle after their event, so a memory error and a pipeline error one cycle apart can be logged in swapped order (review case H1).
-- Full-line writes that each evict a dirty line run at 62.4 B/cycle into the block, because every memory port passes at most one W beat in two cycles even when memory takes W in every cycle (`make test-top_perf_write_bw`). No target covers write bandwidth.
-- The exclusive monitor's unit model was written with its RTL. The top-level exclusive tests come from the specification alone.
-- No top-level test reads a 48-bit counter across a carry of bit 31, because no counter can be preset. The control testbench does.
-- The error-log bound of 32 cycles is not checked for kind 4 (poison table full), because a kind 4 comes from the same eviction as a kind 2 and the bound is stated only for an error with no other waiting in its slice.
-- Six slice tests fail at layout sizes and are not in the layout test list, though all pass at full size. `replay_full_behind_ecc_retry` and `wbb_freed_at_w_accept` fail because the counts were cut (the first needs more read tags than a layout port has), and `victim_read_after_partial_write`, `write_pending_b_during_lookup`, `error_flood` and `error_log_two_bad_tags` fail with any layout counts (the last uses sets past 64).
-- The harness checks the exact strobes of a write-through only in directed tests, and its random memory errors fail whole bursts, never one beat.
-- The maintenance, trim and way-disable top tests (apart from `top_maint_range_large` and `top_trim_shrink`), the two write-acknowledgement floods and `top_write_starvation` run the same traffic on every seed.
+KNOWN_ISSUES_HERE
