@@ -745,7 +745,9 @@ int main(int argc, char** argv) {
   tb.run_until_idle(2000);
   std::printf("idle read hit: first beat %llu cycles after the request cycle, counted inclusive\n",
               (unsigned long long)tb.first_beat_latency);
-  if (tb.first_beat_latency != 9) tb.fail("idle read hit latency is not 9 cycles");
+  // The input queue's arrival register counts here, the crossbar's output
+  // register that it replaced does not
+  if (tb.first_beat_latency != 10) tb.fail("idle read hit latency is not 10 cycles");
 
   // DIRECTED CASES
   // Read miss then hit; partial write hit; partial and full write misses;
