@@ -114,7 +114,7 @@ known-issues list.
 | Slice non-macro cell area against its macro area | at most 20% | 7.3% (30,249 of 412,002 um2, before placement) | `make synth-slice` |
 | Slice setup slack at 600 MHz, slow corner | 0 ps or more | +210.2 ps, register to register from the data RAM's read register to the response queue's space count in 27 levels, inputs to registers +254.0 ps, `wdata_i` to `wdata_ready_o` +251.1 ps, 222,213 cells | `make synth-slice` |
 | Whole 8 MB block with the slices as their timing model, setup slack | 0 ps or more | -89.7 ps (missed), register to register in the ingress from the AW queue's head pointer to its RAM read address in 37 levels, inputs to registers -87.4 ps from `s_axi_req_i` to the AR queue's read address, no path between units among the failing ones, 740,224 cells | `make synth` |
-| Crossbar at full size, setup slack | 0 ps or more | not run on the current RTL | `make synth-xbar` |
+| Crossbar at full size, setup slack | 0 ps or more | +240.9 ps, register to register +755.7 ps, 262,759 cells | `make synth-xbar` |
 | Ingress with reorder buffer and 64-burst queues, setup slack | 0 ps or more | +71.8 ps, register to register +223.2 ps, 48,943 cells | `make synth-ingress` |
 | Reorder buffer alone, setup slack | 0 ps or more | +283.1 ps, 32,731 cells | `make synth-rob` |
 | Memory port, setup slack | 0 ps or more | +383.9 ps, 42,367 cells | `make synth-mem_port` |
