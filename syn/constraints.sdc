@@ -22,7 +22,13 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $io_inputs
 set_load 4 [all_outputs]
 
 # RESET
-# The reset input is asserted asynchronously and released through the reset
-# synchronizer, so its port is not timed. The synchronized reset inside the
-# block is timed as a recovery path once it has been buffered.
-set_false_path -from [get_ports rst_ni]
+# Only the top's reset input is asynchronous. It is released through
+# mxl_rst_sync, so that one port is not timed. A unit or hard block gets the
+# synchronized reset on its rst_ni, which is timed like any other input, for
+# recovery and removal at the flops that it resets.
+if { ![info exists ::env(DESIGN_NAME)] } {
+  error "DESIGN_NAME is not set, so the reset input cannot be constrained"
+}
+if { $::env(DESIGN_NAME) eq "mxl_top" } {
+  set_false_path -from [get_ports rst_ni]
+}

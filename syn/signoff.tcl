@@ -45,6 +45,33 @@ foreach corner {WC BC} {
   puts $out [format "hold %s %.1f" $corner [sta::worst_slack -min -corner $corner]]
 }
 
+# RESET RELEASE
+# A block's rst_ni carries the top's synchronized reset, so its release must
+# be timed, for recovery at the slow end and removal at the fast end, at both
+# corners. In the top the reset input itself is a false path, and the release
+# is timed from the synchronizer's output net rst_n. A run that finds no such
+# path fails, because the release would then not have been timed.
+set ::sta_recovery_removal_checks_enabled 1
+if { $::env(DESIGN_NAME) eq "mxl_top" } {
+  set reset_nets [get_nets -quiet rst_n]
+  if { [llength $reset_nets] == 0 } {
+    error "no net rst_n after the reset synchronizer"
+  }
+  set reset_from [list -through $reset_nets]
+} else {
+  set reset_from [list -from [get_ports rst_ni]]
+}
+foreach corner {WC BC} {
+  foreach {kind delay} {recovery max removal min} {
+    set paths [find_timing_paths {*}$reset_from -path_delay $delay -corner $corner \
+                 -group_path_count 1]
+    if { [llength $paths] == 0 } {
+      error "no $kind path of the reset release at $corner"
+    }
+    puts $out [format "%s %s %.1f" $kind $corner [get_property [lindex $paths 0] slack]]
+  }
+}
+
 # ROUTING
 set unrouted 0
 foreach net [$block getNets] {
@@ -80,4 +107,5 @@ close $out
 foreach corner {WC BC} {
   report_checks -path_delay max -corner $corner -group_path_count 3 -format full_clock_expanded
   report_checks -path_delay min -corner $corner -group_path_count 3 -format full_clock_expanded
+  report_checks {*}$reset_from -path_delay min_max -corner $corner -format full_clock_expanded
 }

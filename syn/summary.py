@@ -101,11 +101,14 @@ SIGNOFF_FORMS = [
     ("die", re.compile(r"die (\d+\.\d+) (\d+\.\d+)$")),
     ("setup", re.compile(r"setup (WC|BC) (-?\d+\.\d+)$")),
     ("hold", re.compile(r"hold (WC|BC) (-?\d+\.\d+)$")),
+    ("recovery", re.compile(r"recovery (WC|BC) (-?\d+\.\d+)$")),
+    ("removal", re.compile(r"removal (WC|BC) (-?\d+\.\d+)$")),
     ("unrouted", re.compile(r"unrouted (\d+)$")),
     ("drc", re.compile(r"drc (\d+)$")),
 ]
-SIGNOFF_KEYS = ["cell", "macro", "die", "setup WC", "hold WC", "setup BC", "hold BC",
-                "unrouted", "drc"]
+SLACK_KEYS = ["setup WC", "hold WC", "setup BC", "hold BC",
+              "recovery WC", "removal WC", "recovery BC", "removal BC"]
+SIGNOFF_KEYS = ["cell", "macro", "die"] + SLACK_KEYS + ["unrouted", "drc"]
 
 
 def parse_signoff(path):
@@ -124,7 +127,7 @@ def parse_signoff(path):
             match = form.match(line)
             if match:
                 values = match.groups()
-                if key in ("setup", "hold"):
+                if key in ("setup", "hold", "recovery", "removal"):
                     found[f"{key} {values[0]}"] = float(values[1])
                 else:
                     found[key] = tuple(float(value) for value in values)
@@ -153,17 +156,19 @@ def signoff(items):
 
     print(f"{'block':<12} {'cells':>7} {'cell um2':>9} {'macros':>6} {'die um':>13} "
           f"{'setup WC':>9} {'hold WC':>8} {'setup BC':>9} {'hold BC':>8} "
+          f"{'rec WC':>7} {'rem WC':>7} {'rec BC':>7} {'rem BC':>7} "
           f"{'unrouted':>8} {'drc':>5}")
     failed = []
     for unit, found in reports.items():
         cells, cell_area = found["cell"]
         die = f"{found['die'][0]:.1f}x{found['die'][1]:.1f}"
-        slack = [found[key] for key in ("setup WC", "hold WC", "setup BC", "hold BC")]
+        slack = [found[key] for key in SLACK_KEYS]
         unrouted, drc = int(found["unrouted"][0]), int(found["drc"][0])
         print(f"{unit:<12} {int(cells):>7} {cell_area:>9.0f} {int(found['macro'][0]):>6} "
               f"{die:>13} {slack[0]:>9.1f} {slack[1]:>8.1f} {slack[2]:>9.1f} {slack[3]:>8.1f} "
+              f"{slack[4]:>7.1f} {slack[5]:>7.1f} {slack[6]:>7.1f} {slack[7]:>7.1f} "
               f"{unrouted:>8} {drc:>5}")
-        for key in ("setup WC", "hold WC", "setup BC", "hold BC"):
+        for key in SLACK_KEYS:
             if found[key] < 0:
                 failed.append(f"{unit}: {key} slack {found[key]:.1f} ps")
         if unrouted:
