@@ -28,6 +28,13 @@ syn_report   = MXL_REPORT=$(SYN_WORK)/$(1).rpt RUN_SCRIPT=$(CURDIR)/syn/report.t
 .PHONY: synth synth-block slice-model synth-layout pnr $(addprefix synth-,$(syn_variants))
 .NOTPARALLEL: synth synth-block slice-model synth-layout pnr
 
+# A unit or block target fails on a missed figure (summary status 2). Inside
+# the aggregate targets, which check every report again at their end, a miss
+# lets the other units run, so that one run gives every figure.
+SYN_AGGREGATE ?=
+syn_miss_ok = $(if $(SYN_AGGREGATE),|| test $$? -eq 2)
+synth pnr pnr-top: SYN_AGGREGATE := 1
+
 # The slice for its area, then the whole block for its timing
 synth: synth-block
 	python3 syn/summary.py --area slice --between block \
@@ -54,7 +61,7 @@ synth-block: slice-model
 	$(SYN_FLOW) $(SYN_BLOCK) clean_synth synth
 	$(SYN_FLOW) $(SYN_BLOCK) $(call syn_report,block)
 	python3 syn/stat_units.py --depth 3 $(SYN_WORK)/reports/asap7/mxl/block/synth_stat.txt
-	python3 syn/summary.py --between block block=$(SYN_WORK)/block.rpt || test $$? -eq 2
+	python3 syn/summary.py --between block block=$(SYN_WORK)/block.rpt $(syn_miss_ok)
 
 # SLICE SHELL
 # The shell is generated from the elaborated slice and committed, and lint
@@ -70,13 +77,12 @@ slice-shell:
 lint-slice-shell:
 	python3 syn/slice_shell.py --slang $(SLANG) --flist $(FULL_F) --check $(SYN_SHELL)
 
-# A missed target (exit status 2) lets the other units run, and the summary of
-# make synth then fails. A report that does not parse stops at once.
+# A report that does not parse stops at once, in every target.
 $(addprefix synth-,$(syn_variants)): synth-%:
 	rm -f $(SYN_WORK)/$*.rpt
 	$(SYN_FLOW) $(call syn_unit,$*) clean_synth synth
 	$(SYN_FLOW) $(call syn_unit,$*) $(call syn_report,$*)
-	python3 syn/summary.py $*=$(SYN_WORK)/$*.rpt || test $$? -eq 2
+	python3 syn/summary.py $*=$(SYN_WORK)/$*.rpt $(syn_miss_ok)
 
 # LAYOUT UNITS
 # Past the flow's cell limit the layout is taken unit by unit, so every unit,
@@ -97,7 +103,7 @@ $(addprefix synth-layout-,$(syn_layout_variants)): synth-layout-%:
 	rm -f $(SYN_WORK)/layout_$*.rpt
 	$(SYN_FLOW) $(call syn_layout_unit,$*) clean_synth synth
 	$(SYN_FLOW) $(call syn_layout_unit,$*) $(call syn_report,layout_$*)
-	python3 syn/summary.py layout_$*=$(SYN_WORK)/layout_$*.rpt || test $$? -eq 2
+	python3 syn/summary.py layout_$*=$(SYN_WORK)/layout_$*.rpt $(syn_miss_ok)
 
 # Every path from an input to an output of a unit synthesized by its
 # synth-layout target, worst slack per pair of ports. A hard block must have
@@ -131,7 +137,7 @@ synth-layout:
 	rm -f $(SYN_WORK)/layout.rpt
 	$(SYN_FLOW) $(SYN_LAYOUT) clean_synth synth
 	$(SYN_FLOW) $(SYN_LAYOUT) $(call syn_report,layout)
-	python3 syn/summary.py layout=$(SYN_WORK)/layout.rpt || test $$? -eq 2
+	python3 syn/summary.py layout=$(SYN_WORK)/layout.rpt $(syn_miss_ok)
 	$(if $(filter 1,$(SYNTH_HIERARCHICAL)),python3 syn/stat_units.py --depth 4 \
 	  $(SYN_WORK)/reports/asap7/mxl/layout/synth_stat.txt)
 
@@ -176,7 +182,7 @@ $(addprefix pnr-,$(pnr_names)): pnr-%:
 	cp $(call pnr_results,mxl_mxl_block_$*)/mxl_block_$*_WC.lib \
 	  $(call pnr_results,mxl_mxl_block_$*)/mxl_block_$*_typ.lib
 	$(PNR_FLOW) $(call pnr_block,$*) $(PNR_CHECK)
-	python3 syn/summary.py --signoff $*=$(call pnr_signoff,mxl_mxl_block_$*) || test $$? -eq 2
+	python3 syn/summary.py --signoff $*=$(call pnr_signoff,mxl_mxl_block_$*) $(syn_miss_ok)
 
 pnr-blocks: $(addprefix pnr-,$(pnr_names))
 
