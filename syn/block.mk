@@ -9,3 +9,9 @@ export VERILOG_FILES += $(MXL_ROOT)/syn/blocks/$(DESIGN_NAME).sv
 # The block grid stops at M6, where the top's grid connects to it. Its macros
 # join it through syn/block_pdn.tcl.
 export PDN_TCL = $(MXL_ROOT)/syn/block_pdn.tcl
+
+# The data side's 26 macros leave narrow channels, in which detailed
+# placement could not legalize 28 repair buffers at 40% utilization.
+ifeq ($(DESIGN_NAME),mxl_block_data)
+  export CORE_UTILIZATION = 30
+endif
