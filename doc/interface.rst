@@ -2568,9 +2568,9 @@ formats below. None of this is visible at the ports. Instances are under
    * - Array
      - Instance
    * - Tags, one set per word
-     - ``u_pipe.u_tags.u_ram``
-   * - NRU bits, one set per word
-     - ``u_pipe.u_nru.u_ram``
+     - ``u_pipe.u_intake.u_tags.u_ram``
+   * - NRU bits of sets 256g to 256g + 255, one set per word
+     - ``u_pipe.u_intake.u_nru.g_group[g].u_ram``
    * - Data, line half h
      - ``u_data_side.u_data.g_half[h].u_ram``
    * - MSHR fill data
@@ -2581,6 +2581,9 @@ formats below. None of this is visible at the ports. Instances are under
      - ``u_miss_side.u_wbb.u_ram``
    * - Write-data buffer
      - ``u_data_side.u_wdata_buf.u_ram``
+
+The layout build has only ``g_group[0]`` of the NRU bits, holding its 64
+sets.
 
 Tags
 ~~~~
