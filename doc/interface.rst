@@ -2463,9 +2463,12 @@ resource, or says that the order is free.
      - R returns in AR order. The slow slice delays that ID only. Nothing is
        lost or duplicated.
    * - Read of a victim still in the write-back buffer or waiting for its B
-     - The read gets the victim's latest data. A read served from the buffer
-       does not allocate. A write to the line, or any request that finds the
-       line waiting for its B, waits for that B.
+     - The read gets the victim's latest data. A read that finds the
+       victim's data still in the write-back buffer is served from it, does
+       not allocate and counts as a ``HIT``. Once the memory port has taken
+       that data, a read waits for the write's B and then misses. A write to
+       the line, or any other request that finds the line waiting for its B,
+       also waits for that B.
    * - Read while a fill of the same line is pending
      - The read merges into the miss and gets the filled data. If a write
        has already merged, or the first fill beat has already arrived, the
