@@ -643,7 +643,8 @@ Slices 2k and 2k + 1 share memory port k. On that port, the manager ID is
 - ``source`` (1 bit) is 0 for a transaction of an MSHR (fill or
   write-through) and 1 for a write-back.
 - ``index`` (6 bits) is the MSHR number for source 0, and for source 1 the
-  number of the write-back entry that tracks the write until its B.
+  number of the write-pending entry (below ``NUM_WPT``) that tracks the
+  write until its B.
 
 Subordinate AXI behaviour
 -------------------------
