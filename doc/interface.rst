@@ -1066,8 +1066,9 @@ been applied.
 Performance
 -----------
 
-The first four rows are the targets of the requirements. Every row is
-measured by the tests named in the test plan.
+The first four rows are the targets of the requirements. The targets are
+stated and measured for the full build, each by the tests named in the test
+plan.
 
 .. list-table::
    :header-rows: 1
