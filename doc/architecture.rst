@@ -69,9 +69,10 @@ Every macro input comes from a flop, through buffers at most. A caller
 whose commands or write data come from logic sets the wrapper's ``CmdReg``,
 and the wrapper then registers them once per macro row in the macro build.
 In ``mxl_ram_1r1w`` that keeps the two-cycle read, because the macro's word
-is passed to the output in the cycle it arrives. In ``mxl_ram_sp`` the caller
-gives the command a cycle ahead instead. ``make macro-inputs`` checks the
-rule on the synthesized units.
+is passed to the output in the cycle it arrives. With ``CmdReg``,
+``mxl_ram_sp`` takes a write's data in the cycle after its command, and its
+read data is valid three cycles after the command. ``make macro-inputs``
+checks the rule on the synthesized units.
 
 What passes between units
 -------------------------
