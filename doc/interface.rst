@@ -2028,7 +2028,8 @@ We verify dueling with a cache-fitting class and a stream that share one
 partition, which holds two ways of every set. The fitting class sweeps 256 KB
 in 64-beat reads from two ports, and after one warming sweep the stream reads
 as many new lines from two other ports as the fitting class reads in three
-more sweeps. Under set dueling the fitting class must hit at least 15
+more sweeps, all of them between the first and the second of those sweeps.
+Under set dueling the fitting class must hit at least 15
 percentage points more often than under forced normal insertion (top-level
 test ``duel_fitting_stream``, which also prints its hit rate alone).
 
