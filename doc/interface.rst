@@ -1563,7 +1563,8 @@ Way disable and power
      - RO
      - 0
      - built
-     - Partition of the trim walk issued last, valid while ``BUSY``.
+     - Partition of the trim walk that is running or ran last. A trim
+       that waits behind another operation shows only in ``BUSY``.
    * - ``PWR_WAKE``
      - 15:0
      - ``CYCLES``
