@@ -643,7 +643,8 @@ Slices 2k and 2k + 1 share memory port k. On that port, the manager ID is
 - ``source`` (1 bit) is 0 for a transaction of an MSHR (fill or
   write-through) and 1 for a write-back.
 - ``index`` (6 bits) is the MSHR number for source 0, and for source 1 the
-  number of the write-back entry that tracks the write until its B.
+  number of the write-pending entry (below ``NUM_WPT``) that tracks the
+  write until its B.
 
 Subordinate AXI behaviour
 -------------------------
@@ -1065,8 +1066,9 @@ been applied.
 Performance
 -----------
 
-The first four rows are the targets of the requirements. Every row is
-measured by the tests named in the test plan.
+The first four rows are the targets of the requirements. The targets are
+stated and measured for the full build, each by the tests named in the test
+plan.
 
 .. list-table::
    :header-rows: 1
@@ -1561,7 +1563,8 @@ Way disable and power
      - RO
      - 0
      - built
-     - Partition of the trim walk issued last, valid while ``BUSY``.
+     - Partition of the trim walk that is running or ran last. A trim
+       that waits behind another operation shows only in ``BUSY``.
    * - ``PWR_WAKE``
      - 15:0
      - ``CYCLES``
@@ -2026,7 +2029,8 @@ We verify dueling with a cache-fitting class and a stream that share one
 partition, which holds two ways of every set. The fitting class sweeps 256 KB
 in 64-beat reads from two ports, and after one warming sweep the stream reads
 as many new lines from two other ports as the fitting class reads in three
-more sweeps. Under set dueling the fitting class must hit at least 15
+more sweeps, all of them between the first and the second of those sweeps.
+Under set dueling the fitting class must hit at least 15
 percentage points more often than under forced normal insertion (top-level
 test ``duel_fitting_stream``, which also prints its hit rate alone).
 
@@ -2463,9 +2467,12 @@ resource, or says that the order is free.
      - R returns in AR order. The slow slice delays that ID only. Nothing is
        lost or duplicated.
    * - Read of a victim still in the write-back buffer or waiting for its B
-     - The read gets the victim's latest data. A read served from the buffer
-       does not allocate. A write to the line, or any request that finds the
-       line waiting for its B, waits for that B.
+     - The read gets the victim's latest data. A read that finds the
+       victim's data still in the write-back buffer is served from it, does
+       not allocate and counts as a ``HIT``. Once the memory port has taken
+       that data, a read waits for the write's B and then misses. A write to
+       the line, or any other request that finds the line waiting for its B,
+       also waits for that B.
    * - Read while a fill of the same line is pending
      - The read merges into the miss and gets the filled data. If a write
        has already merged, or the first fill beat has already arrived, the
@@ -2568,9 +2575,9 @@ formats below. None of this is visible at the ports. Instances are under
    * - Array
      - Instance
    * - Tags, one set per word
-     - ``u_pipe.u_tags.u_ram``
-   * - NRU bits, one set per word
-     - ``u_pipe.u_nru.u_ram``
+     - ``u_pipe.u_intake.u_tags.u_ram``
+   * - NRU bits of sets 256g to 256g + 255, one set per word
+     - ``u_pipe.u_intake.u_nru.g_group[g].u_ram``
    * - Data, line half h
      - ``u_data_side.u_data.g_half[h].u_ram``
    * - MSHR fill data
@@ -2581,6 +2588,9 @@ formats below. None of this is visible at the ports. Instances are under
      - ``u_miss_side.u_wbb.u_ram``
    * - Write-data buffer
      - ``u_data_side.u_wdata_buf.u_ram``
+
+The layout build has only ``g_group[0]`` of the NRU bits, holding its 64
+sets.
 
 Tags
 ~~~~
