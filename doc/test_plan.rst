@@ -14,10 +14,12 @@ runs. ``make regress``, outside CI, runs the same tests on seeds 2 and 3
 (``REGRESS_SEEDS``) with the plain top build, and the fill-race sweeps and
 dueling tests in full on seed 1 as well. A test added to ``TOP_CHECKS`` joins
 both with no other edit. The slice tests that keep extra seeds in their list
-run them in both. A test that fails stays in the run and is
-listed with its reason in its testbench's ``known_failures.txt``, so that it
-reports its state and the run goes on. Tests that do not exist yet are under
-"Not written".
+run them in both. A test that fails stays in the run and is listed in its
+testbench's ``known_failures.txt`` with its reason and a pattern of the errors
+it may report. The run goes on past it only if the bench ends on its FAIL line
+and every error line matches that pattern, so an assertion, a watchdog, a
+time-out, a crash or any other error fails it. Tests that do not exist yet are
+under "Not written".
 
 The README gives the measured figures and the last coverage result. The
 design review note names the tests of each review finding.

@@ -1,10 +1,15 @@
 #!/bin/sh
 # Usage: run_test.sh BINARY TEST "SEEDS" KNOWN_LIST LOG_DIR [measure]
 # TOP_PLUSARGS in the environment is added to every run's command line.
-# A known-failure line is "TEST REASON" for every seed, "TEST seed N REASON"
-# for one seed, or "TEST target REASON" for a measurement whose target is
-# missed. A missed target fails its run unless it is listed, and so does a
-# measurement that prints no figure.
+# A known-failure row is "TEST error /ERE/ REASON" for every seed, "TEST seed
+# N error /ERE/ REASON" for one seed, or "TEST target REASON" for a measurement
+# whose target is missed. The ERE holds no slash. A listed run is a known
+# failure only if the bench exits with 1 after its FAIL line, and every ERROR
+# line matches the ERE and there is at least one. An assertion, a watchdog or
+# time-out, a crash, a check that did not run or an error count that differs
+# from the ERROR lines fails it. A row that does not parse fails every run. A
+# missed target fails its run unless it is listed, and so does a measurement
+# that prints no figure.
 binary=$1
 test=$2
 seeds=$3
@@ -17,14 +22,55 @@ measure=$6
 # seed (about four CPU-minutes) took over 600 s.
 limit=1800
 
+# Lines that no known failure may have
+unexpected='%Error|%Fatal|Assertion|watchdog|timed out|no handshake since|NOT RUN|Aborting|terminate called|Segmentation'
+
 mkdir -p "$logs"
 [ -x "$binary" ] || { echo "top $test: FAIL, no binary $binary"; exit 1; }
 status_all=0
+
+# KNOWN-FAILURE ROWS
+bad=$(grep -Evx '|[a-z0-9_]+ ((seed [0-9]+ )?error /[^/]+/|target) [^ ].*' "$known" 2>/dev/null | head -n 1)
+if [ -n "$bad" ]; then
+  echo "top $test: FAIL, row of $known does not parse: $bad"
+  exit 1
+fi
 target_reason=$(grep "^$test target " "$known" 2>/dev/null | cut -d' ' -f3-)
 
+# Prints why a listed run is not the failure its row names, then the first
+# offending lines, or nothing when it is
+mismatch() {
+  if [ "$status" -ne 1 ]; then
+    echo "exit $status, not 1"
+    tail -n 3 "$log"
+  elif ! tail -n 1 "$log" | grep -Eq "^FAIL $test seed $seed after [0-9]+ cycles, [0-9]+ errors$"; then
+    echo "last line is not the FAIL line"
+    tail -n 3 "$log"
+  elif grep -Eq "$unexpected" "$log"; then
+    echo "assertion, watchdog, time-out, crash or check not run"
+    grep -E -m 12 "$unexpected" "$log"
+  elif ! grep -q "ERROR" "$log"; then
+    echo "no ERROR line"
+  elif grep "ERROR" "$log" | grep -Evq -- "$pattern"; then
+    echo "ERROR lines outside /$pattern/"
+    grep "ERROR" "$log" | grep -Ev -- "$pattern" | head -n 12
+  elif [ "$(grep -c "^ERROR @" "$log")" -ne "$(tail -n 1 "$log" | sed 's/.*, \([0-9]*\) errors$/\1/')" ]; then
+    echo "error count of the FAIL line differs from the ERROR lines"
+  fi
+}
+
 for seed in $seeds; do
-  reason=$(grep "^$test seed $seed " "$known" 2>/dev/null | cut -d' ' -f4-)
-  [ -n "$reason" ] || reason=$(grep "^$test " "$known" 2>/dev/null | grep -v "^$test seed \|^$test target " | cut -d' ' -f2-)
+  row=$(grep -m 1 "^$test seed $seed error /" "$known" 2>/dev/null)
+  [ -n "$row" ] || row=$(grep -m 1 "^$test error /" "$known" 2>/dev/null)
+  pattern=$(printf '%s\n' "$row" | sed 's|^[^/]*/\([^/]*\)/ .*|\1|')
+  reason=$(printf '%s\n' "$row" | sed 's|^[^/]*/[^/]*/ ||')
+  if [ -n "$row" ]; then
+    echo | grep -Eq -- "$pattern" 2>/dev/null
+    if [ $? -gt 1 ]; then
+      echo "top $test seed $seed: FAIL, pattern of row does not parse: $row"
+      exit 1
+    fi
+  fi
   log=$logs/$test.$seed.log
   start=$(date +%s)
   timeout $limit "$binary" +test="$test" +verilator+rand+reset+2 +verilator+seed+"$seed" $TOP_PLUSARGS >"$log" 2>&1
@@ -45,13 +91,19 @@ for seed in $seeds; do
   elif [ -n "$target_reason" ] && [ "$status" -eq 0 ]; then
     echo "top $test seed $seed: every target met but a missed target is listed ($known)"
   fi
+  why=
+  [ -z "$row" ] || [ "$status" -eq 0 ] || why=$(mismatch)
   if [ "$status" -eq 0 ]; then
     echo "$(tail -n 1 "$log") in $elapsed s"
-    [ -n "$reason" ] && echo "top $test seed $seed: PASSES but is listed as a known failure ($known)"
-  elif [ -n "$reason" ]; then
+    [ -n "$row" ] && echo "top $test seed $seed: PASSES but is listed as a known failure ($known)"
+  elif [ -n "$row" ] && [ -z "$why" ]; then
     echo "top $test seed $seed: known failure, $reason"
   else
-    grep -m 12 "ERROR\|%Error\|Assertion" "$log"
+    if [ -n "$why" ]; then
+      echo "top $test seed $seed: listed as a known failure, but $why"
+    else
+      grep -m 12 "ERROR\|%Error\|Assertion" "$log"
+    fi
     [ "$status" -eq 124 ] && echo "top $test seed $seed: wall-clock time-out after $limit s"
     echo "top $test seed $seed: FAIL (exit $status after $elapsed s, log $log)"
     status_all=1

@@ -6,24 +6,78 @@ known=$4
 log=$5
 label=${6:-$2}
 
+# Lines that no known failure may have
+unexpected='%Error|%Fatal|Assertion|assertion|watchdog|hang: |timed out|stopped early|Aborting|terminate called|Segmentation'
+
+# KNOWN-FAILURE ROW
+# A row is "LABEL error /ERE/ REASON" for every seed or "LABEL seed N error
+# /ERE/ REASON" for one seed, and the ERE holds no slash. A listed run is a
+# known failure only if the bench exits with 1 after its FAIL line, and every
+# ERROR line matches the ERE and there is at least one. An assertion, a
+# watchdog, hang or time-out, an early stop, a crash or an error count that
+# differs from the ERROR lines fails it. A row that does not parse fails every
+# run.
+bad=$(grep -Evx '|[a-z0-9_]+ (seed [0-9]+ )?error /[^/]+/ [^ ].*' "$known" | head -n 1)
+if [ -n "$bad" ]; then
+  echo "slice $label seed $seed: FAIL, row of $known does not parse: $bad"
+  exit 1
+fi
+row=$(grep -m 1 "^$label seed $seed error /" "$known")
+[ -n "$row" ] || row=$(grep -m 1 "^$label error /" "$known")
+pattern=$(printf '%s\n' "$row" | sed 's|^[^/]*/\([^/]*\)/ .*|\1|')
+reason=$(printf '%s\n' "$row" | sed 's|^[^/]*/[^/]*/ ||')
+if [ -n "$row" ]; then
+  echo | grep -Eq -- "$pattern" 2>/dev/null
+  if [ $? -gt 1 ]; then
+    echo "slice $label seed $seed: FAIL, pattern of row does not parse: $row"
+    exit 1
+  fi
+fi
+
 mkdir -p "$(dirname "$log")"
 start=$(date +%s)
 timeout 300 "$binary" +test="$test" +verilator+rand+reset+2 +verilator+seed+"$seed" >"$log" 2>&1
 status=$?
 elapsed=$(($(date +%s) - start))
-reason=$(grep "^$label $seed " "$known" | cut -d' ' -f3-)
 
-if [ -n "$reason" ]; then
+# Prints why a listed run is not the failure its row names, then the first
+# offending lines, or nothing when it is
+mismatch() {
+  if [ "$status" -ne 1 ]; then
+    echo "exit $status, not 1"
+    tail -n 3 "$log"
+  elif ! tail -n 1 "$log" | grep -Eq "^FAIL $test seed $seed: [0-9]+ errors$"; then
+    echo "last line is not the FAIL line"
+    tail -n 3 "$log"
+  elif grep -Eq "$unexpected" "$log"; then
+    echo "assertion, watchdog, hang, time-out, early stop or crash"
+    grep -E -m 12 "$unexpected" "$log"
+  elif ! grep -q "ERROR" "$log"; then
+    echo "no ERROR line"
+  elif grep "ERROR" "$log" | grep -Evq -- "$pattern"; then
+    echo "ERROR lines outside /$pattern/"
+    grep "ERROR" "$log" | grep -Ev -- "$pattern" | head -n 12
+  elif [ "$(grep -c "^ERROR cycle " "$log")" -ne "$(tail -n 1 "$log" | sed 's/.*: \([0-9]*\) errors$/\1/')" ]; then
+    echo "error count of the FAIL line differs from the ERROR lines"
+  fi
+}
+
+if [ -n "$row" ]; then
   if [ "$status" -eq 0 ]; then
     echo "slice $label seed $seed: PASSES but is listed as a known failure ($known)"
-  else
-    echo "slice $label seed $seed: known failure, $reason"
+    exit 0
   fi
-  exit 0
+  why=$(mismatch)
+  if [ -z "$why" ]; then
+    echo "slice $label seed $seed: known failure, $reason"
+    exit 0
+  fi
+  echo "slice $label seed $seed: listed as a known failure, but $why"
+elif [ "$status" -ne 0 ]; then
+  grep -m 20 "ERROR\|%Error\|Assertion" "$log"
 fi
 
 if [ "$status" -ne 0 ]; then
-  grep -m 20 "ERROR\|%Error\|Assertion" "$log"
   [ "$status" -eq 124 ] && echo "slice $label seed $seed: wall-clock time-out after 300 s"
   echo "slice $label seed $seed: FAIL (exit $status after $elapsed s, log $log)"
   exit 1
