@@ -707,6 +707,15 @@ after and the fitting class alone.
        no port sends prefetches in three consecutive cycles, or two within
        32 cycles. At least 16 prefetches are sent and at least one is held
        for a credit.
+   * - ``top_prefetch_demand_wait``
+     - Memory latency drawn from 20 to 60 cycles for each read. For k = 0 to
+       23 in an order drawn from the seed, port k mod 4 reads line L + 40
+       (L is the line of 0x1C4000 + 0x400k), then lines L to L + n - 1 one
+       at a time (n = 2 + k mod 7), then L + 40 again while the stream's
+       prefetches leave the port. Each final hit takes at most 16 cycles from
+       AR to the first R beat, and its line piece leaves the port (ingress
+       probe) at most two cycles later than an idle hit on that port. At
+       least one final hit meets a prefetch.
    * - ``top_review_read_behind_write``
      - A read miss behind a write-through of its line, with the other
        slice's reads holding the port (review case M1).

@@ -55,6 +55,10 @@ int lines_held(Env &env, int slice, int part);
 // not valid
 std::vector<uint32_t> data_word(Env &env, uint64_t addr, int half);
 
+// Line requests leaving an ingress toward the crossbar, seen by the probe
+// in the cycle of Log::now
+extern std::function<void(int port, bool prefetch)> on_ingress_send;
+
 // TEST REGISTRY
 struct TestRegistration {
   TestRegistration(const char *name, Test test);

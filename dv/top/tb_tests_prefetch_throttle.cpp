@@ -30,6 +30,8 @@ uint64_t read_counter(Env &env, int part, int kind) {
 
 }  // namespace
 
+std::function<void(int port, bool prefetch)> on_ingress_send;
+
 // Called by the probe bound into every ingress, in the cycles it sends a
 // line request or takes a prefetch
 extern "C" void mxl_tb_ingress_event(int port, unsigned char send, unsigned char prefetch, unsigned char take) {
@@ -37,6 +39,7 @@ extern "C" void mxl_tb_ingress_event(int port, unsigned char send, unsigned char
   if (send && prefetch) events.prefetch_sends.push_back(Log::now);
   if (send && !prefetch) events.demand_sends++;
   if (take) events.takes.push_back(Log::now);
+  if (send && on_ingress_send) on_ingress_send(port, prefetch);
 }
 
 // THROTTLED PREFETCH UNDER HELD CREDITS

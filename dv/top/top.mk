@@ -53,7 +53,7 @@ TOP_CHECKS  += bresp_worst_piece cache_hints prefetch_controls mem_w_held_other_
 TOP_CHECKS  += fill_race_partial fill_race_full fill_race_halves fill_race_backpressure fill_race_errors
 TOP_CHECKS  += mem_read_full_write_queue
 TOP_CHECKS  += mem_read_beside_write_backs
-TOP_CHECKS  += prefetch_throttle_credits
+TOP_CHECKS  += prefetch_throttle_credits prefetch_demand_wait
 TOP_CHECKS  += review_read_behind_write review_read_behind_full_wbb review_read_mshrs_busy
 TOP_MEASURES := perf_latency perf_hit_bw perf_hit_bw_one perf_miss_bw perf_mixed_rw perf_write_bw \
                 perf_port_slice_rate
