@@ -167,6 +167,19 @@ after and the fitting class alone.
      - Fold placement of the specification's examples, then plain mode set
        before traffic. Placement checked through memory IDs and
        ``ERR_LOC``.
+   * - ``top_hash_procedure_prefetch``
+     - A stream of 24 lines read with the prefetcher off and then again
+       with it on, so that the hits prefetch beyond its end, with memory
+       latency 300 to 500 cycles. Once the clean and invalidate of scope
+       all started with the port idle shows ``DONE``, no line is valid and
+       memory sees no read for 4,000 cycles.
+   * - ``top_hash_procedure_traffic``
+     - Random traffic with the prefetcher on, ending with a stream of hits
+       per port, then the hash-mode procedure to plain mode, traffic over the
+       same lines, and the procedure back to fold mode. No line is valid and
+       no memory read issued from each ``DONE`` to the ``CTRL`` write, every
+       request after it is placed by the new hash, and reads and the final
+       memory match the model.
    * - ``top_bresp_other_ids``
      - A write-through miss on one ID, then write hits on six other IDs of
        the same port. Every hit gets its B before the miss.
@@ -224,6 +237,14 @@ after and the fitting class alone.
      - An ascending stream over the last 16 lines of the 40-bit address
        space and a descending one over the first 16, a line at a time. No
        line outside each stream is fetched, and prefetches are counted.
+   * - ``top_prefetch_fill_error_silent``
+     - A stream with ``DISTANCE`` 16 whose prefetches of lines 12 to 63
+       beyond its start get SLVERR. ``ERR_COUNT[6]``, ``ERR_STATUS.VALID``
+       and ``IRQ_STATUS`` bit 6 stay 0.
+   * - ``top_prefetch_fill_error_merged``
+     - The same, with a demand read of the first failing line sent once its
+       prefetch is on memory. The read gets SLVERR, and only that line is
+       logged, twice.
    * - ``top_irq_*``
      - One test per interrupt cause (``ecc_corrected``,
        ``ecc_clean_uncorr``, ``ecc_dirty_uncorr``, ``poison_read``,

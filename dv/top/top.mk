@@ -55,6 +55,7 @@ TOP_CHECKS  += mem_read_full_write_queue
 TOP_CHECKS  += mem_read_beside_write_backs
 TOP_CHECKS  += prefetch_throttle_credits
 TOP_CHECKS  += review_read_behind_write review_read_behind_full_wbb review_read_mshrs_busy
+TOP_CHECKS  += hash_procedure_prefetch hash_procedure_traffic prefetch_fill_error_silent prefetch_fill_error_merged
 TOP_MEASURES := perf_latency perf_hit_bw perf_hit_bw_one perf_miss_bw perf_mixed_rw perf_write_bw \
                 perf_port_slice_rate
 
