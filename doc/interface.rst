@@ -1506,8 +1506,9 @@ The hardware does not check this. Software reaches that state as follows:
 #. Stop issuing on every subordinate port and wait for every outstanding R
    and B.
 #. Run a clean-and-invalidate of scope all and wait for ``MAINT_STATUS.DONE``.
-#. Write ``CTRL.HASH_PLAIN``.
-#. Resume traffic.
+#. Write ``CTRL.HASH_PLAIN``. The new mode applies to every address
+   handshake from the fourth cycle after the access.
+#. Resume traffic from that cycle.
 
 A mode change at any other time leaves the contents of the cache and of memory unpredictable,
 because a line can then be cached in two slices and a write-back can go to a

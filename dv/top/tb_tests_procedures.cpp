@@ -111,6 +111,8 @@ bool hash_procedure(Env &env, bool plain, const char *what) {
     Log::error("%s: %zu memory reads issued after DONE with every port idle", what, late);
   env.apb_write(kMaintStatus, kStatusDone);
   env.apb_write(kRegCtrl, plain ? 1 : 0);
+  // The new mode applies to address handshakes from the fourth cycle after the access
+  env.run(3);
   env.hash_plain = plain;
   Log::info("%s: CTRL written in the cycle before %llu, traffic resumes", what, (unsigned long long)env.now());
   return true;
