@@ -504,10 +504,25 @@ module mxl_mshr_file #(
   end
 
   // ERRORS
-  assign err_valid_o = (rbeat || bbeat) && mem_rsp_i.resp != RespOkay;
-  assign err_kind_o  = bbeat ? ErrWriteThruResp : ErrFillResp;
-  assign err_line_o  = line_q[rsp_idx];
-  assign err_resp_o  = mem_rsp_i.resp;
+  // A failed prefetch fill is logged only for a demand read on the entry. A
+  // read that merges in the cycle of the first beat takes this fill and none
+  // merges after it, so both beats of a fill are logged alike.
+  logic [NumMshrs-1:0] fill_logged;
+  logic                merge_now;
+
+  always_comb begin
+    for (int unsigned idx = 0; idx < NumMshrs; idx++) begin
+      fill_logged[idx] = kind_q[idx] != MshrPrefetch || (|tvalid_q[idx]);
+    end
+  end
+
+  assign merge_now = target_i && target_idx_i == rsp_idx;
+
+  assign err_valid_o = (bbeat || (rbeat && (fill_logged[rsp_idx] || merge_now))) &&
+      mem_rsp_i.resp != RespOkay;
+  assign err_kind_o = bbeat ? ErrWriteThruResp : ErrFillResp;
+  assign err_line_o = line_q[rsp_idx];
+  assign err_resp_o = mem_rsp_i.resp;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

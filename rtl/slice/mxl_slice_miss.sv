@@ -165,6 +165,7 @@ module mxl_slice_miss #(
   line_addr_t                   mshr_err_line;
   axi_resp_e                    mshr_err_resp;
   logic                         mshr_err_valid;
+  logic                         mshr_err_take;
   err_t                         mshr_err;
   logic                         mshr_cam_hit;
   logic       [   MshrIdxW-1:0] mshr_cam_idx;
@@ -269,6 +270,11 @@ module mxl_slice_miss #(
     mshr_err.set = mxl_set_of(mshr_err_line);
     mshr_err.resp = mshr_err_resp;
   end
+
+  // The record is taken on every failed MSHR response, whether or not it is
+  // logged, so that the entry's target check stays off the record's enable.
+  assign mshr_err_take = mem_rsp_valid_i && mem_rsp_i.src == MemSrcMshr &&
+      mem_rsp_i.resp != RespOkay;
 
   // WRITE-BACK BUFFER
   logic       [ NumWbb-1:0] wbb_unsent;
@@ -520,7 +526,7 @@ module mxl_slice_miss #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (mshr_err_valid) begin
+    if (mshr_err_take) begin
       mshr_err_o <= mshr_err;
     end
     if (wb_err_valid) begin

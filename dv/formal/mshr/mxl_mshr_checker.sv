@@ -17,7 +17,8 @@ module mxl_mshr_checker #(
     localparam int unsigned CountW = $clog2(NumMshrs + 1),
     localparam int unsigned EvPtrW = $clog2(2 * NumMshrs),
     localparam int unsigned EvCountW = $clog2(2 * NumMshrs + 1),
-    localparam int unsigned AckStep = 1 + 2 * mxl_slice_pkg::NumReadTargets
+    localparam int unsigned NumTargets = mxl_slice_pkg::NumReadTargets,
+    localparam int unsigned AckStep = 1 + 2 * NumTargets
 ) (
     input logic                                         clk_i,
     input logic                                         rst_ni,
@@ -36,12 +37,16 @@ module mxl_mshr_checker #(
     input logic                       [       IdxW-1:0] alloc_idx_i,
     input logic                                         wmerge_i,
     input logic                       [       IdxW-1:0] wmerge_idx_i,
+    input logic                                         target_i,
+    input logic                       [       IdxW-1:0] target_idx_i,
+    input logic                       [ NumTargets-1:0] tvalid_q        [  NumMshrs],
     // MEMORY
     input logic                                         fetch_issued_i,
     input logic                                         wthru_issued_i,
     input logic                       [       IdxW-1:0] issued_idx_i,
     input logic                                         mem_rsp_valid_i,
     input mem_rsp_t                                     mem_rsp_i,
+    input logic                                         err_valid_o,
     // MERGED WRITES AND FILL ENGINE
     input logic                       [   NumMshrs-1:0] wpending,
     input logic                                         ack_pop,
@@ -184,6 +189,43 @@ module mxl_mshr_checker #(
     end
   end
 
+  // DEMAND READS
+  // An entry has a reader once a read target is added, at its allocation or
+  // later.
+  logic [NumMshrs-1:0] reader_q;
+  logic [NumMshrs-1:0] target_at;
+
+  always_comb begin
+    for (int unsigned idx = 0; idx < NumMshrs; idx++) begin
+      target_at[idx] = target_i && 32'(target_idx_i) == idx;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reader_q <= '0;
+    end else begin
+      for (int unsigned idx = 0; idx < NumMshrs; idx++) begin
+        if (alloc_at[idx]) begin
+          reader_q[idx] <= target_at[idx];
+        end else if (target_at[idx]) begin
+          reader_q[idx] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Every failed beat is logged, except a fill beat of a prefetch that no
+  // read has merged into by that cycle.
+  logic [IdxW-1:0] rsp_idx;
+  logic            rsp_failed;
+  logic            err_expected;
+
+  assign rsp_idx = mem_rsp_i.idx[IdxW-1:0];
+  assign rsp_failed = rsp_mine && mem_rsp_i.resp != mxl_pkg::RespOkay;
+  assign err_expected = rsp_failed && (mem_rsp_i.write || kind_q[rsp_idx] != MshrPrefetch ||
+                                       reader_q[rsp_idx] || target_at[rsp_idx]);
+
   // FILL ENGINE PACE
   // An event that may start waits at most one cycle, and a started event
   // ends after a bounded number of accepted steps.
@@ -269,6 +311,8 @@ module mxl_mshr_checker #(
                    !(held_back_q && fill_may_start) || fill_start);
   a_event_steps :
   assert property (@(posedge clk_i) disable iff (!rst_ni) taken_q <= TakenW'(MaxSteps));
+  a_fill_error_logged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) err_valid_o == err_expected);
 
   // STATE INVARIANTS
   // Each list is walked once from its head, so a broken link shows as a
@@ -493,6 +537,8 @@ module mxl_mshr_checker #(
       a_kind_known :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
                        kind_q[i] inside {MshrRead, MshrPrefetch, MshrWriteThru});
+      a_reader_targets :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) reader_q[i] == (|tvalid_q[i]));
       a_write_through_fetched :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
                        kind_q[i] != MshrWriteThru || fetch_done_q[i]);

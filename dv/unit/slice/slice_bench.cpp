@@ -871,6 +871,11 @@ std::vector<ErrRecord> Bench::take_errors() {
   return taken;
 }
 
+int Bench::records(int kind, uint64_t line) const {
+  auto found = errors_logged.find({kind, line});
+  return found == errors_logged.end() ? 0 : found->second;
+}
+
 // No line valid in two ways, and no line outside its partition's way mask.
 void Bench::scan_tags() {
   for (int set = 0; set < kSets; set++) {

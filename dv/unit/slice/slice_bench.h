@@ -348,6 +348,7 @@ class Bench {
   std::pair<uint32_t, uint32_t> nru_bits(int set);  // reference and prefetched bits, way 0 lowest
   int quota_count(int part);
   std::vector<ErrRecord> take_errors();
+  int records(int kind, uint64_t line) const;  // memory error records naming a line
   void settle();
   static constexpr int kSettleCycles = 64;
 

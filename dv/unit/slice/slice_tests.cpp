@@ -413,6 +413,78 @@ void read_races_failed_fill(Bench& bench) {
   }
 }
 
+// A prefetch whose fill fails is logged only if a demand read merged into
+// it, and then once for each failing beat. A read that arrives once the
+// first beat is in replays and fetches again, so the prefetch stays unlogged.
+void failed_prefetch_fill_logging(Bench& bench) {
+  const int latency = 40;
+  fixed_memory(bench, latency, 20);
+  auto prefetch_failing = [&](uint64_t line) {
+    LineState& entry = bench.state(line);
+    bench.read_error_once[line] = RespSlverr;
+    bench.issue(bench.prefetch(line, 0));
+    bench.run_until([&] { return entry.mem_reads > 0; }, 2000, "the prefetch's memory read");
+  };
+  auto expect_records = [&](uint64_t line, int expected, const std::string& what) {
+    bench.settle();
+    int logged = bench.records(ErrFillResp, line);
+    if (logged != expected) {
+      bench.fail(what + ": line " + hex(line) + " has " + std::to_string(logged) +
+                 " fill error records, expected " + std::to_string(expected));
+    }
+  };
+
+  // No demand read
+  uint64_t alone = bench.make_line(380, 0x37);
+  prefetch_failing(alone);
+  bench.drain();
+  expect_records(alone, 0, "failed prefetch with no reader");
+
+  // A read merged ahead of the fill
+  uint64_t merged = bench.make_line(381, 0x37);
+  prefetch_failing(merged);
+  ReqPtr read = bench.read(merged, 1);
+  read->expect_resp = RespSlverr;
+  bench.issue(read);
+  bench.drain();
+  expect_records(merged, 2, "failed prefetch with a merged read");
+
+  // A write merged ahead of the fill leaves as a write-through
+  uint64_t written = bench.make_line(382, 0x37);
+  prefetch_failing(written);
+  ReqPtr write = bench.write(written, 2, split_mask(bench));
+  write->expect_resp = RespOkay;
+  bench.issue(write);
+  bench.drain();
+  expect_records(written, 0, "failed prefetch with a merged write");
+
+  // Reads around the first fill beat either merge and take SLVERR, or
+  // replay and fetch the line again
+  int merges = 0;
+  int replays = 0;
+  for (int offset = -6; offset <= 6; offset++) {
+    uint64_t line = bench.make_line(390 + offset + 6, 0x38);
+    LineState& entry = bench.state(line);
+    prefetch_failing(line);
+    wait_cycle(bench, entry.last_read_req_cycle + latency + offset);
+    ReqPtr racing = bench.read(line, 1);
+    bench.issue(racing);
+    bench.drain();
+    bool took_error = racing->resp_seen == RespSlverr;
+    if (took_error) {
+      merges++;
+    } else {
+      replays++;
+    }
+    expect_records(line, took_error ? 2 : 0,
+                   "read " + std::to_string(offset) + " cycles from the failed prefetch fill");
+  }
+  if (merges == 0 || replays == 0) {
+    bench.fail("reads around the first fill beat gave " + std::to_string(merges) + " merges and " +
+               std::to_string(replays) + " replays, so one case did not arise");
+  }
+}
+
 void write_behind_read_same_line(Bench& bench) {
   fixed_memory(bench, 30, 20);
   int iteration = 0;
@@ -2768,6 +2840,7 @@ const TestCase kTests[] = {
     {"two_misses_one_set", two_misses_one_set, false},
     {"read_races_prefetch_fill", read_races_prefetch_fill, false},
     {"read_races_failed_fill", read_races_failed_fill, false},
+    {"failed_prefetch_fill_logging", failed_prefetch_fill_logging, false},
     {"write_behind_read_same_line", write_behind_read_same_line, false},
     {"wbb_freed_at_w_accept", wbb_freed_at_w_accept, false},
     {"victim_read_after_partial_write", victim_read_after_partial_write, false},

@@ -7,7 +7,8 @@ SLICE_SEEDS := $(or $(SEEDS),1)
 SLICE_TESTS := basic_read_write random_mixed random_hash_plain random_backpressure random_noalloc \
                random_checked errors_fill_and_write_through exclusive_verdicts stress_mshr_full \
                stress_wbb_full stress_replay_full victim_just_moved_to_wbb two_misses_one_set \
-               read_races_prefetch_fill read_races_failed_fill write_behind_read_same_line wbb_freed_at_w_accept \
+               read_races_prefetch_fill read_races_failed_fill failed_prefetch_fill_logging \
+               write_behind_read_same_line wbb_freed_at_w_accept \
                victim_read_after_partial_write victim_read_after_fill write_merge_after_install writes_around_fill_beats \
                write_pending_b_during_lookup \
                partial_write_merged_into_fill_that_returns_slverr partition_way_mask \
