@@ -2428,7 +2428,11 @@ Memory responses
      - 8
 
 A prefetch fill that fails installs nothing and is not logged, unless a
-demand read has merged into it.
+demand read has merged into it. A read merges into a prefetch only until the
+first fill beat arrives, so both failing beats of such a fill are logged or
+neither is. A read that arrives later waits and fetches the line again, and a
+failure of that fetch is logged as a demand fill. Writes merged into a failing
+prefetch fill do not make it logged.
 
 A fill is logged once for every beat that returns SLVERR or DECERR, because
 each beat carries the response of its own half. A fill whose two beats both

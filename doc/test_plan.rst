@@ -888,6 +888,10 @@ of one full-size slice with its own bench.
        without allocate hints, and over four partitions with event checks
    * - ``slice_errors_fill_and_write_through``
      - Fill and write-through errors
+   * - ``slice_failed_prefetch_fill_logging``
+     - A prefetch whose fill fails on both beats, alone (nothing logged),
+       with a merged read (both beats logged), with a merged write (nothing
+       logged), and with reads timed around its first beat
    * - ``slice_exclusive_verdicts``
      - Verdicts kept until their exclusive writes use them, failed writes
    * - ``slice_exclusive_verdicts_table_full``
