@@ -136,6 +136,7 @@ module mxl_ctrl #(
   logic                         ways_off;
   logic       [Cfg.NumWays-1:0] ways_new;
   logic       [   NumParts-1:0] shrink;
+  logic                         pf_hold;
 
   mxl_ctrl_regs #(
       .Cfg        (Cfg),
@@ -154,7 +155,8 @@ module mxl_ctrl #(
       .start_req_o  (start_req),
       .ways_off_o   (ways_off),
       .ways_new_o   (ways_new),
-      .shrink_o     (shrink)
+      .shrink_o     (shrink),
+      .pf_hold_i    (pf_hold)
   );
 
   // MAINTENANCE REQUESTS
@@ -179,6 +181,7 @@ module mxl_ctrl #(
       .rdata_o          (maint_rdata),
       .busy_o           (busy),
       .done_event_o     (maint_done),
+      .pf_hold_o        (pf_hold),
       .maint_req_valid_o(maint_req_valid_o),
       .maint_req_o      (maint_req_o),
       .maint_req_ready_i(maint_req_ready_i),

@@ -23,6 +23,7 @@ module mxl_ctrl_maint #(
     output mxl_ctrl_pkg::reg_data_t                         rdata_o,
     output logic                                            busy_o,
     output logic                                            done_event_o,
+    output logic                                            pf_hold_o,
     // Engine
     output logic                                            maint_req_valid_o,
     output maint_req_t                                      maint_req_o,
@@ -127,6 +128,30 @@ module mxl_ctrl_maint #(
   assign maint_req_valid_o = req_valid_q;
   assign maint_req_o       = req_q;
 
+  // PREFETCH HOLD
+  // An invalidating walk of every set holds the prefetches off from START to
+  // its completion, because a prefetch that allocated in a set behind the
+  // walk would leave a valid line after DONE. The hold reaches the slices'
+  // S3 lookup through the broadcast register two cycles after the START
+  // write. The engine offers Begin to the slices five cycles after it takes
+  // the request, and a walk pass enters S0 three cycles after that, so the
+  // first pass is no earlier than nine cycles after the write.
+  logic pf_hold_q;
+  logic hold_start;
+
+  assign hold_start = start_i && start_req_i.scope == ScopeAll &&
+      start_req_i.op inside {MaintInvalidate, MaintCleanInvalidate};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pf_hold_q <= 1'b0;
+    end else begin
+      pf_hold_q <= (pf_hold_q && !status_q.done) || hold_start;
+    end
+  end
+
+  assign pf_hold_o = pf_hold_q;
+
   // STATUS BITS
   logic done_q;
   logic wb_error_q;
@@ -181,6 +206,10 @@ module mxl_ctrl_maint #(
   assert property ((start_i || ways_off_i) |-> !busy_o);
   a_single_source :
   assert property ($onehot0({start_i, ways_off_i}));
+  a_hold_while_busy :
+  assert property (pf_hold_q |-> busy_o);
+  a_hold_ends_with_operation :
+  assert property (pf_hold_q && status_q.done |=> !pf_hold_q);
 `endif
 
 endmodule

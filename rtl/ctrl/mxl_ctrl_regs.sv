@@ -20,7 +20,9 @@ module mxl_ctrl_regs #(
     output maint_req_t                                      start_req_o,
     output logic                                            ways_off_o,
     output logic                    [      Cfg.NumWays-1:0] ways_new_o,
-    output logic                    [Cfg.NumPartitions-1:0] shrink_o
+    output logic                    [Cfg.NumPartitions-1:0] shrink_o,
+    // Broadcast pf_enable low while set, PF_CTRL.ENABLE unchanged
+    input  logic                                            pf_hold_i
 );
 
   import mxl_pkg::*;
@@ -250,7 +252,7 @@ module mxl_ctrl_regs #(
     cfg_d                = '0;
     cfg_d.hash_plain     = hash_plain_q;
     cfg_d.way_disable    = way_disable_q;
-    cfg_d.pf_enable      = pf_enable_q;
+    cfg_d.pf_enable      = pf_enable_q && !pf_hold_i;
     cfg_d.pf_distance    = pf_distance_q;
     cfg_d.wr_high        = wr_high_q;
     cfg_d.wr_low         = wr_low_q;

@@ -220,8 +220,8 @@ module mxl_slice_lookup #(
         |(victim_pick & valid_bits(tag_row_i) & dirty_bits(tag_row_i) & ~parity_err_i);
     look_o.hit_dirty = hit_dirty;
     // Precombined here so that the decision in S4 reads single bits
-    look_o.pf_no_alloc = look.over_threshold || look.at_quota || !victim_found || !look.mshr_free ||
-        (look_o.victim_dirty && !look.wbb_free);
+    look_o.pf_no_alloc = !cfg_i.pf_enable || look.over_threshold || look.at_quota ||
+        !victim_found || !look.mshr_free || (look_o.victim_dirty && !look.wbb_free);
     look_o.victim_waits = victim_found && look_o.victim_dirty && !look.wbb_free;
     look_o.verdict_valid = verdict_valid_i;
     look_o.verdict_pass = verdict_pass_i;

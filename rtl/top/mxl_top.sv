@@ -451,6 +451,14 @@ module mxl_top #(
   a_irq_known :
   assert property (!$isunknown(irq_o));
 
+  // The slices read the broadcast in S3 without a register, and a walk pass
+  // enters S0 only while the engine is busy, so no prefetch is looked up with
+  // prefetching on during an invalidating walk of every set.
+  a_walk_all_holds_prefetch :
+  assert property (maint_status.busy && maint_cmd.scope == mxl_pkg::ScopeAll &&
+                   maint_cmd.op inside {mxl_pkg::MaintInvalidate, mxl_pkg::MaintCleanInvalidate} |->
+                   !cfg.pf_enable);
+
   // Checked from the second cycle of reset, because at power-up the flops
   // hold random values until the first rising edge under reset.
   for (genvar m = 0; m < NumMemPorts; m++) begin : g_assert_mem

@@ -290,6 +290,7 @@ class RegModel {
     done_ = false;
     wb_error_ = false;
     trim_part_ = 0;
+    pf_hold_ = false;
   }
 
   bool mapped(uint32_t addr) const {
@@ -477,6 +478,7 @@ class RegModel {
   void engine_done(bool pulse_done) {
     engine_.active = false;
     engine_.trim = false;
+    pf_hold_ = false;
     if (pulse_done) {
       done_ = true;
       irq_status_ |= 1u << MXL_IRQ_MAINT_DONE_BIT;
@@ -500,7 +502,7 @@ class RegModel {
       cfg.quota[part] = reg(MXL_PART_CFG(part)) & low_mask(build_.quota_width);
       cfg.insert[part] = (reg(MXL_PART_CFG(part)) >> 16) & 0x3u;
     }
-    cfg.pf_enable = reg(MXL_PF_CTRL) & 1u;
+    cfg.pf_enable = (reg(MXL_PF_CTRL) & 1u) && !pf_hold_;
     cfg.pf_distance = (reg(MXL_PF_CTRL) >> 8) & 0xFFu;
     cfg.mshr_threshold = reg(MXL_MSHR_THRESHOLD);
     cfg.wr_high = reg(MXL_WR_WATERMARK) & 0xFFu;
@@ -595,6 +597,10 @@ class RegModel {
     request.slice = (reg(MXL_MAINT_SET_WAY) >> 24) & low_mask(build_.slice_width);
     outstanding_ = true;
     expected_ = request;
+    // An invalidating operation of scope all holds the prefetches off until it completes
+    if (scope == MXL_MAINT_SCOPE_ALL && (op == MXL_MAINT_OP_INVALIDATE || op == MXL_MAINT_OP_CLEAN_INVALIDATE)) {
+      pf_hold_ = true;
+    }
   }
 
   Build build_;
@@ -606,6 +612,7 @@ class RegModel {
   bool done_ = false;
   bool wb_error_ = false;
   uint32_t trim_part_ = 0;
+  bool pf_hold_ = false;
   std::map<uint32_t, Rw> rw_;
   std::map<uint32_t, uint32_t> constants_;
   std::vector<uint32_t> special_;

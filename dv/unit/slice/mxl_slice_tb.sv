@@ -13,6 +13,7 @@ module mxl_slice_tb
     input logic [            MxlCfg.NumPartitions*16-1:0] cfg_quota_i,
     input logic [             MxlCfg.NumPartitions*2-1:0] cfg_insert_i,
     input logic [                           MshrCntW-1:0] cfg_mshr_threshold_i,
+    input logic                                           cfg_pf_enable_i,
     input logic                                           cfg_scrub_enable_i,
     input logic [                                   19:0] cfg_scrub_interval_i,
 
@@ -173,7 +174,7 @@ module mxl_slice_tb
       cfg.part[p].quota    = QuotaW'(cfg_quota_i[p*16+:16]);
       cfg.part[p].insert   = insert_policy_e'(cfg_insert_i[p*2+:2]);
     end
-    cfg.pf_enable      = 1'b1;
+    cfg.pf_enable      = cfg_pf_enable_i;
     cfg.pf_distance    = 8'd96;
     cfg.mshr_threshold = cfg_mshr_threshold_i;
     cfg.wr_high        = 8'd16;

@@ -113,6 +113,7 @@ void Bench::apply_cfg() {
   for (int part = 0; part < kParts; part++) insert |= (parts[part].insert & 3u) << (2 * part);
   top->cfg_insert_i = insert;
   top->cfg_mshr_threshold_i = mshr_threshold;
+  top->cfg_pf_enable_i = pf_enable;
   top->cfg_scrub_enable_i = scrub_enable;
   top->cfg_scrub_interval_i = scrub_interval;
 }

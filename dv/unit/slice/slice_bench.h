@@ -256,6 +256,7 @@ class Bench {
   uint32_t way_disable = 0;
   PartCfg parts[kParts];
   int mshr_threshold = 44;
+  bool pf_enable = true;
   bool scrub_enable = false;
   uint32_t scrub_interval = 4096;
 

@@ -2261,8 +2261,9 @@ void quota_after_tag_parity(Bench& bench) {
 
 // PREFETCH DROPS
 // A prefetch is dropped, with no memory read and no wait, when its line is in
-// a way, an MSHR, the write-back buffer or the write-pending table, or when
-// the slice's busy MSHRs reach the threshold.
+// a way, an MSHR, the write-back buffer or the write-pending table, when the
+// broadcast has prefetching off, or when the slice's busy MSHRs reach the
+// threshold.
 void prefetch_drops(Bench& bench) {
   fixed_memory(bench, 150, 20);
   one_way(bench, 1, 6);
@@ -2308,6 +2309,20 @@ void prefetch_drops(Bench& bench) {
   dropped(victim, "waiting for its write-back's B");
   bench.drain();
   bench.knobs.b_lat_min = bench.knobs.b_lat_max = 20;
+
+  // While prefetching is off, then the same line once it is on again
+  uint64_t paused = bench.make_line(set++, 0xd4);
+  bench.pf_enable = false;
+  dropped(paused, "while prefetching is off");
+  if (bench.find_way(paused) >= 0) bench.fail("a prefetch while prefetching is off installed its line");
+  bench.pf_enable = true;
+  int paused_reads = bench.state(paused).mem_reads;
+  bench.issue(bench.prefetch(paused, 3));
+  bench.drain();
+  bench.run(300);
+  if (bench.state(paused).mem_reads != paused_reads + 1 || bench.find_way(paused) < 0) {
+    bench.fail("a prefetch with prefetching on again did not fetch and install its line");
+  }
 
   // Busy MSHRs at the threshold
   bench.mshr_threshold = 2;
