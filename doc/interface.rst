@@ -1007,7 +1007,14 @@ line after it.
 - A demand piece that skips ahead into the prefetched range starts a new
   stream, which sends some of those lines again. The slice drops them.
 - While ``PF_CTRL.ENABLE`` is 0 no prefetch is sent and every stream is
-  dropped, so streams train afresh after it returns to 1. A ``DISTANCE`` of 0
+  dropped, so streams train afresh after it returns to 1.
+- An invalidate or clean-and-invalidate of scope all turns prefetching off in
+  the same way from the second cycle after the access of its ``START`` write
+  until the cycle after ``MAINT_STATUS.DONE`` is set. ``PF_CTRL.ENABLE``
+  still reads back the value written. The walk's first set pass comes later
+  than that second cycle, so a prefetch that allocated before it is found by
+  the walk and acted on after its fill, and no line is valid when ``DONE`` is
+  set. A ``DISTANCE`` of 0
   sends nothing, and a smaller ``DISTANCE`` applies to lines not yet sent.
 - Reset empties every stream.
 
@@ -1016,10 +1023,12 @@ In the slice
 
 A slice drops a prefetch, with no effect and no response, when its line is in
 a valid way, an MSHR, the write-back buffer or the write-pending table, or
-waits in the replay queue, and also when ``MSHR_THRESHOLD.VALUE`` or more of
-the slice's MSHRs are busy, when no way of the partition can take it, or when
-it finds no free MSHR, or no free write-back entry for a dirty victim. A
-prefetch that is not dropped allocates like a read miss and fetches the line.
+waits in the replay queue. It also drops one when ``MSHR_THRESHOLD.VALUE`` or
+more of the slice's MSHRs are busy, when no way of the partition can take it,
+when it finds no free MSHR or no free write-back entry for a dirty victim, and
+when it reaches the lookup while prefetching is off (``PF_CTRL.ENABLE`` is 0,
+or a walk of scope all holds it off as above). A prefetch that is not dropped
+allocates like a read miss and fetches the line.
 A demand read that merges into a prefetch still in flight counts as a
 ``MISS``, and one that finds the filled line counts as a ``HIT``.
 
