@@ -57,10 +57,13 @@ module mxl_ingress #(
   localparam int unsigned PieceWidth = OffsetWidth + 1;
   localparam int unsigned TxnCountWidth = unsigned'($clog2(Cfg.MaxTxns + 1));
   localparam int unsigned ReqCreditWidth = unsigned'($clog2(Cfg.XbarReqDepth + 1));
+  localparam int unsigned LostWidth = 2;
   localparam int unsigned QueueCountWidth = unsigned'($clog2(Cfg.MaxTxns + 1));
   localparam int unsigned BusBytesLog = unsigned'($clog2(Cfg.DataWidth / 8));
   localparam logic [2:0] MaxSize = BusBytesLog[2:0];
   localparam logic [TxnCountWidth-1:0] MaxTxns = TxnCountWidth'(Cfg.MaxTxns);
+  localparam logic [ReqCreditWidth-1:0] ReqDepth = ReqCreditWidth'(Cfg.XbarReqDepth);
+  localparam logic [LostWidth-1:0] LostLimit = LostWidth'(2);
 
   typedef logic [SliceWidth-1:0] slice_t;
   typedef logic [TrackWidth-1:0] track_t;
@@ -132,8 +135,9 @@ module mxl_ingress #(
   end
 
   // CREDITS
-  logic   [ReqCreditWidth-1:0] req_credit_q   [NumSlices];
+  logic   [ReqCreditWidth-1:0] req_credit_q    [NumSlices];
   logic   [     NumSlices-1:0] req_credit_ok;
+  logic   [     NumSlices-1:0] req_credit_full;
   logic                        req_credit_all;
   logic                        req_issue;
   slice_t                      req_slice;
@@ -141,7 +145,7 @@ module mxl_ingress #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned slice = 0; slice < NumSlices; slice++) begin
-        req_credit_q[slice] <= ReqCreditWidth'(Cfg.XbarReqDepth);
+        req_credit_q[slice] <= ReqDepth;
       end
     end else begin
       for (int unsigned slice = 0; slice < NumSlices; slice++) begin
@@ -154,7 +158,8 @@ module mxl_ingress #(
 
   always_comb begin
     for (int unsigned slice = 0; slice < NumSlices; slice++) begin
-      req_credit_ok[slice] = (req_credit_q[slice] != '0);
+      req_credit_ok[slice]   = (req_credit_q[slice] != '0);
+      req_credit_full[slice] = (req_credit_q[slice] == ReqDepth);
     end
   end
 
@@ -320,17 +325,26 @@ module mxl_ingress #(
   // row. Only this port sees when a prefetch that waited for its credit
   // leaves, so the limit on consecutive prefetches is kept here, and every
   // send is reported back on pf_sent_o for the prefetcher's throttle gap.
-  logic          pf_valid_q;
-  pf_req_t       pf_q;
-  slice_t        pf_slice_q;
-  logic    [1:0] pf_sent_q;  // prefetch grants of the last two cycles
-  logic          pf_pause;
-  logic          pf_grant;
+  // A prefetch leaves only while every credit of its slice is free, so that
+  // a demand piece behind it still finds one, and not while a waiting demand
+  // piece has already lost two cycles to prefetches.
+  logic                    pf_valid_q;
+  pf_req_t                 pf_q;
+  slice_t                  pf_slice_q;
+  logic    [          1:0] pf_sent_q;  // prefetch grants of the last two cycles
+  logic    [NumSlices-1:0] pf_credit_q;  // the oldest credit out to a slice is a prefetch's
+  logic    [LostWidth-1:0] rd_lost_q;  // cycles the head read piece lost to prefetches
+  logic    [LostWidth-1:0] wr_lost_q;  // cycles the head write piece lost to prefetches
+  logic                    pf_pause;
+  logic                    pf_block;
+  logic                    pf_grant;
 
   assign pf_pause = &pf_sent_q;
+  assign pf_block = (rd_lost_q == LostLimit) || (wr_lost_q == LostLimit);
 
-  assign pf_grant   = pf_valid_q && open_q && cfg_i.pf_enable && req_credit_ok[pf_slice_q] && !pf_pause;
-  assign pf_ready_o = open_q && (!pf_valid_q || (req_credit_ok[pf_slice_q] && !pf_pause));
+  assign pf_grant   = pf_valid_q && open_q && cfg_i.pf_enable && req_credit_full[pf_slice_q]
+                   && !pf_pause && !pf_block;
+  assign pf_ready_o = open_q && (!pf_valid_q || (req_credit_full[pf_slice_q] && !pf_pause && !pf_block));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -352,6 +366,22 @@ module mxl_ingress #(
 
   assign pf_sent_o = pf_sent_q[0];
 
+  // A prefetch finds no request of this port queued at its slice, and the
+  // slice queue is first in first out, so the next credit back is its own.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pf_credit_q <= '0;
+    end else begin
+      for (int unsigned slice = 0; slice < NumSlices; slice++) begin
+        if (pf_grant && (pf_slice_q == slice_t'(slice))) begin
+          pf_credit_q[slice] <= 1'b1;
+        end else if (xbar_req_credit_i[slice]) begin
+          pf_credit_q[slice] <= 1'b0;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (pf_valid_i && pf_ready_o) begin
       pf_q       <= pf_i;
@@ -362,7 +392,8 @@ module mxl_ingress #(
   // REQUEST ISSUE
   // A prefetch goes ahead of demand pieces, because demand of a hitting
   // stream takes every other cycle and a prefetcher that only had the idle
-  // cycles could never gain on it. At most two go in a row.
+  // cycles could never gain on it. At most two go in a row, and none while a
+  // head piece has lost two cycles to prefetches.
   // Reads and writes take turns when both are ready. A read also needs its
   // ROB slot, which is reserved in the cycle it issues.
   logic      prefer_wr_q;
@@ -431,6 +462,40 @@ module mxl_ingress #(
     pf_train_o.line   = xbar_req_q.req.line;
     pf_train_o.part   = xbar_req_q.req.part;
     pf_train_o.axi_id = xbar_req_q.req.axi_id;
+  end
+
+  // DEMAND WAIT
+  // A head piece that is otherwise ready loses a cycle when a prefetch goes
+  // ahead of it, or when it lacks the credit of its slice while a prefetch
+  // holds one. A read split from the AR channel needs a credit in every
+  // slice, so any such slice counts for it.
+  logic rd_waiting;
+  logic wr_waiting;
+  logic rd_short;
+  logic wr_short;
+
+  assign rd_waiting = ar_head_valid && slot_free && !rd_grant;
+  assign wr_waiting = wreq_valid && !wr_grant;
+  assign rd_short   = ar_bypass ? |(~req_credit_ok & pf_credit_q)
+                                : !req_credit_ok[rd_slice] && pf_credit_q[rd_slice];
+  assign wr_short = !req_credit_ok[wreq_head.slice] && pf_credit_q[wreq_head.slice];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_lost_q <= '0;
+      wr_lost_q <= '0;
+    end else begin
+      if (rd_grant) begin
+        rd_lost_q <= '0;
+      end else if (rd_waiting && (pf_grant || rd_short) && (rd_lost_q != LostLimit)) begin
+        rd_lost_q <= rd_lost_q + 1'b1;
+      end
+      if (wr_grant) begin
+        wr_lost_q <= '0;
+      end else if (wr_waiting && (pf_grant || wr_short) && (wr_lost_q != LostLimit)) begin
+        wr_lost_q <= wr_lost_q + 1'b1;
+      end
+    end
   end
 
   // REORDER BUFFER
@@ -537,13 +602,25 @@ module mxl_ingress #(
   assert property (pf_valid_q && !pf_grant && cfg_i.pf_enable |=> pf_valid_q);
   a_pf_two_in_row :
   assert property (pf_grant && $past(pf_grant) |=> !pf_grant);
+  a_pf_rd_wait_bound :
+  assert property (rd_lost_q == LostLimit |-> !pf_grant);
+  a_pf_wr_wait_bound :
+  assert property (wr_lost_q == LostLimit |-> !pf_grant);
+  a_rd_lost_head :
+  assert property (rd_lost_q != '0 |-> ar_queue_valid && !rd_skip_q && slot_free);
+  a_wr_lost_head :
+  assert property (wr_lost_q != '0 |-> wreq_valid);
+  a_pf_last_credit :
+  assert property (pf_grant |-> req_credit_q[pf_slice_q] == ReqDepth);
   a_pf_sent :
   assert property (pf_sent_o == (xbar_req_valid_o && xbar_req_o.req.op == mxl_pkg::ReqPrefetch));
   a_pf_held_stable :
   assert property (pf_valid_q && !pf_grant && cfg_i.pf_enable |=> $stable({pf_q, pf_slice_q}));
   for (genvar slice = 0; slice < NumSlices; slice++) begin : g_credit
     a_req_credit_max :
-    assert property (req_credit_q[slice] <= ReqCreditWidth'(Cfg.XbarReqDepth));
+    assert property (req_credit_q[slice] <= ReqDepth);
+    a_pf_credit_out :
+    assert property (pf_credit_q[slice] |-> req_credit_q[slice] != ReqDepth);
     a_req_credit_used :
     assert property (req_issue && req_slice == slice_t'(slice) |-> req_credit_q[slice] != '0);
   end

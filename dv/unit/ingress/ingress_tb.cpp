@@ -128,6 +128,7 @@ class IngressBench {
   void phase_outstanding();
   void start_prefetch_phase();
   void phase_prefetch_wait();
+  void phase_prefetch_last_credit();
   void phase_prefetch_throttled();
   unsigned slice_of(uint64_t line) const { return axi::slice_of(line, hash_plain_, kSliceBits, kLineBits); }
   void push_line_write(unsigned id, uint64_t addr, uint64_t ack_delay);
@@ -177,6 +178,7 @@ class IngressBench {
   std::array<unsigned, kSlices> req_credit_due_{};
   std::array<unsigned, kSlices> wdata_credit_due_{};
   std::array<unsigned, kSlices> req_credit_{};  // as the port counts them this cycle
+  std::array<unsigned, kSlices> req_credit_last_{};  // as the port counted them in the last cycle
   uint32_t req_credit_given_ = 0;
   std::vector<Rsp> rsps_;
   std::map<unsigned, unsigned> slot_pending_;  // read slot to undelivered beats
@@ -191,7 +193,8 @@ class IngressBench {
   uint64_t pf_taken_cycle_ = 0;  // of the last prefetch taken
   bool pf_enable_ = true;
   uint64_t pf_toggle_ = 3000;
-  bool pf_due_ = false;  // a prefetch is held with its credit, so it issues this cycle
+  bool pf_may_ = false;  // a prefetch is held and its slice has every credit free
+  bool pf_due_ = false;  // the same with no demand piece pending, so it issues this cycle
   uint64_t pf_count_ = 0;
   uint64_t pf_dropped_ = 0;
   uint64_t trains_ = 0;
@@ -340,7 +343,8 @@ void IngressBench::on_request() {
   trains_ += train;
   if (dut_->req_op_o == 2) {
     if (pf_run_ >= 2) error("prefetch requests in three consecutive cycles");
-    if (exp_pf_.empty() || !pf_due_) {
+    if (req_credit_last_[slice] != kReqDepth) error("prefetch sent while a credit of its slice was out");
+    if (exp_pf_.empty() || !pf_may_) {
       error("unexpected prefetch request");
       return;
     }
@@ -688,9 +692,11 @@ void IngressBench::step() {
   if (pf_request) pf_req_at_ = cycle_;
   if (log_reqs_) req_log_.push_back(dut_->req_valid_o ? static_cast<int>(dut_->req_op_o) : -1);
 
-  // A prefetch waits a cycle in the port, then goes ahead of demand once its
-  // slice has a credit and the port has not sent prefetches in the last two
-  // cycles.
+  // A prefetch waits a cycle in the port, then may go ahead of demand once
+  // every credit of its slice is free and the port has not sent prefetches in
+  // the last two cycles. It must go then if no demand piece is pending, since
+  // only a demand piece that lost cycles to prefetches holds it back.
+  pf_may_ = false;
   pf_due_ = false;
   if (!pf_enable_ && !exp_pf_.empty() && pf_taken_cycle_ < cycle_) {
     exp_pf_.pop_back();
@@ -698,7 +704,8 @@ void IngressBench::step() {
   }
   if (!exp_pf_.empty() && pf_taken_cycle_ < cycle_ && open_ && pf_enable_) {
     const unsigned slice = axi::slice_of(exp_pf_.back().first, hash_plain_, kSliceBits, kLineBits);
-    pf_due_ = req_credit_[slice] != 0 && pf_run_ < 2;
+    pf_may_ = req_credit_[slice] == kReqDepth && pf_run_ < 2;
+    pf_due_ = pf_may_ && exp_rd_.empty() && exp_wr_.empty();
   }
   if (pf_shown_ && dut_->pf_ready_o) {
     if (!open_) error("prefetch taken while enable_i was low in the last cycle");
@@ -716,6 +723,7 @@ void IngressBench::step() {
   if (dut_->b_valid_o && dut_->b_ready_i) on_b();
 
   if (outstanding_ > kMaxTxns) error("more than 64 bursts accepted");
+  req_credit_last_ = req_credit_;
   for (unsigned s = 0; s < kSlices; s++) req_credit_[s] += (req_credit_given_ >> s) & 1;
   open_ = enable_;
   tick();
@@ -897,74 +905,110 @@ void IngressBench::start_prefetch_phase() {
   pf_toggle_ = ~uint64_t{0};
 }
 
-// A prefetch that waited for its slice's credit leaves with the two that
-// follow it, while a demand read waits behind them. The port must send the
-// read after at most two of them. Slice s is held full with two prefetches,
-// and P1 of slice s waits in the port with P2 offered behind it. A four-line
-// read then waits at the AR queue head for the same slice. Slice s is
-// released, so P1 leaves with the returned credit and P2 and P3 (other
-// slices) are taken in the next cycles.
+// A read that lacks the credit of its slice while a prefetch holds the other
+// one loses those cycles to prefetches, so after two of them no prefetch may
+// go ahead of it. Slice s is held with prefetch P0 and a one-line read R0,
+// one credit each. A second read R1 in slice s then waits for the credit,
+// while prefetches of other slices are offered in every cycle. Slice s is
+// released after ten cycles. At most two prefetches may leave between the AR
+// handshake of R1 and its request.
 void IngressBench::phase_prefetch_wait() {
   start_prefetch_phase();
-
-  // Lines of the read, its first in slice s and the next three elsewhere
-  uint64_t read_line = 0x5000;
-  while (slice_of(read_line) == slice_of(read_line + 1) || slice_of(read_line) == slice_of(read_line + 2) ||
-         slice_of(read_line) == slice_of(read_line + 3)) {
-    read_line++;
-  }
-  const unsigned held = slice_of(read_line);
+  const unsigned held = slice_of(0x5000);
   std::vector<uint64_t> same;
   std::vector<uint64_t> other;
-  for (uint64_t line = 0x90000; same.size() < 3 || other.size() < 2; line++) {
+  for (uint64_t line = 0x90000; same.size() < 3 || other.size() < 24; line++) {
     if (slice_of(line) == held && same.size() < 3) same.push_back(line);
-    if (slice_of(line) != held && other.size() < 2) other.push_back(line);
+    if (slice_of(line) != held && other.size() < 24) other.push_back(line);
   }
-
-  // Fill slice s and hold P1 in the port
   hold_slice_ = static_cast<int>(held);
-  pf_script_ = {same[0], same[1], same[2], other[0], other[1]};
-  for (unsigned n = 0; n < 12; n++) step();
-  if (pf_script_.size() != 1 || req_credit_[held] != 0) error("prefetch wait: P1 not held for its credit");
-
-  // Read waiting at the queue head for slice s
+  pf_script_ = {same[0]};
+  for (unsigned n = 0; n < 6; n++) step();
   Ax a;
-  a.burst = {read_line << 6, 7, 5, axi::kIncr};
+  a.burst = {same[1] << 6, 1, 5, axi::kIncr};
   a.id = 5;
   ar_q_.push_back(a);
   ar_shown_ = true;
   for (unsigned n = 0; n < 6; n++) step();
-  if (exp_rd_.size() != 4) error("prefetch wait: read not waiting for its slice");
+  if (!exp_rd_.empty() || req_credit_[held] != 0) error("prefetch wait: P0 and R0 do not hold slice s");
 
-  // Release slice s and log the requests
-  hold_slice_ = -1;
+  // R1 waits while prefetches of other slices are offered
+  pf_script_.assign(other.begin(), other.end());
+  a.burst.addr = same[2] << 6;
+  a.id = 6;
+  ar_q_.push_back(a);
+  ar_shown_ = true;
+  const uint64_t ar_before = ar_count_;
+  for (unsigned n = 0; n < 20 && ar_count_ == ar_before; n++) step();
   req_log_.clear();
   log_reqs_ = true;
-  for (unsigned n = 0; n < 16; n++) step();
+  for (unsigned n = 0; n < 10; n++) step();
+  hold_slice_ = -1;
+  for (unsigned n = 0; n < 20 && !exp_rd_.empty(); n++) step();
+  for (unsigned n = 0; n < 2; n++) step();
   log_reqs_ = false;
-  unsigned first_pf = 0;
-  while (first_pf < req_log_.size() && req_log_[first_pf] != 2) first_pf++;
-  unsigned read_at = first_pf;
-  while (read_at < req_log_.size() && req_log_[read_at] != 0) read_at++;
+  unsigned prefetches = 0;
+  unsigned read_at = 0;
+  while (read_at < req_log_.size() && req_log_[read_at] != 0) prefetches += req_log_[read_at++] == 2;
   std::string order;
   for (int op : req_log_) order += op < 0 ? '.' : op == 0 ? 'R' : op == 1 ? 'W' : 'P';
-  std::printf("prefetch wait: requests after the release %s, read after %u prefetch cycles\n", order.c_str(),
-              read_at - first_pf);
-  if (first_pf == req_log_.size() || read_at == req_log_.size()) {
-    error("prefetch wait: P1 or the read not sent");
-  } else if (read_at - first_pf > 2) {
-    error("prefetch wait: read waited more than two cycles behind prefetches");
+  std::printf("prefetch wait: requests after the AR of R1 %s, %u prefetches ahead of it\n", order.c_str(),
+              prefetches);
+  if (read_at == req_log_.size()) {
+    error("prefetch wait: R1 not sent");
+  } else if (prefetches > 2) {
+    error("prefetch wait: read waited behind more than two prefetches");
   }
+  pf_script_.clear();
+  while (!idle() && cycle_ < kMaxCycles && errors_ == 0) step();
+  pf_toggle_ = cycle_ + 500;
+  enable_toggle_ = cycle_ + 3000;
+}
+
+// A prefetch never takes the last credit of its slice. Slice s is held, and
+// two prefetches of slice s are offered, so the second must wait in the port
+// with one credit of slice s left. A one-line read of slice s then finds that
+// credit and every other slice's, so its request is valid in the cycle after
+// its AR handshake.
+void IngressBench::phase_prefetch_last_credit() {
+  start_prefetch_phase();
+  const unsigned held = slice_of(0x6000);
+  std::vector<uint64_t> same;
+  for (uint64_t line = 0xb0000; same.size() < 3; line++) {
+    if (slice_of(line) == held) same.push_back(line);
+  }
+  hold_slice_ = static_cast<int>(held);
+  pf_script_ = {same[0], same[1]};
+  for (unsigned n = 0; n < 12; n++) step();
+  std::printf("prefetch last credit: %u credit(s) of the held slice left, %u prefetch(es) waiting\n",
+              req_credit_[held], pf_waiting_);
+  if (req_credit_[held] != 1 || pf_waiting_ != 1) error("prefetch last credit: second prefetch not held");
+  Ax a;
+  a.burst = {same[2] << 6, 1, 5, axi::kIncr};
+  a.id = 9;
+  ar_q_.push_back(a);
+  ar_shown_ = true;
+  uint64_t handshake = 0;
+  uint64_t request = 0;
+  for (unsigned n = 0; n < 20 && request == 0; n++) {
+    const uint64_t ar_before = ar_count_;
+    const uint64_t req_before = reqs_;
+    step();
+    if (ar_count_ != ar_before) handshake = cycle_ - 1;
+    if (reqs_ != req_before && handshake != 0) request = cycle_ - 1;
+  }
+  if (request != handshake + 1) error("prefetch last credit: read did not find the last credit");
+  hold_slice_ = -1;
   while (!idle() && cycle_ < kMaxCycles && errors_ == 0) step();
   pf_toggle_ = cycle_ + 500;
   enable_toggle_ = cycle_ + 3000;
 }
 
 // The port reports each prefetch as it leaves, so a throttled prefetcher can
-// count its probe gap from the send. The slice of every prefetch here is held
-// full, so that a prefetch waits in the port for its credit, and released after
-// a chosen number of cycles. Prefetch requests must stay kProbeGap apart
-// whatever the hold.
+// count its probe gap from the send. The slice of every prefetch here is held,
+// so that a prefetch waits in the port for the credit of the one before it,
+// and released after a chosen number of cycles. Prefetch requests must stay
+// kProbeGap apart whatever the hold.
 void IngressBench::phase_prefetch_throttled() {
   start_prefetch_phase();
   const unsigned held = slice_of(0xa0000);
@@ -977,7 +1021,7 @@ void IngressBench::phase_prefetch_throttled() {
   for (const uint64_t hold : {40, 33, 32, 31, 30, 29, 3, 2, 1, 64}) {
     hold_slice_ = static_cast<int>(held);
     const uint64_t limit = cycle_ + 20 * kProbeGap;
-    while ((pf_waiting_ == 0 || req_credit_[held] != 0) && cycle_ < limit) step();
+    while ((pf_waiting_ == 0 || req_credit_[held] == kReqDepth) && cycle_ < limit) step();
     if (cycle_ >= limit) error("prefetch throttled: no prefetch held for its credit");
     const uint64_t sent = pf_count_;
     for (uint64_t n = 0; n < hold; n++) step();
@@ -1023,6 +1067,8 @@ void IngressBench::reset_mid_traffic() {
   req_credit_due_.fill(0);
   wdata_credit_due_.fill(0);
   req_credit_.fill(kReqDepth);
+  req_credit_last_.fill(kReqDepth);
+  pf_may_ = false;
   pf_due_ = false;
   pf_run_ = 0;
   pf_script_.clear();
@@ -1056,6 +1102,7 @@ int IngressBench::run() {
   dut_->rst_ni = 0;
   dut_->eval();
   req_credit_.fill(kReqDepth);
+  req_credit_last_.fill(kReqDepth);
   // Requests are shown during reset; none may be taken.
   ar_q_.push_back(random_ax());
   for (unsigned n = 0; n < 5; n++) {
@@ -1081,6 +1128,7 @@ int IngressBench::run() {
   phase_bresp();
   phase_outstanding();
   phase_prefetch_wait();
+  phase_prefetch_last_credit();
   phase_prefetch_throttled();
 
   struct Mode {
