@@ -135,9 +135,8 @@ module mxl_ingress #(
   end
 
   // CREDITS
-  logic   [ReqCreditWidth-1:0] req_credit_q    [NumSlices];
+  logic   [ReqCreditWidth-1:0] req_credit_q   [NumSlices];
   logic   [     NumSlices-1:0] req_credit_ok;
-  logic   [     NumSlices-1:0] req_credit_full;
   logic                        req_credit_all;
   logic                        req_issue;
   slice_t                      req_slice;
@@ -158,8 +157,7 @@ module mxl_ingress #(
 
   always_comb begin
     for (int unsigned slice = 0; slice < NumSlices; slice++) begin
-      req_credit_ok[slice]   = (req_credit_q[slice] != '0);
-      req_credit_full[slice] = (req_credit_q[slice] == ReqDepth);
+      req_credit_ok[slice] = (req_credit_q[slice] != '0);
     end
   end
 
@@ -325,26 +323,31 @@ module mxl_ingress #(
   // row. Only this port sees when a prefetch that waited for its credit
   // leaves, so the limit on consecutive prefetches is kept here, and every
   // send is reported back on pf_sent_o for the prefetcher's throttle gap.
-  // A prefetch leaves only while every credit of its slice is free, so that
-  // a demand piece behind it still finds one, and not while a waiting demand
-  // piece has already lost two cycles to prefetches.
-  logic                    pf_valid_q;
-  pf_req_t                 pf_q;
-  slice_t                  pf_slice_q;
-  logic    [          1:0] pf_sent_q;  // prefetch grants of the last two cycles
-  logic    [NumSlices-1:0] pf_credit_q;  // the oldest credit out to a slice is a prefetch's
-  logic    [LostWidth-1:0] rd_lost_q;  // cycles the head read piece lost to prefetches
-  logic    [LostWidth-1:0] wr_lost_q;  // cycles the head write piece lost to prefetches
-  logic                    pf_pause;
-  logic                    pf_block;
-  logic                    pf_grant;
+  // A prefetch leaves only once the credit of the port's last prefetch to its
+  // slice has returned, so that prefetches alone never take the last credit
+  // of a slice, and not while a waiting demand piece has already lost two
+  // cycles to prefetches. It does not also wait for demand credits, which
+  // would leave the prefetcher behind a stream that misses.
+  logic pf_valid_q;
+  pf_req_t pf_q;
+  slice_t pf_slice_q;
+  logic [1:0] pf_sent_q;  // prefetch grants of the last two cycles
+  logic [NumSlices-1:0] pf_credit_q;  // a prefetch holds a credit of the slice
+  logic [ReqCreditWidth-1:0] pf_ahead_q[NumSlices];  // older requests of the slice ahead of it
+  logic [NumSlices-1:0] pf_slice_ok;
+  logic [LostWidth-1:0] rd_lost_q;  // cycles the head read piece lost to prefetches
+  logic [LostWidth-1:0] wr_lost_q;  // cycles the head write piece lost to prefetches
+  logic pf_pause;
+  logic pf_block;
+  logic pf_grant;
 
   assign pf_pause = &pf_sent_q;
   assign pf_block = (rd_lost_q == LostLimit) || (wr_lost_q == LostLimit);
 
-  assign pf_grant   = pf_valid_q && open_q && cfg_i.pf_enable && req_credit_full[pf_slice_q]
-                   && !pf_pause && !pf_block;
-  assign pf_ready_o = open_q && (!pf_valid_q || (req_credit_full[pf_slice_q] && !pf_pause && !pf_block));
+  assign pf_slice_ok = req_credit_ok & ~pf_credit_q;
+  assign pf_grant = pf_valid_q && open_q && cfg_i.pf_enable && pf_slice_ok[pf_slice_q]
+                 && !pf_pause && !pf_block;
+  assign pf_ready_o = open_q && (!pf_valid_q || (pf_slice_ok[pf_slice_q] && !pf_pause && !pf_block));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -366,17 +369,27 @@ module mxl_ingress #(
 
   assign pf_sent_o = pf_sent_q[0];
 
-  // A prefetch finds no request of this port queued at its slice, and the
-  // slice queue is first in first out, so the next credit back is its own.
+  // Credits of a slice return in the order sent, because every slice input
+  // queue is first in first out, so a prefetch's credit is the one that
+  // returns after those of the requests ahead of it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pf_credit_q <= '0;
+      for (int unsigned slice = 0; slice < NumSlices; slice++) begin
+        pf_ahead_q[slice] <= '0;
+      end
     end else begin
       for (int unsigned slice = 0; slice < NumSlices; slice++) begin
         if (pf_grant && (pf_slice_q == slice_t'(slice))) begin
           pf_credit_q[slice] <= 1'b1;
+          pf_ahead_q[slice]  <= ReqDepth - req_credit_q[slice]
+                              - ReqCreditWidth'(xbar_req_credit_i[slice]);
         end else if (xbar_req_credit_i[slice]) begin
-          pf_credit_q[slice] <= 1'b0;
+          if (pf_ahead_q[slice] == '0) begin
+            pf_credit_q[slice] <= 1'b0;
+          end else begin
+            pf_ahead_q[slice] <= pf_ahead_q[slice] - 1'b1;
+          end
         end
       end
     end
@@ -611,7 +624,7 @@ module mxl_ingress #(
   a_wr_lost_head :
   assert property (wr_lost_q != '0 |-> wreq_valid);
   a_pf_last_credit :
-  assert property (pf_grant |-> req_credit_q[pf_slice_q] == ReqDepth);
+  assert property (pf_grant |-> !pf_credit_q[pf_slice_q] && req_credit_q[pf_slice_q] != '0);
   a_pf_sent :
   assert property (pf_sent_o == (xbar_req_valid_o && xbar_req_o.req.op == mxl_pkg::ReqPrefetch));
   a_pf_held_stable :
@@ -620,7 +633,7 @@ module mxl_ingress #(
     a_req_credit_max :
     assert property (req_credit_q[slice] <= ReqDepth);
     a_pf_credit_out :
-    assert property (pf_credit_q[slice] |-> req_credit_q[slice] != ReqDepth);
+    assert property (pf_credit_q[slice] |-> ReqDepth - req_credit_q[slice] > pf_ahead_q[slice]);
     a_req_credit_used :
     assert property (req_issue && req_slice == slice_t'(slice) |-> req_credit_q[slice] != '0);
   end

@@ -178,7 +178,10 @@ class IngressBench {
   std::array<unsigned, kSlices> req_credit_due_{};
   std::array<unsigned, kSlices> wdata_credit_due_{};
   std::array<unsigned, kSlices> req_credit_{};  // as the port counts them this cycle
-  std::array<unsigned, kSlices> req_credit_last_{};  // as the port counted them in the last cycle
+  std::array<unsigned, kSlices> pf_out_{};  // prefetch credits out, as the port counts them this cycle
+  std::array<unsigned, kSlices> pf_out_last_{};  // as the port counted them in the last cycle
+  std::array<bool, kSlices> pf_credit_due_{};  // the credit due back is a prefetch's
+  uint32_t pf_credit_given_ = 0;
   uint32_t req_credit_given_ = 0;
   std::vector<Rsp> rsps_;
   std::map<unsigned, unsigned> slot_pending_;  // read slot to undelivered beats
@@ -193,7 +196,7 @@ class IngressBench {
   uint64_t pf_taken_cycle_ = 0;  // of the last prefetch taken
   bool pf_enable_ = true;
   uint64_t pf_toggle_ = 3000;
-  bool pf_may_ = false;  // a prefetch is held and its slice has every credit free
+  bool pf_may_ = false;  // a prefetch is held, with a credit and no prefetch out at its slice
   bool pf_due_ = false;  // the same with no demand piece pending, so it issues this cycle
   uint64_t pf_count_ = 0;
   uint64_t pf_dropped_ = 0;
@@ -329,7 +332,7 @@ void IngressBench::on_request() {
   last_progress_ = cycle_;
   const unsigned slice = dut_->req_slice_o;
   if (req_fifo_[slice].size() >= kReqDepth) error("request beyond the credits of a slice");
-  req_fifo_[slice].push_back(0);
+  req_fifo_[slice].push_back(dut_->req_op_o);
   req_credit_[slice]--;
   if (dut_->req_port_o != kPort) error("request port field");
 
@@ -343,7 +346,8 @@ void IngressBench::on_request() {
   trains_ += train;
   if (dut_->req_op_o == 2) {
     if (pf_run_ >= 2) error("prefetch requests in three consecutive cycles");
-    if (req_credit_last_[slice] != kReqDepth) error("prefetch sent while a credit of its slice was out");
+    if (pf_out_last_[slice] != 0) error("prefetch sent while another prefetch held a credit of its slice");
+    pf_out_[slice]++;
     if (exp_pf_.empty() || !pf_may_) {
       error("unexpected prefetch request");
       return;
@@ -556,16 +560,19 @@ void IngressBench::step() {
   // Slices drain their input queues and return credits a cycle later
   uint32_t req_credit = 0;
   uint32_t wdata_credit = 0;
+  pf_credit_given_ = 0;
   for (unsigned s = 0; s < kSlices; s++) {
     if (req_credit_due_[s]) {
       req_credit |= 1u << s;
       req_credit_due_[s] = 0;
+      if (pf_credit_due_[s]) pf_credit_given_ |= 1u << s;
     }
     if (wdata_credit_due_[s]) {
       wdata_credit |= 1u << s;
       wdata_credit_due_[s] = 0;
     }
     if (!req_fifo_[s].empty() && static_cast<int>(s) != hold_slice_ && coin() < credit_rate_) {
+      pf_credit_due_[s] = req_fifo_[s].front() == 2;
       req_fifo_[s].pop_front();
       req_credit_due_[s] = 1;
     }
@@ -692,9 +699,9 @@ void IngressBench::step() {
   if (pf_request) pf_req_at_ = cycle_;
   if (log_reqs_) req_log_.push_back(dut_->req_valid_o ? static_cast<int>(dut_->req_op_o) : -1);
 
-  // A prefetch waits a cycle in the port, then may go ahead of demand once
-  // every credit of its slice is free and the port has not sent prefetches in
-  // the last two cycles. It must go then if no demand piece is pending, since
+  // A prefetch waits a cycle in the port, then may go ahead of demand once its
+  // slice has a credit and no earlier prefetch of the port holds one there,
+  // and the port has not sent prefetches in the last two cycles. It must go then if no demand piece is pending, since
   // only a demand piece that lost cycles to prefetches holds it back.
   pf_may_ = false;
   pf_due_ = false;
@@ -704,7 +711,7 @@ void IngressBench::step() {
   }
   if (!exp_pf_.empty() && pf_taken_cycle_ < cycle_ && open_ && pf_enable_) {
     const unsigned slice = axi::slice_of(exp_pf_.back().first, hash_plain_, kSliceBits, kLineBits);
-    pf_may_ = req_credit_[slice] == kReqDepth && pf_run_ < 2;
+    pf_may_ = req_credit_[slice] != 0 && pf_out_[slice] == 0 && pf_run_ < 2;
     pf_due_ = pf_may_ && exp_rd_.empty() && exp_wr_.empty();
   }
   if (pf_shown_ && dut_->pf_ready_o) {
@@ -723,8 +730,11 @@ void IngressBench::step() {
   if (dut_->b_valid_o && dut_->b_ready_i) on_b();
 
   if (outstanding_ > kMaxTxns) error("more than 64 bursts accepted");
-  req_credit_last_ = req_credit_;
-  for (unsigned s = 0; s < kSlices; s++) req_credit_[s] += (req_credit_given_ >> s) & 1;
+  pf_out_last_ = pf_out_;
+  for (unsigned s = 0; s < kSlices; s++) {
+    req_credit_[s] += (req_credit_given_ >> s) & 1;
+    pf_out_[s] -= (pf_credit_given_ >> s) & 1;
+  }
   open_ = enable_;
   tick();
   if (cycle_ - last_progress_ > kStallLimit && !idle()) {
@@ -965,9 +975,9 @@ void IngressBench::phase_prefetch_wait() {
   enable_toggle_ = cycle_ + 3000;
 }
 
-// A prefetch never takes the last credit of its slice. Slice s is held, and
-// two prefetches of slice s are offered, so the second must wait in the port
-// with one credit of slice s left. A one-line read of slice s then finds that
+// Prefetches alone never take the last credit of a slice. Slice s is held,
+// and two prefetches of slice s are offered, so the second must wait in the
+// port with one credit of slice s left. A one-line read of slice s then finds that
 // credit and every other slice's, so its request is valid in the cycle after
 // its AR handshake.
 void IngressBench::phase_prefetch_last_credit() {
@@ -1067,7 +1077,9 @@ void IngressBench::reset_mid_traffic() {
   req_credit_due_.fill(0);
   wdata_credit_due_.fill(0);
   req_credit_.fill(kReqDepth);
-  req_credit_last_.fill(kReqDepth);
+  pf_out_.fill(0);
+  pf_out_last_.fill(0);
+  pf_credit_due_.fill(false);
   pf_may_ = false;
   pf_due_ = false;
   pf_run_ = 0;
@@ -1102,7 +1114,6 @@ int IngressBench::run() {
   dut_->rst_ni = 0;
   dut_->eval();
   req_credit_.fill(kReqDepth);
-  req_credit_last_.fill(kReqDepth);
   // Requests are shown during reset; none may be taken.
   ar_q_.push_back(random_ax());
   for (unsigned n = 0; n < 5; n++) {
