@@ -201,6 +201,7 @@ module mxl_ingress #(
   slice_t                          rd_slice;
   logic                            slot_free;
   logic      [      SlotWidth-1:0] slot;
+  logic                            rd_credit;
   logic                            rd_ready;
   logic                            rd_grant;
 
@@ -248,8 +249,8 @@ module mxl_ingress #(
   );
 
   assign rd_slice = mxl_pkg::mxl_slice_of(rd_line, cfg_i.hash_plain);
-  assign rd_ready = ar_head_valid && slot_free
-                 && (ar_bypass ? req_credit_all : req_credit_ok[rd_slice]);
+  assign rd_credit = ar_bypass ? req_credit_all : req_credit_ok[rd_slice];
+  assign rd_ready = ar_head_valid && slot_free && rd_credit;
   assign ar_pop = !ar_bypass && ((rd_grant && rd_last) || rd_skip_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -480,8 +481,8 @@ module mxl_ingress #(
   // DEMAND WAIT
   // A head piece that is otherwise ready loses a cycle when a prefetch goes
   // ahead of it, or when it lacks the credit of its slice while a prefetch
-  // holds one. A read split from the AR channel needs a credit in every
-  // slice, so any such slice counts for it.
+  // holds one. A read counts any slice without credit that holds a prefetch
+  // credit, which keeps the address hash off the count.
   logic rd_waiting;
   logic wr_waiting;
   logic rd_short;
@@ -489,9 +490,8 @@ module mxl_ingress #(
 
   assign rd_waiting = ar_head_valid && slot_free && !rd_grant;
   assign wr_waiting = wreq_valid && !wr_grant;
-  assign rd_short   = ar_bypass ? |(~req_credit_ok & pf_credit_q)
-                                : !req_credit_ok[rd_slice] && pf_credit_q[rd_slice];
-  assign wr_short = !req_credit_ok[wreq_head.slice] && pf_credit_q[wreq_head.slice];
+  assign rd_short   = !rd_credit && |(~req_credit_ok & pf_credit_q);
+  assign wr_short   = !req_credit_ok[wreq_head.slice] && pf_credit_q[wreq_head.slice];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
