@@ -976,12 +976,22 @@ and the stream may then send one more line at its far end. Demand that
 reaches the next line before it was prefetched moves the stream on to the
 line after it.
 
-- A prefetch that is ready and has a request credit for its slice is sent
-  ahead of the port's demand pieces. A port never sends prefetches in three
-  consecutive cycles, so a demand piece waits at most two cycles for them.
-  The cycles are those in which the port sends, so a prefetch that waited
-  for its slice's credit counts from the cycle it leaves. Streams that may
-  prefetch are served in turn.
+- A prefetch that is ready is sent ahead of the port's demand pieces when
+  its slice has a request credit and no earlier prefetch of the port still
+  holds a credit of that slice, so prefetches alone never take a slice's
+  last credit. A port never sends prefetches in three consecutive cycles,
+  counted from the cycles in which they leave. Streams that may prefetch
+  are served in turn.
+- A demand piece that is otherwise ready (its address present and, for a
+  read, a reorder-buffer line free) loses a cycle to prefetches when a
+  prefetch is sent in its place, or when it waits for a credit while a
+  prefetch of the port holds a credit of a slice that has none left (for a
+  write piece, of its own slice). Once it has lost two cycles, no prefetch
+  is sent until it has been sent. A demand piece therefore waits at most two
+  cycles for prefetches while its slice takes requests at once and no other
+  demand piece of the port holds the slice's other credit. Otherwise a
+  credit held by a prefetch can cost it a third cycle, and a slice that
+  holds back requests can cost more.
 - Demand reads of a stream that hits take every other request cycle of the
   port, at the R channel's rate of one line per two cycles. A prefetcher
   limited to the remaining cycles could not gain on such a stream, and every
