@@ -1042,7 +1042,8 @@ request output, so training sees exactly the pieces sent and in their order,
 and writes never reach it. An access next to a stream's last line, ascending
 or descending, confirms it. A confirmed stream issues prefetches for lines up
 to the programmed distance ahead of demand, ahead of the port's demand
-pieces but never three in a row. A prefetch carries the
+pieces but never three in a row, and never ahead of a demand piece that has
+already lost two cycles to prefetches. A prefetch carries the
 training request's partition and needs no ROB slot. The slice drops a
 prefetch that hits a way, MSHR or write-back entry, that finds the MSHR count
 at or past the threshold, or whose partition is at quota. Prefetch fills
@@ -1091,6 +1092,22 @@ is kept per entry.
   that waited for its credit leaves (review case H5). The grants of the
   last two cycles are kept in a register, so ``pf_ready_o`` still depends
   only on registers and the slice credits.
+- A prefetch also waits until the credit of the port's last prefetch to its
+  slice has returned, so prefetches alone never take a slice's last credit.
+  One bit per slice marks a prefetch that holds a credit, with the number of
+  older requests queued ahead of it, because credits return in the order
+  sent through the crossbar's input FIFOs. Requiring every credit of the
+  slice free instead cut the prefetch coverage of the miss-bandwidth run to
+  about 20%, because a demand stream rarely leaves a slice with both credits.
+- Two saturating counters count the cycles that the head read piece and the
+  head write piece have lost to prefetches: a cycle in which a prefetch is
+  sent in their place, and one in which they wait for a credit while a
+  prefetch holds a credit of a slice that has none left. At two, no prefetch
+  is sent until that piece leaves. The read counts any slice without credit,
+  not only its own, which keeps the address hash off the counter and off
+  the AR bypass path. A credit that a prefetch holds can still cost a piece
+  a third cycle when another demand piece of the port took the slice's
+  other credit, because a credit takes five cycles to come back.
 - The ingress reports every send on ``pf_sent_o``, its registered grant,
   which is high in the cycle that the prefetch is on the crossbar request
   output. The prefetcher counts the requests that the ingress has taken and
@@ -1153,6 +1170,20 @@ reads the hash mode and the disable bits of its slice commands a cycle late,
 from registers, for the same reason. A partition-table write that shrinks a mask or a
 quota starts a trim walk, which cleans and invalidates the partition's lines
 outside the new mask and, per slice, past the new quota.
+
+An invalidate or clean-and-invalidate of scope all holds prefetching off.
+Control sets a hold flop when it accepts the start and clears it when the
+engine reports done, and the configuration broadcast carries ``pf_enable``
+low while it is set. The ingress ports and prefetchers then drop their
+streams and the held prefetch, and the slices drop a prefetch in the S3
+lookup. The broadcast is low from the second cycle after the start's APB
+access, while the engine offers its Begin step to the slices in the sixth
+cycle and the first set pass enters S0 in the ninth, so a prefetch that was
+decided before the hold has its MSHR before the walk can reach its set. A
+prefetch that left its port earlier reaches the lookup within the input
+queue's bound, long before a walk of every set ends. ``a_walk_all_holds_prefetch``
+in the top checks that the broadcast is low whenever the engine runs such an
+operation.
 
 The control unit issues operations to the engine one at a time. A start is
 held until the engine takes it, and a shrinking partition-table write sets a
@@ -1378,7 +1409,7 @@ the 48 MSHRs and still keeps one MSHR of every slice for demand misses.
 
 The demand stream of a port runs at the R channel's rate and takes every
 other request cycle, so prefetches go ahead of demand pieces, up to two in a
-row (see Prefetcher).
+row and up to two cycles of each demand piece (see Prefetcher).
 
 A prefetch takes about 190 cycles from issue to installed line (12 to the
 memory AR, 160 in memory, the rest in the return path and the fill). At the
