@@ -15,3 +15,10 @@ export PDN_TCL = $(MXL_ROOT)/syn/block_pdn.tcl
 ifeq ($(DESIGN_NAME),mxl_block_data)
   export CORE_UTILIZATION = 30
 endif
+
+# The counter store's register-file macro has a 50 ps hold time, and its
+# command flops sit next to it, so a hold repaired to exactly zero left
+# -4.7 ps at the fast corner. The control block repairs hold with a margin.
+ifeq ($(DESIGN_NAME),mxl_block_ctrl)
+  export HOLD_SLACK_MARGIN = 20
+endif
