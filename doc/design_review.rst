@@ -852,3 +852,124 @@ shown.
        state the bound that follows, or say that the bound is one of the
        proof harness alone.
      - None
+
+Prefetch hold, failed prefetch fills and demand wait
+----------------------------------------------------
+
+Three changes were reviewed together from the requirements, the interface
+specification (Stream prefetcher, Global control, Maintenance, way disable
+and trim, Memory responses) and the changed units. An invalidate or clean
+and invalidate of scope all now holds prefetching off until the cycle after
+``DONE``. A failed prefetch fill is logged only for a demand read on the
+entry. A prefetch leaves the ingress only while no earlier prefetch of the
+port holds a credit of its slice, and a demand piece that has lost two
+cycles to prefetches holds them back.
+
+The cases worked were a prefetch decided in S3 in the cycle before the hold
+reaches the slices, one waiting in the crossbar or the input queue, a
+prefetch MSHR pending when the walk reaches its set, ``START`` refused while
+``BUSY``, the end of the hold with a trim pending, ``DONE`` left set by an
+earlier operation, the ``CTRL`` write after ``DONE``, reads and writes
+merging around the first fill beat, and the ingress credits across a return
+in the grant cycle, the AR bypass, and a read and a write piece waiting
+together. These faults were shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 12 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - P1
+     - Software runs the hash-mode procedure twice, fold to plain and back,
+       as written. ``MAINT_STATUS.DONE`` is W1C and ``START`` does not clear
+       it, so in the second run step 2 reads ``DONE`` as 1 at once while the
+       walk has barely started. Software writes ``CTRL.HASH_PLAIN`` and
+       resumes traffic. A read of line L now goes to its new slice, misses
+       and fetches L from memory, while the old slice still holds L dirty
+       and not yet walked. The read returns stale data. Any earlier
+       operation or way-disable walk whose ``DONE`` was not cleared gives
+       the same.
+     - Data corruption, specification incomplete
+     - Step 2 of the procedure should clear ``DONE`` before the ``START``
+       write and then wait for it, and say that a refused ``START``
+       (``pslverr``) must be retried once ``BUSY`` is clear. The hold
+       itself ends on the engine's completion and is not affected.
+     - None. ``top_hash_procedure_prefetch`` and
+       ``top_hash_procedure_traffic`` clear ``DONE`` after each run and
+       wait for ``BUSY`` clear, so they follow the fixed step. No test can
+       show the fault in the hardware.
+   * - P2
+     - The Issue section says without condition that no line is valid when
+       ``DONE`` is set after an invalidating walk of scope all. Under
+       traffic, a demand read miss of set 0 that reaches slice 0 after the
+       walk's pass of set 0 allocates as the walk rules allow, and its line
+       is valid at ``DONE``. A checker written from that sentence fails a
+       correct design.
+     - Specification overstates, not visible at the ports
+     - State the outcome only with every port idle from before the
+       ``START`` write, as step 1 of the hash-mode procedure has it.
+     - ``top_hash_procedure_prefetch`` checks it with the port idle.
+       Nothing is needed under traffic.
+   * - P3
+     - A request credit taken in cycle x can be used again in x + 5. A
+       write piece of port 0 to slice s leaves in cycle c - 1, and slice s
+       has one credit left. In cycle c a read piece to s is at the head, and
+       a prefetch to s, with no other prefetch holding a credit of s, is
+       sent in its place and takes the last credit. The read has lost c, and
+       in c + 1 to c + 3 it waits for a credit of s while the prefetch holds
+       one. It leaves in c + 4, when the write's credit is back, having lost
+       four cycles where the specification says a prefetch's credit can
+       cost a third. In a second form no other demand piece holds a credit
+       of s when the read becomes ready. A write piece to s is ready too,
+       prefetches are sent in c (to s) and c + 1, the write wins the turn in
+       c + 2 and takes the last credit, and the read leaves in c + 5, four
+       cycles lost to prefetches and one to the write.
+     - Specification not met (prefetch wait bound)
+     - The rules are built as specified, and only the bound derived from
+       them is wrong. Restate it in the specification and the architecture
+       note: the two-cycle bound needs the slice's other credit free for
+       the whole wait, and otherwise a credit held by a prefetch can keep a
+       piece waiting until the fifth cycle after that prefetch left, four
+       cycles lost to prefetches in all.
+     - None. ``test-ingress`` builds H5 with one slice and no second demand
+       piece. Proposed: an ``ingress`` case with a five-cycle credit return
+       that sends a write to slice s one cycle before a read to s meets a
+       prefetch to s, and the form with the read and the write ready
+       together. Each fails if the read leaves later than the restated
+       bound.
+
+We found no fault in the failed prefetch fill logging. The S4 decision
+reads the MSHR view registered with the beat of the cycle before, so a read
+can join a prefetch only up to the cycle of its first beat. That cycle is
+covered by the merge of the same cycle, and ``tvalid`` is cleared only at
+allocation, so both failing beats are logged or neither is. A write merge
+sets no read target, and a read that joined before a write stays a target
+when the pass turns the entry into a write-through, whose failing B is
+logged as kind 7. The record register is loaded on every failed response, but the
+merger reads it only in the cycle of its valid and keeps an owed copy of
+its own, so the log never sees a record other than the one logged.
+
+The hold needs no change in the RTL. The broadcast is low from the second
+cycle after the ``START`` access, and the first set pass enters S0 in the
+ninth. A prefetch decided in S3 before that has its MSHR, and the pass of
+its set waits for its fill. Prefetches never enter the
+replay queue. A refused ``START`` is never seen by the hold. There is one
+reset for the whole block, so the control unit cannot be reset apart from a
+running walk. The hold ends on the engine's completion and not on the
+``DONE`` bit, so clearing ``DONE`` or a pending trim does not change it. A
+clean of scope all, a range walk and a partition walk promise no empty
+cache, and a prefetch that allocates behind them is ordered like any
+request by the walk rules. A ``CTRL.HASH_PLAIN`` write reaches the
+broadcast two cycles after its access and the ingress hashes at issue, so
+the fourth cycle is met with two cycles to spare.
+
+The ingress credit tracking is sound. A prefetch granted in the cycle of a
+credit return counts that return among the requests ahead of it, and the
+pair's crossbar FIFO returns credits in the order sent. A demand piece whose
+slice never returns a credit holds the port's prefetches back until it
+leaves. We accept that, because the port's reads are held behind it anyway
+and a slice's progress never depends on the port's prefetches.
