@@ -1106,8 +1106,9 @@ is kept per entry.
   is sent until that piece leaves. The read counts any slice without credit,
   not only its own, which keeps the address hash off the counter and off
   the AR bypass path. A credit that a prefetch holds can still cost a piece
-  a third cycle when another demand piece of the port took the slice's
-  other credit, because a credit takes five cycles to come back.
+  up to four cycles when another demand piece of the port takes the slice's
+  other credit, because a credit is usable again only in the fifth cycle
+  after it was taken.
 - The ingress reports every send on ``pf_sent_o``, its registered grant,
   which is high in the cycle that the prefetch is on the crossbar request
   output. The prefetcher counts the requests that the ingress has taken and

@@ -989,9 +989,10 @@ line after it.
   write piece, of its own slice). Once it has lost two cycles, no prefetch
   is sent until it has been sent. A demand piece therefore waits at most two
   cycles for prefetches while its slice takes requests at once and no other
-  demand piece of the port holds the slice's other credit. Otherwise a
-  credit held by a prefetch can cost it a third cycle, and a slice that
-  holds back requests can cost more.
+  demand piece of the port takes the slice's other credit while it waits.
+  Otherwise a credit held by a prefetch costs it cycles until the fifth
+  cycle after that prefetch left, four cycles in all, and a slice that holds
+  back requests can cost more.
 - Demand reads of a stream that hits take every other request cycle of the
   port, at the R channel's rate of one line per two cycles. A prefetcher
   limited to the remaining cycles could not gain on such a stream, and every
@@ -1023,8 +1024,8 @@ line after it.
   until the cycle after ``MAINT_STATUS.DONE`` is set. ``PF_CTRL.ENABLE``
   still reads back the value written. The walk's first set pass comes later
   than that second cycle, so a prefetch that allocated before it is found by
-  the walk and acted on after its fill, and no line is valid when ``DONE`` is
-  set. A ``DISTANCE`` of 0
+  the walk and acted on after its fill. With every port idle from before the
+  ``START`` write, no line is valid when ``DONE`` is set. A ``DISTANCE`` of 0
   sends nothing, and a smaller ``DISTANCE`` applies to lines not yet sent.
 - Reset empties every stream.
 
@@ -1524,7 +1525,9 @@ The hardware does not check this. Software reaches that state as follows:
 
 #. Stop issuing on every subordinate port and wait for every outstanding R
    and B.
-#. Run a clean-and-invalidate of scope all and wait for ``MAINT_STATUS.DONE``.
+#. Clear ``MAINT_STATUS.DONE`` by writing 1 to it, then run a
+   clean-and-invalidate of scope all (a ``START`` refused with ``pslverr``
+   is written again once ``BUSY`` is 0) and wait for ``DONE``.
 #. Write ``CTRL.HASH_PLAIN``. The new mode applies to every address
    handshake from the fourth cycle after the access.
 #. Resume traffic from that cycle.
