@@ -894,10 +894,10 @@ together. These faults were shown.
        operation or way-disable walk whose ``DONE`` was not cleared gives
        the same.
      - Data corruption, specification incomplete
-     - Step 2 of the procedure should clear ``DONE`` before the ``START``
-       write and then wait for it, and say that a refused ``START``
-       (``pslverr``) must be retried once ``BUSY`` is clear. The hold
-       itself ends on the engine's completion and is not affected.
+     - Step 2 of the procedure clears ``DONE`` before the ``START`` write
+       and then waits for it, and a refused ``START`` (``pslverr``) is
+       written again once ``BUSY`` is 0. The hold itself ends on the
+       engine's completion and is not affected.
      - None. ``top_hash_procedure_prefetch`` and
        ``top_hash_procedure_traffic`` clear ``DONE`` after each run and
        wait for ``BUSY`` clear, so they follow the fixed step. No test can
@@ -910,8 +910,9 @@ together. These faults were shown.
        is valid at ``DONE``. A checker written from that sentence fails a
        correct design.
      - Specification overstates, not visible at the ports
-     - State the outcome only with every port idle from before the
-       ``START`` write, as step 1 of the hash-mode procedure has it.
+     - The specification states the outcome only with every port idle from
+       before the ``START`` write, as step 1 of the hash-mode procedure has
+       it.
      - ``top_hash_procedure_prefetch`` checks it with the port idle.
        Nothing is needed under traffic.
    * - P3
@@ -930,11 +931,10 @@ together. These faults were shown.
        cycles lost to prefetches and one to the write.
      - Specification not met (prefetch wait bound)
      - The rules are built as specified, and only the bound derived from
-       them is wrong. Restate it in the specification and the architecture
-       note: the two-cycle bound needs the slice's other credit free for
-       the whole wait, and otherwise a credit held by a prefetch can keep a
-       piece waiting until the fifth cycle after that prefetch left, four
-       cycles lost to prefetches in all.
+       them was wrong. The specification and the architecture note give the
+       two-cycle bound only while the slice's other credit stays free for
+       the whole wait, and otherwise a wait until the fifth cycle after the
+       prefetch left, four cycles lost to prefetches in all.
      - None. ``test-ingress`` builds H5 with one slice and no second demand
        piece. Proposed: an ``ingress`` case with a five-cycle credit return
        that sends a write to slice s one cycle before a read to s meets a
