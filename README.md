@@ -98,11 +98,12 @@ known-issues list.
 
 | target | requirement | measured | make target |
 |---|---|---|---|
-| Idle read hit, AR handshake to first R beat | at most 16 cycles | 14 cycles at best, 16 at worst (a read that meets prefetches of its stream, 14 with the prefetcher off) | `make test-top_perf_latency`, with `TOP_MEASURE_SEEDS` for other seeds |
+| Idle read hit, AR handshake to first R beat | at most 16 cycles | 14 cycles at best, 15 at worst, the same on seeds 1 to 8 | `make test-top_perf_latency`, with `TOP_MEASURE_SEEDS` for other seeds |
+| Read hit that meets prefetches of its own stream, AR handshake to first R beat | at most 16 cycles | 16 at worst on seeds 1 to 8, and its line piece leaves the port at most two cycles later than an idle hit's | `make test-top_prefetch_demand_wait`, with `SEEDS` for other seeds |
 | Hit bandwidth, four ports, 64-beat reads over 4 MB | at least 115 B/cycle | 127.4 B/cycle | `make test-top_perf_hit_bw` |
 | Hit bandwidth, one port | at least 30 B/cycle | 31.8 B/cycle | `make test-top_perf_hit_bw_one` |
-| Miss bandwidth, each memory port busy | at least 85% | 95.4% to 95.7% | `make test-top_perf_miss_bw` |
-| Demand reads turned into hits by the prefetcher | at least 75% | 97.7% from the harness, 97.6% from the counters | `make test-top_perf_miss_bw` |
+| Miss bandwidth, each memory port busy | at least 85% | 95.1% to 95.2% | `make test-top_perf_miss_bw` |
+| Demand reads turned into hits by the prefetcher | at least 75% | 98.0% from the harness, 97.8% from the counters | `make test-top_perf_miss_bw` |
 | Fitting-class hit rate beside a stream in one partition | at least 15 points above normal insertion (the specification's limit) | 99.0% under dueling against 66.7% with normal insertion | `make test-top_duel_fitting_stream` |
 | The same with the prefetcher off | as above | 99.5% under dueling against 83.3% with normal insertion | `make test-top_duel_fitting_stream_pf_off` |
 | Bursts held by one port, reads against slow memory, writes with B held, mixed, with exclusives | 64 | 64 in each case | `make test-top_outstanding_reads`, `_writes`, `_mixed`, `_exclusive` |
@@ -113,26 +114,23 @@ known-issues list.
 | Memory-side write beats of one slice with W ready every other cycle, and two cycles in four | no target | 64 beats in 128 cycles in both, a beat in every ready cycle | `make test-slice_write_beats_alternate_ready`, `make test-slice_write_beats_paired_ready` |
 | Slice non-macro cell area against its macro area | at most 20% | 7.3% (30,249 of 412,002 um2, before placement) | `make synth-slice` |
 | Slice setup slack at 600 MHz, slow corner | 0 ps or more | +210.2 ps, register to register from the data RAM's read register to the response queue's space count in 27 levels, inputs to registers +254.0 ps, `wdata_i` to `wdata_ready_o` +251.1 ps, 222,213 cells | `make synth-slice` |
-| Whole 8 MB block with the slices as their timing model, setup slack | 0 ps or more | -89.7 ps (missed), register to register in the ingress from the AW queue's head pointer to its RAM read address in 37 levels, inputs to registers -87.4 ps from `s_axi_req_i` to the AR queue's read address, no path between units among the failing ones, 740,224 cells | `make synth` |
+| Whole 8 MB block with the slices as their timing model, setup slack | 0 ps or more | not run on the current RTL (missed by 89.7 ps inside the ingress on the RTL before its prefetch wait rule) | `make synth` |
 | Crossbar at full size, setup slack | 0 ps or more | +240.9 ps, register to register +755.7 ps, 262,759 cells | `make synth-xbar` |
-| Ingress with reorder buffer and 64-burst queues, setup slack | 0 ps or more | +71.8 ps, register to register +223.2 ps, 48,943 cells | `make synth-ingress` |
+| Ingress with reorder buffer and 64-burst queues, setup slack | 0 ps or more | +37.6 ps, register to register +213.2 ps, 48,958 cells | `make synth-ingress` |
 | Reorder buffer alone, setup slack | 0 ps or more | +283.1 ps, 32,731 cells | `make synth-rob` |
 | Memory port, setup slack | 0 ps or more | +383.9 ps, 42,367 cells | `make synth-mem_port` |
-| Control with counters, setup slack | 0 ps or more | +370.6 ps, register to register +694.4 ps, 22,259 cells | `make synth-ctrl` |
+| Control with counters, setup slack | 0 ps or more | +381.2 ps, register to register +761.7 ps, 22,423 cells | `make synth-ctrl` |
 | Exclusive monitor, setup slack | 0 ps or more | +370.1 ps, 35,747 cells | `make synth-excl` |
 | Prefetcher, setup slack | 0 ps or more | +58.7 ps, register to register +411.2 ps, 10,253 cells | `make synth-prefetch` |
 | Layout build synthesized flat | no limit (layout goes by blocks) | not run on the current RTL | `make synth-layout` |
-| Error-record merger hard block at layout sizes, routed | no DRC, no unrouted net, no negative setup or hold slack at WC and BC | 3,729 cells, 498 um2 of cells on a 36.2 um square die, setup +497.2 ps (WC) and +867.4 ps (BC), hold +93.8 ps (WC) and +41.6 ps (BC), 0 unrouted nets, 0 DRC | `make pnr-err_log` |
-| Exclusive monitor hard block at layout sizes, routed | as above | 2,628 cells, 418 um2 of cells on a 34.1 um square die, setup +717.4 ps (WC) and +1,026.0 ps (BC), hold +96.7 ps (WC) and +44.3 ps (BC), 0 unrouted nets, 0 DRC | `make pnr-excl` |
-| Maintenance engine hard block at layout sizes, routed | as above | 3,194 cells, 338 um2 of cells on a 29.0 um square die, setup +379.3 ps (WC) and +805.4 ps (BC), hold +86.4 ps (WC) and +39.1 ps (BC), 0 unrouted nets, 0 DRC | `make pnr-maint` |
-| Prefetcher hard block at layout sizes, routed | as above | not run on the current RTL (the last layout was of the prefetcher before it took `pf_sent_i`) | `make pnr-prefetch` |
-| Memory port and control hard blocks at layout sizes, routed | as above | not run on the current RTL | `make pnr-mem_port`, `make pnr-ctrl` |
-| Pipeline back end and data side hard blocks, routed | as above | not run on the current RTL | `make pnr-back0`, `make pnr-back1`, `make pnr-data` |
-| The intake, both miss sides, ingress, crossbar and the top | as above | not run | `make pnr`, `make pnr-top` |
+| Hard blocks at layout sizes, routed and signed off: error-record merger, exclusive monitor, maintenance engine, prefetcher, memory port, crossbar | no DRC, no unrouted net, no negative setup, hold, recovery or removal slack at WC and BC | all six met, 0 unrouted nets and 0 DRC each. Worst setup +102.7 ps (crossbar, WC), worst hold +28.0 ps (crossbar, BC), worst reset recovery +780.3 ps (prefetcher, WC), worst reset removal +43.4 ps (memory port, WC). Per-block figures are in the synthesis notes | `make pnr-err_log`, `pnr-excl`, `pnr-maint`, `pnr-prefetch`, `pnr-mem_port`, `pnr-xbar` |
+| Control hard block, routed | as above | 18,729 cells, setup +90.1 ps (WC, the reset recovery), hold -4.7 ps at BC (missed) from a counter-store command flop to its register-file macro, with the hold repaired to zero | `make pnr-ctrl` |
+| Intake and data-side hard blocks | as above | missed, both stop in clock-tree synthesis at the resizer's buffer limit after 6,665 (intake) and 8,444 (data side) hold buffers on paths from their inputs, whose 200 ps minimum delay is shorter than their clock trees. The data side also had -725 ps of setup on `poison_ins_o` there | `make pnr-intake`, `make pnr-data` |
+| Back ends, miss sides, ingress and the top | as above | not run on the current RTL | `make pnr-back0`, `pnr-back1`, `pnr-miss0`, `pnr-miss1`, `pnr-ingress`, `make pnr-top` |
 | Layout netlist, one top-level test from unknown state in Icarus | passes, every control output known after reset | not run on the current RTL | `make netlist-sim` |
-| Line and branch coverage of the whole RTL, top, slice and unit benches | 90% each, every cover point hit | 99.8% of lines (2,102 of 2,106) and 99.6% of branches (1,376 of 1,382) from 261 runs, every cover point of the test plan hit | `make coverage` |
-| CI run on a clean clone | aim at 30 minutes on eight cores | 64 min 12 s and 370 CPU-minutes on six cores (`taskset -c 0-5`) beside a two-core synthesis, 224 CPU-minutes of them in the 154 top-level runs (missed). The slice smoke test and `top_registers` failed there on expectations corrected since, and were run again alone with the coverage report | `bash .ci/run` |
-| CI run on a clean clone, two cores | under 80 minutes | not measured (370 CPU-minutes is about three hours on two cores) | `taskset -c 6,7 bash .ci/run` |
+| Line and branch coverage of the whole RTL, top, slice and unit benches | 90% each, every cover point hit | 99.8% of lines (2,120 of 2,124) and 99.6% of branches (1,392 of 1,398) from 267 runs, every cover point of the test plan hit | `make coverage` |
+| CI run on a clean clone, empty HOME | aim at 30 minutes on eight cores | 27 min 45 s on eight cores shared with three layouts and a synthesis, every check passed, CPU time not measured | `bash .ci/run` |
+| CI run on a clean clone, two cores | under 80 minutes | not measured | `taskset -c 6,7 bash .ci/run` |
 
 The synthesis figures are from OpenROAD-flow-scripts on ASAP7 before
 placement, with 500 ps input and output budgets on every port of a unit
@@ -145,15 +143,17 @@ delays on every port and the clock at 600 MHz. The synthesis notes
 
 ## Known issues
 
-- The whole block misses 600 MHz in `make synth` by 89.7 ps inside the ingress, from the AW queue's head pointer to its RAM read address (37 levels) and from `s_axi_req_i` to the AR queue's read address (31 levels). The ingress alone meets it (+71.8 ps, `make synth-ingress`), because the block run maps every module by its own ABC run.
-- `make pnr` has signed off three hard blocks of the current RTL (error-record merger, exclusive monitor, maintenance engine). The memory port, control and prefetcher were laid out from earlier RTL, and the pipeline's intake and back ends, both miss sides, the data side, the ingress, the crossbar and the top (`make pnr-top`) have not been signed off.
+- `make synth` has not been run on the current RTL. On the RTL before the ingress's prefetch wait rule the whole block missed 600 MHz by 89.7 ps inside the ingress queues, which meet it when the ingress is synthesized alone (+37.6 ps, `make synth-ingress`).
+- `make pnr` has signed off six of the fourteen hard blocks on the current RTL and constraints (error-record merger, exclusive monitor, maintenance engine, prefetcher, memory port, crossbar). The control block misses hold at the fast corner by 4.7 ps, the intake and the data side stop in clock-tree synthesis, and the back ends, the miss sides, the ingress and the top (`make pnr-top`) have not been signed off.
 - The pipeline back end fails its block budget after the clock tree, because its outputs leave the S4 decision without a register: a layout attempt (`make pnr-back0`) stopped after global routing at -138.7 ps (WC, `s4_o` to `quota_remove_o`), `make synth-layout-back` gives +263.1 ps from register to output before placement, and `make io-paths-back` lists 63 paths from the MSHR view inputs to outputs.
-- The data side's `poison_ins_o` and `ecc_retry_o` run from the data RAM's read register through the SECDED check (+144.3 ps before placement, `make synth-layout-data`), short of the block budget after the clock tree. Its error record now leaves from a register, and the layout attempt that failed on it (-351.1 ps after detailed placement) was of the RTL before.
+- The data side's `poison_ins_o` and `ecc_retry_o` run from the data RAM's read register through the SECDED check (+144.3 ps before placement, `make synth-layout-data`), short of the block budget after the clock tree (-725 ps in `make pnr-data`).
 - `make macro-inputs-intake` fails, because the tag macros take their 1,088-bit write row from a register of the back-end block. Moving it into the intake needs the row a cycle earlier from S4, or a later tag write that the same-set interlock would have to cover.
-- The minimum input delay at hard-block ports is 200 ps, because at 40 ps clock-tree synthesis stopped at the resizer's buffer limit. It is optimistic at the fast corner, so hold between blocks is checked only in `make pnr-top`, which has not been run.
+- The minimum input delay at hard-block ports is 200 ps, because at 40 ps clock-tree synthesis stopped at the resizer's buffer limit. It is optimistic at the fast corner, so hold between blocks is checked only in `make pnr-top`, which has not been run. It is also shorter than the clock trees of the intake and the data side, whose layouts stop at the same buffer limit repairing hold on their inputs (the block's `rst_ni` removal among them).
 - The slice has a path from `wdata_i` to `wdata_ready_o` (+251.1 ps in 11 levels, `make synth-slice`), which in the block runs from the crossbar's write-data grant through the slice and back.
-- The idle read hit meets its 16 cycles with no margin, because a read that meets prefetches of its own stream waits behind them for up to two cycles at the ingress (`make test-top_perf_latency`).
-- The CI run misses its budgets: 370 CPU-minutes, 64 min 12 s on six cores, which is about three hours on two cores and past the 120-minute limit of a landing run there. The top-level runs on the coverage build take 224 of those minutes.
+- A read hit that meets prefetches of its own stream takes 16 cycles at worst, so the 16-cycle target has no margin for it (`make test-top_prefetch_demand_wait`).
+- A demand piece can lose up to four cycles to a prefetch's credit when another demand piece of its port takes its slice's other credit while it waits (review case P3). The specification states that bound, and no test builds the case.
+- A prefetch that left its port before a scope-all invalidate's hold must reach its slice's lookup before the walk ends, which rests on the input queue's progress and was reasoned, not tested, for a full slice input queue.
+- The CI run's CPU time and its time on two cores were not measured, so its two-core budget of 80 minutes is not shown to be met. On eight cores, beside three layouts and a synthesis, it took 27 min 45 s.
 - `make regress` has not been run on the current revision.
 - A clean clone holds about 9 GB of builds and mutant copies after the CI run, and a full disk shows up as mutant rows that do not build.
 - The proofs need bitwuzla, which no Debian or PyPI package provides, so `.ci/run` fails on a machine without it.
@@ -161,7 +161,7 @@ delays on every port and the clock at 600 MHz. The synthesis notes
 - The MSHR hazard properties are proved unbounded only at two MSHRs (task `induct2`), and at four they are bounded at depth 16, short of the failed fill that becomes a write-through at step 18 (`make formal-mxl_mshr_hazard`).
 - The progress of an MSHR after its fill is checked only in simulation (a 4,096-cycle bound), because abc pdr left the progress task undecided after 300 s.
 - The input queue's progress proof assumes that no set is held for more than two cycles in a row, while the same-set interlock holds a set for up to four cycles after a take, so its bound of 57 cycles is one of the proof harness (review case A2, `make formal-slice_inq`).
-- `top_mem_read_beside_write_backs` fails on seeds 1 to 3, because read misses wait in the slice behind writes that wait for write-back entries and reach `ar_valid` up to 405 cycles after their AR handshake, beyond the specification's 32 + 4N.
+- `top_mem_read_beside_write_backs` fails on seeds 1 to 3, because read misses wait in the slice behind writes that wait for write-back entries and reach `ar_valid` later than the specification's 32 + 4N after their AR handshake.
 - `top_review_read_behind_write`, `top_review_read_behind_full_wbb` and `top_review_read_mshrs_busy` fail on seeds 1 to 3. The specification now excepts these reads from the read-miss bound but states no bound of its own for them beyond the write age (review cases M1 to M3).
 - `top_mem_read_full_write_queue` sends 34 to 38 write-throughs, which no longer fill a slice's write queue at the memory port (48 entries), so it checks reads beside a partly full queue.
 - In the layout build a memory port holds 8 writes per slice, too few for the write-back rate against a 160-cycle memory (about 19% of W-ready cycles), so its memory-port check of the rate uses a 16-cycle memory.
@@ -173,4 +173,4 @@ delays on every port and the clock at 600 MHz. The synthesis notes
 - The error-log bound of 32 cycles is not checked for kind 4 (poison table full), because a kind 4 comes from the same eviction as a kind 2 and the bound is stated only for an error with no other waiting in its slice.
 - Six slice tests fail at layout sizes and are not in the layout test list, though all pass at full size. `replay_full_behind_ecc_retry` and `wbb_freed_at_w_accept` fail because the counts were cut, and `victim_read_after_partial_write`, `write_pending_b_during_lookup`, `error_flood` and `error_log_two_bad_tags` fail with any layout counts (the last uses sets past 64).
 - The harness checks the exact strobes of a write-through only in directed tests, and its random memory errors fail whole bursts, never one beat.
-- This revision is not a release. It lacks every hard block signed off from its own RTL (`make pnr`), the whole block at 600 MHz in `make synth`, CI within its budget, and it has the failing tests above.
+- This revision is not a release. It lacks every hard block signed off (`make pnr`), the whole block timed on the current RTL in `make synth`, CI shown within its two-core budget, and it has the failing tests above.
