@@ -112,8 +112,8 @@ known-issues list.
 | Write-back rate, four ports streaming full-line allocating writes with a dirty victim per line, W beats per W-ready cycle of the worst memory port | at least 85% (the specification's rate) | 99.8% with W every cycle, 100.0% with W every other cycle, 100.0% with W off 512 of every 1,024 cycles | `make test-top_perf_write_bw` |
 | The same run, bytes per cycle | no target | 126.9 in and 127.8 to memory with W every cycle, 62.5 and 64.0 with W every other cycle, 64.8 and 67.7 with W off 512 of every 1,024 cycles, 126.9 in on stashes without victims and on hits | `make test-top_perf_write_bw` |
 | Memory-side write beats of one slice with W ready every other cycle, and two cycles in four | no target | 64 beats in 128 cycles in both, a beat in every ready cycle | `make test-slice_write_beats_alternate_ready`, `make test-slice_write_beats_paired_ready` |
-| Slice non-macro cell area against its macro area | at most 20% | 7.3% (30,249 of 412,002 um2, before placement) | `make synth-slice` |
-| Slice setup slack at 600 MHz, slow corner | 0 ps or more | +210.2 ps, register to register from the data RAM's read register to the response queue's space count in 27 levels, inputs to registers +254.0 ps, `wdata_i` to `wdata_ready_o` +251.1 ps, 222,213 cells | `make synth-slice` |
+| Slice non-macro cell area against its macro area | at most 20% | 7.4% (30,294 of 412,002 um2, before placement) | `make synth-slice` |
+| Slice setup slack at 600 MHz, slow corner | 0 ps or more | +238.5 ps, register to register from the back end's walk pass register to its walk operation register in 26 levels, inputs to registers +238.6 ps, `wdata_i` to `wdata_ready_o` +251.9 ps, 222,816 cells | `make synth-slice` |
 | Whole 8 MB block with the slices as their timing model, setup slack | 0 ps or more | not run on the current RTL (missed by 89.7 ps inside the ingress on the RTL before its prefetch wait rule) | `make synth` |
 | Crossbar at full size, setup slack | 0 ps or more | +240.9 ps, register to register +755.7 ps, 262,759 cells | `make synth-xbar` |
 | Ingress with reorder buffer and 64-burst queues, setup slack | 0 ps or more | +37.6 ps, register to register +213.2 ps, 48,958 cells | `make synth-ingress` |
@@ -149,7 +149,7 @@ delays on every port and the clock at 600 MHz. The synthesis notes
 - The data side's `poison_ins_o` and `ecc_retry_o` run from the data RAM's read register through the SECDED check (+144.3 ps before placement, `make synth-layout-data`), short of the block budget after the clock tree (-725 ps in `make pnr-data`).
 - `make macro-inputs-intake` fails, because the tag macros take their 1,088-bit write row from a register of the back-end block. Moving it into the intake needs the row a cycle earlier from S4, or a later tag write that the same-set interlock would have to cover.
 - The minimum input delay at hard-block ports is 200 ps, because at 40 ps clock-tree synthesis stopped at the resizer's buffer limit. It is optimistic at the fast corner, so hold between blocks is checked only in `make pnr-top`, which has not been run. It is also shorter than the clock trees of the intake and the data side, whose layouts stop at the same buffer limit repairing hold on their inputs (the block's `rst_ni` removal among them).
-- The slice has a path from `wdata_i` to `wdata_ready_o` (+251.1 ps in 11 levels, `make synth-slice`), which in the block runs from the crossbar's write-data grant through the slice and back.
+- The slice has a path from `wdata_i` to `wdata_ready_o` (+251.9 ps in 11 levels, `make synth-slice`), which in the block runs from the crossbar's write-data grant through the slice and back.
 - A read hit that meets prefetches of its own stream takes 16 cycles at worst, so the 16-cycle target has no margin for it (`make test-top_prefetch_demand_wait`).
 - A demand piece can lose up to four cycles to a prefetch's credit when another demand piece of its port takes its slice's other credit while it waits (review case P3). The specification states that bound, and no test builds the case.
 - A prefetch that left its port before a scope-all invalidate's hold must reach its slice's lookup before the walk ends, which rests on the input queue's progress and was reasoned, not tested, for a full slice input queue.
