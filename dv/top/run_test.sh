@@ -25,6 +25,8 @@ limit=1800
 # Lines that no known failure may have
 unexpected='%Error|%Fatal|Assertion|watchdog|timed out|no handshake since|NOT RUN|Aborting|terminate called|Segmentation'
 
+. "$(dirname "$0")/../common/known_failure.sh"
+
 mkdir -p "$logs"
 [ -x "$binary" ] || { echo "top $test: FAIL, no binary $binary"; exit 1; }
 status_all=0
@@ -37,39 +39,11 @@ if [ -n "$bad" ]; then
 fi
 target_reason=$(grep "^$test target " "$known" 2>/dev/null | cut -d' ' -f3-)
 
-# Prints why a listed run is not the failure its row names, then the first
-# offending lines, or nothing when it is
-mismatch() {
-  if [ "$status" -ne 1 ]; then
-    echo "exit $status, not 1"
-    tail -n 3 "$log"
-  elif ! tail -n 1 "$log" | grep -Eq "^FAIL $test seed $seed after [0-9]+ cycles, [0-9]+ errors$"; then
-    echo "last line is not the FAIL line"
-    tail -n 3 "$log"
-  elif grep -Eq "$unexpected" "$log"; then
-    echo "assertion, watchdog, time-out, crash or check not run"
-    grep -E -m 12 "$unexpected" "$log"
-  elif ! grep -q "ERROR" "$log"; then
-    echo "no ERROR line"
-  elif grep "ERROR" "$log" | grep -Evq -- "$pattern"; then
-    echo "ERROR lines outside /$pattern/"
-    grep "ERROR" "$log" | grep -Ev -- "$pattern" | head -n 12
-  elif [ "$(grep -c "^ERROR @" "$log")" -ne "$(tail -n 1 "$log" | sed 's/.*, \([0-9]*\) errors$/\1/')" ]; then
-    echo "error count of the FAIL line differs from the ERROR lines"
-  fi
-}
 
 for seed in $seeds; do
-  row=$(grep -m 1 "^$test seed $seed error /" "$known" 2>/dev/null)
-  [ -n "$row" ] || row=$(grep -m 1 "^$test error /" "$known" 2>/dev/null)
-  pattern=$(printf '%s\n' "$row" | sed 's|^[^/]*/\([^/]*\)/ .*|\1|')
-  reason=$(printf '%s\n' "$row" | sed 's|^[^/]*/[^/]*/ ||')
-  if [ -n "$row" ]; then
-    echo | grep -Eq -- "$pattern" 2>/dev/null
-    if [ $? -gt 1 ]; then
-      echo "top $test seed $seed: FAIL, pattern of row does not parse: $row"
-      exit 1
-    fi
+  if ! known_row "$test" "$known" "$seed"; then
+    echo "top $test seed $seed: FAIL, pattern of row does not parse: $row"
+    exit 1
   fi
   log=$logs/$test.$seed.log
   start=$(date +%s)
@@ -92,7 +66,8 @@ for seed in $seeds; do
     echo "top $test seed $seed: every target met but a missed target is listed ($known)"
   fi
   why=
-  [ -z "$row" ] || [ "$status" -eq 0 ] || why=$(mismatch)
+  [ -z "$row" ] || [ "$status" -eq 0 ] || why=$(known_mismatch "$log" "$status" \
+    "^FAIL $test seed $seed after [0-9]+ cycles, [0-9]+ errors$" "^ERROR @" 's/.*, \([0-9]*\) errors$/\1/')
   if [ "$status" -eq 0 ]; then
     echo "$(tail -n 1 "$log") in $elapsed s"
     [ -n "$row" ] && echo "top $test seed $seed: PASSES but is listed as a known failure ($known)"

@@ -22,16 +22,10 @@ if [ -n "$bad" ]; then
   echo "slice $label seed $seed: FAIL, row of $known does not parse: $bad"
   exit 1
 fi
-row=$(grep -m 1 "^$label seed $seed error /" "$known")
-[ -n "$row" ] || row=$(grep -m 1 "^$label error /" "$known")
-pattern=$(printf '%s\n' "$row" | sed 's|^[^/]*/\([^/]*\)/ .*|\1|')
-reason=$(printf '%s\n' "$row" | sed 's|^[^/]*/[^/]*/ ||')
-if [ -n "$row" ]; then
-  echo | grep -Eq -- "$pattern" 2>/dev/null
-  if [ $? -gt 1 ]; then
-    echo "slice $label seed $seed: FAIL, pattern of row does not parse: $row"
-    exit 1
-  fi
+. "$(dirname "$0")/../../common/known_failure.sh"
+if ! known_row "$label" "$known" "$seed"; then
+  echo "slice $label seed $seed: FAIL, pattern of row does not parse: $row"
+  exit 1
 fi
 
 mkdir -p "$(dirname "$log")"
@@ -40,34 +34,14 @@ timeout 300 "$binary" +test="$test" +verilator+rand+reset+2 +verilator+seed+"$se
 status=$?
 elapsed=$(($(date +%s) - start))
 
-# Prints why a listed run is not the failure its row names, then the first
-# offending lines, or nothing when it is
-mismatch() {
-  if [ "$status" -ne 1 ]; then
-    echo "exit $status, not 1"
-    tail -n 3 "$log"
-  elif ! tail -n 1 "$log" | grep -Eq "^FAIL $test seed $seed: [0-9]+ errors$"; then
-    echo "last line is not the FAIL line"
-    tail -n 3 "$log"
-  elif grep -Eq "$unexpected" "$log"; then
-    echo "assertion, watchdog, hang, time-out, early stop or crash"
-    grep -E -m 12 "$unexpected" "$log"
-  elif ! grep -q "ERROR" "$log"; then
-    echo "no ERROR line"
-  elif grep "ERROR" "$log" | grep -Evq -- "$pattern"; then
-    echo "ERROR lines outside /$pattern/"
-    grep "ERROR" "$log" | grep -Ev -- "$pattern" | head -n 12
-  elif [ "$(grep -c "^ERROR cycle " "$log")" -ne "$(tail -n 1 "$log" | sed 's/.*: \([0-9]*\) errors$/\1/')" ]; then
-    echo "error count of the FAIL line differs from the ERROR lines"
-  fi
-}
 
 if [ -n "$row" ]; then
   if [ "$status" -eq 0 ]; then
     echo "slice $label seed $seed: PASSES but is listed as a known failure ($known)"
     exit 0
   fi
-  why=$(mismatch)
+  why=$(known_mismatch "$log" "$status" "^FAIL $test seed $seed: [0-9]+ errors$" "^ERROR cycle " \
+    's/.*: \([0-9]*\) errors$/\1/')
   if [ -z "$why" ]; then
     echo "slice $label seed $seed: known failure, $reason"
     exit 0
