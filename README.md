@@ -131,7 +131,7 @@ known-issues list.
 | Miss sides and the top | as above | not run on the current RTL | `make pnr-miss0`, `pnr-miss1`, `make pnr-top` |
 | Layout netlist, one top-level test from unknown state in Icarus | passes, every control output known after reset | not run on the current RTL | `make netlist-sim` |
 | Line and branch coverage of the whole RTL, top, slice and unit benches | 90% each, every cover point hit | 99.8% of lines (2,120 of 2,124) and 99.6% of branches (1,392 of 1,398) from 267 runs, every cover point of the test plan hit | `make coverage` |
-| CI run on a clean clone, empty HOME | aim at 30 minutes on eight cores | 27 min 45 s on eight cores shared with three layouts and a synthesis, every check passed, CPU time not measured | `bash .ci/run` |
+| CI run on a clean clone, empty HOME | aim at 30 minutes on eight cores | 45 min 22 s on eight cores shared with three and four layouts, every check passed, CPU time not measured | `bash .ci/run` |
 | CI run on a clean clone, two cores | under 80 minutes | not measured | `taskset -c 6,7 bash .ci/run` |
 
 The synthesis figures are from OpenROAD-flow-scripts on ASAP7 before
@@ -155,7 +155,7 @@ delays on every port and the clock at 600 MHz. The synthesis notes
 - A read hit that meets prefetches of its own stream takes 16 cycles at worst, so the 16-cycle target has no margin for it (`make test-top_prefetch_demand_wait`).
 - A demand piece can lose up to four cycles to a prefetch's credit when another demand piece of its port takes its slice's other credit while it waits (review case P3). The specification states that bound, and no test builds the case.
 - A prefetch that left its port before a scope-all invalidate's hold must reach its slice's lookup before the walk ends, which rests on the input queue's progress and was reasoned, not tested, for a full slice input queue.
-- The CI run's CPU time and its time on two cores were not measured, so its two-core budget of 80 minutes is not shown to be met. On eight cores, beside three layouts and a synthesis, it took 27 min 45 s.
+- The CI run's CPU time and its time on two cores were not measured, so its two-core budget of 80 minutes is not shown to be met. On eight cores, beside three and four layouts, it took 45 min 22 s.
 - `make regress` has not been run on the current revision.
 - A clean clone holds about 9 GB of builds and mutant copies after the CI run, and a full disk shows up as mutant rows that do not build.
 - The proofs need bitwuzla, which no Debian or PyPI package provides, so `.ci/run` fails on a machine without it.
