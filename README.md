@@ -123,12 +123,12 @@ known-issues list.
 | Exclusive monitor, setup slack | 0 ps or more | +370.1 ps, 35,747 cells | `make synth-excl` |
 | Prefetcher, setup slack | 0 ps or more | +58.7 ps, register to register +411.2 ps, 10,253 cells | `make synth-prefetch` |
 | Layout build synthesized flat | no limit (layout goes by blocks) | not run on the current RTL | `make synth-layout` |
-| Hard blocks at layout sizes, routed and signed off: error-record merger, exclusive monitor, maintenance engine, prefetcher, memory port, crossbar | no DRC, no unrouted net, no negative setup, hold, recovery or removal slack at WC and BC | all six met, 0 unrouted nets and 0 DRC each. Worst setup +102.7 ps (crossbar, WC), worst hold +28.0 ps (crossbar, BC), worst reset recovery +780.3 ps (prefetcher, WC), worst reset removal +43.4 ps (memory port, WC). Per-block figures are in the synthesis notes | `make pnr-err_log`, `pnr-excl`, `pnr-maint`, `pnr-prefetch`, `pnr-mem_port`, `pnr-xbar` |
-| Control hard block, routed | as above | 18,729 cells, setup +90.1 ps (WC, the reset recovery), hold -4.7 ps at BC (missed) from a counter-store command flop to its register-file macro, with the hold repaired to zero | `make pnr-ctrl` |
+| Hard blocks at layout sizes, routed and signed off: error-record merger, exclusive monitor, maintenance engine, prefetcher, memory port, crossbar, control | no DRC, no unrouted net, no negative setup, hold, recovery or removal slack at WC and BC | all seven met, 0 unrouted nets and 0 DRC each. Worst setup +102.7 ps (crossbar, WC), worst hold +6.8 ps (control, BC), worst reset recovery +180.4 ps (control, WC), worst reset removal +43.4 ps (memory port, WC). Per-block figures are in the synthesis notes | `make pnr-err_log`, `pnr-excl`, `pnr-maint`, `pnr-prefetch`, `pnr-mem_port`, `pnr-xbar`, `pnr-ctrl` |
 | Intake and data-side hard blocks | as above | missed, both stop in clock-tree synthesis at the resizer's buffer limit after 6,665 (intake) and 8,444 (data side) hold buffers on paths from their inputs, whose 200 ps minimum delay is shorter than their clock trees. The data side also had -725 ps of setup on `poison_ins_o` there | `make pnr-intake`, `make pnr-data` |
 | Pipeline back end | as above | missed, -92.5 ps of setup after global routing at WC, from the S4 decision to `quota_remove_o` (the run was stopped in detailed routing) | `make pnr-back1` |
 | Ingress | as above | not signed off, setup +1.5 ps after global routing at WC, detailed routing not finished | `make pnr-ingress` |
-| Miss sides and the top | as above | not run on the current RTL | `make pnr-miss0`, `pnr-miss1`, `make pnr-top` |
+| Miss side | as above | not signed off, setup +42.8 ps after global routing at WC, detailed routing not finished | `make pnr-miss0`, `pnr-miss1` |
+| Top with the blocks placed | as above | not run | `make pnr-top` |
 | Layout netlist, one top-level test from unknown state in Icarus | passes, every control output known after reset | not run on the current RTL | `make netlist-sim` |
 | Line and branch coverage of the whole RTL, top, slice and unit benches | 90% each, every cover point hit | 99.8% of lines (2,120 of 2,124) and 99.6% of branches (1,392 of 1,398) from 267 runs, every cover point of the test plan hit | `make coverage` |
 | CI run on a clean clone, empty HOME | aim at 30 minutes on eight cores | 45 min 22 s on eight cores shared with three and four layouts, every check passed, CPU time not measured | `bash .ci/run` |
@@ -146,7 +146,7 @@ delays on every port and the clock at 600 MHz. The synthesis notes
 ## Known issues
 
 - `make synth` has not been run on the current RTL. On the RTL before the ingress's prefetch wait rule the whole block missed 600 MHz by 89.7 ps inside the ingress queues, which meet it when the ingress is synthesized alone (+37.6 ps, `make synth-ingress`).
-- `make pnr` has signed off six of the fourteen hard blocks on the current RTL and constraints (error-record merger, exclusive monitor, maintenance engine, prefetcher, memory port, crossbar). The control block misses hold at the fast corner by 4.7 ps, the intake and the data side stop in clock-tree synthesis, the back end misses setup, the ingress was not routed to its end, and the miss sides and the top (`make pnr-top`) have not been signed off.
+- `make pnr` has signed off seven of the fourteen hard blocks on the current RTL and constraints (error-record merger, exclusive monitor, maintenance engine, prefetcher, memory port, crossbar, control). The intake and the data side stop in clock-tree synthesis, the back end misses setup, the detailed routing of the ingress and of a miss side ran out of the machine's memory beside other layouts and did not finish, and the top (`make pnr-top`) has not been run.
 - The pipeline back end fails its block budget after the clock tree, because its outputs leave the S4 decision without a register: `make pnr-back1` gives -92.5 ps after global routing (WC, to `quota_remove_o`), `make synth-layout-back` gives +263.1 ps from register to output before placement, and `make io-paths-back` lists 63 paths from the MSHR view inputs to outputs.
 - The data side's `poison_ins_o` and `ecc_retry_o` run from the data RAM's read register through the SECDED check (+144.3 ps before placement, `make synth-layout-data`), short of the block budget after the clock tree (-725 ps in `make pnr-data`).
 - `make macro-inputs-intake` fails, because the tag macros take their 1,088-bit write row from a register of the back-end block. Moving it into the intake needs the row a cycle earlier from S4, or a later tag write that the same-set interlock would have to cover.
