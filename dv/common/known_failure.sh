@@ -1,5 +1,19 @@
 # Known-failure rows of the test runners, sourced by each runner.
 
+# A row is "KEY error /ERE/ REASON" for every seed or "KEY seed N error /ERE/
+# REASON" for one seed, and the ERE holds no slash. A listed run is a known
+# failure only if the bench exits with 1 after its FAIL line, and every ERROR
+# line matches the ERE and there is at least one. An assertion, a watchdog,
+# hang or time-out, an early stop, a crash, a check that did not run or an
+# error count that differs from the ERROR lines fails it. A row that does not
+# parse fails every run.
+
+# Prints the first row of LIST that is neither blank nor a row of a KEY that
+# matches KEY_ERE, or one of the runner's EXTRA forms before its reason
+known_bad_row() {
+  grep -Evx "|$1 ((seed [0-9]+ )?error /[^/]+/${3:+|$3}) [^ ].*" "$2" 2>/dev/null | head -n 1
+}
+
 # Sets row, pattern and reason from the row of KEY for SEED in LIST, where
 # KEY is the row's leading words, and fails when the row's ERE does not parse
 known_row() {

@@ -1,15 +1,10 @@
 #!/bin/sh
 # Usage: run_test.sh BINARY TEST "SEEDS" KNOWN_LIST LOG_DIR [measure]
 # TOP_PLUSARGS in the environment is added to every run's command line.
-# A known-failure row is "TEST error /ERE/ REASON" for every seed, "TEST seed
-# N error /ERE/ REASON" for one seed, or "TEST target REASON" for a measurement
-# whose target is missed. The ERE holds no slash. A listed run is a known
-# failure only if the bench exits with 1 after its FAIL line, and every ERROR
-# line matches the ERE and there is at least one. An assertion, a watchdog or
-# time-out, a crash, a check that did not run or an error count that differs
-# from the ERROR lines fails it. A row that does not parse fails every run. A
-# missed target fails its run unless it is listed, and so does a measurement
-# that prints no figure.
+# A known-failure row is keyed by TEST (dv/common/known_failure.sh), or is
+# "TEST target REASON" for a measurement whose target is missed. A missed
+# target fails its run unless it is listed, and so does a measurement that
+# prints no figure.
 binary=$1
 test=$2
 seeds=$3
@@ -32,13 +27,12 @@ mkdir -p "$logs"
 status_all=0
 
 # KNOWN-FAILURE ROWS
-bad=$(grep -Evx '|[a-z0-9_]+ ((seed [0-9]+ )?error /[^/]+/|target) [^ ].*' "$known" 2>/dev/null | head -n 1)
+bad=$(known_bad_row '[a-z0-9_]+' "$known" target)
 if [ -n "$bad" ]; then
   echo "top $test: FAIL, row of $known does not parse: $bad"
   exit 1
 fi
 target_reason=$(grep "^$test target " "$known" 2>/dev/null | cut -d' ' -f3-)
-
 
 for seed in $seeds; do
   if ! known_row "$test" "$known" "$seed"; then

@@ -10,18 +10,13 @@ log=$6
 unexpected='%Error|%Fatal|Assertion|assertion|watchdog|never completed|Aborting|terminate called|Segmentation'
 
 # KNOWN-FAILURE ROW
-# A row is "VARIANT TEST error /ERE/ REASON" for every seed or "VARIANT TEST
-# seed N error /ERE/ REASON" for one seed, and the ERE holds no slash. A listed
-# run is a known failure only if the bench exits with 1 after its FAIL line,
-# and every ERROR line matches the ERE and there is at least one. An
-# assertion, a watchdog or time-out, a crash or an error count that differs
-# from the ERROR lines fails it. A row that does not parse fails every run.
-bad=$(grep -Evx '|(full|layout) [a-z0-9_]+ (seed [0-9]+ )?error /[^/]+/ [^ ].*' "$known" | head -n 1)
+# The key of a row is "VARIANT TEST".
+. "$(dirname "$0")/../../common/known_failure.sh"
+bad=$(known_bad_row '(full|layout) [a-z0-9_]+' "$known")
 if [ -n "$bad" ]; then
   echo "ctrl $variant $test seed $seed: FAIL, row of $known does not parse: $bad"
   exit 1
 fi
-. "$(dirname "$0")/../../common/known_failure.sh"
 if ! known_row "$variant $test" "$known" "$seed"; then
   echo "ctrl $variant $test seed $seed: FAIL, pattern of row does not parse: $row"
   exit 1

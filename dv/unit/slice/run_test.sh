@@ -10,19 +10,13 @@ label=${6:-$2}
 unexpected='%Error|%Fatal|Assertion|assertion|watchdog|hang: |timed out|stopped early|Aborting|terminate called|Segmentation'
 
 # KNOWN-FAILURE ROW
-# A row is "LABEL error /ERE/ REASON" for every seed or "LABEL seed N error
-# /ERE/ REASON" for one seed, and the ERE holds no slash. A listed run is a
-# known failure only if the bench exits with 1 after its FAIL line, and every
-# ERROR line matches the ERE and there is at least one. An assertion, a
-# watchdog, hang or time-out, an early stop, a crash or an error count that
-# differs from the ERROR lines fails it. A row that does not parse fails every
-# run.
-bad=$(grep -Evx '|[a-z0-9_]+ (seed [0-9]+ )?error /[^/]+/ [^ ].*' "$known" | head -n 1)
+# The key of a row is the test's label.
+. "$(dirname "$0")/../../common/known_failure.sh"
+bad=$(known_bad_row '[a-z0-9_]+' "$known")
 if [ -n "$bad" ]; then
   echo "slice $label seed $seed: FAIL, row of $known does not parse: $bad"
   exit 1
 fi
-. "$(dirname "$0")/../../common/known_failure.sh"
 if ! known_row "$label" "$known" "$seed"; then
   echo "slice $label seed $seed: FAIL, pattern of row does not parse: $row"
   exit 1
