@@ -1362,7 +1362,11 @@ The target is 16 cycles from AR handshake to first R beat.
 The first beat is valid in cycle 14 and is taken there, so the 14 rows are
 the 14 cycles that ``make test-top_perf_latency`` measures at best. A read
 that meets prefetches of its own stream waits behind them at the ingress for
-up to two cycles more.
+up to two cycles more, and one more in its slice when a prefetch's
+allocation writes the tags in the cycle of its lookup, or up to four when a
+prefetch of its own set is taken just ahead of it and the same-set interlock
+holds the set. ``make test-top_prefetch_demand_wait`` with
+``TOP_PLUSARGS=+read_gap=0`` gives 20 cycles at worst on seeds 1 to 16.
 
 Every queue on the path is bypassed when it is empty. A read burst that finds
 the port's AR queue (``u_ar_fifo``) empty is split in its handshake cycle
@@ -1372,9 +1376,8 @@ issue decision, which starts at the AR input. A burst that cannot issue at
 once waits in the queue and issues a cycle later. A response that
 finds its port-end queue (``u_rsp_fifo``) empty is offered to the port's
 arbiter as it leaves the midpoint register, and enters the queue only if it
-loses. The table leaves two cycles of the 16, and a read that meets
-prefetches uses both, so a register added on this path must be taken out
-elsewhere.
+loses. The table leaves two cycles of the 16 for an idle hit, so a
+register added on this path must be taken out elsewhere.
 
 Hit bandwidth
 ~~~~~~~~~~~~~

@@ -738,7 +738,8 @@ after and the fitting class alone.
        prefetches leave the port. Each final hit takes at most 16 cycles from
        AR to the first R beat, and its line piece leaves the port (ingress
        probe) at most two cycles later than an idle hit on that port. At
-       least one final hit meets a prefetch.
+       least one final hit meets a prefetch. Each read follows the previous
+       R after 0 to 3 idle cycles, or 0 to N with ``+read_gap=N``.
    * - ``top_review_read_behind_write``
      - A read miss behind a write-through of its line, with the other
        slice's reads holding the port (review case M1).

@@ -20,6 +20,9 @@ constexpr uint64_t kIdleBase = 0x1A0000;  // idle reference lines, below every c
 constexpr int kCases = 24;
 constexpr int kIdleReads = 2;
 
+// Most idle cycles drawn before each read, +read_gap=N to change it
+uint64_t read_gap = 3;
+
 // Line request sends of every port, by cycle
 struct Sends {
   std::vector<std::vector<uint64_t>> demand, prefetch;
@@ -40,9 +43,9 @@ TxnPtr line_read(Env &env, uint64_t line) {
   return read;
 }
 
-// Runs one read alone on its port, after a gap of zero to three cycles
+// Runs one read alone on its port, after a gap of zero to read_gap cycles
 TxnPtr read_alone(Env &env, int port, uint64_t line, const char *what) {
-  env.run(env.rng.below(4));
+  env.run(env.rng.below(read_gap + 1));
   auto read = line_read(env, line);
   push(env, port, read);
   wait_all(env, {read}, 20000, what);
@@ -89,7 +92,10 @@ void settle_prefetches(Env &env, const Sends &sends) {
 // stream's prefetches leave the port. Each final hit must show its first R
 // beat within 16 cycles of its AR handshake, and its line piece must leave
 // the port at most two cycles later than an idle hit on that port does.
+// Each read follows the previous R after zero to three idle cycles, or zero
+// to N with +read_gap=N.
 TOP_TEST(prefetch_demand_wait) {
+  read_gap = env.top_plusarg("read_gap", 3);
   env.mem->cfg.latency = 20;
   env.mem->cfg.latency_jitter = 40;
   Sends sends;

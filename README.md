@@ -99,7 +99,7 @@ known-issues list.
 | target | requirement | measured | make target |
 |---|---|---|---|
 | Idle read hit, AR handshake to first R beat | at most 16 cycles | 14 cycles at best, 15 at worst, the same on seeds 1 to 8 | `make test-top_perf_latency`, with `TOP_MEASURE_SEEDS` for other seeds |
-| Read hit that meets prefetches of its own stream, AR handshake to first R beat | at most 16 cycles | 16 at worst on seeds 1 to 8, and its line piece leaves the port at most two cycles later than an idle hit's | `make test-top_prefetch_demand_wait`, with `SEEDS` for other seeds |
+| Read hit that meets prefetches of its own stream, AR handshake to first R beat | none of its own (the 16-cycle target is for an idle hit) | 16 at worst on seeds 1 to 8 with 0 to 3 idle cycles before each read; 20 at worst on seeds 1 to 16 with none (`TOP_PLUSARGS=+read_gap=0`, 9 of the 16 runs failing the test's own 16-cycle check). Its line piece leaves the port at most two cycles later than an idle hit's | `make test-top_prefetch_demand_wait`, with `SEEDS` for other seeds |
 | Hit bandwidth, four ports, 64-beat reads over 4 MB | at least 115 B/cycle | 127.4 B/cycle | `make test-top_perf_hit_bw` |
 | Hit bandwidth, one port | at least 30 B/cycle | 31.8 B/cycle | `make test-top_perf_hit_bw_one` |
 | Miss bandwidth, each memory port busy | at least 85% | 95.1% to 95.2% | `make test-top_perf_miss_bw` |
@@ -152,7 +152,7 @@ delays on every port and the clock at 600 MHz. The synthesis notes
 - `make macro-inputs-intake` fails, because the tag macros take their 1,088-bit write row from a register of the back-end block. Moving it into the intake needs the row a cycle earlier from S4, or a later tag write that the same-set interlock would have to cover.
 - The minimum input delay at hard-block ports is 200 ps, because at 40 ps clock-tree synthesis stopped at the resizer's buffer limit. It is optimistic at the fast corner, so hold between blocks is checked only in `make pnr-top`, which has not been run. It is also shorter than the clock trees of the intake and the data side, whose layouts stop at the same buffer limit repairing hold on their inputs (the block's `rst_ni` removal among them).
 - The slice has a path from `wdata_i` to `wdata_ready_o` (+251.9 ps in 11 levels, `make synth-slice`), which in the block runs from the crossbar's write-data grant through the slice and back.
-- A read hit that meets prefetches of its own stream takes 16 cycles at worst, so the 16-cycle target has no margin for it (`make test-top_prefetch_demand_wait`).
+- A read hit that meets prefetches of its own stream can take 20 cycles: two at the ingress behind them, and up to four in its slice when a prefetch of its own set is taken just ahead of it and the same-set interlock holds the set (one when a prefetch's allocation writes the tags in the cycle of its lookup). No test or proof bounds it. `make test-top_prefetch_demand_wait` checks 16 cycles and passes on seeds 1 to 8 with its default gaps; with `TOP_PLUSARGS=+read_gap=0`, which the CI run does not use, it fails that check on 9 of seeds 1 to 16.
 - A demand piece can lose up to four cycles to a prefetch's credit when another demand piece of its port takes its slice's other credit while it waits (review case P3). The specification states that bound, and no test builds the case.
 - A prefetch that left its port before a scope-all invalidate's hold must reach its slice's lookup before the walk ends, which rests on the input queue's progress and was reasoned, not tested, for a full slice input queue.
 - The CI run's CPU time and its time on two cores were not measured, so its two-core budget of 80 minutes is not shown to be met. On eight cores, beside three and four layouts, it took 45 min 22 s.
