@@ -20,8 +20,10 @@ constexpr uint64_t kIdleBase = 0x1A0000;  // idle reference lines, below every c
 constexpr int kCases = 24;
 constexpr int kIdleReads = 2;
 
-// Most idle cycles drawn before each read, +read_gap=N to change it
-uint64_t read_gap = 3;
+constexpr uint64_t kReadGap = 3;          // most idle cycles drawn before each read, unless +read_gap=N
+
+// The test's most idle cycles before each read, from +read_gap
+uint64_t read_gap = kReadGap;
 
 // Line request sends of every port, by cycle
 struct Sends {
@@ -95,7 +97,7 @@ void settle_prefetches(Env &env, const Sends &sends) {
 // Each read follows the previous R after zero to three idle cycles, or zero
 // to N with +read_gap=N.
 TOP_TEST(prefetch_demand_wait) {
-  read_gap = env.top_plusarg("read_gap", 3);
+  read_gap = env.top_plusarg("read_gap", kReadGap);
   env.mem->cfg.latency = 20;
   env.mem->cfg.latency_jitter = 40;
   Sends sends;
