@@ -143,6 +143,7 @@ def parse_signoff(path):
 def signoff(items):
     """Check routed layouts: every net routed, no DRC, no negative slack."""
     reports = {}
+    errors = []
     for item in items:
         unit, _, path = item.partition("=")
         if not path:
@@ -151,8 +152,7 @@ def signoff(items):
         try:
             reports[unit] = parse_signoff(path)
         except ReportError as error:
-            print(f"error: {error}", file=sys.stderr)
-            return 1
+            errors.append(f"error: {unit}: {error}")
 
     print(f"{'block':<12} {'cells':>7} {'cell um2':>9} {'macros':>6} {'die um':>13} "
           f"{'setup WC':>9} {'hold WC':>8} {'setup BC':>9} {'hold BC':>8} "
@@ -179,6 +179,10 @@ def signoff(items):
     sys.stdout.flush()
     for line in failed:
         print(f"missed: {line}", file=sys.stderr)
+    for line in errors:
+        print(line, file=sys.stderr)
+    if errors:
+        return 1
     return 2 if failed else 0
 
 

@@ -176,13 +176,19 @@ PNR_CHECK = RUN_SCRIPT=$(CURDIR)/syn/signoff.tcl RUN_LOG_NAME_STEM=mxl_signoff r
 # The flow's top rule reads one timing model per block, named _typ, so the
 # slow-corner model is copied to that name. The top reads both corner models
 # through syn/config.mk.
+#
+# Inside make pnr and make pnr-top a block whose flow stops still lets the
+# other blocks run. Its sign-off report is then missing, and the table at the
+# end fails on it.
+pnr_stop_ok = $(if $(SYN_AGGREGATE),|| echo "pnr-$*: stopped before sign-off" >&2)
+
 $(addprefix pnr-,$(pnr_names)): pnr-%:
 	rm -f $(call pnr_signoff,mxl_mxl_block_$*)
-	$(PNR_FLOW) $(call pnr_block,$*) generate_abstract
-	cp $(call pnr_results,mxl_mxl_block_$*)/mxl_block_$*_WC.lib \
-	  $(call pnr_results,mxl_mxl_block_$*)/mxl_block_$*_typ.lib
-	$(PNR_FLOW) $(call pnr_block,$*) $(PNR_CHECK)
-	python3 syn/summary.py --signoff $*=$(call pnr_signoff,mxl_mxl_block_$*) $(syn_miss_ok)
+	{ $(PNR_FLOW) $(call pnr_block,$*) generate_abstract && \
+	  cp $(call pnr_results,mxl_mxl_block_$*)/mxl_block_$*_WC.lib \
+	    $(call pnr_results,mxl_mxl_block_$*)/mxl_block_$*_typ.lib && \
+	  $(PNR_FLOW) $(call pnr_block,$*) $(PNR_CHECK) && \
+	  python3 syn/summary.py --signoff $*=$(call pnr_signoff,mxl_mxl_block_$*); } $(pnr_stop_ok)
 
 pnr-blocks: $(addprefix pnr-,$(pnr_names))
 
