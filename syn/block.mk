@@ -16,6 +16,14 @@ ifeq ($(DESIGN_NAME),mxl_block_data)
   export CORE_UTILIZATION = 30
 endif
 
+# The intake's 4,000 flops are clustered under fewer, larger leaf buffers,
+# which takes a level out of its clock tree and with it about 50 ps of the
+# hold its registered inputs need.
+ifeq ($(DESIGN_NAME),mxl_block_intake)
+  export CTS_CLUSTER_SIZE     = 60
+  export CTS_CLUSTER_DIAMETER = 80
+endif
+
 # The counter store's register-file macro has a 50 ps hold time, and its
 # command flops sit next to it, so a hold repaired to exactly zero left
 # -4.7 ps at the fast corner. The control block repairs hold with a margin.

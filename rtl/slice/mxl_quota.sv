@@ -84,40 +84,48 @@ module mxl_quota #(
     return sum[SumW-1] ? '0 : CountW'(sum);
   endfunction
 
+  logic [NumParts-1:0][CountW-1:0] count_next;
+  logic [NumParts-1:0][CountW-1:0] shadow_next;
+
+  always_comb begin
+    for (int unsigned part = 0; part < NumParts; part++) begin
+      logic [HitsW-1:0] hits;
+      logic [ SumW-1:0] change;
+      logic [ SumW-1:0] count_sum;
+      logic [ SumW-1:0] shadow_sum;
+      hits = '0;
+      for (int unsigned way = 0; way < Cfg.NumWays; way++) begin
+        hits = hits + HitsW'(mask_q[way] && mask_part_q[way] == PartW'(part));
+      end
+      change = SumW'(add_q && add_part_q == PartW'(part)) - SumW'(hits);
+
+      count_sum = SumW'(count_q[part]) + (count_row_q ? '0 : change);
+
+      // The recount follows only the sets it has already counted.
+      shadow_sum = SumW'(shadow_q[part]);
+      if (count_row_q) begin
+        shadow_sum = shadow_sum + SumW'(hits);
+      end else if (counted_q) begin
+        shadow_sum = shadow_sum + change;
+      end
+
+      if (pass_end_q) begin
+        count_next[part]  = floored(shadow_sum);
+        shadow_next[part] = '0;
+      end else begin
+        count_next[part]  = floored(count_sum);
+        shadow_next[part] = floored(shadow_sum);
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q  <= '0;
       shadow_q <= '0;
     end else begin
-      for (int unsigned part = 0; part < NumParts; part++) begin
-        logic [HitsW-1:0] hits;
-        logic [ SumW-1:0] change;
-        logic [ SumW-1:0] count_sum;
-        logic [ SumW-1:0] shadow_sum;
-        hits = '0;
-        for (int unsigned way = 0; way < Cfg.NumWays; way++) begin
-          hits = hits + HitsW'(mask_q[way] && mask_part_q[way] == PartW'(part));
-        end
-        change = SumW'(add_q && add_part_q == PartW'(part)) - SumW'(hits);
-
-        count_sum = SumW'(count_q[part]) + (count_row_q ? '0 : change);
-
-        // The recount follows only the sets it has already counted.
-        shadow_sum = SumW'(shadow_q[part]);
-        if (count_row_q) begin
-          shadow_sum = shadow_sum + SumW'(hits);
-        end else if (counted_q) begin
-          shadow_sum = shadow_sum + change;
-        end
-
-        if (pass_end_q) begin
-          count_q[part]  <= floored(shadow_sum);
-          shadow_q[part] <= '0;
-        end else begin
-          count_q[part]  <= floored(count_sum);
-          shadow_q[part] <= floored(shadow_sum);
-        end
-      end
+      count_q  <= count_next;
+      shadow_q <= shadow_next;
     end
   end
 
@@ -144,24 +152,27 @@ module mxl_quota #(
   assign at_quota_o = at_quota_q;
 
   // TRIM CHECK
-  // The pass's partition and its quota are registered, because the check
-  // reaches the decision of a trim pass. The partition is held for the whole
-  // walk, and a trim starts well after the partition-table write that lowers
-  // a quota.
-  logic [          PartW-1:0] over_part_q;
-  logic [mxl_pkg::QuotaW-1:0] over_quota_q;
+  // Every partition's verdict is registered from its next count, so the trim
+  // decision reads a flop through the pass's partition select. The partition
+  // and quota are a cycle old, which is safe because the partition is held for
+  // the whole walk and a trim starts well after the partition-table write that
+  // lowers a quota.
+  logic [PartW-1:0] over_part_q;
+  logic [NumParts-1:0] over_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      over_part_q  <= '0;
-      over_quota_q <= '0;
+      over_part_q <= '0;
+      over_q      <= '0;
     end else begin
-      over_part_q  <= over_part_i;
-      over_quota_q <= cfg_i.part[over_part_i].quota;
+      over_part_q <= over_part_i;
+      for (int unsigned part = 0; part < NumParts; part++) begin
+        over_q[part] <= count_next[part] > cfg_i.part[part].quota;
+      end
     end
   end
 
-  assign over_o = count_q[over_part_q] > over_quota_q;
+  assign over_o = over_q[over_part_q];
 
   // ASSERTIONS
 `ifndef SYNTHESIS
