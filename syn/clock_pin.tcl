@@ -1,5 +1,5 @@
 # CLOCK PIN
-# The clock enters at the middle of the top edge. Left to the pin placer it
+# The clock enters near the middle of the top edge. Left to the pin placer it
 # can land at a corner, and the longer root of the tree then delays the clock
 # at every flop, which costs hold on every registered input and setup on
 # every output.
@@ -7,6 +7,5 @@ set block [ord::get_db_block]
 set die [$block getDieArea]
 set dbu [$block getDbUnitsPerMicron]
 set clock_x [expr { ([$die xMin] + [$die xMax]) / 2.0 / $dbu }]
-set clock_y [expr { double([$die yMax]) / $dbu }]
-place_pin -pin_name clk_i -layer M5 -location [list $clock_x $clock_y] \
-  -pin_size {0.024 0.084} -force_to_die_boundary
+set_io_pin_constraint -pin_names {clk_i} \
+  -region [format "top:%.3f-%.3f" [expr { $clock_x - 1.0 }] [expr { $clock_x + 1.0 }]]

@@ -33,7 +33,7 @@ export MACRO_PLACE_HALO   = 2 2
 export GDS_ALLOW_EMPTY    = fake.*
 export CORE_UTILIZATION  ?= 40
 export PLACE_DENSITY     ?= 0.60
-export IO_CONSTRAINTS     = $(MXL_ROOT)/syn/clock_pin.tcl
+export PRE_IO_PLACEMENT_TCL = $(MXL_ROOT)/syn/clock_pin.tcl
 
 # Reset recovery is left out until the reset net has been buffered.
 export PRE_FLOORPLAN_TCL    = $(MXL_ROOT)/syn/data_pins_only.tcl
