@@ -68,6 +68,8 @@ module mxl_rob #(
     logic                   single;  // one beat, kept to shorten the start path
   } piece_t;
 
+  localparam int unsigned PieceBits = $bits(piece_t);
+
   typedef struct packed {
     logic [IdWidth-1:0] id;
     mxl_pkg::axi_resp_e resp;
@@ -149,11 +151,16 @@ module mxl_rob #(
   logic   [NumSlots-1:0] grant;
   slot_t                 grant_slot;
   logic                  grant_valid;
+  piece_t                granted_piece;
+  slot_t                 granted_next;
+  logic                  granted_has_next;
   piece_t                arrive_piece;
   logic                  arrive_start;
   logic                  start_valid;
   slot_t                 start_slot;
   piece_t                start_piece;
+  slot_t                 start_next;
+  logic                  start_has_next;
 
   always_comb begin
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
@@ -166,9 +173,33 @@ module mxl_rob #(
   assign arrive_piece = piece_q[arrive_slot];
   assign arrive_start = arrive && head_q[arrive_slot]
                      && (arrive_half == arrive_piece.offset[OffsetWidth-1]);
+  // The granted slot is read through the one-hot grant, because its index
+  // would reach every slot's descriptor through a long buffer tree.
+  always_comb begin
+    logic [PieceBits-1:0] piece_bits;
+    for (int unsigned bit_idx = 0; bit_idx < PieceBits; bit_idx++) begin
+      logic [NumSlots-1:0] column;
+      for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+        column[slot] = piece_q[slot][bit_idx];
+      end
+      piece_bits[bit_idx] = |(grant & column);
+    end
+    granted_piece = piece_t'(piece_bits);
+    for (int unsigned bit_idx = 0; bit_idx < SlotWidth; bit_idx++) begin
+      logic [NumSlots-1:0] column;
+      for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+        column[slot] = next_q[slot][bit_idx];
+      end
+      granted_next[bit_idx] = |(grant & column);
+    end
+    granted_has_next = |(grant & has_next_q);
+  end
+
   assign start_valid = grant_valid || arrive_start;
   assign start_slot = grant_valid ? grant_slot : arrive_slot;
-  assign start_piece = grant_valid ? piece_q[grant_slot] : arrive_piece;
+  assign start_piece = grant_valid ? granted_piece : arrive_piece;
+  assign start_next = grant_valid ? granted_next : next_q[arrive_slot];
+  assign start_has_next = grant_valid ? granted_has_next : has_next_q[arrive_slot];
 
   // BEAT SELECTION
   logic                                     active_q;
@@ -270,7 +301,7 @@ module mxl_rob #(
 
   assign start_id       = start_piece.id;
   assign start_id_match = start && (start_id == slot_id_i);
-  assign start_empties  = start && !has_next_q[start_slot];
+  assign start_empties  = start && !start_has_next;
   assign alloc_to_head  = !list_busy_q[slot_id_i] || (start_id_match && start_empties);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -297,8 +328,8 @@ module mxl_rob #(
 
       if (start) begin
         head_q[start_slot] <= 1'b0;
-        if (has_next_q[start_slot]) begin
-          head_q[next_q[start_slot]] <= 1'b1;
+        if (start_has_next) begin
+          head_q[start_next] <= 1'b1;
         end else if (!(slot_alloc_i && start_id_match)) begin
           list_busy_q[start_id] <= 1'b0;
         end
