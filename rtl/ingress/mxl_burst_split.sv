@@ -5,45 +5,42 @@ module mxl_burst_split #(
     localparam int unsigned LineBytes = Cfg.LineBytes,
     localparam int unsigned OffsetWidth = $clog2(Cfg.LineBytes),
     localparam int unsigned LineWidth = AddrWidth - OffsetWidth,
-    localparam int unsigned BeatsWidth = 9,  // up to 256 beats
-    localparam int unsigned PieceWidth = OffsetWidth + 1  // up to one beat per byte
+    localparam int unsigned BeatsWidth = 9  // up to 256 beats
 ) (
-    input  logic                [  AddrWidth-1:0] addr_i,        // next beat, unaligned
-    input  logic                [ BeatsWidth-1:0] beats_left_i,
+    input  logic                [  AddrWidth-1:0] addr_i,       // next beat, unaligned
+    input  logic                [ BeatsWidth-1:0] rest_i,       // beats left after the next one
     input  logic                [            7:0] len_i,
     input  logic                [            2:0] size_i,
     input  mxl_pkg::axi_burst_e                   burst_i,
     output logic                [  LineWidth-1:0] line_o,
     output logic                [OffsetWidth-1:0] offset_o,
-    output logic                [ PieceWidth-1:0] beats_o,
-    output logic                [OffsetWidth-1:0] wrap_o,        // wrap mask inside the line
+    output logic                [OffsetWidth-1:0] tail_o,       // beats in the piece after its first
+    output logic                [OffsetWidth-1:0] wrap_o,       // wrap mask inside the line
     output logic                [  LineBytes-1:0] mask_o,
     output logic                                  crit_half_o,
     output logic                                  last_o,
     output logic                [  AddrWidth-1:0] next_addr_o,
-    output logic                [ BeatsWidth-1:0] next_left_o
+    output logic                [ BeatsWidth-1:0] next_rest_o
 );
 
   localparam int unsigned SpanWidth = 12;  // bytes of a burst container, up to 16 beats of 128
-  localparam int unsigned EndWidth = BeatsWidth + 6;  // bytes from the line start to the burst end
-  localparam logic [SpanWidth-1:0] LineSpan = SpanWidth'(LineBytes);
 
   logic [OffsetWidth-1:0] size_mask;
-  logic [  SpanWidth-1:0] container;
   logic [  SpanWidth-1:0] container_mask;
   logic [OffsetWidth-1:0] offset;
   logic [OffsetWidth-1:0] aligned;
   logic [OffsetWidth-1:0] wrap_base;
   logic                   wrap_in_line;
   logic                   wrap_across;
-  logic [ PieceWidth-1:0] beats_to_end;
-  logic [ BeatsWidth-1:0] run_beats;
-  logic [   EndWidth-1:0] run_end;
+  logic [OffsetWidth-1:0] tail_to_end;
+  logic [ BeatsWidth-1:0] run_rest;
+  logic [OffsetWidth-1:0] run_last;
   logic                   run_in_line;
-  logic [ PieceWidth-1:0] beats;
+  logic [OffsetWidth-1:0] tail;
   logic                   last;
-  logic [OffsetWidth-1:0] mask_lo;
-  logic [   EndWidth-1:0] mask_hi;
+  logic [OffsetWidth-1:0] mask_first;
+  logic [OffsetWidth-1:0] mask_last;
+  logic                   mask_to_end;
   logic [  AddrWidth-1:0] line_base;
   logic [  AddrWidth-1:0] next_line_base;
   logic [  LineBytes-1:0] lo_mask;
@@ -53,7 +50,6 @@ module mxl_burst_split #(
   assign size_mask = ~({OffsetWidth{1'b1}} << size_i);
   // The mask is formed without a carry, because it feeds the next address
   assign container_mask = (SpanWidth'(len_i) << size_i) | SpanWidth'(size_mask);
-  assign container = container_mask + 1'b1;
   assign offset = addr_i[OffsetWidth-1:0];
   assign aligned = offset & ~size_mask;
   assign wrap_in_line   = (burst_i == mxl_pkg::BurstWrap)
@@ -63,24 +59,26 @@ module mxl_burst_split #(
   assign wrap_base = offset & ~container_mask[OffsetWidth-1:0];
 
   // PIECE LENGTH
-  // The run of beats left ends inside this line when its end offset is at
-  // most the line size. That one sum also bounds the byte mask, which keeps
-  // the shift and compare of the beat count off the mask and last-piece paths.
-  assign beats_to_end = PieceWidth'((LineSpan - SpanWidth'(aligned)) >> size_i);
-  assign run_beats = (burst_i == mxl_pkg::BurstFixed) ? BeatsWidth'(1'b1) : beats_left_i;
-  assign run_end = EndWidth'(aligned) + (EndWidth'(run_beats) << size_i);
-  assign run_in_line = (run_end <= EndWidth'(LineBytes));
+  // Counts are kept less one, so that a new burst enters with its AxLEN and
+  // no incrementer stands in front of them. The run of beats left ends inside
+  // this line when its beats after the first are no more than the line has
+  // after the first, which is a compare of beat counts rather than a sum of
+  // byte addresses.
+  assign tail_to_end = ~aligned >> size_i;
+  assign run_rest = (burst_i == mxl_pkg::BurstFixed) ? '0 : rest_i;
+  assign run_in_line = (run_rest <= BeatsWidth'(tail_to_end));
+  assign run_last = (aligned | size_mask) + (OffsetWidth'(run_rest) << size_i);
 
   always_comb begin
     if (burst_i == mxl_pkg::BurstFixed) begin
-      beats = PieceWidth'(1);
-      last  = (beats_left_i == BeatsWidth'(1'b1));
+      tail = '0;
+      last = (rest_i == '0);
     end else if (wrap_in_line || run_in_line) begin
-      beats = PieceWidth'(beats_left_i);
-      last  = 1'b1;
+      tail = OffsetWidth'(rest_i);
+      last = 1'b1;
     end else begin
-      beats = beats_to_end;
-      last  = 1'b0;
+      tail = tail_to_end;
+      last = 1'b0;
     end
   end
 
@@ -89,16 +87,19 @@ module mxl_burst_split #(
   // run of bytes from the first beat's address.
   always_comb begin
     if (wrap_in_line) begin
-      mask_lo = wrap_base;
-      mask_hi = EndWidth'(wrap_base) + EndWidth'(container);
+      mask_first  = wrap_base;
+      mask_last   = wrap_base | container_mask[OffsetWidth-1:0];
+      mask_to_end = 1'b0;
     end else begin
-      mask_lo = offset;
-      mask_hi = run_end;
+      mask_first  = offset;
+      mask_last   = run_last;
+      mask_to_end = !run_in_line;
     end
   end
 
-  assign lo_mask = {LineBytes{1'b1}} << mask_lo;
-  assign hi_mask = (mask_hi >= EndWidth'(LineBytes)) ? {LineBytes{1'b1}} : ~({LineBytes{1'b1}} << mask_hi[OffsetWidth-1:0]);
+  assign lo_mask = {LineBytes{1'b1}} << mask_first;
+  assign hi_mask = mask_to_end ? {LineBytes{1'b1}}
+                 : ~({{(LineBytes - 1) {1'b1}}, 1'b0} << mask_last);
   assign mask_o = lo_mask & hi_mask;
 
   // NEXT PIECE
@@ -120,10 +121,12 @@ module mxl_burst_split #(
 
   assign line_o      = addr_i[AddrWidth-1:OffsetWidth];
   assign offset_o    = offset;
-  assign beats_o     = beats;
+  assign tail_o      = tail;
   assign wrap_o      = wrap_in_line ? container_mask[OffsetWidth-1:0] : {OffsetWidth{1'b1}};
   assign crit_half_o = offset[OffsetWidth-1];
   assign last_o      = last;
-  assign next_left_o = beats_left_i - BeatsWidth'(beats);
+  // The rest after this piece is the rest less the piece's tail and its
+  // first beat, and minus one more is the complement.
+  assign next_rest_o = rest_i + ~BeatsWidth'(tail);
 
 endmodule

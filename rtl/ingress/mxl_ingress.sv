@@ -54,7 +54,6 @@ module mxl_ingress #(
   localparam int unsigned SlotWidth = unsigned'($clog2(Cfg.RobLines));
   localparam int unsigned TrackWidth = unsigned'($clog2(Cfg.MaxTxns));
   localparam int unsigned BeatsWidth = 9;
-  localparam int unsigned PieceWidth = OffsetWidth + 1;
   localparam int unsigned TxnCountWidth = unsigned'($clog2(Cfg.MaxTxns + 1));
   localparam int unsigned ReqCreditWidth = unsigned'($clog2(Cfg.XbarReqDepth + 1));
   localparam int unsigned LostWidth = 2;
@@ -171,6 +170,9 @@ module mxl_ingress #(
   // the splitter. A burst that left whole is dropped from the queue head in
   // the next cycle. The splitter registers load in every bypass cycle and
   // are read only if the first piece left.
+  // The AR channel has a splitter of its own beside the one of the queue
+  // head, so that no path runs from the AR inputs through a splitter into
+  // the queue pop or the credit check of a queued burst.
   logic                            ar_queue_valid;
   logic                            ar_queue_empty;
   logic      [QueueCountWidth-1:0] ar_queue_count;
@@ -186,18 +188,36 @@ module mxl_ingress #(
   logic                            rd_skip_q;  // the head burst left whole from the AR channel
   logic                            rd_started_q;
   logic      [      AddrWidth-1:0] rd_addr_q;
-  logic      [     BeatsWidth-1:0] rd_left_q;
-  logic      [      AddrWidth-1:0] rd_addr;
-  logic      [     BeatsWidth-1:0] rd_left;
+  logic      [     BeatsWidth-1:0] rd_rest_q;
+  logic      [      AddrWidth-1:0] held_addr;  // queue head or started burst
+  logic      [     BeatsWidth-1:0] held_rest;
+  logic      [      LineWidth-1:0] held_line;
+  logic      [    OffsetWidth-1:0] held_offset;
+  logic      [    OffsetWidth-1:0] held_tail;
+  logic      [    OffsetWidth-1:0] held_wrap;
+  logic      [      LineBytes-1:0] held_mask;
+  logic                            held_crit_half;
+  logic                            held_last;
+  logic      [      AddrWidth-1:0] held_next_addr;
+  logic      [     BeatsWidth-1:0] held_next_rest;
+  slice_t                          held_slice;
+  logic      [      LineWidth-1:0] chan_line;  // burst on the AR channel
+  logic      [    OffsetWidth-1:0] chan_offset;
+  logic      [    OffsetWidth-1:0] chan_tail;
+  logic      [    OffsetWidth-1:0] chan_wrap;
+  logic      [      LineBytes-1:0] chan_mask;
+  logic                            chan_crit_half;
+  logic                            chan_last;
+  logic      [      AddrWidth-1:0] chan_next_addr;
+  logic      [     BeatsWidth-1:0] chan_next_rest;
+  slice_t                          chan_slice;
   logic      [      LineWidth-1:0] rd_line;
   logic      [    OffsetWidth-1:0] rd_offset;
-  logic      [     PieceWidth-1:0] rd_beats;
+  logic      [    OffsetWidth-1:0] rd_tail;
   logic      [    OffsetWidth-1:0] rd_wrap;
   logic      [      LineBytes-1:0] rd_mask;
   logic                            rd_crit_half;
   logic                            rd_last;
-  logic      [      AddrWidth-1:0] rd_next_addr;
-  logic      [     BeatsWidth-1:0] rd_next_left;
   slice_t                          rd_slice;
   logic                            slot_free;
   logic      [      SlotWidth-1:0] slot;
@@ -226,49 +246,79 @@ module mxl_ingress #(
   assign ar_head       = ar_bypass ? axi_req_i.ar : ar_queue_head;
   assign ar_push       = ar_fire;
 
-  assign rd_addr       = rd_started_q ? rd_addr_q : ar_head.addr;
-  assign rd_left       = rd_started_q ? rd_left_q : BeatsWidth'(ar_head.len) + 1'b1;
+  assign held_addr     = rd_started_q ? rd_addr_q : ar_queue_head.addr;
+  assign held_rest     = rd_started_q ? rd_rest_q : BeatsWidth'(ar_queue_head.len);
 
   mxl_burst_split #(
       .Cfg(Cfg)
   ) u_rd_split (
-      .addr_i      (rd_addr),
-      .beats_left_i(rd_left),
-      .len_i       (ar_head.len),
-      .size_i      (ar_head.size),
-      .burst_i     (ar_head.burst),
-      .line_o      (rd_line),
-      .offset_o    (rd_offset),
-      .beats_o     (rd_beats),
-      .wrap_o      (rd_wrap),
-      .mask_o      (rd_mask),
-      .crit_half_o (rd_crit_half),
-      .last_o      (rd_last),
-      .next_addr_o (rd_next_addr),
-      .next_left_o (rd_next_left)
+      .addr_i     (held_addr),
+      .rest_i     (held_rest),
+      .len_i      (ar_queue_head.len),
+      .size_i     (ar_queue_head.size),
+      .burst_i    (ar_queue_head.burst),
+      .line_o     (held_line),
+      .offset_o   (held_offset),
+      .tail_o     (held_tail),
+      .wrap_o     (held_wrap),
+      .mask_o     (held_mask),
+      .crit_half_o(held_crit_half),
+      .last_o     (held_last),
+      .next_addr_o(held_next_addr),
+      .next_rest_o(held_next_rest)
   );
 
-  assign rd_slice = mxl_pkg::mxl_slice_of(rd_line, cfg_i.hash_plain);
-  assign rd_credit = ar_bypass ? req_credit_all : req_credit_ok[rd_slice];
-  assign rd_ready = ar_head_valid && slot_free && rd_credit;
-  assign ar_pop = !ar_bypass && ((rd_grant && rd_last) || rd_skip_q);
+  mxl_burst_split #(
+      .Cfg(Cfg)
+  ) u_ar_split (
+      .addr_i     (axi_req_i.ar.addr),
+      .rest_i     (BeatsWidth'(axi_req_i.ar.len)),
+      .len_i      (axi_req_i.ar.len),
+      .size_i     (axi_req_i.ar.size),
+      .burst_i    (axi_req_i.ar.burst),
+      .line_o     (chan_line),
+      .offset_o   (chan_offset),
+      .tail_o     (chan_tail),
+      .wrap_o     (chan_wrap),
+      .mask_o     (chan_mask),
+      .crit_half_o(chan_crit_half),
+      .last_o     (chan_last),
+      .next_addr_o(chan_next_addr),
+      .next_rest_o(chan_next_rest)
+  );
+
+  assign held_slice   = mxl_pkg::mxl_slice_of(held_line, cfg_i.hash_plain);
+  assign chan_slice   = mxl_pkg::mxl_slice_of(chan_line, cfg_i.hash_plain);
+
+  assign rd_line      = ar_bypass ? chan_line : held_line;
+  assign rd_offset    = ar_bypass ? chan_offset : held_offset;
+  assign rd_tail      = ar_bypass ? chan_tail : held_tail;
+  assign rd_wrap      = ar_bypass ? chan_wrap : held_wrap;
+  assign rd_mask      = ar_bypass ? chan_mask : held_mask;
+  assign rd_crit_half = ar_bypass ? chan_crit_half : held_crit_half;
+  assign rd_last      = ar_bypass ? chan_last : held_last;
+  assign rd_slice     = ar_bypass ? chan_slice : held_slice;
+
+  assign rd_credit    = ar_bypass ? req_credit_all : req_credit_ok[held_slice];
+  assign rd_ready     = ar_head_valid && slot_free && rd_credit;
+  assign ar_pop       = !ar_bypass && ((rd_grant && held_last) || rd_skip_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_skip_q    <= 1'b0;
       rd_started_q <= 1'b0;
       rd_addr_q    <= '0;
-      rd_left_q    <= '0;
+      rd_rest_q    <= '0;
     end else begin
-      rd_skip_q <= ar_bypass && rd_grant && rd_last;
+      rd_skip_q <= ar_bypass && rd_grant && chan_last;
       if (ar_bypass) begin
-        rd_started_q <= rd_grant && !rd_last;
-        rd_addr_q    <= rd_next_addr;
-        rd_left_q    <= rd_next_left;
+        rd_started_q <= rd_grant && !chan_last;
+        rd_addr_q    <= chan_next_addr;
+        rd_rest_q    <= chan_next_rest;
       end else if (rd_grant) begin
-        rd_started_q <= !rd_last;
-        rd_addr_q    <= rd_next_addr;
-        rd_left_q    <= rd_next_left;
+        rd_started_q <= !held_last;
+        rd_addr_q    <= held_next_addr;
+        rd_rest_q    <= held_next_rest;
       end
     end
   end
@@ -526,7 +576,7 @@ module mxl_ingress #(
       .slot_id_i    (ar_head.id),
       .slot_offset_i(rd_offset),
       .slot_size_i  (ar_head.size),
-      .slot_beats_i (OffsetWidth'(rd_beats - 1'b1)),
+      .slot_beats_i (rd_tail),
       .slot_wrap_i  (rd_wrap),
       .slot_last_i  (rd_last),
       .track_o      (track),
@@ -598,7 +648,8 @@ module mxl_ingress #(
   a_issue_with_slot :
   assert property (rd_grant |-> slot_free);
   a_rd_piece :
-  assert property (rd_ready |-> rd_beats != '0 && BeatsWidth'(rd_beats) <= rd_left);
+  assert property (rd_ready |-> (ar_bypass ? BeatsWidth'(chan_tail) <= BeatsWidth'(axi_req_i.ar.len)
+                                           : BeatsWidth'(held_tail) <= held_rest));
   a_queue_room :
   assert property (ar_push |-> ar_fifo_ready);
   a_queue_holds_reads :

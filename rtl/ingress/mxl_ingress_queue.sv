@@ -19,9 +19,11 @@ module mxl_ingress_queue #(
     output logic [CountWidth-1:0] count_o
 );
 
-  // Four head entries cover the registered read command and the two-cycle
-  // RAM read, so a queue that has spilled into the RAM still pops every cycle.
-  localparam int unsigned HeadDepth = 4;
+  // Five head entries cover the registered read command, the two-cycle RAM
+  // read and the pop of the same cycle. The RAM read is then decided without
+  // that pop, which comes late from the splitter, and a queue that has spilled
+  // into the RAM still pops every cycle.
+  localparam int unsigned HeadDepth = 5;
   localparam int unsigned HeadCountWidth = unsigned'($clog2(HeadDepth + 1));
   localparam int unsigned PtrWidth = (Depth > 1) ? unsigned'($clog2(Depth)) : 1;
   localparam int unsigned Width = $bits(T);
@@ -43,6 +45,7 @@ module mxl_ingress_queue #(
   logic [    CountWidth-1:0] stored_q;  // entries in the RAM not yet read
   logic [               2:0] flight_q;  // RAM reads on their way to the head
   logic [  HeadCountWidth:0] head_after;
+  logic [    CountWidth-1:0] count_pushed;
 
   assign push = in_valid_i && in_ready_o;
   assign pop = out_valid_o && out_ready_i;
@@ -56,9 +59,11 @@ module mxl_ingress_queue #(
   assign direct = (stored_q == '0) && (flight_q == '0) && head_ready;
   assign spill = push && !direct;
   assign head_after  = (HeadCountWidth + 1)'(head_count) + (HeadCountWidth + 1)'(flight_q[0])
-                     + (HeadCountWidth + 1)'(flight_q[1]) + (HeadCountWidth + 1)'(flight_q[2])
-                     - (HeadCountWidth + 1)'(pop);
+                     + (HeadCountWidth + 1)'(flight_q[1]) + (HeadCountWidth + 1)'(flight_q[2]);
   assign read_go = (stored_q != '0) && (head_after < (HeadCountWidth + 1)'(HeadDepth));
+
+  // The pop selects between two sums formed ahead of it
+  assign count_pushed = count_q + CountWidth'(push);
 
   // RAM
   // Every RAM input leaves a register.
@@ -79,7 +84,7 @@ module mxl_ingress_queue #(
       read_ptr_q  <= '0;
       read_addr_q <= '0;
     end else begin
-      count_q  <= count_q + CountWidth'(push) - CountWidth'(pop);
+      count_q  <= pop ? count_pushed - 1'b1 : count_pushed;
       stored_q <= stored_q + CountWidth'(spill) - CountWidth'(read_go);
       flight_q <= {flight_q[1:0], read_go};
       write_q  <= spill;

@@ -136,25 +136,25 @@ module mxl_ingress_write #(
   logic w_fire;
   logic wr_started_q;
   logic [AddrWidth-1:0] wr_addr_q;
-  logic [BeatsWidth-1:0] wr_left_q;
+  logic [BeatsWidth-1:0] wr_rest_q;
   logic [AddrWidth-1:0] wr_addr;
-  logic [BeatsWidth-1:0] wr_left;
+  logic [BeatsWidth-1:0] wr_rest;
   logic [LineWidth-1:0] wr_line;
   logic [OffsetWidth-1:0] wr_offset;
-  logic [PieceWidth-1:0] wr_beats;
+  logic [OffsetWidth-1:0] wr_tail;
   logic [OffsetWidth-1:0] wr_wrap;
   logic [LineBytes-1:0] wr_mask;  // only checks the strobes
   logic wr_crit_half;
   logic wr_last;
   logic [AddrWidth-1:0] wr_next_addr;
-  logic [BeatsWidth-1:0] wr_next_left;
+  logic [BeatsWidth-1:0] wr_next_rest;
   logic [PieceWidth-1:0] piece_left_q;  // beats still to come in the open piece
   logic [OffsetWidth-1:0] beat_offset_q;
   logic [OffsetWidth-1:0] piece_wrap_q;
   logic piece_final_q;
   logic piece_open;
   logic [OffsetWidth-1:0] beat_offset;
-  logic [PieceWidth-1:0] beat_left;
+  logic beat_ends;  // the beat is the last of its piece
   logic [OffsetWidth-1:0] beat_wrap;
   logic beat_final;
   logic beat_half;
@@ -190,36 +190,36 @@ module mxl_ingress_write #(
   );
 
   assign wr_addr = wr_started_q ? wr_addr_q : aw_head.ax.addr;
-  assign wr_left = wr_started_q ? wr_left_q : BeatsWidth'(aw_head.ax.len) + 1'b1;
+  assign wr_rest = wr_started_q ? wr_rest_q : BeatsWidth'(aw_head.ax.len);
 
   mxl_burst_split #(
       .Cfg(Cfg)
   ) u_wr_split (
-      .addr_i      (wr_addr),
-      .beats_left_i(wr_left),
-      .len_i       (aw_head.ax.len),
-      .size_i      (aw_head.ax.size),
-      .burst_i     (aw_head.ax.burst),
-      .line_o      (wr_line),
-      .offset_o    (wr_offset),
-      .beats_o     (wr_beats),
-      .wrap_o      (wr_wrap),
-      .mask_o      (wr_mask),
-      .crit_half_o (wr_crit_half),
-      .last_o      (wr_last),
-      .next_addr_o (wr_next_addr),
-      .next_left_o (wr_next_left)
+      .addr_i     (wr_addr),
+      .rest_i     (wr_rest),
+      .len_i      (aw_head.ax.len),
+      .size_i     (aw_head.ax.size),
+      .burst_i    (aw_head.ax.burst),
+      .line_o     (wr_line),
+      .offset_o   (wr_offset),
+      .tail_o     (wr_tail),
+      .wrap_o     (wr_wrap),
+      .mask_o     (wr_mask),
+      .crit_half_o(wr_crit_half),
+      .last_o     (wr_last),
+      .next_addr_o(wr_next_addr),
+      .next_rest_o(wr_next_rest)
   );
 
   // Beat position, from the splitter on the first beat of a piece
   assign piece_open  = (piece_left_q != '0);
   assign beat_offset = piece_open ? beat_offset_q : wr_offset;
-  assign beat_left   = piece_open ? piece_left_q : wr_beats;
+  assign beat_ends   = piece_open ? (piece_left_q == OneBeat) : (wr_tail == '0);
   assign beat_wrap   = piece_open ? piece_wrap_q : wr_wrap;
   assign beat_final  = piece_open ? piece_final_q : wr_last;
   assign beat_half   = beat_offset[OffsetWidth-1];
   assign beat_strb   = w_i.strb & beat_lanes(beat_offset[LaneWidth-1:0], aw_head.ax.size);
-  assign piece_done  = w_fire && (beat_left == OneBeat);
+  assign piece_done  = w_fire && beat_ends;
   assign aw_pop      = piece_done && beat_final;
 
   assign w_ready_o   = accept_i && aw_head_valid && !asm_full_q[asm_wr_q];
@@ -243,7 +243,7 @@ module mxl_ingress_write #(
     if (!rst_ni) begin
       wr_started_q  <= 1'b0;
       wr_addr_q     <= '0;
-      wr_left_q     <= '0;
+      wr_rest_q     <= '0;
       piece_left_q  <= '0;
       beat_offset_q <= '0;
       piece_wrap_q  <= '0;
@@ -252,11 +252,11 @@ module mxl_ingress_write #(
       if (!piece_open) begin
         wr_started_q  <= !wr_last;
         wr_addr_q     <= wr_next_addr;
-        wr_left_q     <= wr_next_left;
+        wr_rest_q     <= wr_next_rest;
         piece_wrap_q  <= wr_wrap;
         piece_final_q <= wr_last;
       end
-      piece_left_q  <= beat_left - 1'b1;
+      piece_left_q  <= piece_open ? piece_left_q - 1'b1 : PieceWidth'(wr_tail);
       beat_offset_q <= step_offset(beat_offset, aw_head.ax.size, beat_wrap);
     end
   end
@@ -430,9 +430,9 @@ module mxl_ingress_write #(
   // verilog_format: on
 
   a_w_last :
-  assert property (w_fire |-> w_i.last == (beat_final && beat_left == OneBeat));
+  assert property (w_fire |-> w_i.last == (beat_final && beat_ends));
   a_wr_piece :
-  assert property (w_fire && !piece_open |-> wr_beats != '0 && BeatsWidth'(wr_beats) <= wr_left);
+  assert property (w_fire && !piece_open |-> BeatsWidth'(wr_tail) <= wr_rest);
   a_fifo_counts :
   assert property (wreq_count <= FifoCountWidth'(WreqFifoDepth));
   a_aw_queue_empty :

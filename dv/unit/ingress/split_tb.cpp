@@ -34,7 +34,7 @@ void check_burst(Vmxl_burst_split& dut, const axi::Burst4& b) {
   const std::vector<axi::Piece> want = axi::pieces_of(b);
   const std::vector<axi::Beat> beats = axi::beats_of(b);
   uint64_t addr = b.addr;
-  unsigned left = b.len + 1;
+  unsigned rest = b.len;  // beats after the next one
   g_bursts++;
   for (unsigned n = 0; n < want.size(); n++) {
     if (n >= kMaxPieces) {
@@ -42,7 +42,7 @@ void check_burst(Vmxl_burst_split& dut, const axi::Burst4& b) {
       return;
     }
     dut.addr_i = addr;
-    dut.beats_left_i = left;
+    dut.rest_i = rest;
     dut.len_i = b.len;
     dut.size_i = b.size;
     dut.burst_i = b.burst;
@@ -51,12 +51,12 @@ void check_burst(Vmxl_burst_split& dut, const axi::Burst4& b) {
     g_pieces++;
     if (dut.line_o != p.line) fail(b, n, "line", dut.line_o, p.line);
     if (dut.offset_o != p.offset) fail(b, n, "offset", dut.offset_o, p.offset);
-    if (dut.beats_o != p.beats.size()) fail(b, n, "beats", dut.beats_o, p.beats.size());
+    if (dut.tail_o + 1u != p.beats.size()) fail(b, n, "beats", dut.tail_o + 1u, p.beats.size());
     if (dut.mask_o != p.mask) fail(b, n, "mask", dut.mask_o, p.mask);
     if (dut.crit_half_o != p.crit_half) fail(b, n, "crit_half", dut.crit_half_o, p.crit_half);
     if (dut.last_o != p.last) fail(b, n, "last", dut.last_o, p.last);
-    if (dut.next_left_o != left - p.beats.size()) {
-      fail(b, n, "next_left", dut.next_left_o, left - p.beats.size());
+    if (!p.last && dut.next_rest_o != rest - p.beats.size()) {
+      fail(b, n, "next_rest", dut.next_rest_o, rest - p.beats.size());
     }
     // The ROB steps beat offsets with the wrap mask; replay that here.
     unsigned offset = dut.offset_o;
@@ -74,7 +74,7 @@ void check_burst(Vmxl_burst_split& dut, const axi::Burst4& b) {
       const uint64_t next = beats[p.beats.back() + 1].addr;
       if (dut.next_addr_o != next) fail(b, n, "next_addr", dut.next_addr_o, next);
       addr = dut.next_addr_o;
-      left = dut.next_left_o;
+      rest = dut.next_rest_o;
     }
   }
 }
