@@ -41,17 +41,21 @@ module mxl_ingress_queue #(
   logic                      direct;
   logic                      spill;
   logic                      read_go;
-  logic [    CountWidth-1:0] count_q;
+  logic                      pop_q;
+  logic [    CountWidth-1:0] count_q;  // entries, with the last cycle's pop not yet taken off
+  logic [    CountWidth-1:0] count;
   logic [    CountWidth-1:0] stored_q;  // entries in the RAM not yet read
   logic [               2:0] flight_q;  // RAM reads on their way to the head
   logic [  HeadCountWidth:0] head_after;
-  logic [    CountWidth-1:0] count_pushed;
 
   assign push = in_valid_i && in_ready_o;
   assign pop = out_valid_o && out_ready_i;
-  assign in_ready_o = (count_q != FullCount);
-  assign empty_o = (count_q == '0);
-  assign count_o = count_q;
+  // The pop reaches the count a cycle late, so that it only loads a flop.
+  // The count itself stays exact.
+  assign count = count_q - CountWidth'(pop_q);
+  assign in_ready_o = (count != FullCount);
+  assign empty_o = (count_q == CountWidth'(pop_q));
+  assign count_o = count;
 
   // ROUTE
   // An entry goes straight to the head while nothing waits in the RAM, and
@@ -61,9 +65,6 @@ module mxl_ingress_queue #(
   assign head_after  = (HeadCountWidth + 1)'(head_count) + (HeadCountWidth + 1)'(flight_q[0])
                      + (HeadCountWidth + 1)'(flight_q[1]) + (HeadCountWidth + 1)'(flight_q[2]);
   assign read_go = (stored_q != '0) && (head_after < (HeadCountWidth + 1)'(HeadDepth));
-
-  // The pop selects between two sums formed ahead of it
-  assign count_pushed = count_q + CountWidth'(push);
 
   // RAM
   // Every RAM input leaves a register.
@@ -76,6 +77,7 @@ module mxl_ingress_queue #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      pop_q       <= 1'b0;
       count_q     <= '0;
       stored_q    <= '0;
       flight_q    <= '0;
@@ -84,7 +86,8 @@ module mxl_ingress_queue #(
       read_ptr_q  <= '0;
       read_addr_q <= '0;
     end else begin
-      count_q  <= pop ? count_pushed - 1'b1 : count_pushed;
+      pop_q    <= pop;
+      count_q  <= count_q + CountWidth'(push) - CountWidth'(pop_q);
       stored_q <= stored_q + CountWidth'(spill) - CountWidth'(read_go);
       flight_q <= {flight_q[1:0], read_go};
       write_q  <= spill;
@@ -147,9 +150,9 @@ module mxl_ingress_queue #(
   // verilog_format: on
 
   a_count_in_range :
-  assert property (count_q <= FullCount);
+  assert property (count <= FullCount);
   a_count_matches :
-  assert property (count_q == CountWidth'(head_count) + stored_q + CountWidth'(flight_q[0])
+  assert property (count == CountWidth'(head_count) + stored_q + CountWidth'(flight_q[0])
                    + CountWidth'(flight_q[1]) + CountWidth'(flight_q[2]));
   a_read_lands_in_room :
   assert property (flight_q[2] |-> head_ready);
