@@ -152,13 +152,17 @@ all 64 (``mxl_ingress_queue``). Reads wait there for ROB slots and writes for
 their W beats, so ``ar_ready`` and ``aw_ready`` follow only the count of
 outstanding bursts, whatever the memory latency and whether R or B is taken.
 The ROB keeps its 32 slots. Each queue is a 1R1W register-file RAM behind
-four head entries in flops:
+five head entries in flops:
 
 - An entry goes straight to the head entries while nothing waits in the RAM,
   and to the RAM otherwise, so order is kept.
 - Every RAM input leaves a register. The read command is registered, and the
-  four head entries cover that cycle and the two-cycle read, so a queue that
-  has spilled into the RAM still pops once per cycle.
+  five head entries cover that cycle, the two-cycle read and a pop in the
+  same cycle, so a queue that has spilled into the RAM still pops once per
+  cycle.
+- The RAM read is decided without the pop of its cycle. The pop comes from
+  the splitter and the issue decision, and in the block run a path through
+  both into the read pointer was too long for one cycle.
 - At the layout build's 8 bursts the array is under the RAM threshold and
   the wrapper keeps it in flops.
 
@@ -193,6 +197,19 @@ between them. The ingress registers the enable that the top raises once
 every slice has initialized, so its ready outputs follow the enable one
 cycle later. The AR queue bypass runs from the AXI port into registers of
 the ingress and stays inside the block.
+
+We keep the longest ingress paths short enough for the block run, which maps
+the splitter, the queues and the ROB each on their own:
+
+- The AR channel has a splitter of its own beside the one of the queue head.
+  The AXI inputs then reach neither the queue pop nor the credit check of a
+  queued burst.
+- The splitter keeps its beat counts less one, so a new burst enters with
+  its AxLEN and no incrementer. A piece ends inside its line when its beats
+  after the first are no more than the line holds after the first beat,
+  which is a compare of counts rather than a sum of byte addresses.
+- The ROB reads the descriptor of the slot that its start arbiter grants
+  through the one-hot grant, not its index.
 
 Crossbar
 --------

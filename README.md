@@ -114,10 +114,10 @@ known-issues list.
 | Memory-side write beats of one slice with W ready every other cycle, and two cycles in four | no target | 64 beats in 128 cycles in both, a beat in every ready cycle | `make test-slice_write_beats_alternate_ready`, `make test-slice_write_beats_paired_ready` |
 | Slice non-macro cell area against its macro area | at most 20% | 7.4% (30,294 of 412,002 um2, before placement) | `make synth-slice` |
 | Slice setup slack at 600 MHz, slow corner | 0 ps or more | +238.5 ps, register to register from the back end's walk pass register to its walk operation register in 26 levels, inputs to registers +238.6 ps, `wdata_i` to `wdata_ready_o` +251.9 ps, 222,816 cells | `make synth-slice` |
-| Whole 8 MB block with the slices as their timing model, setup slack | 0 ps or more | not run on the current RTL (missed by 89.7 ps inside the ingress on the RTL before its prefetch wait rule) | `make synth` |
+| Whole 8 MB block with the slices as their timing model, setup slack | 0 ps or more | +80.7 ps, from the crossbar's write-data hold flag to the slice's `wdata_i` (14 levels), worst ingress path +150.8 ps, inputs to registers +271.0 ps, 749,011 cells | `make synth` |
 | Crossbar at full size, setup slack | 0 ps or more | +240.9 ps, register to register +755.7 ps, 262,759 cells | `make synth-xbar` |
-| Ingress with reorder buffer and 64-burst queues, setup slack | 0 ps or more | +37.6 ps, register to register +213.2 ps, 48,958 cells | `make synth-ingress` |
-| Reorder buffer alone, setup slack | 0 ps or more | +283.1 ps, 32,731 cells | `make synth-rob` |
+| Ingress with reorder buffer and 64-burst queues, setup slack | 0 ps or more | +73.9 ps, register to register +257.5 ps, 48,990 cells, and +100.7 ps mapped module by module (`SYNTH_HIERARCHICAL=1`) | `make synth-ingress` |
+| Reorder buffer alone, setup slack | 0 ps or more | +280.8 ps, 32,119 cells | `make synth-rob` |
 | Memory port, setup slack | 0 ps or more | +383.9 ps, 42,367 cells | `make synth-mem_port` |
 | Control with counters, setup slack | 0 ps or more | +381.2 ps, register to register +761.7 ps, 22,423 cells | `make synth-ctrl` |
 | Exclusive monitor, setup slack | 0 ps or more | +370.1 ps, 35,747 cells | `make synth-excl` |
@@ -145,7 +145,6 @@ delays on every port and the clock at 600 MHz. The synthesis notes
 
 ## Known issues
 
-- `make synth` has not been run on the current RTL. On the RTL before the ingress's prefetch wait rule the whole block missed 600 MHz by 89.7 ps inside the ingress queues, which meet it when the ingress is synthesized alone (+37.6 ps, `make synth-ingress`).
 - `make pnr` has signed off seven of the fourteen hard blocks on the current RTL and constraints (error-record merger, exclusive monitor, maintenance engine, prefetcher, memory port, crossbar, control). The intake and the data side stop in clock-tree synthesis, the back end misses setup, the detailed routing of the ingress and of a miss side ran out of the machine's memory beside other layouts and did not finish, and the top (`make pnr-top`) has not been run.
 - The pipeline back end fails its block budget after the clock tree, because its outputs leave the S4 decision without a register: `make pnr-back1` gives -92.5 ps after global routing (WC, to `quota_remove_o`), `make synth-layout-back` gives +263.1 ps from register to output before placement, and `make io-paths-back` lists 63 paths from the MSHR view inputs to outputs.
 - The data side's `poison_ins_o` and `ecc_retry_o` run from the data RAM's read register through the SECDED check (+144.3 ps before placement, `make synth-layout-data`), short of the block budget after the clock tree (-725 ps in `make pnr-data`).
