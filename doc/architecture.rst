@@ -277,12 +277,14 @@ Pipeline
        registered older-source and younger-source candidates.
    * - S2
      - Second cycle of the tag and NRU RAMs. The stage takes the miss side's
-       registered search results.
+       registered search results, and the miss side registers the state of
+       the matched MSHR.
    * - S3
      - Parity check, tag compare, hit way, hazard result, victim choice, and
        the checks that need only the row and registered configuration: way
        mask less disabled and reserved ways, quota headroom, MSHR threshold
-       and free entries.
+       and free entries. The matched MSHR's state decides here whether a
+       read or write may join it.
    * - S4
      - Decision (hit, merge, allocate, replay or drop) from the registered
        S3 results, tag and NRU write commands registered, data-store
@@ -317,10 +319,13 @@ row: it sorts the request into one-hot classes (behind a replay entry of its
 line, write-pending match, MSHR match, write-back match, waiting for its
 verdict, failed exclusive write, or decided by the lookup) and registers them
 with the event a replay in that class would wait for, and it picks the way a
-scrub visit books from the row's valid and parity bits. S4 then decides each
-action from one class, a few lookup bits and the MSHR view, a few gates from
-its registers, and the index of an MSHR target or merge is picked by the
-registered match alone. A maintenance
+scrub visit books from the row's valid and parity bits. The matched MSHR's
+view also arrives in S3, so a read that may join the MSHR, a write that may
+merge into it and the way and fill result of a tag pass are registered with
+the classes, as are the way an ECC invalidate clears and the hit and victim
+ways in one-hot form. S4 then decides each action from one class and a few
+lookup bits, a few gates from its registers, and the index of an MSHR target
+or merge is picked by the registered match alone. A maintenance
 pass is decided from the same registers in S4, and its decision is registered
 and acts in S5, because its way choices (scope, quota trim, one dirty victim)
 are too deep to reach the row write and the data-store booking in one cycle.
@@ -450,9 +455,11 @@ table shows it.
 The back end returns the partitions of S2 and S3, the S4 stage, and the S4
 and S5 decisions, which end in registers of the intake. The tag row of a
 write is held in a register of the back end, and the tag array writes it
-from there. The back end keeps the paths from the MSHR view to its outputs,
-because S4 must read the view in the cycle it arrives (see Results in the
-synthesis notes).
+from there. The miss side registers the view of the MSHR matched by the
+request in S2, named by its own registered search or, for a tag pass, by
+the MSHR that the back end's S2 register carries. S3 folds the view into the
+decision registers, so no input of the back end reaches one of its outputs
+in the same cycle.
 
 Write data
 ~~~~~~~~~~
@@ -490,8 +497,11 @@ loop from S4 back into S3 in the same cycle. We keep that with these rules:
   its S1 register. The miss side registers the result, so the pipeline reads
   it in S2, but it is the state of the S1 cycle. No older request to the set
   acts in S4 or S5 after the request has left S0, so the search sees the
-  same entries of its line as a search in S0 would. S4 acts on that result
-  and on the state the matched entry has in S4.
+  same entries of its line as a search in S0 would. S3 reads the matched
+  entry's state as it stands at the start of S3, which the miss side
+  registers from the entry's next state in S2, and S4 acts on it. The
+  interlock keeps every change of that entry out of the S3 cycle except a
+  fill beat, which the next rule covers.
 - An MSHR, write-back or write-pending entry matched by a request in S0 to
   S4 is not freed or reused until that request leaves S4. A write-pending
   entry whose B has come back is released at the end of the cycle in which
@@ -502,9 +512,14 @@ loop from S4 back into S3 in the same cycle. We keep that with these rules:
   release reaches the replay queue one cycle after the entry is freed.
 - An MSHR closes to merging when the first fill beat arrives, which is
   when its merge buffer is first read for the install. A read or write
-  reaching S4 after that replays, then hits, or fetches again if the fill
+  reaching S3 after that replays, then hits, or fetches again if the fill
   did not install. Merged bytes that miss the install would otherwise be
-  lost.
+  lost. A first beat that arrives while the request is in S3 is not seen,
+  and the request still joins the MSHR in S4. Its event cannot start before
+  the cycle after S4, because the fill engine's event queue has no bypass
+  and a request matching the MSHR in S4 holds the start. A failed response
+  is logged a cycle after it arrives, so that a read that joins a prefetch
+  in that cycle still makes the prefetch's failed fill a logged one.
 - Quota, MSHR-threshold and free-entry checks in S3 count an older
   allocation still in S4 as taken, whether or not it allocates, and a
   write-back entry taken by a maintenance pass in S5.
@@ -778,8 +793,8 @@ before writing the merged line into the array.
   acknowledgement refills the entry's target from the list head, which keeps
   the store's read out of the path to the data pipeline. A write that
   would need a store entry while fewer than two are free replays. Two are
-  kept back because S4 sees the count of the cycle before, when a merge into
-  another MSHR may be taking one.
+  kept back because S3 sees the count left by the S2 cycle, and a merge into
+  another MSHR may take one in the S3 cycle.
 - When the fill fails, the tag pass turns the MSHR into a write-through of
   the merge buffer, and its B is passed on to every listed write in order.
 - A full-line write with the allocate hint that misses is stashed, allocating
@@ -850,9 +865,13 @@ maintenance outputs.
    * - ``wbb_rd_poison_o``
      - Poison bits of the entry read in D0
      - D2, through one more register
+   * - ``mshr_view_*_o``
+     - State of the MSHR matched in S2, after that cycle's updates
+     - S3
    * - ``mshr_err_valid_o``, ``mshr_err_o``, ``wb_err_valid_o``,
        ``wb_err_o``
-     - Error record of a failed memory return
+     - Error record of a failed memory return (an MSHR's a cycle after the
+       return)
      - Error-record merger, one cycle later
    * - ``mem_wbeat_valid_o``, ``mem_wbeat_o``
      - The beat queue's waiting entry, or else its RAM output register

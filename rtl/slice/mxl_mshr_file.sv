@@ -24,7 +24,7 @@ module mxl_mshr_file #(
     output logic [Cfg.NumWays-1:0] reserved_ways_o,
     output logic [NumMshrs-1:0] busy_o,
     output logic [CountW-1:0] busy_count_o,
-    // ENTRY VIEW FOR S3, NAMED FROM S2
+    // ENTRY VIEW FOR S3, NAMED IN S2
     input logic [IdxW-1:0] view_idx_i,
     output mxl_slice_pkg::mshr_kind_e view_kind_o,
     output logic view_closed_o,
@@ -103,6 +103,7 @@ module mxl_mshr_file #(
     input mem_rsp_t mem_rsp_i,
     // FREED ENTRIES AND ERRORS
     output logic [NumMshrs-1:0] free_o,
+    output logic err_take_o,  // a failed response, logged or not
     output logic err_valid_o,
     output mxl_pkg::err_kind_e err_kind_o,
     output logic [LineW-1:0] err_line_o,
@@ -134,7 +135,6 @@ module mxl_mshr_file #(
   logic [NumReadTargets-1:0] tvalid_q[NumMshrs];
   target_t [NumReadTargets-1:0] targets_q[NumMshrs];
   logic [NumMshrs-1:0] wpending;
-  logic wstore_low;
 
   // LOOKUP
   always_comb begin
@@ -202,11 +202,16 @@ module mxl_mshr_file #(
   );
 
   // S3 VIEW
-  // The entry is read a cycle ahead and registered. The same-set interlock
-  // keeps S3 from changing the entry of the request behind it, so only a fill
-  // beat arriving in that cycle needs to be folded in.
+  // The entry of the request in S2 is registered from its next state, so S3
+  // reads it from flops and folds it into the decision that S4 registers. The
+  // same-set interlock keeps every update of S2 to S4 off that entry except
+  // the fill beats and the shared store. A first beat that arrives while the
+  // request is in S3 is not seen, so the request may still target or merge in
+  // S4. Its event cannot start before the cycle after S4, because the event
+  // queue has no bypass and an S4 match holds the start.
   logic            view_beat;
   logic [IdxW-1:0] view_idx_q;
+  logic            wstore_low_next;
 
   assign view_beat = rbeat && rsp_idx == view_idx_i;
 
@@ -232,7 +237,7 @@ module mxl_mshr_file #(
       view_fill_err_o     <= (half_resp_q[view_idx_i][0] != RespOkay) ||
           (half_resp_q[view_idx_i][1] != RespOkay) ||
           (view_beat && mem_rsp_i.resp != RespOkay);
-      view_wtargets_full_o <= wpending[view_idx_i] && wstore_low;
+      view_wtargets_full_o <= wpending[view_idx_i] && wstore_low_next;
     end
   end
 
@@ -349,7 +354,7 @@ module mxl_mshr_file #(
       .merge_target_i(wmerge_target_i),
       .pop_i         (ack_pop),
       .pending_o     (wpending),
-      .store_low_o   (wstore_low),
+      .store_low_o   (wstore_low_next),
       .cur_idx_i     (cur_idx),
       .cur_last_o    (ack_last),
       .cur_target_o  (ack_target)
@@ -505,24 +510,37 @@ module mxl_mshr_file #(
 
   // ERRORS
   // A failed prefetch fill is logged only for a demand read on the entry. A
-  // read that merges in the cycle of the first beat takes this fill and none
-  // merges after it, so both beats of a fill are logged alike.
-  logic [NumMshrs-1:0] fill_logged;
-  logic                merge_now;
+  // read can still merge in the cycle after the first beat (see the S3 view),
+  // so every failed response is logged a cycle after it arrives, once such a
+  // read has been counted. Both beats of a fill are then logged alike.
+  logic                 err_beat_q;
+  logic                 err_write_q;
+  logic      [IdxW-1:0] err_idx_q;
+  axi_resp_e            err_resp_q;
+  logic                 err_logged;
 
-  always_comb begin
-    for (int unsigned idx = 0; idx < NumMshrs; idx++) begin
-      fill_logged[idx] = kind_q[idx] != MshrPrefetch || (|tvalid_q[idx]);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_beat_q <= 1'b0;
+    end else begin
+      err_beat_q <= rsp_mine && mem_rsp_i.resp != RespOkay;
     end
   end
 
-  assign merge_now = target_i && target_idx_i == rsp_idx;
+  always_ff @(posedge clk_i) begin
+    err_write_q <= bbeat;
+    err_idx_q   <= rsp_idx;
+    err_resp_q  <= mem_rsp_i.resp;
+  end
 
-  assign err_valid_o = (bbeat || (rbeat && (fill_logged[rsp_idx] || merge_now))) &&
-      mem_rsp_i.resp != RespOkay;
-  assign err_kind_o = bbeat ? ErrWriteThruResp : ErrFillResp;
-  assign err_line_o = line_q[rsp_idx];
-  assign err_resp_o = mem_rsp_i.resp;
+  assign err_logged = err_write_q || kind_q[err_idx_q] != MshrPrefetch ||
+      (|tvalid_q[err_idx_q]) || (target_i && target_idx_i == err_idx_q);
+
+  assign err_take_o = err_beat_q;
+  assign err_valid_o = err_beat_q && err_logged;
+  assign err_kind_o = err_write_q ? ErrWriteThruResp : ErrFillResp;
+  assign err_line_o = line_q[err_idx_q];
+  assign err_resp_o = err_resp_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -538,19 +556,49 @@ module mxl_mshr_file #(
   assert property (alloc_i |-> !valid_q[alloc_idx_i]);
   a_rsp_owner :
   assert property (rsp_mine |-> valid_q[rsp_idx]);
+  // A target or merge may land in the cycle after the first beat, never later.
+  logic [NumMshrs-1:0] closed_before_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      closed_before_q <= '0;
+    end else begin
+      closed_before_q <= closed_q;
+    end
+  end
+
   a_merge_open :
-  assert property (wmerge_i && !alloc_i |-> valid_q[wmerge_idx_i] && !closed_q[wmerge_idx_i]);
+  assert property (wmerge_i && !alloc_i |-> valid_q[wmerge_idx_i] &&
+                   !closed_before_q[wmerge_idx_i] && half_done_q[wmerge_idx_i] == '0);
   a_target_open :
-  assert property (target_i && !alloc_i |-> valid_q[target_idx_i] && !closed_q[target_idx_i] &&
+  assert property (target_i && !alloc_i |-> valid_q[target_idx_i] &&
+                   !closed_before_q[target_idx_i] && half_done_q[target_idx_i] == '0 &&
                    !(&tvalid_q[target_idx_i]));
   a_done_line :
   assert property (done_valid_o |-> valid_q[done_idx_o] && done_line_o == line_q[done_idx_o]);
-  a_view_current :
-  assert property (s3_match_i && s3_match_idx_i == view_idx_q |->
-                   view_closed_o == closed_q[view_idx_q] && view_wmerged_o == wmerged_q[view_idx_q] &&
-                   view_kind_o == kind_q[view_idx_q] && view_has_way_o == has_way_q[view_idx_q] &&
-                   view_targets_full_o == (&tvalid_q[view_idx_q]) &&
-                   view_way_o == way_q[view_idx_q]);
+
+  // The view that S3 read still holds when its request reaches S4, but for
+  // a first beat of the S3 cycle.
+  logic [IdxW-1:0] view_s4_idx_q;
+
+  always_ff @(posedge clk_i) begin
+    view_s4_idx_q <= view_idx_q;
+  end
+
+  a_view_settled :
+  assert property (s3_match_i && s3_match_idx_i == view_s4_idx_q |-> $past(
+      view_wmerged_o
+  ) == wmerged_q[view_s4_idx_q] && $past(
+      view_kind_o
+  ) == kind_q[view_s4_idx_q] && $past(
+      view_has_way_o
+  ) == has_way_q[view_s4_idx_q] && $past(
+      view_targets_full_o
+  ) == (&tvalid_q[view_s4_idx_q]) && $past(
+      view_way_o
+  ) == way_q[view_s4_idx_q] && ($past(
+      view_closed_o
+  ) == closed_q[view_s4_idx_q] || !closed_before_q[view_s4_idx_q]));
   // Ownership, acknowledgement and progress properties are in the MSHR
   // checker that the slice testbench binds here and the hazard proof runs.
 `endif

@@ -17,7 +17,7 @@ module mxl_mshr_wlist #(
     input  logic                   pop_i,           // oldest target of cur_idx_i sent
     // STATE
     output logic    [NumMshrs-1:0] pending_o,       // targets waiting, per MSHR
-    output logic                   store_low_o,     // under two entries free
+    output logic                   store_low_o,     // under two entries free after this cycle
     input  logic    [    IdxW-1:0] cur_idx_i,
     output logic                   cur_last_o,
     output target_t                cur_target_o
@@ -69,7 +69,10 @@ module mxl_mshr_wlist #(
   assign cur_target_o = first_q[cur_idx_i];
 
   assign pending_o    = first_valid_q;
-  assign store_low_o  = free_count_q < CountW'(unsigned'(2));
+  logic [CountW-1:0] free_count_next;
+
+  assign free_count_next = free_count_q - CountW'(merge_store) + CountW'(pop_store);
+  assign store_low_o = free_count_next < CountW'(unsigned'(2));
 
   // LISTS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -117,7 +120,7 @@ module mxl_mshr_wlist #(
         end
       end
 
-      free_count_q <= free_count_q - CountW'(merge_store) + CountW'(pop_store);
+      free_count_q <= free_count_next;
     end
   end
 

@@ -106,7 +106,8 @@ module mxl_slice #(
   logic       [       MshrW-1:0]            done_idx;
   logic                                     done_take;
   line_addr_t                               done_line;
-  logic       [       MshrW-1:0]            view_idx;
+  logic                                     view_pass;
+  logic       [       MshrW-1:0]            view_pass_idx;
   mshr_kind_e                               view_kind;
   logic                                     view_closed;
   logic                                     view_wmerged;
@@ -251,7 +252,8 @@ module mxl_slice #(
       .mshr_done_idx_i          (done_idx),
       .mshr_done_take_o         (done_take),
       .mshr_done_line_i         (done_line),
-      .mshr_view_idx_o          (view_idx),
+      .mshr_view_pass_o         (view_pass),
+      .mshr_view_pass_idx_o     (view_pass_idx),
       .mshr_view_kind_i         (view_kind),
       .mshr_view_closed_i       (view_closed),
       .mshr_view_wmerged_i      (view_wmerged),
@@ -418,7 +420,8 @@ module mxl_slice #(
       .mshr_reserved_o          (mshr_reserved),
       .mshr_busy_o              (mshr_busy),
       .mshr_busy_count_o        (mshr_busy_count),
-      .mshr_view_idx_i          (view_idx),
+      .mshr_view_pass_i         (view_pass),
+      .mshr_view_pass_idx_i     (view_pass_idx),
       .mshr_view_kind_o         (view_kind),
       .mshr_view_closed_o       (view_closed),
       .mshr_view_wmerged_o      (view_wmerged),

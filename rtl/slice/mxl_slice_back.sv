@@ -75,7 +75,8 @@ module mxl_slice_back #(
     input  logic                      [Cfg.NumWays-1:0]            mshr_reserved_i,
     input  logic                      [   NumMshrs-1:0]            mshr_busy_i,
     input  logic                      [ MshrCountW-1:0]            mshr_busy_count_i,
-    output logic                      [   MshrIdxW-1:0]            mshr_view_idx_o,
+    output logic                                                   mshr_view_pass_o,
+    output logic                      [   MshrIdxW-1:0]            mshr_view_pass_idx_o,
     input  mxl_slice_pkg::mshr_kind_e                              mshr_view_kind_i,
     input  logic                                                   mshr_view_closed_i,
     input  logic                                                   mshr_view_wmerged_i,
@@ -316,7 +317,10 @@ module mxl_slice_back #(
     return valid;
   endfunction
 
-  assign mshr_view_idx_o = s3_q.mshr_idx;
+  // The miss side names the entry of a request in S2 from its own lookup,
+  // and that of a tag pass from these, and S3 reads its registered view.
+  assign mshr_view_pass_o     = s2_valid_q && s2_q.src == SrcDone;
+  assign mshr_view_pass_idx_o = s2_q.mshr_idx;
 
   mxl_slice_decide #(
       .Cfg     (Cfg),
@@ -336,11 +340,8 @@ module mxl_slice_back #(
       .s3_stage_i          (s3_q),
       .s3_verdict_valid_i  (verdict_valid_i),
       .s3_verdict_pass_i   (verdict_pass_i),
-      .s3_row_valid_i      (row_valid(tag_row_i)),
+      .s3_row_i            (tag_row_i),
       .s3_parity_err_i     (tag_parity_err_i),
-      .valid_i             (s4_valid_q),
-      .stage_i             (s4_q),
-      .look_i              (s4_look_q),
       .mshr_kind_i         (mshr_view_kind_i),
       .mshr_closed_i       (mshr_view_closed_i),
       .mshr_wmerged_i      (mshr_view_wmerged_i),
@@ -349,6 +350,9 @@ module mxl_slice_back #(
       .mshr_way_i          (mshr_view_way_i),
       .mshr_fill_err_i     (mshr_view_fill_err_i),
       .mshr_wtargets_full_i(mshr_view_wtargets_full_i),
+      .valid_i             (s4_valid_q),
+      .stage_i             (s4_q),
+      .look_i              (s4_look_q),
       .mshr_any_free_i     (1'b0),
       .wbb_any_free_i      (1'b0),
       .tag_wr_o            (decide_tag_wr),

@@ -22,13 +22,9 @@ module mxl_slice_decide #(
     input  stage_t                                      s3_stage_i,
     input  logic                                        s3_verdict_valid_i,
     input  logic                                        s3_verdict_pass_i,
-    input  logic                      [Cfg.NumWays-1:0] s3_row_valid_i,
+    input  mxl_slice_pkg::tag_row_t                     s3_row_i,
     input  logic                      [Cfg.NumWays-1:0] s3_parity_err_i,
-    // S4 REQUEST
-    input  logic                                        valid_i,
-    input  stage_t                                      stage_i,
-    input  lookup_t                                     look_i,
-    // STATE OF THE MATCHED MSHR
+    // STATE OF THE MSHR MATCHED IN S3
     input  mxl_slice_pkg::mshr_kind_e                   mshr_kind_i,
     input  logic                                        mshr_closed_i,
     input  logic                                        mshr_wmerged_i,
@@ -37,6 +33,10 @@ module mxl_slice_decide #(
     input  logic                      [       WayW-1:0] mshr_way_i,
     input  logic                                        mshr_fill_err_i,
     input  logic                                        mshr_wtargets_full_i,
+    // S4 REQUEST
+    input  logic                                        valid_i,
+    input  stage_t                                      stage_i,
+    input  lookup_t                                     look_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                        mshr_any_free_i,
     input  logic                                        wbb_any_free_i,
@@ -89,11 +89,11 @@ module mxl_slice_decide #(
   localparam int unsigned NumSliceBits = $clog2(Cfg.NumSlices);
 
   // PLAN
-  // The branches that depend only on the request and its CAM results are
-  // taken in S3 from registered fields and registered as one-hot classes.
-  // S4 then combines them with the registered lookup bits and the MSHR view,
-  // which keeps the decision a few gates deep in front of the MSHR file and
-  // the data-store queue.
+  // The branches that depend only on the request, its CAM results and the
+  // matched MSHR's view are taken in S3 from registered fields and
+  // registered as one-hot classes. S4 then combines them with the registered
+  // lookup bits, which keeps the decision a few gates deep in front of the
+  // MSHR file and the data-store queue.
   typedef struct packed {
     logic                   read;         // demand read
     logic                   pf;           // prefetch
@@ -103,19 +103,26 @@ module mxl_slice_decide #(
     logic                   rd_mshr;      // read or prefetch, MSHR match
     logic                   rd_wbb;       // read or prefetch, write-back match
     logic                   rd_look;      // read or prefetch, decided by the lookup
+    logic                   rd_target;    // a demand read joins the matched MSHR
+    logic                   pf_target;    // that MSHR is a prefetch
+    logic                   pf_way;       // and it has a way
     logic                   rd_alloc;     // a read miss takes a way
     logic                   wr_follow;
     logic                   wr_verdict;   // exclusive write without its verdict
     logic                   wr_wpt;
     logic                   wr_wbb;
     logic                   wr_mshr;
-    logic                   wr_merge;     // an MSHR match may merge, the view permitting
+    logic                   wr_merge;     // an MSHR match merges
     logic                   wr_fail;      // failed exclusive write
     logic                   wr_look;
     logic                   wr_stash;     // full line with the allocate hint
     logic                   partial;      // some half is written in part
     logic                   done;         // tag pass of a finished MSHR
-    logic                   ecc_inval;
+    logic                   fill_err;     // the pass drops a failed fill
+    way_t                   mshr_way;
+    logic [Cfg.NumWays-1:0] mshr_pick;    // the failed fill's way, one-hot
+    logic                   ecc_clear;    // an ECC invalidate clears its way
+    logic [Cfg.NumWays-1:0] ecc_pick;     // that way, one-hot
     logic                   scrub_found;  // the visit books a way
     logic [Cfg.NumWays-1:0] scrub_pick;   // that way, one-hot
     logic                   replay;       // taken from the replay queue
@@ -148,6 +155,8 @@ module mxl_slice_decide #(
     logic      wr;
     logic      no_hazard;
     logic      wr_known;  // a write that neither follows nor waits for its verdict
+    logic      view_target;  // the matched MSHR takes another read target
+    logic      view_merge;  // the matched MSHR takes a write
     s3_req = s3_stage_i.sreq.req;
     request = s3_valid_i && (s3_stage_i.src == SrcNew || s3_stage_i.src == SrcReplay ||
                              s3_stage_i.src == SrcEccRetry);
@@ -180,6 +189,14 @@ module mxl_slice_decide #(
         !s3_stage_i.wbb_hit;
     plan.rd_alloc = s3_req.op == ReqPrefetch || s3_req.alloc;
 
+    view_target = mshr_kind_i != MshrWriteThru && !mshr_closed_i && !mshr_wmerged_i &&
+        !mshr_targets_full_i;
+    view_merge = mshr_kind_i != MshrWriteThru && mshr_has_way_i && !mshr_closed_i &&
+        !mshr_wtargets_full_i;
+    plan.rd_target = plan.read && plan.rd_mshr && view_target;
+    plan.pf_target = plan.rd_target && mshr_kind_i == MshrPrefetch;
+    plan.pf_way = plan.pf_target && mshr_has_way_i;
+
     // Writes
     no_hazard = !s3_stage_i.wpt_hit && !s3_stage_i.wbb_hit && !s3_stage_i.mshr_hit;
     plan.wr_follow = wr && follow;
@@ -188,7 +205,7 @@ module mxl_slice_decide #(
     plan.wr_wpt = wr_known && s3_stage_i.wpt_hit;
     plan.wr_wbb = wr_known && !s3_stage_i.wpt_hit && s3_stage_i.wbb_hit;
     plan.wr_mshr = wr_known && !s3_stage_i.wpt_hit && !s3_stage_i.wbb_hit && s3_stage_i.mshr_hit;
-    plan.wr_merge = plan.wr_mshr && !excl_fail;
+    plan.wr_merge = plan.wr_mshr && !excl_fail && view_merge;
     plan.wr_fail = wr_known && no_hazard && excl_fail;
     plan.wr_look = wr_known && no_hazard && !excl_fail;
     plan.wr_stash = (&s3_req.mask) && s3_req.alloc;
@@ -197,14 +214,33 @@ module mxl_slice_decide #(
         ((|s3_req.mask[HalfBytes-1:0]) && !(&s3_req.mask[HalfBytes-1:0]));
 
     plan.done = s3_valid_i && s3_stage_i.src == SrcDone;
-    plan.ecc_inval = s3_valid_i && s3_stage_i.src == SrcEccInval;
+    plan.fill_err = plan.done && mshr_fill_err_i;
+    plan.mshr_way = mshr_way_i;
+    plan.mshr_pick = '0;
+    plan.mshr_pick[mshr_way_i] = plan.fill_err;
+
+    // A write that found the error has marked the line dirty itself, and no
+    // other write reaches the set before this pass. A live MSHR of the line
+    // means the way has been refilled since.
+    begin
+      /* verilator lint_off UNUSEDSIGNAL */
+      tag_entry_t ecc_entry;
+      /* verilator lint_on UNUSEDSIGNAL */
+      ecc_entry = s3_row_i[s3_stage_i.ecc_way];
+      plan.ecc_clear = s3_valid_i && s3_stage_i.src == SrcEccInval && ecc_entry.valid &&
+          (!ecc_entry.dirty || s3_req.op == ReqWrite) &&
+          ecc_entry.tag == s3_req.line[NumSliceBits+SetW+:TagW] &&
+          !s3_parity_err_i[s3_stage_i.ecc_way] && !s3_stage_i.mshr_hit;
+      plan.ecc_pick = '0;
+      plan.ecc_pick[s3_stage_i.ecc_way] = plan.ecc_clear;
+    end
 
     // A visit books the first valid way from its start that no MSHR holds.
     begin
       logic [Cfg.NumWays-1:0] scrub_ways;
       logic                   below;
       for (int unsigned way = 0; way < Cfg.NumWays; way++) begin
-        scrub_ways[way] = s3_row_valid_i[way] && !s3_parity_err_i[way] &&
+        scrub_ways[way] = s3_row_i[way].valid && !s3_parity_err_i[way] &&
             !s3_stage_i.reserved[way] && WayW'(way) >= s3_stage_i.ecc_way;
       end
       plan.scrub_found = s3_valid_i && s3_stage_i.src == SrcScrub && (|scrub_ways);
@@ -244,7 +280,10 @@ module mxl_slice_decide #(
   end
 
   // S4 REQUEST
+  // The operation was read in S3.
+  /* verilator lint_off UNUSEDSIGNAL */
   line_req_t        req;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic       [1:0] halves;
   logic       [1:0] full;
   logic             first_half;
@@ -255,7 +294,6 @@ module mxl_slice_decide #(
   /* verilator lint_off UNUSEDSIGNAL */
   tag_entry_t       victim;
   tag_entry_t       entry;
-  tag_entry_t       ecc_entry;
   /* verilator lint_on UNUSEDSIGNAL */
   logic             victim_dirty;
   logic             hit_dirty;
@@ -278,8 +316,6 @@ module mxl_slice_decide #(
 
   // DECISION
   // Exactly one action is asserted for a request, and none for other work.
-  logic  view_target;  // the matched MSHR takes another read target
-  logic  view_merge;  // the matched MSHR takes a write
   logic  act_target;
   logic  act_wbb_read;
   logic  act_read_hit;
@@ -295,22 +331,17 @@ module mxl_slice_decide #(
   logic  act_replay;
   wait_t wait_for;
 
-  assign view_target = mshr_kind_i != MshrWriteThru && !mshr_closed_i && !mshr_wmerged_i &&
-      !mshr_targets_full_i;
-  assign view_merge = mshr_kind_i != MshrWriteThru && mshr_has_way_i && !mshr_closed_i &&
-      !mshr_wtargets_full_i;
-
   // Reads and prefetches. A prefetch is dropped unless it misses in the
   // lookup and passes its own check, and then it finds a free MSHR and no
   // victim waiting, so it never replays.
-  assign act_target = plan_q.read && plan_q.rd_mshr && view_target;
+  assign act_target = plan_q.rd_target;
   assign act_wbb_read = plan_q.read && plan_q.rd_wbb;
   assign act_read_hit = plan_q.read && plan_q.rd_look && look_i.hit;
   assign act_alloc_read = plan_q.rd_look && !look_i.hit && (plan_q.pf ? !look_i.pf_no_alloc :
       look_i.mshr_free && !(plan_q.rd_alloc && look_i.victim_waits));
 
   // Writes
-  assign act_write_merge = plan_q.wr_merge && view_merge;
+  assign act_write_merge = plan_q.wr_merge;
   assign act_excl_fail = plan_q.wr_fail;
   assign act_write_hit = plan_q.wr_look && look_i.hit;
   assign act_stash = plan_q.wr_look && !look_i.hit && plan_q.wr_stash && look_i.victim_found &&
@@ -319,8 +350,8 @@ module mxl_slice_decide #(
       !(plan_q.wr_stash && look_i.victim_found) && look_i.mshr_free;
 
   // Replays
-  assign replay_view = (plan_q.read && plan_q.rd_mshr && !view_target) ||
-      (plan_q.wr_mshr && !act_write_merge);
+  assign replay_view = (plan_q.read && plan_q.rd_mshr && !plan_q.rd_target) ||
+      (plan_q.wr_mshr && !plan_q.wr_merge);
   assign replay_mshr_free = !look_i.hit && !look_i.mshr_free &&
       ((plan_q.read && plan_q.rd_look) ||
        (plan_q.wr_look && !(plan_q.wr_stash && look_i.victim_found)));
@@ -342,16 +373,6 @@ module mxl_slice_decide #(
 
   logic alloc_way;  // the new line takes the victim way
   assign alloc_way = (act_alloc_read && plan_q.rd_alloc && look_i.victim_found) || act_stash;
-
-  // A write that found the error has marked the line dirty itself, and no
-  // other write reaches the set before this pass. A live MSHR of the line
-  // means the way has been refilled since.
-  logic ecc_clear;
-
-  assign ecc_entry = look_i.row[stage_i.ecc_way];
-  assign ecc_clear = plan_q.ecc_inval && ecc_entry.valid &&
-      (!ecc_entry.dirty || req.op == ReqWrite) && ecc_entry.tag == tag &&
-      !look_i.parity_err[stage_i.ecc_way] && !stage_i.mshr_hit;
 
   // TAG ROW
   // Ways with a parity error are dropped whenever the row is written. A stash
@@ -381,15 +402,15 @@ module mxl_slice_decide #(
       tag_row_o[look_i.hit_way] = tag_entry_flip_dirty(entry);
     end
     if (plan_q.done) begin
-      entry    = look_i.row[mshr_way_i];
+      entry    = look_i.row[plan_q.mshr_way];
       tag_wr_o = 1'b1;
-      if (mshr_fill_err_i) begin
-        tag_row_o[mshr_way_i] = '0;
+      if (plan_q.fill_err) begin
+        tag_row_o[plan_q.mshr_way] = '0;
       end else begin
-        tag_row_o[mshr_way_i] = tag_entry(entry.valid, 1'b1, entry.part, entry.tag);
+        tag_row_o[plan_q.mshr_way] = tag_entry(entry.valid, 1'b1, entry.part, entry.tag);
       end
     end
-    if (ecc_clear) begin
+    if (plan_q.ecc_clear) begin
       tag_wr_o                   = 1'b1;
       tag_row_o[stage_i.ecc_way] = '0;
     end
@@ -409,14 +430,9 @@ module mxl_slice_decide #(
     quota_add_o = alloc_way;
     quota_remove_o = valid_i ? (look_i.parity_err & valid) : '0;
     if (alloc_way) begin
-      quota_remove_o[look_i.victim_way] = valid[look_i.victim_way];
+      quota_remove_o = quota_remove_o | (look_i.victim_pick & valid);
     end
-    if (plan_q.done && mshr_fill_err_i) begin
-      quota_remove_o[mshr_way_i] = valid[mshr_way_i];
-    end
-    if (ecc_clear) begin
-      quota_remove_o[stage_i.ecc_way] = 1'b1;
-    end
+    quota_remove_o = quota_remove_o | (plan_q.mshr_pick & valid) | plan_q.ecc_pick;
   end
 
   // NRU
@@ -425,23 +441,26 @@ module mxl_slice_decide #(
   // prefetch's fill is that first use.
   logic pf_first_use;
   logic pf_merge;
+  logic hit_pf;  // the hit way holds a prefetched line
 
-  assign pf_first_use = act_read_hit && look_i.nru.pf_bits[look_i.hit_way];
-  assign pf_merge = act_target && mshr_kind_i == MshrPrefetch;
+  assign hit_pf = |(look_i.nru.pf_bits & look_i.hit_pick);
+  assign pf_first_use = act_read_hit && hit_pf;
+  assign pf_merge = plan_q.pf_target;
 
+  // The ways are one-hot picks, so each bit of the row is a few gates.
   always_comb begin
     nru_row_o = look_i.nru;
     nru_wr_o  = 1'b0;
-    if (pf_merge && mshr_has_way_i) begin
-      nru_wr_o                      = 1'b1;
-      nru_row_o.pf_bits[mshr_way_i] = 1'b0;
+    if (plan_q.pf_way) begin
+      nru_wr_o                           = 1'b1;
+      nru_row_o.pf_bits[plan_q.mshr_way] = 1'b0;
     end
     if (act_read_hit || act_write_hit) begin
       nru_wr_o = 1'b1;
-      if (look_i.nru.pf_bits[look_i.hit_way]) begin
-        nru_row_o.pf_bits[look_i.hit_way] = 1'b0;
+      if (hit_pf) begin
+        nru_row_o.pf_bits = nru_row_o.pf_bits & ~look_i.hit_pick;
       end else begin
-        nru_row_o.ref_bits[look_i.hit_way] = 1'b1;
+        nru_row_o.ref_bits = nru_row_o.ref_bits | look_i.hit_pick;
       end
     end
     if (alloc_way) begin
@@ -449,8 +468,10 @@ module mxl_slice_decide #(
       if (look_i.clear_refs) begin
         nru_row_o.ref_bits = look_i.nru.ref_bits & ~look_i.allowed;
       end
-      nru_row_o.ref_bits[look_i.victim_way] = !look_i.insert_low;
-      nru_row_o.pf_bits[look_i.victim_way]  = plan_q.pf;
+      nru_row_o.ref_bits = (nru_row_o.ref_bits & ~look_i.victim_pick) |
+          (look_i.insert_low ? '0 : look_i.victim_pick);
+      nru_row_o.pf_bits = (nru_row_o.pf_bits & ~look_i.victim_pick) |
+          (plan_q.pf ? look_i.victim_pick : '0);
     end
   end
 
@@ -600,7 +621,7 @@ module mxl_slice_decide #(
     event_o.prefetch = act_alloc_read && plan_q.pf;
     // A checked hit reports its prefetch use with the hit, after the data check.
     event_o.pf_hit = (pf_first_use && !checked_hit) || (plan_q.read && pf_merge);
-    event_o.evict = alloc_way && victim.valid && !look_i.parity_err[look_i.victim_way];
+    event_o.evict = alloc_way && victim.valid && !(|(look_i.parity_err & look_i.victim_pick));
     event_o.evict_part = victim.part;
   end
 

@@ -113,6 +113,8 @@ module mxl_slice_lookup #(
   logic    [Cfg.NumWays-1:0] way_hit;
   logic                      hit_dirty;
   logic                      clear_refs;
+  logic    [Cfg.NumWays-1:0] allowed_any;  // below quota
+  logic    [Cfg.NumWays-1:0] allowed_own;  // at quota
 
   always_comb begin
     tag_t                    tag;
@@ -131,7 +133,8 @@ module mxl_slice_lookup #(
     for (int unsigned way = 0; way < Cfg.NumWays; way++) begin
       way_hit[way] = tag_row_i[way].valid && !parity_err_i[way] && tag_row_i[way].tag == tag;
     end
-    look.hit  = |way_hit;
+    look.hit = |way_hit;
+    look.hit_pick = way_hit;
     hit_dirty = |(way_hit & dirty_bits(tag_row_i));
     for (int way = Cfg.NumWays - 1; way >= 0; way--) begin
       if (way_hit[way]) begin
@@ -145,18 +148,20 @@ module mxl_slice_lookup #(
     end
     look.at_quota = at_quota_i;
     look.insert_low = insert_low;
-    look.allowed = part_ways_q & ~cfg_i.way_disable & ~s3_i.reserved & (at_quota_i ? own : '1);
+    allowed_any = part_ways_q & ~cfg_i.way_disable & ~s3_i.reserved;
     if (part_closed_q || (walk_pass_i.block_set && set_of(
             walk_pass_i.line
         ) == set_of(
             s3_i.sreq.req.line
         ))) begin
-      look.allowed = '0;
+      allowed_any = '0;
     end
+    allowed_own = allowed_any & own;
+    look.allowed = at_quota_i ? allowed_own : allowed_any;
 
     // Conservative counts: an older request in S4 is taken to allocate.
     mshr_avail = ~mshr_busy_i;
-    wbb_avail  = ~wbb_busy_i;
+    wbb_avail = ~wbb_busy_i;
     if (s4_valid_i) begin
       mshr_avail[s4_look_i.mshr_free_idx] = 1'b0;
       wbb_avail[s4_look_i.wbb_free_idx]   = 1'b0;
@@ -189,17 +194,45 @@ module mxl_slice_lookup #(
   end
 
   // VICTIM
+  // The victim is chosen for both answers of the quota check, which then
+  // picks one, so that the answer stays off the choice.
+  logic                   found_any;
+  logic                   found_own;
+  way_t                   way_any;
+  way_t                   way_own;
+  logic [Cfg.NumWays-1:0] pick_any;
+  logic [Cfg.NumWays-1:0] pick_own;
+  logic                   clear_any;
+  logic                   clear_own;
+
   mxl_victim_sel #(
       .Cfg(Cfg)
   ) u_victim (
-      .allowed_i   (look.allowed),
+      .allowed_i   (allowed_any),
       .valid_i     (valid_bits(tag_row_i) & ~parity_err_i),
       .ref_i       (nru_row_i.ref_bits),
-      .found_o     (victim_found),
-      .way_o       (victim_way),
-      .pick_o      (victim_pick),
-      .clear_refs_o(clear_refs)
+      .found_o     (found_any),
+      .way_o       (way_any),
+      .pick_o      (pick_any),
+      .clear_refs_o(clear_any)
   );
+
+  mxl_victim_sel #(
+      .Cfg(Cfg)
+  ) u_victim_own (
+      .allowed_i   (allowed_own),
+      .valid_i     (valid_bits(tag_row_i) & ~parity_err_i),
+      .ref_i       (nru_row_i.ref_bits),
+      .found_o     (found_own),
+      .way_o       (way_own),
+      .pick_o      (pick_own),
+      .clear_refs_o(clear_own)
+  );
+
+  assign victim_found = at_quota_i ? found_own : found_any;
+  assign victim_way   = at_quota_i ? way_own : way_any;
+  assign victim_pick  = at_quota_i ? pick_own : pick_any;
+  assign clear_refs   = at_quota_i ? clear_own : clear_any;
 
   // The victim's entry and the dirty bits are read through one-hot ways. At
   // most one way hits, because no line is valid in two ways.
@@ -214,6 +247,7 @@ module mxl_slice_lookup #(
     look_o = look;
     look_o.victim_found = victim_found;
     look_o.victim_way = victim_way;
+    look_o.victim_pick = victim_pick;
     look_o.clear_refs = clear_refs;
     look_o.victim = victim;
     look_o.victim_dirty =

@@ -34,7 +34,8 @@ module mxl_slice_miss #(
     output logic                      [Cfg.NumWays-1:0] mshr_reserved_o,
     output logic                      [   NumMshrs-1:0] mshr_busy_o,
     output logic                      [ MshrCountW-1:0] mshr_busy_count_o,
-    input  logic                      [   MshrIdxW-1:0] mshr_view_idx_i,
+    input  logic                                        mshr_view_pass_i,
+    input  logic                      [   MshrIdxW-1:0] mshr_view_pass_idx_i,
     output mxl_slice_pkg::mshr_kind_e                   mshr_view_kind_o,
     output logic                                        mshr_view_closed_o,
     output logic                                        mshr_view_wmerged_o,
@@ -172,6 +173,11 @@ module mxl_slice_miss #(
   logic       [Cfg.NumWays-1:0] mshr_reserved;
   logic       [   NumMshrs-1:0] mshr_pin;
   logic       [   NumMshrs-1:0] mshr_free;
+  logic       [   MshrIdxW-1:0] mshr_view_idx;
+
+  // The view names the entry of the request in S2 from this block's own
+  // registered lookup, or the MSHR that a tag pass in S2 carries.
+  assign mshr_view_idx = mshr_view_pass_i ? mshr_view_pass_idx_i : mshr_cam_idx_o;
 
   mxl_mshr_file #(
       .Cfg      (Cfg),
@@ -188,7 +194,7 @@ module mxl_slice_miss #(
       .reserved_ways_o     (mshr_reserved),
       .busy_o              (mshr_busy_o),
       .busy_count_o        (mshr_busy_count_o),
-      .view_idx_i          (mshr_view_idx_i),
+      .view_idx_i          (mshr_view_idx),
       .view_kind_o         (mshr_view_kind_o),
       .view_closed_o       (mshr_view_closed_o),
       .view_wmerged_o      (mshr_view_wmerged_o),
@@ -257,6 +263,7 @@ module mxl_slice_miss #(
       .mem_rsp_valid_i     (mem_rsp_valid_i),
       .mem_rsp_i           (mem_rsp_i),
       .free_o              (mshr_free),
+      .err_take_o          (mshr_err_take),
       .err_valid_o         (mshr_err_valid),
       .err_kind_o          (mshr_err_kind),
       .err_line_o          (mshr_err_line),
@@ -270,11 +277,6 @@ module mxl_slice_miss #(
     mshr_err.set = mxl_set_of(mshr_err_line);
     mshr_err.resp = mshr_err_resp;
   end
-
-  // The record is taken on every failed MSHR response, whether or not it is
-  // logged, so that the entry's target check stays off the record's enable.
-  assign mshr_err_take = mem_rsp_valid_i && mem_rsp_i.src == MemSrcMshr &&
-      mem_rsp_i.resp != RespOkay;
 
   // WRITE-BACK BUFFER
   logic       [ NumWbb-1:0] wbb_unsent;
@@ -525,6 +527,8 @@ module mxl_slice_miss #(
     end
   end
 
+  // The record is loaded on every failed MSHR response, whether or not it is
+  // logged, so that the entry's target check stays off the record's enable.
   always_ff @(posedge clk_i) begin
     if (mshr_err_take) begin
       mshr_err_o <= mshr_err;

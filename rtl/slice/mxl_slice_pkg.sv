@@ -119,8 +119,10 @@ package mxl_slice_pkg;
     logic [MxlCfg.NumWays-1:0] parity_err;
     logic                      hit;
     way_t                      hit_way;
+    logic [MxlCfg.NumWays-1:0] hit_pick;        // hit_way, one-hot
     logic                      victim_found;
     way_t                      victim_way;
+    logic [MxlCfg.NumWays-1:0] victim_pick;     // victim_way, one-hot
     tag_entry_t                victim;
     logic                      victim_dirty;
     logic                      hit_dirty;

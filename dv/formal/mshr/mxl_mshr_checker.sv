@@ -215,16 +215,30 @@ module mxl_mshr_checker #(
     end
   end
 
-  // Every failed beat is logged, except a fill beat of a prefetch that no
-  // read has merged into by that cycle.
-  logic [IdxW-1:0] rsp_idx;
+  // Every failed beat is logged a cycle after it arrives, except a fill beat
+  // of a prefetch that no read has merged into by that cycle.
   logic            rsp_failed;
+  logic            err_beat_q;
+  logic            err_write_q;
+  logic [IdxW-1:0] err_idx_q;
   logic            err_expected;
 
-  assign rsp_idx = mem_rsp_i.idx[IdxW-1:0];
   assign rsp_failed = rsp_mine && mem_rsp_i.resp != mxl_pkg::RespOkay;
-  assign err_expected = rsp_failed && (mem_rsp_i.write || kind_q[rsp_idx] != MshrPrefetch ||
-                                       reader_q[rsp_idx] || target_at[rsp_idx]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_beat_q  <= 1'b0;
+      err_write_q <= 1'b0;
+      err_idx_q   <= '0;
+    end else begin
+      err_beat_q  <= rsp_failed;
+      err_write_q <= mem_rsp_i.write;
+      err_idx_q   <= mem_rsp_i.idx[IdxW-1:0];
+    end
+  end
+
+  assign err_expected = err_beat_q && (err_write_q || kind_q[err_idx_q] != MshrPrefetch ||
+                                       reader_q[err_idx_q] || target_at[err_idx_q]);
 
   // FILL ENGINE PACE
   // An event that may start waits at most one cycle, and a started event

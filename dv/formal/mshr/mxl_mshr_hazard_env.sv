@@ -208,7 +208,7 @@ module mxl_mshr_hazard_env #(
     if (s3_q.valid && s3_q.hit) pin[s3_q.idx] = 1'b1;
   end
 
-  assign view_idx = s2_q.idx;
+  assign view_idx = s1_q.idx;
   assign s3_match = s3_q.valid && s3_q.hit;
   assign s3_match_idx = s3_q.idx;
 
@@ -227,16 +227,49 @@ module mxl_mshr_hazard_env #(
   end
 
   // S3 DECISION
+  // The view of the entry matched in S1 is registered in S2, as the slice's
+  // S3 registers what it allows for S4.
+  logic [IdxW-1:0] view_s3_idx_q;
+  logic view_closed_q;
+  logic view_wmerged_q;
+  mshr_kind_e view_kind_q;
+  logic view_has_way_q;
+  logic view_targets_full_q;
+  logic [WayW-1:0] view_way_q;
+  logic view_wtargets_full_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      view_s3_idx_q        <= '0;
+      view_closed_q        <= 1'b0;
+      view_wmerged_q       <= 1'b0;
+      view_kind_q          <= MshrRead;
+      view_has_way_q       <= 1'b0;
+      view_targets_full_q  <= 1'b0;
+      view_way_q           <= '0;
+      view_wtargets_full_q <= 1'b0;
+    end else begin
+      view_s3_idx_q        <= u_file.view_idx_q;
+      view_closed_q        <= view_closed;
+      view_wmerged_q       <= view_wmerged;
+      view_kind_q          <= view_kind;
+      view_has_way_q       <= view_has_way;
+      view_targets_full_q  <= view_targets_full;
+      view_way_q           <= view_way;
+      view_wtargets_full_q <= view_wtargets_full;
+    end
+  end
+
   logic s3_req;
   logic read_hit_ok;
   logic write_hit_ok;
   logic way_ok;
 
+  assign read_hit_ok = view_kind_q != MshrWriteThru && !view_closed_q && !view_wmerged_q &&
+      !view_targets_full_q;
+  assign write_hit_ok = view_kind_q != MshrWriteThru && view_has_way_q && !view_closed_q &&
+      !view_wtargets_full_q;
   assign s3_req = s3_q.valid && !s3_q.pass && s3_act_i;
-  assign read_hit_ok = view_kind != MshrWriteThru && !view_closed && !view_wmerged &&
-      !view_targets_full;
-  assign write_hit_ok = view_kind != MshrWriteThru && view_has_way && !view_closed &&
-      !view_wtargets_full;
   assign way_ok = !alloc_has_way || s3_q.write || !s3_q.reserved[alloc_way_i];
 
   assign pass = s3_q.valid && s3_q.pass;
@@ -521,6 +554,17 @@ module mxl_mshr_hazard_env #(
       .todo_q(u_file.u_fill.todo_q)
   );
 
+  // A first beat closes its entry in the cycle after it arrives.
+  logic [NumMshrs-1:0] closed_before_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      closed_before_q <= '0;
+    end else begin
+      closed_before_q <= u_file.closed_q;
+    end
+  end
+
   // INDUCTION INVARIANTS
   // These relate the harness's own pipeline and memory model to the MSHR
   // file, so they have no counterpart in the slice testbench.
@@ -590,6 +634,11 @@ module mxl_mshr_hazard_env #(
       a_data_owed_model :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
                        32'(data_owed_q[i]) == 32'(u_file.u_merge_buf.pending_q[i]));
+      a_fresh_close_unstarted :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       !u_file.closed_q[i] || closed_before_q[i] ||
+                       (u_file.half_done_q[i] == '0 &&
+                        !(u_file.u_fill.cur_valid_q && u_file.u_fill.cur_q.idx == IdxW'(i))));
       a_beats_seen :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
                        !rd_out_q[i] || (rd_beat_q[i] ?
@@ -597,17 +646,22 @@ module mxl_mshr_hazard_env #(
                                         (seen == '0 && !u_file.closed_q[i])));
     end
 
-    // The file's own view assertion is compiled out under SYNTHESIS, so it is repeated here.
-    a_view_current :
+    // The file's own view assertion is compiled out under SYNTHESIS, so it is
+    // repeated here. A first beat in the cycle after the view may close the
+    // entry unseen.
+    a_view_settled :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      !(s3_q.valid && s3_q.hit) ||
-                     (u_file.view_idx_q == s3_q.idx &&
-                      view_closed == u_file.closed_q[s3_q.idx] &&
-                      view_wmerged == u_file.wmerged_q[s3_q.idx] &&
-                      view_kind == u_file.kind_q[s3_q.idx] &&
-                      view_has_way == u_file.has_way_q[s3_q.idx] &&
-                      view_targets_full == (&u_file.tvalid_q[s3_q.idx]) &&
-                      view_way == u_file.way_q[s3_q.idx]));
+                     (view_s3_idx_q == s3_q.idx &&
+                      (view_closed_q == u_file.closed_q[s3_q.idx] ||
+                       !closed_before_q[s3_q.idx]) &&
+                      view_wmerged_q == u_file.wmerged_q[s3_q.idx] &&
+                      view_kind_q == u_file.kind_q[s3_q.idx] &&
+                      view_has_way_q == u_file.has_way_q[s3_q.idx] &&
+                      view_targets_full_q == (&u_file.tvalid_q[s3_q.idx]) &&
+                      view_way_q == u_file.way_q[s3_q.idx] &&
+                      (view_wtargets_full_q || !u_file.wpending[s3_q.idx] ||
+                       u_file.u_wlist.free_count_q != '0)));
     a_memory_model :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      rd_out_q == u_checker.read_out_q && wr_out_q == u_checker.write_out_q);
