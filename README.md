@@ -125,7 +125,7 @@ known-issues list.
 | Layout build synthesized flat | no limit (layout goes by blocks) | not run on the current RTL | `make synth-layout` |
 | Hard blocks at layout sizes, routed and signed off: error-record merger, exclusive monitor, maintenance engine, prefetcher, memory port, crossbar, control | no DRC, no unrouted net, no negative setup, hold, recovery or removal slack at WC and BC | all seven met, 0 unrouted nets and 0 DRC each. Worst setup +102.7 ps (crossbar, WC), worst hold +6.8 ps (control, BC), worst reset recovery +180.4 ps (control, WC), worst reset removal +43.4 ps (memory port, WC). Per-block figures are in the synthesis notes | `make pnr-err_log`, `pnr-excl`, `pnr-maint`, `pnr-prefetch`, `pnr-mem_port`, `pnr-xbar`, `pnr-ctrl` |
 | Intake and data-side hard blocks | as above | missed, both stop in clock-tree synthesis at the resizer's buffer limit after 6,665 (intake) and 8,444 (data side) hold buffers on paths from their inputs, whose 200 ps minimum delay is shorter than their clock trees. The data side also had -725 ps of setup on `poison_ins_o` there | `make pnr-intake`, `make pnr-data` |
-| Pipeline back end | as above | missed, -92.5 ps of setup after global routing at WC, from the S4 decision to `quota_remove_o` (the run was stopped in detailed routing) | `make pnr-back1` |
+| Pipeline back end | as above | slice 1 met, 0 unrouted nets and 0 DRC, setup +28.4 ps (WC) and +615.2 ps (BC), hold +23.7 and +23.4 ps, reset recovery +252.5 ps, removal +53.7 ps. Slice 0 not run on the current RTL | `make pnr-back1`, `make pnr-back0` |
 | Ingress | as above | not signed off, setup +1.5 ps after global routing at WC, detailed routing not finished | `make pnr-ingress` |
 | Miss side | as above | not signed off, setup +42.8 ps after global routing at WC, detailed routing not finished | `make pnr-miss0`, `pnr-miss1` |
 | Top with the blocks placed | as above | not run | `make pnr-top` |
@@ -146,8 +146,8 @@ delays on every port and the clock at 600 MHz. The synthesis notes
 ## Known issues
 
 - `make synth` has not been run on the current RTL. On the RTL before the ingress's prefetch wait rule the whole block missed 600 MHz by 89.7 ps inside the ingress queues, which meet it when the ingress is synthesized alone (+37.6 ps, `make synth-ingress`).
-- `make pnr` has signed off seven of the fourteen hard blocks on the current RTL and constraints (error-record merger, exclusive monitor, maintenance engine, prefetcher, memory port, crossbar, control). The intake and the data side stop in clock-tree synthesis, the back end misses setup, the detailed routing of the ingress and of a miss side ran out of the machine's memory beside other layouts and did not finish, and the top (`make pnr-top`) has not been run.
-- The pipeline back end fails its block budget after the clock tree, because its outputs leave the S4 decision without a register: `make pnr-back1` gives -92.5 ps after global routing (WC, to `quota_remove_o`), `make synth-layout-back` gives +263.1 ps from register to output before placement, and `make io-paths-back` lists 63 paths from the MSHR view inputs to outputs.
+- `make pnr` has signed off eight of the fourteen hard blocks on the current RTL and constraints (error-record merger, exclusive monitor, maintenance engine, prefetcher, memory port, crossbar, control, and the back end of slice 1). The back end of slice 0 has not been run on the current RTL. The intake and the data side stop in clock-tree synthesis, the detailed routing of the ingress and of a miss side ran out of the machine's memory beside other layouts and did not finish, and the top (`make pnr-top`) has not been run.
+- The back end of slice 1 signs off with little setup margin (+28.4 ps at WC in `make pnr-back1`, from the lookup register to the walk operation register, and +40.0 ps from the decision register to `op_o`), against +325.1 ps register to register and +509.5 ps register to output before placement (`make synth-layout-back`).
 - The data side's `poison_ins_o` and `ecc_retry_o` run from the data RAM's read register through the SECDED check (+144.3 ps before placement, `make synth-layout-data`), short of the block budget after the clock tree (-725 ps in `make pnr-data`).
 - `make macro-inputs-intake` fails, because the tag macros take their 1,088-bit write row from a register of the back-end block. Moving it into the intake needs the row a cycle earlier from S4, or a later tag write that the same-set interlock would have to cover.
 - The minimum input delay at hard-block ports is 200 ps, because at 40 ps clock-tree synthesis stopped at the resizer's buffer limit. It is optimistic at the fast corner, so hold between blocks is checked only in `make pnr-top`, which has not been run. It is also shorter than the clock trees of the intake and the data side, whose layouts stop at the same buffer limit repairing hold on their inputs (the block's `rst_ni` removal among them).
