@@ -919,7 +919,22 @@ poison table.
 The poison table (``mxl_poison``) is searched in S0 with the other tables,
 and its halves travel with the request into the data-store operation and the
 MSHR read target, so a read gets SLVERR whether it is served from the array,
-the write-back buffer or a fill. A half enters in D2 of the victim read.
+the write-back buffer or a fill. A half enters a cycle after D2 of the
+victim read.
+
+The data side sends the retry and the poison entry to the intake from
+registers, so the SECDED check never reaches a port of its block. Both
+arrive a cycle after D2, and the holds that rest on them begin in that
+cycle:
+
+- The retry queue counts the retry it takes in that cycle in its set
+  queries, so every source in S0 waits for it as for a queued one. The maps
+  of the data side cover the access until it leaves D2.
+- The poison search in S0 also matches the half being inserted. A clear
+  decided by S4 in the cycle of the insert is younger than the check, so it
+  applies after the insert.
+- The data side counts its registered retry against the retry queue's room,
+  which does not show it yet.
 
 Memory ports
 ------------

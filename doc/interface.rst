@@ -2345,9 +2345,10 @@ Poison table
 
 Each slice has a poison table of 8 entries. An entry holds a line address
 and which of its halves are poisoned, and a second bad half of a line joins
-the entry of the first. A half enters the table in the cycle that the dirty
+the entry of the first. A half enters the table a cycle after the dirty
 victim's uncorrectable half is read for the write-back, before the write-back
-is sent, so every later request to the line finds it.
+is sent, and a request looking the line up in that cycle already finds it.
+Every later request to the line therefore finds it.
 
 A read of a poisoned half gets SLVERR however it is served: from the
 write-back buffer, from memory by a miss, non-allocating or not, by merging

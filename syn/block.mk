@@ -10,10 +10,23 @@ export VERILOG_FILES += $(MXL_ROOT)/syn/blocks/$(DESIGN_NAME).sv
 # join it through syn/block_pdn.tcl.
 export PDN_TCL = $(MXL_ROOT)/syn/block_pdn.tcl
 
-# The data side's 26 macros leave narrow channels, in which detailed
-# placement could not legalize 28 repair buffers at 40% utilization.
+# The data side's two data-store halves are placed as banks at the left and
+# right edges by syn/data_macros.tcl, on a die sized to them. The die is kept
+# small because its clock tree sets the hold margin of every input, which is
+# timed from the ideal clock. The clock pin is fixed by syn/data_pins.tcl.
+#
+# Hold is repaired once, after global routing. The placement estimate of a
+# clock wire is two to four times the resistance of the layers that the
+# router then uses, so a repair in clock-tree synthesis would pad every input
+# for a tree some 130 ps slower than the routed one.
 ifeq ($(DESIGN_NAME),mxl_block_data)
-  export CORE_UTILIZATION = 30
+  export CORE_UTILIZATION =
+  export DIE_AREA  = 0 0 261.36 174.96
+  export CORE_AREA = 1.08 1.08 260.28 173.88
+  export MACRO_PLACEMENT_TCL = $(MXL_ROOT)/syn/data_macros.tcl
+  export IO_CONSTRAINTS = $(MXL_ROOT)/syn/data_pins.tcl
+  export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
+  export SKIP_CTS_REPAIR_TIMING = 1
 endif
 
 # The counter store's register-file macro has a 50 ps hold time, and its

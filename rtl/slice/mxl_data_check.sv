@@ -67,6 +67,7 @@ module mxl_data_check #(
     output line_req_t ecc_retry_req_o,
     output logic [WayW-1:0] ecc_retry_way_o,
     output logic [SlotW-1:0] ecc_retry_wslot_o,
+    output logic ecc_retry_scrub_o,
     output logic poison_ins_o,
     output logic [LineW-1:0] poison_ins_line_o,
     output logic poison_ins_half_o,
@@ -200,6 +201,8 @@ module mxl_data_check #(
   // RETRY
   // The pipeline reads only which halves a write touches and which it covers,
   // so the retry mask keeps just that. The strobes stay in the write buffer.
+  line_req_t retry_req;
+
   always_comb begin
     logic                 write;
     logic [          1:0] halves;
@@ -210,22 +213,18 @@ module mxl_data_check #(
       mask_half[half] = (!write || d2_i.op.full[half]) ? {HalfBytes{halves[half]}} :
           HalfBytes'(halves[half]);
     end
-    ecc_retry_req_o           = '0;
-    ecc_retry_req_o.op        = write ? ReqWrite : ReqRead;
-    ecc_retry_req_o.line      = d2_i.op.line;
-    ecc_retry_req_o.port      = d2_i.op.port;
-    ecc_retry_req_o.rsp_tag   = d2_i.op.rsp_tag;
-    ecc_retry_req_o.crit_half = (d2_i.other_sent && !write) ? d2_i.half : d2_i.op.first;
-    ecc_retry_req_o.mask      = {mask_half[1], mask_half[0]};
-    ecc_retry_req_o.part      = d2_i.op.part;
-    ecc_retry_req_o.alloc     = d2_i.op.alloc;
-    ecc_retry_req_o.excl      = d2_i.op.excl;
-    ecc_retry_req_o.axi_id    = d2_i.op.axi_id;
+    retry_req           = '0;
+    retry_req.op        = write ? ReqWrite : ReqRead;
+    retry_req.line      = d2_i.op.line;
+    retry_req.port      = d2_i.op.port;
+    retry_req.rsp_tag   = d2_i.op.rsp_tag;
+    retry_req.crit_half = (d2_i.other_sent && !write) ? d2_i.half : d2_i.op.first;
+    retry_req.mask      = {mask_half[1], mask_half[0]};
+    retry_req.part      = d2_i.op.part;
+    retry_req.alloc     = d2_i.op.alloc;
+    retry_req.excl      = d2_i.op.excl;
+    retry_req.axi_id    = d2_i.op.axi_id;
   end
-
-  assign ecc_retry_o = clean_retry;
-  assign ecc_retry_way_o = d2_i.op.way;
-  assign ecc_retry_wslot_o = d2_i.op.wslot;
 
   // HIT EVENTS
   assign hit_event_o = side_hit || (d2_valid_i && d2_i.count_hit && !d2_killed_i && !clean_retry);
@@ -271,10 +270,37 @@ module mxl_data_check #(
   // POISON ENTRY
   // The written-back victim keeps the stale memory copy of its bad half.
   // A scrub that finds a dirty half uncorrectable poisons it as well.
-  assign poison_ins_o      = d2_valid_i && !d2_killed_i && ds_uncorr_i &&
+  logic poison_ins;
+
+  assign poison_ins = d2_valid_i && !d2_killed_i && ds_uncorr_i &&
       (d2_i.kind == MicroVictim || (d2_i.kind == MicroScrub && d2_i.op.dirty));
-  assign poison_ins_line_o = d2_i.op.line;
-  assign poison_ins_half_o = d2_i.half;
+
+  // RETRY AND POISON REGISTERS
+  // Both leave the block from flops, so the SECDED check ends inside it. The
+  // intake acts on them a cycle after D2 and matches the registered entry in
+  // its set queries and poison search as if it were already stored.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_retry_o  <= 1'b0;
+      poison_ins_o <= 1'b0;
+    end else begin
+      ecc_retry_o  <= clean_retry;
+      poison_ins_o <= poison_ins;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (clean_retry) begin
+      ecc_retry_req_o   <= retry_req;
+      ecc_retry_way_o   <= d2_i.op.way;
+      ecc_retry_wslot_o <= d2_i.op.wslot;
+      ecc_retry_scrub_o <= d2_i.kind == MicroScrub;
+    end
+    if (poison_ins) begin
+      poison_ins_line_o <= d2_i.op.line;
+      poison_ins_half_o <= d2_i.half;
+    end
+  end
 
   // WRITE REGISTER
   // Partial writes over an uncorrectable half are dropped; the victim of

@@ -381,6 +381,7 @@ module mxl_data_sched #(
   logic [OpIdW-1:0] kill_id;
   logic head_killed;
   logic head_retry;
+  logic [2:0] checks_pending;
   logic head_ok;
   logic head_reads;
   logic fill_ok;
@@ -398,7 +399,9 @@ module mxl_data_sched #(
   assign head_killed = kill && head_valid && head.id == kill_id &&
       (head.op.kind == OpRead || head.op.kind == OpWrite || head.op.kind == OpScrub);
   assign head_retry = micro_may_retry(head_micro.kind, head_micro.op.dirty);
-  assign head_ok = head_valid && !head_killed && !head_blocked && !(head_retry && ecc_room_i <= reads_in_flight);
+  // A registered retry is not yet counted in the retry queue's room.
+  assign checks_pending = reads_in_flight + 3'(ecc_retry_o);
+  assign head_ok = head_valid && !head_killed && !head_blocked && !(head_retry && ecc_room_i <= checks_pending);
   assign head_reads = head_micro.kind == MicroDsRead || head_micro.kind == MicroWbbRead ||
       head_micro.kind == MicroVictim;
 
@@ -500,13 +503,12 @@ module mxl_data_sched #(
   logic   d2_killed;
   logic   d2_ds_write;
 
-  assign d2                = stage_q[2];
-  assign d2_valid          = stage_valid_q[2];
-  assign d2_killed         = stage_killed_q[2];
-  assign kill_id           = d2.op_id;
-  assign mb_held_idx_o     = stage_q[1].op.mshr_idx;
-  assign mb_held_half_o    = stage_q[1].half;
-  assign ecc_retry_scrub_o = d2.kind == MicroScrub;
+  assign d2             = stage_q[2];
+  assign d2_valid       = stage_valid_q[2];
+  assign d2_killed      = stage_killed_q[2];
+  assign kill_id        = d2.op_id;
+  assign mb_held_idx_o  = stage_q[1].op.mshr_idx;
+  assign mb_held_half_o = stage_q[1].half;
 
   micro_t side_d2;
   logic   side_d2_valid;
@@ -563,6 +565,7 @@ module mxl_data_sched #(
       .ecc_retry_req_o  (ecc_retry_req_o),
       .ecc_retry_way_o  (ecc_retry_way_o),
       .ecc_retry_wslot_o(ecc_retry_wslot_o),
+      .ecc_retry_scrub_o(ecc_retry_scrub_o),
       .poison_ins_o     (poison_ins_o),
       .poison_ins_line_o(poison_ins_line_o),
       .poison_ins_half_o(poison_ins_half_o),

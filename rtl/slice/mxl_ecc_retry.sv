@@ -58,6 +58,8 @@ module mxl_ecc_retry #(
   // SET QUERIES
   // Writes to a set wait for its retries. Every request waits for a write
   // retry, because until its invalidate pass the line is dirty with a bad half.
+  // The data side registers a retry a cycle after its check, so the entry
+  // pushed in this cycle holds its set as well.
   always_comb begin
     for (int unsigned port = 0; port < NumQueries; port++) begin
       query_busy_o[port] = 1'b0;
@@ -66,6 +68,10 @@ module mxl_ecc_retry #(
             (query_write_i[port] || req_q[slot].op == ReqWrite)) begin
           query_busy_o[port] = 1'b1;
         end
+      end
+      if (push_i && push_req_i.line[NumSliceBits+:SetW] == query_set_i[port] &&
+          (query_write_i[port] || push_req_i.op == ReqWrite)) begin
+        query_busy_o[port] = 1'b1;
       end
     end
   end

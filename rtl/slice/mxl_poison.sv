@@ -29,12 +29,17 @@ module mxl_poison #(
   logic [Depth-1:0][      1:0] halves_q;
 
   // LOOKUP
+  // A half arrives from a register of the data side a cycle after its check,
+  // so the search also matches the half being inserted.
   always_comb begin
     cam_halves_o = '0;
     for (int unsigned entry = 0; entry < Depth; entry++) begin
       if (valid_q[entry] && line_q[entry] == cam_line_i) begin
         cam_halves_o = cam_halves_o | halves_q[entry];
       end
+    end
+    if (ins_valid_i && ins_line_i == cam_line_i) begin
+      cam_halves_o[ins_half_i] = 1'b1;
     end
   end
 
@@ -67,16 +72,22 @@ module mxl_poison #(
       halves_q <= '0;
     end else begin
       for (int unsigned entry = 0; entry < Depth; entry++) begin
-        logic [1:0] halves;
+        logic [      1:0] halves;
+        logic             ins_here;
+        logic [LineW-1:0] entry_line;
+        ins_here = ins_valid_i && (ins_match[entry] || (!ins_found && ins_free[entry]));
+        entry_line = (ins_here && !ins_found) ? ins_line_i : line_q[entry];
         halves = halves_q[entry];
-        if (clr_valid_i && valid_q[entry] && line_q[entry] == clr_line_i) begin
+        if (ins_here) begin
+          halves[ins_half_i] = 1'b1;
+        end
+        // A clear decided in the cycle of an insert is younger than the check
+        // that found the half, so it applies after the insert.
+        if (clr_valid_i && (valid_q[entry] || ins_here) && entry_line == clr_line_i) begin
           halves = halves & ~clr_halves_i;
         end
-        if (clr_range_i && line_q[entry] >= clr_first_i && line_q[entry] <= clr_last_i) begin
+        if (clr_range_i && entry_line >= clr_first_i && entry_line <= clr_last_i) begin
           halves = '0;
-        end
-        if (ins_valid_i && (ins_match[entry] || (!ins_found && ins_free[entry]))) begin
-          halves[ins_half_i] = 1'b1;
         end
         halves_q[entry] <= halves;
         valid_q[entry]  <= halves != '0;
