@@ -21,8 +21,8 @@ export PDN_TCL = $(MXL_ROOT)/syn/block_pdn.tcl
 # for a tree some 130 ps slower than the routed one.
 ifeq ($(DESIGN_NAME),mxl_block_data)
   export CORE_UTILIZATION =
-  export DIE_AREA  = 0 0 261.36 174.96
-  export CORE_AREA = 1.08 1.08 260.28 173.88
+  export DIE_AREA  = 0 0 282.96 174.96
+  export CORE_AREA = 1.08 1.08 281.88 173.88
   export MACRO_PLACEMENT_TCL = $(MXL_ROOT)/syn/data_macros.tcl
   export IO_CONSTRAINTS = $(MXL_ROOT)/syn/data_pins.tcl
   export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
