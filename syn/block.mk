@@ -13,7 +13,7 @@ export PDN_TCL = $(MXL_ROOT)/syn/block_pdn.tcl
 # The data side's two data-store halves are placed as banks at the left and
 # right edges by syn/data_macros.tcl, on a die sized to them. The die is kept
 # small because its clock tree sets the hold margin of every input, which is
-# timed from the ideal clock. The clock pin is fixed by syn/data_pins.tcl.
+# timed from the ideal clock.
 #
 # Hold is repaired once, after global routing. The placement estimate of a
 # clock wire is two to four times the resistance of the layers that the
@@ -24,7 +24,6 @@ ifeq ($(DESIGN_NAME),mxl_block_data)
   export DIE_AREA  = 0 0 282.96 174.96
   export CORE_AREA = 1.08 1.08 281.88 173.88
   export MACRO_PLACEMENT_TCL = $(MXL_ROOT)/syn/data_macros.tcl
-  export IO_CONSTRAINTS = $(MXL_ROOT)/syn/data_pins.tcl
   export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
   export SKIP_CTS_REPAIR_TIMING = 1
 endif
