@@ -124,7 +124,8 @@ known-issues list.
 | Prefetcher, setup slack | 0 ps or more | +58.7 ps, register to register +411.2 ps, 10,253 cells | `make synth-prefetch` |
 | Layout build synthesized flat | no limit (layout goes by blocks) | not run on the current RTL | `make synth-layout` |
 | Hard blocks at layout sizes, routed and signed off: error-record merger, exclusive monitor, maintenance engine, prefetcher, memory port, crossbar, control | no DRC, no unrouted net, no negative setup, hold, recovery or removal slack at WC and BC | all seven met, 0 unrouted nets and 0 DRC each. Worst setup +102.7 ps (crossbar, WC), worst hold +6.8 ps (control, BC), worst reset recovery +180.4 ps (control, WC), worst reset removal +43.4 ps (memory port, WC). Per-block figures are in the synthesis notes | `make pnr-err_log`, `pnr-excl`, `pnr-maint`, `pnr-prefetch`, `pnr-mem_port`, `pnr-xbar`, `pnr-ctrl` |
-| Intake and data-side hard blocks | as above | missed, both stop in clock-tree synthesis at the resizer's buffer limit after 6,665 (intake) and 8,444 (data side) hold buffers on paths from their inputs, whose 200 ps minimum delay is shorter than their clock trees. The data side also had -725 ps of setup on `poison_ins_o` there | `make pnr-intake`, `make pnr-data` |
+| Intake hard block | as above | missed, stops in clock-tree synthesis at the resizer's buffer limit after 6,665 hold buffers on paths from its inputs, whose 200 ps minimum delay is shorter than its clock tree | `make pnr-intake` |
+| Data-side hard block | as above | not signed off. Hold met after global routing with 1,792 buffers, setup -6.0 ps at WC there (SECDED check to a row command register of the other half), detailed routing not finished | `make pnr-data` |
 | Pipeline back end | as above | missed, -92.5 ps of setup after global routing at WC, from the S4 decision to `quota_remove_o` (the run was stopped in detailed routing) | `make pnr-back1` |
 | Ingress | as above | not signed off, setup +1.5 ps after global routing at WC, detailed routing not finished | `make pnr-ingress` |
 | Miss side | as above | not signed off, setup +42.8 ps after global routing at WC, detailed routing not finished | `make pnr-miss0`, `pnr-miss1` |
@@ -146,9 +147,8 @@ delays on every port and the clock at 600 MHz. The synthesis notes
 ## Known issues
 
 - `make synth` has not been run on the current RTL. On the RTL before the ingress's prefetch wait rule the whole block missed 600 MHz by 89.7 ps inside the ingress queues, which meet it when the ingress is synthesized alone (+37.6 ps, `make synth-ingress`).
-- `make pnr` has signed off seven of the fourteen hard blocks on the current RTL and constraints (error-record merger, exclusive monitor, maintenance engine, prefetcher, memory port, crossbar, control). The intake and the data side stop in clock-tree synthesis, the back end misses setup, the detailed routing of the ingress and of a miss side ran out of the machine's memory beside other layouts and did not finish, and the top (`make pnr-top`) has not been run.
+- `make pnr` has signed off seven of the fourteen hard blocks on the current RTL and constraints (error-record merger, exclusive monitor, maintenance engine, prefetcher, memory port, crossbar, control). The intake stops in clock-tree synthesis, the data side misses setup by 6.0 ps after global routing, the back end misses setup, the detailed routing of the ingress and of a miss side ran out of the machine's memory beside other layouts and did not finish, and the top (`make pnr-top`) has not been run.
 - The pipeline back end fails its block budget after the clock tree, because its outputs leave the S4 decision without a register: `make pnr-back1` gives -92.5 ps after global routing (WC, to `quota_remove_o`), `make synth-layout-back` gives +263.1 ps from register to output before placement, and `make io-paths-back` lists 63 paths from the MSHR view inputs to outputs.
-- The data side's `poison_ins_o` and `ecc_retry_o` run from the data RAM's read register through the SECDED check (+144.3 ps before placement, `make synth-layout-data`), short of the block budget after the clock tree (-725 ps in `make pnr-data`).
 - `make macro-inputs-intake` fails, because the tag macros take their 1,088-bit write row from a register of the back-end block. Moving it into the intake needs the row a cycle earlier from S4, or a later tag write that the same-set interlock would have to cover.
 - The minimum input delay at hard-block ports is 200 ps, because at 40 ps clock-tree synthesis stopped at the resizer's buffer limit. It is optimistic at the fast corner, so hold between blocks is checked only in `make pnr-top`, which has not been run. It is also shorter than the clock trees of the intake and the data side, whose layouts stop at the same buffer limit repairing hold on their inputs (the block's `rst_ni` removal among them).
 - The slice has a path from `wdata_i` to `wdata_ready_o` (+251.9 ps in 11 levels, `make synth-slice`), which in the block runs from the crossbar's write-data grant through the slice and back.
