@@ -70,7 +70,7 @@ Every feature below is built.
 | `make io-paths-UNIT` | every path from an input to an output of a unit's last `make synth-layout-UNIT` netlist, failing if there is one (outside CI) |
 | `make macro-inputs-UNIT` | every macro input pin of a unit's last `make synth-layout-UNIT` netlist that a flop does not drive through buffers alone, failing if there is one, and `make macro-inputs` takes every hard block's unit (outside CI) |
 | `make pnr-BLOCK` | one hard block of the layout build (14 blocks, for example `pnr-mem_port`) placed and routed alone to its abstract, then signed off at both corners (outside CI) |
-| `make pnr` | every block of the layout build, each signed off alone, and `make pnr-top` then places the blocks and routes the top with the flow's `BLOCKS` (outside CI) |
+| `make pnr` | every block of the layout build, one after another, each signed off alone. A block whose flow stops lets the others run, and the sign-off table at the end fails on its missing report. `make pnr-top` then places the blocks and routes the top with the flow's `BLOCKS` (outside CI) |
 | `make block-views` | regenerates the block tops and unit shells in `syn/blocks` from the elaborated layout build, and `make lint` fails when they are out of date |
 | `make netlist-sim` | the layout build's synthesized netlist in Icarus from unknown state, through one top-level test (outside CI, synthesized first when the netlist is missing or older than the RTL), and `make test-netlist_tb_rtl` runs the same testbench on the RTL in Verilator |
 | `make formal` | every SymbiYosys proof in `dv/formal`, one `make formal-NAME` each (in CI) |
@@ -112,9 +112,9 @@ known-issues list.
 | Write-back rate, four ports streaming full-line allocating writes with a dirty victim per line, W beats per W-ready cycle of the worst memory port | at least 85% (the specification's rate) | 99.8% with W every cycle, 100.0% with W every other cycle, 100.0% with W off 512 of every 1,024 cycles | `make test-top_perf_write_bw` |
 | The same run, bytes per cycle | no target | 126.9 in and 127.8 to memory with W every cycle, 62.5 and 64.0 with W every other cycle, 64.8 and 67.7 with W off 512 of every 1,024 cycles, 126.9 in on stashes without victims and on hits | `make test-top_perf_write_bw` |
 | Memory-side write beats of one slice with W ready every other cycle, and two cycles in four | no target | 64 beats in 128 cycles in both, a beat in every ready cycle | `make test-slice_write_beats_alternate_ready`, `make test-slice_write_beats_paired_ready` |
-| Slice non-macro cell area against its macro area | at most 20% | 7.4% (30,294 of 412,002 um2, before placement) | `make synth-slice` |
-| Slice setup slack at 600 MHz, slow corner | 0 ps or more | +238.5 ps, register to register from the back end's walk pass register to its walk operation register in 26 levels, inputs to registers +238.6 ps, `wdata_i` to `wdata_ready_o` +251.9 ps, 222,816 cells | `make synth-slice` |
-| Whole 8 MB block with the slices as their timing model, setup slack | 0 ps or more | +80.7 ps, from the crossbar's write-data hold flag to the slice's `wdata_i` (14 levels), worst ingress path +150.8 ps, inputs to registers +271.0 ps, 749,011 cells | `make synth` |
+| Slice non-macro cell area against its macro area | at most 20% | 7.4% (30,594 of 412,002 um2, before placement) | `make synth-slice` |
+| Slice setup slack at 600 MHz, slow corner | 0 ps or more | +100.0 ps, register to register from the back end's decision register to the response queue's space count in 32 levels, inputs to registers +133.6 ps, `wdata_i` to `wdata_ready_o` +225.6 ps, 225,927 cells | `make synth-slice` |
+| Whole 8 MB block with the slices as their timing model, setup slack | 0 ps or more | missed, -0.6 ps, from the crossbar's write-data hold flag to the slice's `wdata_i` (14 levels in the crossbar, 898.6 ps of setup at that pin in the slice model), worst ingress path +150.8 ps, inputs to registers +271.0 ps, 749,011 cells | `make synth` |
 | Crossbar at full size, setup slack | 0 ps or more | +240.9 ps, register to register +755.7 ps, 262,759 cells | `make synth-xbar` |
 | Ingress with reorder buffer and 64-burst queues, setup slack | 0 ps or more | +73.9 ps, register to register +257.5 ps, 48,990 cells, and +100.7 ps mapped module by module (`SYNTH_HIERARCHICAL=1`) | `make synth-ingress` |
 | Reorder buffer alone, setup slack | 0 ps or more | +280.8 ps, 32,119 cells | `make synth-rob` |
@@ -123,16 +123,17 @@ known-issues list.
 | Exclusive monitor, setup slack | 0 ps or more | +370.1 ps, 35,747 cells | `make synth-excl` |
 | Prefetcher, setup slack | 0 ps or more | +58.7 ps, register to register +411.2 ps, 10,253 cells | `make synth-prefetch` |
 | Layout build synthesized flat | no limit (layout goes by blocks) | not run on the current RTL | `make synth-layout` |
-| Hard blocks at layout sizes, routed and signed off: error-record merger, exclusive monitor, maintenance engine, prefetcher, memory port, crossbar, control | no DRC, no unrouted net, no negative setup, hold, recovery or removal slack at WC and BC | all seven met, 0 unrouted nets and 0 DRC each. Worst setup +102.7 ps (crossbar, WC), worst hold +6.8 ps (control, BC), worst reset recovery +180.4 ps (control, WC), worst reset removal +43.4 ps (memory port, WC). Per-block figures are in the synthesis notes | `make pnr-err_log`, `pnr-excl`, `pnr-maint`, `pnr-prefetch`, `pnr-mem_port`, `pnr-xbar`, `pnr-ctrl` |
-| Intake hard block | as above | missed, stops in clock-tree synthesis at the resizer's buffer limit after 6,665 hold buffers on paths from its inputs, whose 200 ps minimum delay is shorter than its clock tree | `make pnr-intake` |
+| Hard blocks at layout sizes, routed and signed off: error-record merger, exclusive monitor, maintenance engine, prefetcher, memory port, control | no DRC, no unrouted net, no negative setup, hold, recovery or removal slack at WC and BC | all met, 0 unrouted nets and 0 DRC each. Worst setup +215.2 ps (control, WC), worst hold +15.0 ps (control, BC), worst reset recovery +215.2 ps (control, WC), worst reset removal +50.5 ps (exclusive monitor, WC). Per-block figures are in the synthesis notes | `make pnr-err_log`, `pnr-excl`, `pnr-maint`, `pnr-prefetch`, `pnr-mem_port`, `pnr-ctrl` |
+| Crossbar and slice 1's back end, signed off before the clock pin rule and not laid out again since | as above | met: crossbar setup +102.7 ps (WC), hold +28.0 ps (BC); back end of slice 1 setup +28.4 ps (WC), hold +23.4 ps (BC), on the current RTL | `make pnr-xbar`, `make pnr-back1` |
+| Intake hard block | as above | not signed off: setup +34.6 ps (WC) and hold met after global routing, with 2,120 hold buffers in clock-tree synthesis, detailed routing stopped unfinished | `make pnr-intake` |
 | Data-side hard block | as above | not signed off. Hold met after global routing with 1,792 buffers, setup -6.0 ps at WC there (SECDED check to a row command register of the other half), detailed routing not finished | `make pnr-data` |
-| Pipeline back end | as above | slice 1 met, 0 unrouted nets and 0 DRC, setup +28.4 ps (WC) and +615.2 ps (BC), hold +23.7 and +23.4 ps, reset recovery +252.5 ps, removal +53.7 ps. Slice 0 not run on the current RTL | `make pnr-back1`, `make pnr-back0` |
-| Ingress | as above | not signed off, setup +1.5 ps after global routing at WC, detailed routing not finished | `make pnr-ingress` |
-| Miss side | as above | not signed off, setup +42.8 ps after global routing at WC, detailed routing not finished | `make pnr-miss0`, `pnr-miss1` |
+| Ingress | as above | not signed off: setup +79.2 ps (WC) and hold met after global routing with 2,108 hold buffers, detailed routing stopped in its second pass with 7,336 violations left by the first | `make pnr-ingress` |
+| Miss side | as above | not signed off: slice 0 setup +7.0 ps (WC) and hold met after global routing, detailed routing not run; slice 1 not run | `make pnr-miss0`, `pnr-miss1` |
+| Back end of slice 0 | as above | not run on the current RTL | `make pnr-back0` |
 | Top with the blocks placed | as above | not run | `make pnr-top` |
 | Layout netlist, one top-level test from unknown state in Icarus | passes, every control output known after reset | not run on the current RTL | `make netlist-sim` |
 | Line and branch coverage of the whole RTL, top, slice and unit benches | 90% each, every cover point hit | 99.8% of lines (2,120 of 2,124) and 99.6% of branches (1,392 of 1,398) from 267 runs, every cover point of the test plan hit | `make coverage` |
-| CI run on a clean clone, empty HOME | aim at 30 minutes on eight cores | 45 min 22 s on eight cores shared with three and four layouts, every check passed, CPU time not measured | `bash .ci/run` |
+| CI run on a clean clone, empty HOME | aim at 30 minutes on eight cores | 44 min 29 s on eight cores shared with two layouts and a synthesis run, every check passed, CPU time not measured | `bash .ci/run` |
 | CI run on a clean clone, two cores | under 80 minutes | not measured | `taskset -c 6,7 bash .ci/run` |
 
 The synthesis figures are from OpenROAD-flow-scripts on ASAP7 before
@@ -146,15 +147,17 @@ delays on every port and the clock at 600 MHz. The synthesis notes
 
 ## Known issues
 
-- `make pnr` has signed off eight of the fourteen hard blocks on the current RTL and constraints (error-record merger, exclusive monitor, maintenance engine, prefetcher, memory port, crossbar, control, and the back end of slice 1). The back end of slice 0 has not been run on the current RTL. The intake and the data side stop in clock-tree synthesis, the detailed routing of the ingress and of a miss side ran out of the machine's memory beside other layouts and did not finish, and the top (`make pnr-top`) has not been run.
+- `make pnr` fails. On the current RTL and constraints six of the fourteen hard blocks sign off (error-record merger, exclusive monitor, maintenance engine, prefetcher, memory port, control). The crossbar and the back end of slice 1 signed off before the clock pin rule and have not been laid out again. The data side misses setup by 6.0 ps at WC after global routing (SECDED check through the head op's kill into the other half's row command register), and its detailed routing did not finish within the machine's memory. The intake (+34.6 ps), the ingress (+79.2 ps) and the miss side of slice 0 (+7.0 ps) meet setup and hold after global routing, but their detailed routing did not finish or was not run. The miss side of slice 1 and the back end of slice 0 have not been run on the current RTL, and the top (`make pnr-top`) has not been run.
+- `make pnr` has not been run as a whole, so its duration is not measured. Its blocks run one after another, because the detailed router holds 250 to 500 KB per cell (11 GB for the ingress, 15 GB for the data side) and one router of that size fills most of a 23 GB machine.
+- `make synth` misses 600 MHz by 0.6 ps in the whole block, on the write data from the crossbar's hold flag into a slice's `wdata_i` (14 levels in the crossbar meet 898.6 ps of setup at that pin in the slice model).
 - The back end of slice 1 signs off with little setup margin (+28.4 ps at WC in `make pnr-back1`, from the lookup register to the walk operation register, and +40.0 ps from the decision register to `op_o`), against +325.1 ps register to register and +509.5 ps register to output before placement (`make synth-layout-back`).
 - `make macro-inputs-intake` fails, because the tag macros take their 1,088-bit write row from a register of the back-end block. Moving it into the intake needs the row a cycle earlier from S4, or a later tag write that the same-set interlock would have to cover.
-- The minimum input delay at hard-block ports is 200 ps, because at 40 ps clock-tree synthesis stopped at the resizer's buffer limit. It is optimistic at the fast corner, so hold between blocks is checked only in `make pnr-top`, which has not been run. It is also shorter than the clock trees of the intake and the data side, whose layouts stop at the same buffer limit repairing hold on their inputs (the block's `rst_ni` removal among them).
-- The slice has a path from `wdata_i` to `wdata_ready_o` (+251.9 ps in 11 levels, `make synth-slice`), which in the block runs from the crossbar's write-data grant through the slice and back.
+- The minimum input delay at hard-block ports is 200 ps, because at 40 ps clock-tree synthesis stopped at the resizer's buffer limit. It is optimistic at the fast corner, so hold between blocks is checked only in `make pnr-top`, which has not been run. It is also shorter than the slow-corner clock trees of the larger blocks (up to about 280 ps in the intake), so their registered inputs take hold buffers (2,108 in the ingress).
+- The slice has a path from `wdata_i` to `wdata_ready_o` (+225.6 ps in 12 levels, `make synth-slice`), which in the block runs from the crossbar's write-data grant through the slice and back.
 - A read hit that meets prefetches of its own stream can take 20 cycles: two at the ingress behind them, and up to four in its slice when a prefetch of its own set is taken just ahead of it and the same-set interlock holds the set (one when a prefetch's allocation writes the tags in the cycle of its lookup). No test or proof bounds it. `make test-top_prefetch_demand_wait` checks 16 cycles and passes on seeds 1 to 8 with its default gaps; with `TOP_PLUSARGS=+read_gap=0`, which the CI run does not use, it fails that check on 9 of seeds 1 to 16.
 - A demand piece can lose up to four cycles to a prefetch's credit when another demand piece of its port takes its slice's other credit while it waits (review case P3). The specification states that bound, and no test builds the case.
 - A prefetch that left its port before a scope-all invalidate's hold must reach its slice's lookup before the walk ends, which rests on the input queue's progress and was reasoned, not tested, for a full slice input queue.
-- The CI run's CPU time and its time on two cores were not measured, so its two-core budget of 80 minutes is not shown to be met. On eight cores, beside three and four layouts, it took 45 min 22 s.
+- The CI run's CPU time and its time on two cores were not measured, so its two-core budget of 80 minutes is not shown to be met. On eight cores, beside two layouts and a synthesis run, it took 44 min 29 s.
 - `make regress` has not been run on the current revision.
 - A clean clone holds about 9 GB of builds and mutant copies after the CI run, and a full disk shows up as mutant rows that do not build.
 - The proofs need bitwuzla, which no Debian or PyPI package provides, so `.ci/run` fails on a machine without it.
@@ -174,4 +177,4 @@ delays on every port and the clock at 600 MHz. The synthesis notes
 - The error-log bound of 32 cycles is not checked for kind 4 (poison table full), because a kind 4 comes from the same eviction as a kind 2 and the bound is stated only for an error with no other waiting in its slice.
 - Six slice tests fail at layout sizes and are not in the layout test list, though all pass at full size. `replay_full_behind_ecc_retry` and `wbb_freed_at_w_accept` fail because the counts were cut, and `victim_read_after_partial_write`, `write_pending_b_during_lookup`, `error_flood` and `error_log_two_bad_tags` fail with any layout counts (the last uses sets past 64).
 - The harness checks the exact strobes of a write-through only in directed tests, and its random memory errors fail whole bursts, never one beat.
-- This revision is not a release. It lacks every hard block signed off (`make pnr`), the whole block timed on the current RTL in `make synth`, CI shown within its two-core budget, and it has the failing tests above.
+- This revision is not a release. It lacks every hard block signed off (`make pnr`), the whole block meeting 600 MHz in `make synth`, CI shown within its two-core budget, and it has the failing tests above.
