@@ -123,9 +123,9 @@ known-issues list.
 | Exclusive monitor, setup slack | 0 ps or more | +370.1 ps, 35,747 cells | `make synth-excl` |
 | Prefetcher, setup slack | 0 ps or more | +58.7 ps, register to register +411.2 ps, 10,253 cells | `make synth-prefetch` |
 | Layout build synthesized flat | no limit (layout goes by blocks) | not run on the current RTL | `make synth-layout` |
-| Hard blocks at layout sizes, routed and signed off: error-record merger, exclusive monitor, maintenance engine, prefetcher, memory port, control | no DRC, no unrouted net, no negative setup, hold, recovery or removal slack at WC and BC | all met, 0 unrouted nets and 0 DRC each. Worst setup +215.2 ps (control, WC), worst hold +15.0 ps (control, BC), worst reset recovery +215.2 ps (control, WC), worst reset removal +50.5 ps (exclusive monitor, WC). Per-block figures are in the synthesis notes | `make pnr-err_log`, `pnr-excl`, `pnr-maint`, `pnr-prefetch`, `pnr-mem_port`, `pnr-ctrl` |
-| Crossbar and slice 1's back end, signed off before the clock pin rule and not laid out again since | as above | met: crossbar setup +102.7 ps (WC), hold +28.0 ps (BC); back end of slice 1 setup +28.4 ps (WC), hold +23.4 ps (BC), on the current RTL | `make pnr-xbar`, `make pnr-back1` |
-| Intake hard block | as above | not signed off: setup +34.6 ps (WC) and hold met after global routing, with 2,120 hold buffers in clock-tree synthesis, detailed routing stopped unfinished | `make pnr-intake` |
+| Hard blocks at layout sizes, routed and signed off: error-record merger, exclusive monitor, maintenance engine, prefetcher, memory port, control, crossbar | no DRC, no unrouted net, no negative setup, hold, recovery or removal slack at WC and BC | all met, 0 unrouted nets and 0 DRC each. Worst setup +104.2 ps (crossbar, WC), worst hold +15.0 ps (control, BC), worst reset recovery +215.2 ps (control, WC), worst reset removal +42.6 ps (crossbar, WC). Per-block figures are in the synthesis notes | `make pnr-err_log`, `pnr-excl`, `pnr-maint`, `pnr-prefetch`, `pnr-mem_port`, `pnr-ctrl`, `pnr-xbar` |
+| Back end of slice 1, signed off before the clock pin rule and not laid out again since | as above | met on the current RTL: setup +28.4 ps (WC), hold +23.4 ps (BC) | `make pnr-back1` |
+| Intake hard block | as above | not signed off: setup +34.6 ps (WC) and hold met after global routing, with 2,120 hold buffers in clock-tree synthesis, detailed routing stopped in its second pass after a first that left 9,193 violations | `make pnr-intake` |
 | Data-side hard block | as above | not signed off. Hold met after global routing with 1,792 buffers, setup -6.0 ps at WC there (SECDED check to a row command register of the other half), detailed routing not finished | `make pnr-data` |
 | Ingress | as above | not signed off: setup +79.2 ps (WC) and hold met after global routing with 2,108 hold buffers, detailed routing stopped in its second pass with 7,336 violations left by the first | `make pnr-ingress` |
 | Miss side | as above | not signed off: slice 0 setup +7.0 ps (WC) and hold met after global routing, detailed routing not run; slice 1 not run | `make pnr-miss0`, `pnr-miss1` |
@@ -147,7 +147,7 @@ delays on every port and the clock at 600 MHz. The synthesis notes
 
 ## Known issues
 
-- `make pnr` fails. On the current RTL and constraints six of the fourteen hard blocks sign off (error-record merger, exclusive monitor, maintenance engine, prefetcher, memory port, control). The crossbar and the back end of slice 1 signed off before the clock pin rule and have not been laid out again. The data side misses setup by 6.0 ps at WC after global routing (SECDED check through the head op's kill into the other half's row command register), and its detailed routing did not finish within the machine's memory. The intake (+34.6 ps), the ingress (+79.2 ps) and the miss side of slice 0 (+7.0 ps) meet setup and hold after global routing, but their detailed routing did not finish or was not run. The miss side of slice 1 and the back end of slice 0 have not been run on the current RTL, and the top (`make pnr-top`) has not been run.
+- `make pnr` fails. On the current RTL and constraints seven of the fourteen hard blocks sign off (error-record merger, exclusive monitor, maintenance engine, prefetcher, memory port, control, crossbar). The back end of slice 1 signed off before the clock pin rule and has not been laid out again. The data side misses setup by 6.0 ps at WC after global routing (SECDED check through the head op's kill into the other half's row command register), and its detailed routing did not finish within the machine's memory. The intake (+34.6 ps), the ingress (+79.2 ps) and the miss side of slice 0 (+7.0 ps) meet setup and hold after global routing, but their detailed routing did not finish or was not run. The miss side of slice 1 and the back end of slice 0 have not been run on the current RTL, and the top (`make pnr-top`) has not been run.
 - `make pnr` has not been run as a whole, so its duration is not measured. Its blocks run one after another, because the detailed router holds 250 to 500 KB per cell (11 GB for the ingress, 15 GB for the data side) and one router of that size fills most of a 23 GB machine.
 - `make synth` misses 600 MHz by 0.6 ps in the whole block, on the write data from the crossbar's hold flag into a slice's `wdata_i` (14 levels in the crossbar meet 898.6 ps of setup at that pin in the slice model).
 - The back end of slice 1 signs off with little setup margin (+28.4 ps at WC in `make pnr-back1`, from the lookup register to the walk operation register, and +40.0 ps from the decision register to `op_o`), against +325.1 ps register to register and +509.5 ps register to output before placement (`make synth-layout-back`).
