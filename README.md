@@ -64,7 +64,7 @@ Every feature below is built.
 | `make elab` | Yosys reads each build and fails on latches, loops, undriven or multiply driven nets |
 | `make mutants` | runs the mutant table, `dv/mutants/mutants.tsv`, with each one-line fault applied to a copy of the tree and its test run to the first failure (`-jN` runs rows in parallel) |
 | `make model` | Murphi ordering models of the slice (rumur, outside CI, about 9 minutes) |
-| `make synth` | synthesis and timing on ASAP7: the full-size slice, its timing model, then the whole block with eight slices as that model (outside CI, about 50 minutes), and `make synth-UNIT` takes one unit alone |
+| `make synth` | synthesis and timing on ASAP7: the full-size slice, its timing model, then the whole block with eight slices as that model (outside CI, 74 minutes on eight cores beside layouts), and `make synth-UNIT` takes one unit alone |
 | `make synth-layout` | synthesis of the layout build with cells and flops per unit, and `make synth-layout-UNIT` takes one unit, or one part of the slice, at layout sizes |
 | `make slice-shell` | regenerates `syn/mxl_slice_shell.sv`, the slice's stand-in for the block run, from the slice's ports, and `make lint` fails when it is out of date |
 | `make io-paths-UNIT` | every path from an input to an output of a unit's last `make synth-layout-UNIT` netlist, failing if there is one (outside CI) |
